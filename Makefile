@@ -1,0 +1,191 @@
+# Hutton-NPU build
+#
+# Targets: lint, test, elab, model, format-check, clean.
+# Tool versions and the tool that runs each step are listed in tools/README.rst.
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+.DELETE_ON_ERROR:
+
+BUILD_DIR ?= build
+NPROC := $(shell nproc)
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+RUMUR ?= rumur
+MODEL_CC ?= gcc
+MODEL_TIMEOUT ?= 600
+
+include tools/tools.mk
+
+# Design builds
+HN_TOP := hn_top
+HN_FILES := rtl/hn.f
+HN_SVA_FILES := rtl/hn_sva.f
+MESH_DIMS := 4 2
+
+# Library units that are linted and elaborated on their own
+LIB_FILES := rtl/common/common.f rtl/mem/mem.f
+LIB_SVA_FILES := rtl/common/common_sva.f rtl/mem/mem_sva.f
+LIB_TOPS := hn_fifo hn_skid hn_rr_arb hn_clock_gate hn_reset_sync hn_sram_sp hn_rf_1r1w
+
+# Synthesis keeps the clock gate as a black box, so it cannot be a top there
+ELAB_LIB_TOPS := $(filter-out $(SYNTH_CLOCK_GATE),$(LIB_TOPS))
+
+# Macro port lists for lint and synthesis, and macro models for simulation
+MACRO_STUBS := rtl/mem/stubs.f
+MACRO_MODELS := rtl/mem/models.f
+
+# Lint settings; every waiver in these files carries its reason
+VERILATOR_WAIVERS := rtl/lint/verilator.vlt
+VERILATOR_SVA_WAIVERS := rtl/lint/verilator_sva.vlt
+SLANG_WAIVERS := rtl/lint/slang.f
+VLINT_FLAGS := --lint-only --quiet -Wall $(VERILATOR_WAIVERS)
+VLINT_SVA_FLAGS := $(VLINT_FLAGS) $(VERILATOR_SVA_WAIVERS)
+SLANG_FLAGS := -q -Wextra -Werror -f $(SLANG_WAIVERS)
+
+# Simulation settings shared by the test fragments
+VSIM_WARN ?=
+VSIM_EXTRA ?=
+VSIM_FLAGS = --binary $(VSIM_WARN) --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
+	-j $(NPROC) -CFLAGS -O1 $(VERILATOR_WAIVERS) $(VERILATOR_SVA_WAIVERS) $(VSIM_EXTRA)
+VSIM_RUN_FLAGS ?= +verilator+rand+reset+2
+SIM_DIR := $(BUILD_DIR)
+
+# Fail unless every named file exists
+need_files = for file in $(1); do \
+	test -f "$$file" || { echo "$(2): missing $$file"; exit 1; }; done
+
+# Build a Verilator testbench in build/NAME, where NAME is the test target:
+# $(call hn_vbuild,NAME,TOP,SOURCES)
+define hn_vbuild
+	@echo "$(1): building $(2)"
+	@mkdir -p $(SIM_DIR)/$(1)
+	$(VERILATOR) $(VSIM_FLAGS) --top-module $(2) --Mdir $(SIM_DIR)/$(1) -o sim_$(1) $(3) \
+		> $(SIM_DIR)/$(1)/build.log 2>&1 || { tail -n 40 $(SIM_DIR)/$(1)/build.log; exit 1; }
+endef
+
+# Run a built testbench once per seed: $(call hn_vrun,NAME,SEEDS,PLUSARGS)
+# A run passes only when it exits cleanly and its last summary line counts no failure.
+define hn_vrun
+	@for seed in $(2); do \
+		echo "$(1): running seed $$seed"; \
+		$(SIM_DIR)/$(1)/sim_$(1) +verilator+seed+$$seed $(VSIM_RUN_FLAGS) $(3) \
+			2>&1 | tee $(SIM_DIR)/$(1)/run_$$seed.log; \
+		grep -E '^([A-Za-z0-9_.-]+: )?[0-9]+ passed, [0-9]+ failed' $(SIM_DIR)/$(1)/run_$$seed.log \
+			| tail -n 1 | grep -Eq ' 0 failed$$' \
+			|| { echo "$(1): seed $$seed printed no clean summary"; exit 1; }; \
+	done
+endef
+
+TEST_TARGETS :=
+-include $(wildcard dv/unit/*/unit.mk) dv/top/top.mk
+
+.PHONY: help tools-check lint lint-lib lint-top elab elab-lib elab-top test model format-check clean
+
+help:
+	@echo "Targets: lint test elab model format-check clean"
+	@echo "Also: lint-lib lint-top elab-lib elab-top, and one test-* target per test"
+
+# Tools that no package registry serves must already be installed
+tools-check:
+	@for tool in $(VERILATOR) $(SLANG) $(VERIBLE_FORMAT); do \
+		$(call tool_require,$$tool,tools-check); echo "tools-check: found $$tool"; \
+	done
+	@$(VERILATOR) --version
+	@$(SYNTH_LINT_CHECK)
+	@echo "tools-check: found the synthesis linter"
+
+# Lint: Verilator and slang on each build
+lint: lint-lib lint-top
+
+lint-lib:
+	@$(call need_files,$(LIB_FILES) $(LIB_SVA_FILES) $(MACRO_STUBS) $(VERILATOR_WAIVERS) $(VERILATOR_SVA_WAIVERS) $(SLANG_WAIVERS),lint)
+	@for top in $(LIB_TOPS); do \
+		echo "lint: verilator $$top"; \
+		$(VERILATOR) $(VLINT_SVA_FLAGS) --top-module $$top \
+			$(addprefix -f ,$(LIB_FILES) $(MACRO_STUBS) $(LIB_SVA_FILES)); \
+		echo "lint: slang $$top"; \
+		$(SLANG) $(SLANG_FLAGS) --top $$top \
+			$(addprefix -f ,$(LIB_FILES) $(MACRO_STUBS) $(LIB_SVA_FILES)); \
+	done
+
+lint-top:
+	@$(call need_files,$(HN_FILES) $(HN_SVA_FILES) $(MACRO_STUBS),lint)
+	@for dim in $(MESH_DIMS); do \
+		echo "lint: verilator $(HN_TOP) MESH_DIM=$$dim"; \
+		$(VERILATOR) $(VLINT_FLAGS) --top-module $(HN_TOP) -GMESH_DIM=$$dim \
+			-f $(HN_FILES) -f $(MACRO_STUBS); \
+		echo "lint: verilator $(HN_TOP) MESH_DIM=$$dim with checkers"; \
+		$(VERILATOR) $(VLINT_SVA_FLAGS) --top-module $(HN_TOP) -GMESH_DIM=$$dim \
+			-f $(HN_FILES) -f $(MACRO_STUBS) -f $(HN_SVA_FILES); \
+		echo "lint: slang $(HN_TOP) MESH_DIM=$$dim"; \
+		$(SLANG) $(SLANG_FLAGS) --top $(HN_TOP) -G MESH_DIM=$$dim \
+			-f $(HN_FILES) -f $(MACRO_STUBS); \
+	done
+
+# Elaboration by the synthesis linter, with clock gate and macros as black boxes
+elab: elab-lib elab-top
+
+elab-lib:
+	@$(SYNTH_LINT_CHECK)
+	@$(call need_files,$(LIB_FILES) $(MACRO_STUBS),elab)
+	@for top in $(ELAB_LIB_TOPS); do \
+		echo "elab: $$top"; \
+		$(SYNTH_LINT) --top $$top $(addprefix -f ,$(LIB_FILES) $(MACRO_STUBS)); \
+	done
+
+elab-top:
+	@$(SYNTH_LINT_CHECK)
+	@$(call need_files,$(HN_FILES) $(MACRO_STUBS),elab)
+	@for dim in $(MESH_DIMS); do \
+		echo "elab: $(HN_TOP) MESH_DIM=$$dim"; \
+		$(SYNTH_LINT) --top $(HN_TOP) -G MESH_DIM=$$dim -f $(HN_FILES) -f $(MACRO_STUBS); \
+	done
+
+# Tests: every fragment appends its targets to TEST_TARGETS
+test:
+	@test -n "$(strip $(TEST_TARGETS))" || { echo "test: no test targets registered"; exit 1; }
+	@passed=0; failed=0; failures=""; \
+	for target in $(TEST_TARGETS); do \
+		echo "test: $$target"; \
+		if $(MAKE) --no-print-directory $$target; then \
+			passed=$$((passed + 1)); \
+		else \
+			failed=$$((failed + 1)); failures="$$failures $$target"; \
+		fi; \
+	done; \
+	test -z "$$failures" || echo "test: failing targets:$$failures"; \
+	echo "test: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# Murphi models, each run under a time limit
+model:
+	@command -v $(RUMUR) >/dev/null 2>&1 || { echo "model: $(RUMUR) not found on PATH"; exit 1; }
+	@models="$$(ls model/*.m 2>/dev/null || true)"; \
+	test -n "$$models" || { echo "model: no model/*.m found"; exit 1; }; \
+	mkdir -p $(BUILD_DIR)/model; \
+	for source in $$models; do \
+		name=$$(basename $$source .m); \
+		echo "model: $$name"; \
+		$(RUMUR) --output $(BUILD_DIR)/model/$$name.c $$source; \
+		$(MODEL_CC) -std=c11 -O2 -mcx16 -o $(BUILD_DIR)/model/$$name \
+			$(BUILD_DIR)/model/$$name.c -lpthread; \
+		timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$$name \
+			|| { echo "model: $$name failed or timed out"; exit 1; }; \
+	done
+
+# Formatting check of every SystemVerilog file
+format-check:
+	@files="$$(find rtl dv -name '*.sv' -o -name '*.svh' | sort)"; \
+	test -n "$$files" || { echo "format-check: no sources found"; exit 1; }; \
+	bad=0; \
+	for file in $$files; do \
+		$(VERIBLE_FORMAT) --verify $$file >/dev/null 2>&1 || { echo "format-check: $$file"; bad=1; }; \
+	done; \
+	test $$bad -eq 0
+
+clean:
+	rm -rf $(BUILD_DIR)
