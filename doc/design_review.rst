@@ -1,0 +1,167 @@
+=============
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had no part
+in it and were given only the requirements and the plan. They worked
+concrete cases through it step by step and recomputed its budgets. A second
+review of the revised plan found five more cases. The fixes below are part of
+the block specification.
+
+The last column names the test or run that covers each case. The
+verification plan says which of these tests exist. Where no test covers a
+case, the row says so.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - A doorbell wakes the clusters, they idle 16 cycles while the
+       descriptor and weights are fetched, and gate again. The first weight
+       flit then waits at a gated cluster and the block hangs. Any memory
+       stall longer than 16 cycles in mid-layer does the same.
+     - high (hang)
+     - A cluster clock runs while an unretired layer that includes the
+       cluster has not drained there, or while anything waits at its ports.
+       The idle count starts only when neither holds. A doorbell wakes every
+       cluster and bank.
+     - ``test-top-jobs`` (doorbell with every cluster gated and every bank
+       asleep), ``test-top-random`` (memory stalls). The assertion that no
+       flit waits at a gated cluster beyond the wake latency: test not
+       written yet.
+   * - A depthwise layer is followed by a chained 1x1 layer. The cluster
+       switches its psum routing when the last activation flit arrives, so
+       the depthwise layer's last psums go down the chain. The weight
+       router switches early, and next-layer weights reach PEs that still
+       hold the old identifiers.
+     - high (wrong data, hang)
+     - A layer parity bit on every flit and psum. Each stage switches when
+       the end of its own layer leaves it. The cluster switch holds
+       next-layer flits until the target PEs have finished. An end marker
+       follows the last psum pair to the packer.
+     - ``test-top-random`` (back-to-back layers of all delivery modes,
+       flit scoreboard at each PE), ``test-noc``, ``test-pe``. A route
+       change while psums drain into a chain needs chaining, which is not
+       built: test not written yet.
+   * - A residual layer's feeders finish and the residual region is marked
+       free. The next descriptor's load lands there, and the last output
+       rows add the wrong residual. Reload regions have the same problem.
+     - high (silent corruption)
+     - Each region is released by its own last access. Residual and
+       parameter reads are released at the layer's last output word, input
+       reads at the feeders' last word.
+     - ``test-cmd`` (scoreboard), ``test-top-random`` (tiled residual
+       layers). Formal proof of the scoreboard ordering: not written yet.
+   * - An SLVERR on a younger descriptor's load drains the whole block while
+       an older descriptor is storing, so the older output is cut off and
+       its job gets no record. Stale weight flits survive the drain into the
+       next job.
+     - high (lost job, wrong data)
+     - Requests carry job and descriptor sequence numbers, and a fault is
+       charged to the issuing descriptor. Older descriptors finish and
+       retire, only the oldest descriptor writes memory, and a job starts
+       loading only after the previous job retired. The drain stops the
+       feeders and weight parser first, then flushes and clears all
+       configurations.
+     - ``test-top-faults`` (SLVERR among 20 outstanding reads with an older
+       descriptor storing, abort mid-layer, illegal descriptor, each followed
+       by a job that must be bit-exact), ``test-dma`` (cancel).
+   * - With four jobs queued a fifth doorbell is dropped. A later doorbell
+       is accepted and its job spans both tails, losing a record and a fault
+       boundary.
+     - medium (lost record)
+     - A refused doorbell sets a sticky error, and doorbells are refused
+       until software clears it.
+     - ``test-top-jobs`` (full queue, clear, ring again, count records),
+       ``test-cmd``.
+   * - With the bank taken as word index mod 8, channel group g of each
+       pixel sits in bank g. A 64-channel depthwise layer then loads only a
+       few banks, and its MAC-active ceiling falls to about 46%, which
+       leaves no room for fill and drain within the 2,205 allowed cycles.
+     - high (target missed)
+     - An XOR bank swizzle inside each region. A PE takes a whole flit or
+       one 4-channel half. The stated ceilings include the 56% lane limit.
+     - Depthwise 28x28x64 MAC-active measurement: test not written yet.
+   * - The pointwise 28x28, 64 to 128 layer does not fit. Input (50,176 B)
+       and output (100,352 B) together exceed 128 KiB, so a single resident
+       phase cannot exist.
+     - high (target undefined)
+     - The input stays resident and the output leaves in ping-pong row tiles
+       of at most 11 rows, with stores overlapped and next-pass weights
+       preloaded (at most 48 bytes per PE per pass).
+     - ``test-top-pointwise-perf``
+   * - Two 64-cycle memory round trips and 72 cycles of the block's own
+       latency leave no margin on the 200-cycle doorbell target. The weight
+       read waited for validation, and the clusters to wake were unknown
+       before the descriptor arrived.
+     - medium (target missed)
+     - The weight read is issued from the descriptor's first beat, the
+       doorbell wakes everything, and the parser reads each beat as it
+       lands. The stage budget is 153 cycles, leaving 47.
+     - Doorbell-to-first-MAC measurement after sleep: test not written yet.
+   * - A depthwise mapping with 4 channels per cluster sends channels 0 to 3
+       of a pixel through one lane pair and 4 to 7 through another, so no
+       packer can write the whole word.
+     - high (hang or corruption)
+     - Each cluster that feeds post-processing must produce complete
+       aligned 8-channel groups for each pixel. The command processor
+       rejects other mappings with ``FIELD_OUTPUT_GROUP``.
+     - ``test-cmd`` (rule), ``test-top-faults`` (illegal descriptor),
+       ``test-top-random`` (random legal depthwise mappings).
+   * - In INT4 mode two multiplier halves share one activation. In a
+       depthwise layer the two filters belong to different channels, so the
+       product a[c] x w[c+1] was formed and a[c+1] x w[c+1] never was.
+     - high (wrong data)
+     - In an INT4 depthwise layer each multiplier takes its own channel's
+       nibble and the other half idles.
+     - ``test-pe``, ``test-top-random`` (depthwise layers with INT4
+       weights, with a cover point).
+   * - Two figures in the plan were wrong. Two 24-bit psums need a 48-bit
+       link, and the write round trip is 332 cycles, not 316.
+     - low
+     - Text corrected.
+     - None needed.
+   * - A store of descriptor n writes a tile to memory, and descriptor n+1
+       loads the same memory. The scoreboard tracks only buffer regions, so
+       the load can read memory before the store's writes have landed.
+     - high (silent corruption)
+     - A younger descriptor's load waits for an older unfinished store whose
+       memory range overlaps its own, until that store's last write
+       response.
+     - ``test-cmd`` (scoreboard). Top-level case: test not written yet.
+   * - In a multi-pass mapping the feeders start the next pass while a PE
+       still works on the current one. The PE takes next-pass activations as
+       current data, and next-pass weights overwrite the weights in use.
+     - high (wrong data)
+     - A pass parity bit in each tag. Next-pass activation flits wait in
+       the cluster switch until the target PE has switched pass. Next-pass
+       weights go into the free half of the weight scratchpad.
+     - ``test-pe``, ``test-top-random`` (multi-pass mappings).
+   * - A psum spilled in pass k is reloaded in pass k+1. The reload read of a
+       word can reach its bank before the spill write of that word, which
+       still waits at another port, and the stale psum is added.
+     - high (silent corruption)
+     - The spill writer counts, per spill stream and pass, the words the
+       buffer has accepted. The reload reader requests a word only after
+       the previous pass's write of it is counted. Spill and reload are not
+       built in this version and are rejected with ``FIELD_UNSUPPORTED``.
+     - Test not written yet (spill and reload not built).
+   * - The weight read is issued from the descriptor's first beat, before
+       the semaphore wait. When the semaphore guards weights written by
+       another agent, the old weights are read.
+     - high (wrong data)
+     - The ``sem_wait`` flag is in the first beat. When it is set, the weight
+       read waits until the wait succeeds.
+     - Test not written yet.
+   * - A padded layer runs on a buffer-resident input. Coordinates outside
+       the tensor read neighbouring words (the previous row's last pixel,
+       or words outside the region) instead of zeros.
+     - high (silent corruption)
+     - Feeders send zero flits without a buffer read for coordinates outside
+       the tensor. The DMA pads tile loads, and the feeders pad
+       buffer-resident inputs.
+     - ``test-noc`` (feeder), ``test-top-random`` (padded 3x3 layers).

@@ -1,0 +1,882 @@
+==============================
+Hutton-NPU block specification
+==============================
+
+Hutton-NPU is a row-stationary inference engine for signed INT8 activations
+and INT8 or INT4 weights. It has 256 processing elements (PEs) in 16 clusters,
+and each PE has two 8x8 multipliers that split into four 4x8 multipliers with
+INT4 weights, so the array issues 512 products a cycle (1,024 with INT4
+weights). A command processor walks a ring of layer descriptors in system
+memory. A DMA engine moves tiles, weights, descriptors and records over one
+128-bit AXI4 manager port, and the clusters compute each layer out of a
+128 KiB global buffer. You program the block through a 32-bit AXI4-Lite
+port and are told of progress through one interrupt line and a completion
+queue in memory.
+
+The ports, the register map and the byte layouts of the memory formats are
+given in the interface specification. This document describes what the
+block does with them.
+
+Design overview
+===============
+
+The block has one clock, ``clk``, and one reset, ``rst_n``. Both AXI ports
+and the array run on ``clk``, with a target of 425 MHz (2.353 ns). The
+reset is active low, asserted asynchronously and released through a
+two-stage synchronizer, so there is a single reset domain. Each cluster
+runs on its own gated copy of ``clk``, switched by the power manager. The
+other units run on the ungated clock.
+
+.. list-table:: Units
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Function
+   * - Registers
+     - AXI4-Lite register file, interrupt, 64-bit counters for cycles,
+       MAC-active lanes, stall cycles and buffer accesses.
+   * - Command processor
+     - Doorbell and four-entry job queue, descriptor fetch and validation,
+       unit configuration, hazard scoreboard, semaphores,
+       completion and fault records, abort and flush.
+   * - DMA
+     - AXI4 manager with 32 read and 16 write tags. Descriptor fetch, 4-D
+       strided tile loads with edge padding, tile stores, the weight
+       stream, semaphore reads and writes, record writes.
+   * - Global buffer
+     - 8 banks of 2,048 words of 64 bits, a crossbar from the requesters
+       to the banks with round-robin arbitration per bank, and a sleep
+       handshake per bank.
+   * - Weight path
+     - 8 KiB staging ring filled by the DMA and a parser that turns the
+       weight stream into tagged flits for the weight network.
+   * - Feeders
+     - Eight activation feeders, one at the west and one at the east edge
+       of each mesh row. Each walks a loop nest over the input region.
+   * - Mesh networks
+     - An activation network and a weight network, each a 4x4 mesh of
+       circuit-switched routers with one router beside each cluster.
+   * - Clusters
+     - 4x4 PEs, a sequencer with active and shadow configuration, the
+       all-to-all switch from the router's local ports to the PEs, the
+       PE column psum links and the cluster output stage.
+   * - Post-processing
+     - 32 lanes, two per cluster. Bias, scale, rounding shift, residual
+       add, saturation, activation and pooling, and one packer per cluster
+       row that writes whole words to the buffer.
+   * - Power manager
+     - One clock gate per cluster, idle detection, and bank sleep and wake.
+
+The mesh size is a parameter (``MESH_DIM``). The full build has a 4x4 mesh
+of clusters. The 2x2 build has four clusters, four feeders and eight
+post-processing lanes, and uses the same descriptor format with the 4x4
+indexing (see `Descriptors and jobs`_).
+
+Data formats
+============
+
+Activations are signed INT8 with zero point 0. Weights are signed INT8, or
+signed INT4 packed two to a byte with the lower filter index in the low
+nibble. Psums are 24-bit two's complement inside a cluster and 32-bit
+everywhere else. All 32-bit arithmetic wraps modulo 2^32.
+
+A tensor is stored as N, H, W, C with C padded up to a multiple of 8. One
+64-bit word holds channels 8g to 8g+7 of one pixel, with channel 8g+i in
+byte i. Memory and the global buffer use the same layout, and memory is
+little-endian. A tensor tile with ``cgroups = ceil(channels / 8)`` is stored
+densely in a buffer region, with pixel (y, x) and channel group g at word
+index ``(y * width + x) * cgroups + g``.
+
+Global buffer
+=============
+
+The buffer has 8 banks (``GB_BANKS``) of 2,048 rows (``GB_ROWS``), and each
+row is one 64-bit word. Each bank performs at most one access a cycle. A
+read returns its data 3 cycles (``GB_READ_LATENCY``) after the cycle in
+which the request was accepted, and each requester receives its read data in
+request order. Writes are whole words because the macros have no byte mask.
+
+Regions and the bank swizzle
+----------------------------
+
+Units address the buffer through a region and a word index. A region
+(``hn_region_t``) covers 2^k banks (``k = bank_log2``, 0 to 3) starting at
+``first_bank`` and the rows ``base_row`` to ``base_row + row_count - 1``.
+It holds ``row_count << k`` words. Word i of a region lies in::
+
+    bank = first_bank | (i[k-1:0] ^ i[2k-1:k])
+    row  = base_row + (i >> k)
+
+The XOR spreads the words of one channel group over all banks of the
+region, so a layer that reads one channel group at a time still uses all of
+its banks. The mapping stays one to one because the row carries the bits
+that were XORed in. With k = 0 all words are in ``first_bank``.
+
+A region is legal when ``first_bank`` is a multiple of 2^k, ``row_count``
+is at least 1 and ``base_row + row_count`` is at most 2,048. Two regions
+overlap when their bank sets intersect and their row ranges intersect.
+
+Requesters and arbitration
+--------------------------
+
+The crossbar has one port per requester, in the order below. Each bank
+grants one request a cycle among the ports that target it, in round-robin
+order. A request to a bank that is not awake waits until the bank is awake.
+
+.. list-table:: Buffer requester ports
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Port index
+     - Requester
+   * - 0, 1
+     - DMA tile load writes (a 128-bit beat carries two words)
+   * - 2, 3
+     - DMA tile store reads
+   * - 4
+     - Psum spill writer (tied off in this version)
+   * - 5
+     - Psum reload reader (tied off in this version)
+   * - 6 + f
+     - West feeder of mesh row f
+   * - 6 + MESH_DIM + f
+     - East feeder of mesh row f
+   * - 6 + 2*MESH_DIM + g
+     - Post-processing write port of cluster row g
+   * - 6 + 3*MESH_DIM + g
+     - Post-processing read port of cluster row g (parameters, residual)
+
+Descriptors and jobs
+====================
+
+Software writes 1 KiB descriptors into a ring in memory and then writes the
+new tail index to the ``DOORBELL`` register. Descriptor i of the ring is at
+``ring_base + (i mod ring_size) * 1024``, and ring indices count modulo
+2^16. Each accepted doorbell queues one job, which is the run of
+descriptors from the previous tail up to the new tail minus one. Four jobs
+can be queued (``JOB_QUEUE_DEPTH``).
+
+A doorbell whose tail equals the previous tail is ignored. A doorbell is
+refused when four jobs are queued or when ``T - previous tail`` (modulo
+2^16) exceeds ``ring_size``. A refused doorbell sets the sticky overflow
+error and raises the ``IRQ_OVERFLOW`` event, and later doorbells are
+refused until you write 1 to ``ERROR_CLEAR`` bit 0. Two jobs can therefore
+never merge into one. The command processor fetches descriptors only while
+``CTRL.enable`` is set.
+
+Each descriptor is one layer step over buffer-resident tiles: up to three
+tile loads (input, residual, parameters), the weight stream, the compute,
+and an optional tile store, each enabled by a flag. A layer that does not
+fit in the buffer is split by software into one descriptor per tile. A
+descriptor with ``compute = 0`` is a transfer-only step. Sections that a
+descriptor does not use must be zero.
+
+.. list-table:: Descriptor flags
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Flag
+     - Effect when set
+   * - ``sem_wait``
+     - Poll the semaphore wait address before the loads and the weight read.
+   * - ``sem_signal``
+     - Write the semaphore signal value after the store's last write response.
+   * - ``record``
+     - Write a completion record when this descriptor retires.
+   * - ``load_input``
+     - Perform the input tile load.
+   * - ``load_residual``
+     - Perform the residual tile load.
+   * - ``load_param``
+     - Perform the parameter tile load.
+   * - ``store``
+     - Perform the tile store after the compute.
+   * - ``compute``
+     - Run the layer.
+   * - ``weights``
+     - Read the weight stream into the weight path.
+   * - ``magic``
+     - Bits 31:24 must hold 0xA5.
+
+In a 2x2 build, clusters and routers (0,0), (0,1), (1,0) and (1,1) are used,
+at indices 0, 1, 4 and 5, and feeder programs 0, 1, 4 and 5. The other
+placement, route and feeder entries must be zero.
+
+Tile transfers
+==============
+
+A tile transfer (``hn_xfer_t``) moves a 4-D tile between memory and a
+buffer region. A load writes region words in order from word index 0::
+
+    for i3 in [0, count3):
+      for i2 in [-pad_before2, count2 + pad_after2):
+        for i1 in [-pad_before1, count1 + pad_after1):
+          if 0 <= i2 < count2 and 0 <= i1 < count1:
+            copy run_bytes bytes from address + i3*stride3 + i2*stride2 + i1*stride1
+          else:
+            write run_bytes / 8 zero words
+
+The padded words are produced by the DMA without a memory read. A store
+reads region words in order from index 0 and writes each run of
+``run_bytes / 8`` words to ``address + i3*stride3 + i2*stride2 +
+i1*stride1``, in the order i3, i2, i1, with no padding.
+
+A transfer is legal when ``address`` and ``run_bytes`` are multiples of 8,
+``run_bytes`` is at least 8, the counts are at least 1, the highest byte
+touched lies below 2^40, and its region is legal and holds at least the
+words transferred.
+
+Layer semantics
+===============
+
+The layer section gives the shape of the input tile held in the buffer
+(``in_height``, ``in_width``, ``in_channels``), the output shape before
+pooling (``out_channels``, ``out_height``, ``out_width``), the kind
+(``LAYER_CONV`` or ``LAYER_DEPTHWISE``), the filter size R x S
+(``filter_rows``, ``filter_cols``, each 1 to 3), the stride U (1 or 2), the
+top and left padding, ``int4``, the activation (none, ReLU, ReLU6 with
+``act_max``), the pooling (none, 2x2 max, 2x2 average, stride 2),
+``residual_enable``, and five regions (input, output, residual, parameters,
+spill). A fully connected layer is a 1x1 convolution of a 1x1 tile.
+Input coordinates start at ``-pad_top`` and ``-pad_left``, and any input
+outside the tile reads as 0.
+
+The result of a layer is defined by the following reference. The model and
+the tests check this. For a convolution::
+
+    acc[y][x][m] = sum over r < R, s < S, c < Cin of
+                   w[m][r][s][c] * in[y*U + r - pad_top][x*U + s - pad_left][c]
+
+For a depthwise layer (``out_channels = in_channels``)::
+
+    acc[y][x][c] = sum over r < R, s < S of
+                   w[c][r][s] * in[y*U + r - pad_top][x*U + s - pad_left][c]
+
+Accumulation wraps at 32 bits. Each output channel m then has a bias b, a
+scale k and a shift sh from the parameter region, and these steps are
+applied in order:
+
+1. ``t = acc + b``, with 32-bit wrap.
+2. ``p = t * k``, signed 32 x 32 to 64 bits.
+3. ``v = p`` when ``sh = 0``, otherwise ``v = (p + (1 << (sh - 1))) >>> sh``,
+   in 64-bit arithmetic.
+4. If ``residual_enable`` is set, add to v the residual tensor's INT8 value
+   at the same output position and channel.
+5. Saturate to [-128, 127].
+6. ReLU gives ``max(0, v)``. ReLU6 gives ``min(max(0, v), act_max)``.
+7. Pool 2x2 with stride 2, giving ``floor(out_height / 2)`` by
+   ``floor(out_width / 2)`` outputs. Max pooling takes the largest of the
+   four values. Average pooling gives ``(sum + 2) >>> 2``.
+8. Write the INT8 result. Channels at or above ``out_channels`` in the last
+   word of a pixel are written as 0.
+
+The residual tensor has the layout of the output tile before pooling. The
+output tile is written densely to the output region at word index
+``(row * out_w_eff + col) * out_cgroups + channel / 8``, where
+``out_w_eff`` is ``out_width``, or ``out_width / 2`` when pooled. In the
+long-row mapping of a 1x1 layer the output stage produces row 0 and column
+``y * out_width + x``, which gives the same index.
+
+The parameter region holds 16 words for each group of 8 output channels
+(see the interface specification). You load it with ``load_param`` like any
+other tile.
+
+Mapping
+=======
+
+The mapping section folds the layer onto the physical PEs. It gives:
+
+* ``filters`` P, the filters per PE in a convolution. In a depthwise layer
+  P is ``q * G`` and the field is ignored.
+* ``channels_per_flit`` q, 4 or 8. With 4, the PE takes the byte half of the
+  flit selected by its ``act_half`` identifier.
+* ``group_log2``, with G = 2^group_log2 channel groups accumulated locally
+  per tap.
+* ``fmaps`` n, which must be 1.
+* ``outputs_per_pass`` F and ``passes``.
+* ``chain_start_rows`` and ``chain_end_rows``, 4-bit masks of the PE rows
+  at which a vertical psum chain starts and ends.
+* ``cluster_enable`` (bit ``r*4 + c``), ``pe_row_enable`` and
+  ``pe_col_enable``. A disabled PE does nothing and switches layers at
+  once.
+* Nine identifier formulas, the match shifts and the per-pass steps.
+
+Identifier formulas
+-------------------
+
+Each cluster's placement gives the logical position (``lrow``, ``lcol``) of
+its PE (0,0). The PE at physical position (pr, pc) of the cluster has the
+logical position ``LR = lrow + pr`` and ``LC = lcol + pc``. A formula
+(``hn_formula_t``) turns that position into an identifier::
+
+    id = ((LR >> row_shift) & row_mask) * row_mult
+       + ((LC >> col_shift) & col_mask) * col_mult + offset
+
+The sum wraps at 16 bits, and tag comparisons use its low 8 bits. The
+formulas are ``act_row``, ``act_col``, ``act_half`` (bit 0 selects the
+high byte half), ``act_port`` (bit 0 selects which of the two activation
+local ports the PE listens to), ``w_row``, ``w_col``, ``out_ch``,
+``out_row`` and ``out_col``.
+
+A PE accepts an activation flit on its port when::
+
+    (tag.row_all or (tag.row >> act_row_match_shift) == act_row_id) and
+    (tag.col_all or (tag.col >> act_col_match_shift) == act_col_id)
+
+and the flit's layer parity and pass parity equal the PE's current ones.
+Weight flits match the same way with the ``w_`` identifiers and shifts. A
+weight flit of the next pass is also accepted, into the other weight half,
+when the PE double-buffers its weights and that half is free.
+
+The chain-end PE at (pr, pc) produces, in pass k and for output pixel x::
+
+    channel = out_ch  + k * out_ch_pass_step + f
+    row     = out_row + k * out_row_pass_step
+    col     = out_col + k * out_col_pass_step + x
+
+Placement
+---------
+
+The placement of a cluster gives ``lrow``, ``lcol``, the psum destination
+and two input flags. The destination is ``PSUM_DEST_POST`` (its own pair of
+post-processing lanes), ``PSUM_DEST_CHAIN`` (the cluster below),
+``PSUM_DEST_SPILL`` (the spill writer) or ``PSUM_DEST_NONE``. With
+``chain_in`` set, the output stage adds the 32-bit psum stream from the
+cluster above, and with ``reload_in`` set it adds the reload stream. In this
+version chaining, spill and reload are not built, and a placement that uses
+any of them is rejected with ``FIELD_UNSUPPORTED``.
+
+Feeder programs
+===============
+
+Feeder program r drives the west edge of mesh row r and program 4+r the
+east edge. A program with ``enable`` set walks this loop nest, innermost
+last::
+
+    for l3 < count3 (pass), l2 < count2 (row), l1 < count1 (column),
+        l0 < count0 (channel group):
+      x = x_start + l1 + l3 * x_pass_step
+      y = y_start + l2 + l3 * y_pass_step
+
+Coordinates and strides are signed 16-bit. When ``0 <= x < in_width`` and
+``0 <= y < in_height``, the feeder reads input-region word ``base +
+l0*stride0 + l1*stride1 + l2*stride2 + l3*stride3``. Otherwise it sends a
+zero word without a buffer read. Padding is thus applied in two places. The
+DMA pads tile loads, and the feeders pad inputs that are already resident in
+the buffer.
+
+Every flit carries a tag. Its row is ``tag_row_base`` plus the sum of the
+``l_k`` whose bit k is set in ``tag_row_select`` (8-bit wrap), and its
+column is formed likewise from ``tag_col_base`` and ``tag_col_select``.
+``row_all`` and ``col_all`` come from the program, ``pass_parity`` is bit 0
+of l3, ``layer_parity`` is the layer's, and ``last`` is set on the final
+flit of the program. Flits leave in loop order at up to one a cycle. A
+feeder issues a read only when it has room for the data.
+
+Route tables
+============
+
+Each router has four inputs (west, east, north, south) and six outputs
+(north, south, east, west and two local ports). The route table gives each
+output at most one input: ``ROUTE_NONE``, ``ROUTE_FROM_WEST``,
+``ROUTE_FROM_EAST``, ``ROUTE_FROM_NORTH`` or ``ROUTE_FROM_SOUTH``. An input
+selected by several outputs is multicast, and it advances only when all
+selecting outputs are ready. Row 0 is the north edge, and router (r, c)'s
+north output drives router (r-1, c)'s south input.
+
+A route table is legal only when all selections obey these rules:
+
+* The east output takes only the west input, and the west output only the
+  east input.
+* The north output takes the west, east or south input. The south output
+  takes the west, east or north input.
+* The local outputs take any input.
+* No output that would leave the mesh is used (north on row 0, south on the
+  last row, west on column 0, east on the last column).
+* No input without a source is selected. The north input of row 0 and the
+  south input of the last row have none. At column 0 the west input is the
+  west feeder of that row, and at the last column the east input is the east
+  feeder. In the weight network only the west input of router (0,0) has a
+  source, the weight path.
+* In the weight network ``local1`` is ``ROUTE_NONE``.
+* Each selector value is one of the five above.
+
+These rules make each route a tree in which a flit moves away from its
+source, so no route can form a cycle.
+
+Networks, flits and psums
+=========================
+
+Links carry one flit a cycle under ready/valid flow control, with one
+register stage per router hop. A flit (``hn_flit_t``) is 64 bits of data
+and a 21-bit tag.
+
+.. list-table:: Flit tag (``hn_tag_t``)
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``col``
+     - 7:0
+     - Column tag
+   * - ``row``
+     - 15:8
+     - Row tag
+   * - ``col_all``
+     - 16
+     - Match any column identifier
+   * - ``row_all``
+     - 17
+     - Match any row identifier
+   * - ``last``
+     - 18
+     - Last flit of the layer on this route
+   * - ``pass_parity``
+     - 19
+     - Bit 0 of the pass index
+   * - ``layer_parity``
+     - 20
+     - Parity of the layer
+
+The cluster switch delivers a flit on a local port to all PEs that
+listen on that port and whose identifiers match, and the flit moves only
+when all of them are ready.
+
+Inside a cluster, psums pass down each PE column as ``hn_pe_psum_t``: two
+24-bit values (bits 23:0 and 47:24), ``lane_valid`` (49:48),
+``end_marker`` (50) and ``layer_parity`` (51). The output stage sends
+``hn_psum_pair_t``: two 32-bit values (bits 31:0 and 63:32), ``channel`` of
+lane 0 (75:64, lane 1 is channel + 1), ``col`` (91:76), ``row`` (101:92),
+``lane_valid`` (103:102), ``end_marker`` (104) and ``layer_parity`` (105).
+
+Layer and pass parity
+=====================
+
+At most two layers are in the array at once, one draining and one
+starting. The command processor gives consecutive compute layers
+alternating layer parities, and each flit and psum carries its layer's
+parity. Each stage keeps an active configuration and a shadow for the next
+layer, and switches only when the end of its own layer has left it.
+
+* A router switches to its shadow table once all inputs used by its active
+  table have passed a flit with ``last`` set. Until then it holds flits whose
+  layer parity differs from the active one.
+* The cluster switch holds a flit whose layer parity differs from the
+  active parity of any PE on that port until all those PEs have switched.
+* A PE switches after its last product of the layer. It marks its last psum
+  pair with ``end_marker`` and takes its shadow configuration.
+* The end marker travels down the column links, through the output stage
+  and the post-processing lanes to the packer, and each of these switches
+  when the marker passes.
+
+Passes within a layer are kept apart the same way, by the pass parity bit.
+Activation flits of the next pass wait in the cluster switch until the
+target PE has switched to that pass. Weight flits of the next pass go into
+the free half of the weight scratchpad when the PE double-buffers its
+weights, and wait in the switch otherwise. Flits of two layers or two
+passes therefore do not mix, and a route change cannot redirect a draining
+psum.
+
+Weights
+=======
+
+The weight stream is a sequence of packets of 64-bit words (the layout is in
+the interface specification). Each packet is a header word followed by
+``words`` payload words. The parser turns each payload word into one flit
+with the header's tag, and the last payload word of a packet with
+``last_packet`` set carries ``last``. The stream is as long as the
+descriptor's weight stream length.
+
+A PE fills its weight half for a pass from byte 0, in arrival order. With
+``qw = q`` and ``Pp`` = P rounded up to 2 (INT8) or 4 (INT4), the weight of
+filter f, tap s, channel c of local group gi is at:
+
+* convolution: byte (INT8) or nibble (INT4) ``((gi*S + s)*qw + c)*Pp + f``
+* depthwise: byte or nibble ``(gi*S + s)*qw + c``, for channel ``gi*q + c``
+  and filter equal to the channel.
+
+Processing element
+==================
+
+Each PE holds, in flops, 16 activation bytes (a sliding window of S
+positions of ``q*G`` bytes), 96 weight bytes (two 48-byte halves when the
+weights of one pass fit in 48 bytes) and 16 psums of 24 bits.
+
+For each input position, starting at x = 0, a PE takes G flits (channel
+groups gi = 0 to G-1). Output pixel x uses positions ``x*U`` to
+``x*U + S - 1``. Per output pixel a PE performs ``P*q*G*S`` products in a
+convolution and ``q*G*S`` in a depthwise layer. In a convolution with INT8
+weights the two multipliers take filters f and f+1 against one shared
+activation, and with INT4 weights four lanes take filters f to f+3. In a
+depthwise layer the two multipliers take channels c and c+1 with their own
+activations. With INT4 weights in a depthwise layer each multiplier uses its
+own channel's nibble and the other half idles, so depthwise runs at the INT8
+rate.
+
+A zero activation holds the multiplier operand registers and skips the psum
+write, and the slot still counts as MAC-active. The PE reports the lanes
+issued a product each cycle (0 to 4). The pipeline is operand read,
+multiply and accumulate, with forwarding for back-to-back writes to one
+psum. When P is at most 8 the psums are double-buffered, so the drain of
+one pixel overlaps the accumulation of the next. After F outputs the pass
+ends, and after ``passes`` passes the layer ends.
+
+Each PE emits, for each output pixel, pairs (f, f+1) for f = 0, 2, up to
+P-1, with ``lane_valid[1] = 0`` when f+1 = P. A PE row that is not a chain
+start adds the pair arriving from the PE above, lane by lane, before passing
+it on.
+
+Psum network and post-processing
+================================
+
+The cluster output stage takes chain-end pairs in a fixed order: for each
+output pixel x, for each chain-end PE in ascending (pr, pc) order, its
+pairs. It widens them to 32 bits, adds the chain or reload pair when
+enabled (their coordinates must agree), tags them with layer parity, end
+marker, lane valid bits and output coordinates, and sends at most one pair a
+cycle to its active destination. The end marker rides on the last pair of
+the layer.
+
+Post-processing lanes 2k and 2k+1 take cluster k's pairs. Each lane performs
+the bias add, the scale multiply (three stages of 16x16 partial products),
+the rounding shift, the residual add, saturation, activation and pooling.
+Each lane pair keeps a double-buffered copy of the parameters of the aligned
+block of 16 output channels that its cluster produces in the current pass,
+filled from the parameter region through its cluster row's read port. The
+packer of each cluster row gathers complete 8-channel words and writes
+whole words through the row's write port. The post-processing unit reports
+the end of a layer once all clusters that send to it have delivered their
+end markers and all words of the layer are written.
+
+Psum spill and reload
+---------------------
+
+Spill and reload carry 32-bit psums through the buffer across channel passes.
+They are not built in this version, but the ordering rule is fixed. The
+spill writer counts, per spill stream and pass, the words the buffer has
+accepted. The reload reader requests a word only after the previous pass's
+write of that word has been counted. Without the count a reload could read a
+word whose spill write is still waiting at another bank port.
+
+Command processor
+=================
+
+Phases and ordering
+-------------------
+
+A descriptor moves through these phases: fetch, validate, semaphore wait
+(if ``sem_wait``), load (input, residual and parameter transfers, each if
+its flag is set), feed (if ``compute``), drain, store (if ``store``),
+semaphore signal (if ``sem_signal``) and retire. Up to four descriptors are
+in flight, each in a different phase, and they retire in order.
+
+The layer configuration of each unit is written into its shadow as soon as
+the unit has taken the previous shadow. The feed phase of layer n+1 starts
+when the feeders finish layer n, while layer n still drains through the
+PEs and post-processing.
+
+The weight stream read is issued as soon as beat 0 of the descriptor has
+arrived, before validation ends, because reads have no side effects. When
+the ``sem_wait`` flag (also in beat 0) is set, the weight read waits until
+the semaphore wait succeeds, so that weights guarded by the semaphore are
+not read early. If the descriptor turns out to be illegal the weight data
+is dropped.
+
+Only the oldest descriptor writes memory, so stores, semaphore writes and
+records leave in descriptor order. A job's first descriptor starts its loads
+only after the previous job's last descriptor has retired, so a fault or
+abort cannot involve a second job.
+
+Validation
+----------
+
+The command processor checks each descriptor before any of its phases
+that have effects. A descriptor that breaks a rule is faulted with
+``FAULT_ILLEGAL_DESC`` and the field identifier below in the record's detail
+word. When a descriptor breaks several rules, the record names one of them.
+
+.. list-table:: Legality rules
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Field identifier
+     - Value
+     - Rule
+   * - ``FIELD_MAGIC``
+     - 1
+     - Flags bits 31:24 hold 0xA5.
+   * - ``FIELD_WEIGHT_STREAM``
+     - 2
+     - With ``weights`` set, the stream address is 16-byte aligned, the
+       length is a nonzero multiple of 16, and the stream lies below 2^40.
+   * - ``FIELD_SEMAPHORE``
+     - 3
+     - Each semaphore address in use is 4-byte aligned and below 2^40.
+   * - ``FIELD_XFER_INPUT``
+     - 4
+     - The input load, when enabled, is a legal tile transfer.
+   * - ``FIELD_XFER_RESIDUAL``
+     - 5
+     - The residual load, when enabled, is a legal tile transfer.
+   * - ``FIELD_XFER_PARAM``
+     - 6
+     - The parameter load, when enabled, is a legal tile transfer.
+   * - ``FIELD_XFER_STORE``
+     - 7
+     - The store, when enabled, is a legal tile transfer.
+   * - ``FIELD_LAYER_SHAPE``
+     - 8
+     - Kind, activation and pooling modes are defined values. R and S are 1
+       to 3, U is 1 or 2, ``int4`` is 0 or 1, and a depthwise layer has
+       ``out_channels = in_channels``.
+   * - ``FIELD_REGION``
+     - 9
+     - Each region the layer uses is legal and holds its tile: the input
+       region ``in_height * in_width * in_cgroups`` words, the output
+       region the output tile, the residual region the output tile before
+       pooling, and the parameter region 16 words per output group.
+   * - ``FIELD_SCRATCHPAD``
+     - 10
+     - The activation window (S positions of ``q*G`` bytes) fits in 16
+       bytes, the weights of one pass fit in 96 bytes, and the psums of one
+       pixel (P) fit in 16 entries.
+   * - ``FIELD_RUN_LIMIT``
+     - 11
+     - No psum sums more than 511 products with INT8 weights or 8,191 with
+       INT4 weights before it leaves the cluster. The count is the products
+       per psum per PE (``q*G*S`` in a convolution, S in a depthwise layer)
+       times the PE rows of its chain.
+   * - ``FIELD_ROUTE``
+     - 12
+     - Both route tables obey the route rules above.
+   * - ``FIELD_CHANNEL_BLOCK``
+     - 13
+     - In each pass, the output channels of each cluster lie in one aligned
+       block of 16 channels.
+   * - ``FIELD_OUTPUT_GROUP``
+     - 14
+     - Each cluster that sends to post-processing produces complete aligned
+       groups of 8 channels for each pixel.
+   * - ``FIELD_POOL_WINDOW``
+     - 15
+     - In a pooled layer both rows of each 2x2 window come from one cluster.
+   * - ``FIELD_FEEDER``
+     - 16
+     - Each enabled feeder exists in the build, has nonzero counts, and
+       reads only words inside the input region.
+   * - ``FIELD_UNSUPPORTED``
+     - 17
+     - ``fmaps`` is 1, q is 4 or 8, and no placement uses chaining, spill or
+       reload.
+
+The 24-bit run limits follow from the largest product magnitude:
+511 x 128 x 128 and 8,191 x 8 x 128 both stay below 2^23.
+
+Hazard scoreboard
+-----------------
+
+The scoreboard holds the buffer read and write regions of each in-flight
+phase. A phase starts only when none of its read regions overlaps an
+unfinished write of an older phase, and none of its write regions overlaps
+an unfinished read or write of an older phase. Each region is released by
+its own last access:
+
+.. list-table:: Region releases
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Region
+     - Released when
+   * - Load writes
+     - The last beat of the load has landed in the buffer.
+   * - Compute output writes, residual and parameter reads
+     - Post-processing reports the end of the layer.
+   * - Compute input reads
+     - The feeders have read their last word.
+   * - Store reads
+     - The store has read its last buffer word.
+
+No layer reads a tile before its producer's writes are complete, and no
+write lands in a region that a draining layer still reads. The next layer's
+loads may overwrite the input of a layer that is still draining.
+
+The scoreboard also orders memory. A load of a younger descriptor whose
+memory range overlaps the memory range of an unfinished store of an older
+descriptor waits for that store's last write response. A layer chain that
+passes a tile through memory thus reads the stored data and not what was
+there before.
+
+Semaphores
+----------
+
+A semaphore wait reads the 32-bit word at the wait address every 64 cycles
+(``SEM_POLL_INTERVAL``) until it equals the wait value. A semaphore signal
+writes the signal value to the signal address after the store's last write
+response, or at the end of the descriptor when there is no store.
+
+Completion records
+------------------
+
+Records are 32 bytes and go to ``cq_base + (cq_tail mod cq_size) * 32``.
+The completion queue is full when ``cq_tail - cq_head = cq_size``, and the
+command processor then waits until you advance ``CQ_HEAD``. A completion
+record is written after the last descriptor of a job retires, and after
+any descriptor with ``record`` set. Its ``job`` is the job sequence number
+(0 for the first job after reset), ``ring_index`` the descriptor's ring
+index, ``descriptors`` the number retired in this job so far, and
+``timestamp`` the clock cycles since reset. When the record's write
+response is OKAY the ``IRQ_COMPLETION`` event is raised (``IRQ_FAULT`` for a
+fault record). A record write that fails sets the sticky record error and
+raises ``IRQ_RECORD_ERROR``.
+
+Faults and abort
+----------------
+
+.. list-table:: Fault codes
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Code
+     - Value
+     - Cause and detail
+   * - ``FAULT_READ_SLVERR``
+     - 1
+     - SLVERR on a read. Detail holds the burst address bits 31:0 and
+       ``detail_hi`` bits 39:32.
+   * - ``FAULT_READ_DECERR``
+     - 2
+     - DECERR on a read, detail as above.
+   * - ``FAULT_WRITE_SLVERR``
+     - 3
+     - SLVERR on a write, detail as above.
+   * - ``FAULT_WRITE_DECERR``
+     - 4
+     - DECERR on a write, detail as above.
+   * - ``FAULT_ILLEGAL_DESC``
+     - 5
+     - The descriptor broke a legality rule. Detail holds the field
+       identifier.
+   * - ``FAULT_ABORT``
+     - 6
+     - 1 was written to ``ABORT``. Detail is 0.
+
+A fault is charged to the descriptor that issued the failing request.
+Issue stops at that descriptor, and the older descriptors finish and
+retire. The command processor then drains the block without a reset:
+
+1. It stops the feeders and the weight parser.
+2. It asserts the flush for 32 cycles (``FLUSH_CYCLES``). Each unit
+   downstream of the command processor drops its flits, psums, buffered
+   beats and pending requests, and clears its active and shadow
+   configuration and its layer parity. All cluster clocks run during the
+   flush.
+3. The DMA drains the outstanding read beats of the faulted and younger
+   descriptors and discards them, and completes the issued write bursts of
+   those descriptors with WSTRB = 0.
+4. The scoreboard is cleared and the fault record is written.
+5. The ring head moves past the faulted job, and the next queued job starts.
+   It reissues any weight read of its own that the flush dropped.
+
+Writing 1 to ``ABORT`` raises a fault for the oldest unretired job, charged
+to its oldest unretired descriptor. The abort applies to the job that is
+oldest in the cycle in which the write is seen. If that job retires in the
+same cycle, the abort applies to the next job if there is one and is
+ignored otherwise. An abort with no active job is ignored.
+
+Power
+=====
+
+A cluster clock runs while any of these holds, and for 16 idle cycles after
+the last of them:
+
+* An unretired, validated layer includes the cluster and has not drained
+  there.
+* The cluster reports itself busy.
+* A valid is waiting at one of its activation, weight, chain or reload
+  inputs, or a configuration is offered to it.
+* The flush is asserted.
+
+A gated cluster neither accepts nor offers anything, because each
+handshake that crosses its boundary is gated by its clock enable. A doorbell
+wakes all clusters and banks, because what the first descriptor needs is
+not known until it arrives. The idle rule gates the unused ones again.
+
+A bank sleeps after 16 idle cycles in which no in-flight region uses it and
+no request targets it. The buffer does not let an access reach a sleeping
+macro, and a request to a bank that is not awake waits. Buffer contents
+survive sleep. When the block is idle all clusters are gated and all banks
+sleep. ``POWER_STATUS`` shows the clock-on bit of each cluster and the
+awake bit of each bank.
+
+Reset
+=====
+
+A reset of the single domain resets the whole block. While ``rst_n`` is
+low, and until the synchronized reset is released two clock edges after
+``rst_n`` rises, no port accepts a transfer. The AXI4-Lite ready signals
+are low and the AXI4 manager drives no valid. Because in-flight AXI
+transfers are abandoned, the memory interconnect must be reset with the
+block.
+
+A reset returns the registers to their reset values, empties the job queue,
+clears the sticky errors, the interrupt status and the counters, restarts
+the job sequence number and the record timestamp at 0, and returns the ring
+and completion queue indices to 0. All flits, psums, configurations and
+outstanding requests are dropped. The global buffer contents are not defined
+after a reset. The first AXI4-Lite transfer after reset is accepted
+normally.
+
+Performance targets
+===================
+
+The block must meet the targets below. MAC-active is the sum over cycles of
+the multiplier lanes issued a product, as a fraction of 512 a cycle (1,024
+with INT4 weights), over the whole layer from its first descriptor's first
+flit to its last descriptor's last output word, with weights streaming from
+memory. The ``MAC_ACTIVE`` counter gives the sum.
+
+.. list-table:: Performance targets
+   :header-rows: 1
+   :widths: 28 12 40 20
+
+   * - Figure
+     - Target
+     - How it is measured
+     - Make target and status
+   * - MAC-active, pointwise 28x28, 64 to 128 channels, INT8
+     - at least 75%
+     - Input resident in the buffer. The output leaves in row tiles of at
+       most 11 rows, ping-ponged between two regions and stored while the
+       next tile computes. Next-pass weights preload, using at most 48 bytes
+       of each weight scratchpad per pass. The layer has 6,422,528 products
+       (12,544 cycles at full rate), so it must finish in 16,725 cycles.
+     - ``make test`` (``test-top-pointwise-perf``), not yet measured
+   * - MAC-active, depthwise 28x28x64, 3x3, INT8
+     - at least 40%
+     - Tensors resident in the buffer. The layer has 451,584 products (882
+       cycles at full rate), so it must finish in 2,205 cycles.
+     - not yet measured, no test yet
+   * - Buffer accesses per MAC, 14x14, 64 to 64, 3x3
+     - at most 0.1
+     - ``GB_ACCESS`` over the layer's products (7,225,344), so at most
+       722,534 accesses. Weights do not pass through the buffer.
+     - not yet measured, no test yet
+   * - Doorbell to first MAC
+     - at most 200 cycles
+     - From the cycle the doorbell write is accepted to the first cycle with a
+       lane active, after sleep, with the first input resident and a memory
+       model of 64-cycle read latency.
+     - not yet measured, no test yet
+   * - Cluster clock enables low after the last completion record
+     - within 64 cycles
+     - From the write response of the job's last record to the cycle in which
+       all cluster clock enables are low.
+     - not yet measured, no test yet
+   * - Clock
+     - 425 MHz
+     - Setup and hold at the slow and fast ASAP7 corners after synthesis and
+       layout.
+     - ``make synth`` (full array) and ``make pnr`` (2x2 build), not yet run
