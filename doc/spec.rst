@@ -464,8 +464,14 @@ layer, and switches only when the end of its own layer has left it.
 * A router switches to its shadow table once all inputs used by its active
   table have passed a flit with ``last`` set. Until then it holds flits whose
   layer parity differs from the active one.
-* The cluster switch holds a flit whose layer parity differs from the
-  active parity of any PE on that port until all those PEs have switched.
+* A cluster holds at most two layers, the older one in its active
+  configuration and the newer one in its shadow. The cluster switch holds a
+  flit of the newer layer while any PE on that port is still on the older
+  layer. A flit of the older layer goes to the matching PEs that are still on
+  that layer, and PEs that have already finished it are passed over. Holding
+  the flit until every PE reaches its layer would deadlock as soon as one PE
+  finishes its share of a layer early, which the layer-change model in
+  ``model/`` shows.
 * A PE switches after its last product of the layer. It marks its last psum
   pair with ``end_marker`` and takes its shadow configuration.
 * The end marker travels down the column links, through the output stage
