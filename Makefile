@@ -1,6 +1,7 @@
 # Hutton-NPU build
 #
 # Targets: lint, test, elab, model, format-check, clean.
+# Release targets, outside CI: synth, pnr, equiv, gate-sim.
 # Tool versions and the tool that runs each step are listed in tools/README.rst.
 
 SHELL := bash
@@ -25,6 +26,22 @@ HN_TOP := hn_top
 HN_FILES := rtl/hn.f
 HN_SVA_FILES := rtl/hn_sva.f
 MESH_DIMS := 4 2
+
+# Synthesis of the full build, and layout of the reduced build from one config and SDC
+SYNTH_SDC := syn/hn_top.sdc
+SYNTH_DIR ?= $(BUILD_DIR)/synth
+SYNTH_TOP ?= $(HN_TOP)
+SYNTH_PARAMS ?= MESH_DIM=4
+SYNTH_FILE_LISTS ?= $(HN_FILES)
+PNR_CONFIG := syn/config.mk
+PNR_REPORT := syn/pnr_report.tcl
+PNR_DIR ?= $(BUILD_DIR)/pnr
+PNR_TOP ?= $(HN_TOP)
+PNR_PARAMS ?= MESH_DIM=2
+PNR_FILE_LISTS ?= $(HN_FILES)
+PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
+PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/$(PNR_TOP)_2x2/base
+PNR_REPORTS := $(PNR_DIR)/flow/reports/asap7/$(PNR_TOP)_2x2/base
 
 # Library units that are linted and elaborated on their own
 LIB_FILES := rtl/common/common.f rtl/mem/mem.f
@@ -84,10 +101,12 @@ TEST_TARGETS :=
 -include $(wildcard dv/unit/*/unit.mk) dv/top/top.mk
 
 .PHONY: help tools-check lint lint-lib lint-top elab elab-lib elab-top test model format-check clean
+.PHONY: synth pnr equiv gate-sim
 
 help:
 	@echo "Targets: lint test elab model format-check clean"
 	@echo "Also: lint-lib lint-top elab-lib elab-top, and one test-* target per test"
+	@echo "Release: synth pnr equiv gate-sim"
 
 # Tools that no package registry serves must already be installed
 tools-check:
@@ -186,6 +205,32 @@ format-check:
 		$(VERIBLE_FORMAT) --verify $$file >/dev/null 2>&1 || { echo "format-check: $$file"; bad=1; }; \
 	done; \
 	test $$bad -eq 0
+
+# Synthesis of the full build, timed at the slow corner
+synth:
+	@$(SYNTH_CHECK)
+	@$(call need_files,$(SYNTH_FILE_LISTS) $(SYNTH_SDC) $(SYNTH_SCRIPT) $(SYNTH_LIBS),synth)
+	@echo "synth: $(SYNTH_TOP) $(SYNTH_PARAMS)"
+	$(call synth_run,$(SYNTH_TOP),$(SYNTH_PARAMS),$(SYNTH_FILE_LISTS),$(SYNTH_DIR))
+	@cat $(SYNTH_DIR)/summary.txt
+	@awk '$$1 == "worst_setup_slack_ps" && $$2 < 0 { exit 1 }' $(SYNTH_DIR)/summary.txt \
+		|| { echo "synth: negative setup slack, paths in $(SYNTH_DIR)/setup_paths.rpt"; exit 1; }
+
+# Layout of the reduced build to routing at both corners, then the sign-off report
+pnr:
+	@$(SYNTH_CHECK)
+	@$(PNR_CHECK)
+	@$(call need_files,$(PNR_FILE_LISTS) $(SYNTH_SDC) $(PNR_CONFIG) $(PNR_REPORT),pnr)
+	@echo "pnr: synthesis of $(PNR_TOP) $(PNR_PARAMS)"
+	$(call synth_run,$(PNR_TOP),$(PNR_PARAMS),$(PNR_FILE_LISTS),$(PNR_DIR)/synth)
+	@cat $(PNR_DIR)/synth/summary.txt
+	@echo "pnr: layout of $(PNR_TOP) to routing, log in $(PNR_DIR)/flow.log"
+	$(call pnr_flow,$(PNR_CONFIG),$(PNR_DIR)/flow,$(PNR_TOP),$(PNR_NETLIST),route) \
+		> $(abspath $(PNR_DIR))/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/flow.log; echo "pnr: layout failed"; exit 1; }
+	@echo "pnr: sign-off report"
+	$(call pnr_flow,$(PNR_CONFIG),$(PNR_DIR)/flow,$(PNR_TOP),$(PNR_NETLIST),run RUN_SCRIPT=$(abspath $(PNR_REPORT))) \
+		> $(abspath $(PNR_DIR))/report.log 2>&1 || { tail -n 40 $(PNR_DIR)/report.log; echo "pnr: sign-off failed"; exit 1; }
+	@cat $(PNR_REPORTS)/hn_signoff.txt
 
 clean:
 	rm -rf $(BUILD_DIR)
