@@ -37,3 +37,45 @@ sim-poppy:
 	@mkdir -p $(POPPY_BUILD_DIR)
 	$(POPPY) sim $(POPPY_FLAGS) --top $(POPPY_TOP) $(POPPY_FILES) \
 		2>&1 | tee $(POPPY_BUILD_DIR)/$(POPPY_TOP).log
+
+# Cell libraries of the slow corner, standard cells first because the first library sets the time
+# unit, then the macros
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CELL_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+	AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+	SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(SYNTH_MACROS)))
+SYNTH_LIBS := $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+
+# The layout platform bars these cells, so synthesis does too
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Synthesis script, run on one build: $(call synth_run,TOP,PARAMS,FILE_LISTS,OUT_DIR)
+# The clock gate wrapper takes the platform's gate cell in synthesis.
+SYNTH_SCRIPT := tools/synth.tcl
+SYNTH_DEFINES := HN_SYNTH_ASAP7_ICG
+SYNTH_THREADS ?= $(NPROC)
+SYNTH_PATHS ?= 20
+SYNTH_RESET := rst_n
+SYNTH_CHECK = $(call tool_require,$(GATESYN),synth)
+define synth_run
+	@mkdir -p $(4)
+	@HN_SYNTH_TOP='$(1)' HN_SYNTH_PARAMS='$(2)' HN_SYNTH_FILE_LISTS='$(3)' HN_SYNTH_OUT='$(4)' \
+	HN_SYNTH_LIBS='$(SYNTH_LIBS)' HN_SYNTH_DONT_USE='$(SYNTH_DONT_USE)' HN_SYNTH_SDC='$(SYNTH_SDC)' \
+	HN_SYNTH_DEFINES='$(SYNTH_DEFINES)' HN_SYNTH_THREADS='$(SYNTH_THREADS)' HN_SYNTH_PATHS='$(SYNTH_PATHS)' HN_SYNTH_RESET='$(SYNTH_RESET)' \
+	$(GATESYN) --run-record $(4)/run.json $(SYNTH_SCRIPT) > $(4)/synth.log 2>&1 \
+		|| { tail -n 40 $(4)/synth.log; echo "synth: $(1) failed, log in $(4)/synth.log"; exit 1; }
+endef
+
+# Layout: the stock flow runs with laypnr as its OpenROAD and takes the synthesized netlist.
+# $(call pnr_flow,CONFIG,WORK_DIR,TOP,NETLIST,TARGETS)
+PNR_CHECK = $(call tool_require,$(LAYPNR),pnr); test -f $(FLOW_HOME)/Makefile \
+	|| { echo "pnr: no flow at $(FLOW_HOME)"; exit 1; }
+PNR_EXE = $(shell command -v $(LAYPNR))
+define pnr_flow
+	@mkdir -p $(2)
+	@cd $(2) && env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES -u MAKELEVEL \
+		make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+		PNR_TOP=$(3) PNR_NETLIST=$(abspath $(4)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NPROC) $(5)
+endef
