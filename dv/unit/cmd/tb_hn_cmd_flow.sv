@@ -1,0 +1,573 @@
+// Command processor flow testbench
+
+module tb_hn_cmd_flow;
+
+  import hn_pkg::*;
+
+  localparam int MeshDim = 4;
+  localparam int Clusters = MeshDim * MeshDim;
+  localparam longint CycleLimit = 60000;
+  localparam longint RingBase = 64'h1_0000;
+  localparam longint CqBase = 64'h8_0000;
+  longint Latency = 20;
+  longint doorbell_cycle;
+  longint handover_cycle;
+  longint weights_cycle;
+
+  logic clk;
+  logic rst_n;
+
+  hn_ring_cfg_t ring_cfg;
+  logic doorbell_valid;
+  logic [RING_INDEX_W-1:0] doorbell_tail;
+  logic abort;
+  logic clear_overflow;
+  logic clear_record_error;
+  hn_cmd_status_t status;
+  logic [IRQ_CAUSES-1:0] irq_event;
+  logic layer_active;
+  logic read_valid;
+  logic read_ready;
+  hn_dma_read_cmd_t read_cmd;
+  logic write_valid;
+  logic write_ready;
+  hn_dma_write_cmd_t write_cmd;
+  logic read_done_valid;
+  hn_dma_rsp_t read_done;
+  logic write_done_valid;
+  hn_dma_rsp_t write_done;
+  logic desc_valid;
+  hn_desc_beat_t desc_beat;
+  logic sem_valid;
+  logic [31:0] sem_value;
+  logic cancel_valid;
+  hn_seq_t cancel_seq;
+  logic dma_idle;
+  logic [Clusters-1:0] cluster_cfg_valid;
+  logic [Clusters-1:0] cluster_cfg_ready;
+  hn_cluster_cfg_t [Clusters-1:0] cluster_cfg;
+  logic act_cfg_valid;
+  logic act_cfg_ready;
+  hn_mesh_cfg_t act_cfg;
+  logic weight_cfg_valid;
+  logic weight_cfg_ready;
+  hn_mesh_cfg_t weight_cfg;
+  logic feeder_cfg_valid;
+  logic feeder_cfg_ready;
+  hn_feeder_cfg_t feeder_cfg;
+  logic wpath_cfg_valid;
+  logic wpath_cfg_ready;
+  hn_wpath_cfg_t wpath_cfg;
+  logic post_cfg_valid;
+  logic post_cfg_ready;
+  hn_post_cfg_t post_cfg;
+  logic feeder_done;
+  logic wpath_done;
+  logic post_done;
+  logic sources_stop;
+  logic flush;
+  logic [Clusters-1:0] cluster_hold;
+  logic [GB_BANKS-1:0] bank_hold;
+  logic wake;
+
+  hn_cmd #(
+      .MESH_DIM(MeshDim)
+  ) u_dut (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .regs_cmd_ring_cfg          (ring_cfg),
+      .regs_cmd_doorbell_valid    (doorbell_valid),
+      .regs_cmd_doorbell_tail     (doorbell_tail),
+      .regs_cmd_abort             (abort),
+      .regs_cmd_clear_overflow    (clear_overflow),
+      .regs_cmd_clear_record_error(clear_record_error),
+      .cmd_regs_status            (status),
+      .cmd_regs_irq_event         (irq_event),
+      .cmd_regs_layer_active      (layer_active),
+      .cmd_dma_read_valid         (read_valid),
+      .dma_cmd_read_ready         (read_ready),
+      .cmd_dma_read_cmd           (read_cmd),
+      .cmd_dma_write_valid        (write_valid),
+      .dma_cmd_write_ready        (write_ready),
+      .cmd_dma_write_cmd          (write_cmd),
+      .dma_cmd_read_done_valid    (read_done_valid),
+      .dma_cmd_read_done          (read_done),
+      .dma_cmd_write_done_valid   (write_done_valid),
+      .dma_cmd_write_done         (write_done),
+      .dma_cmd_desc_valid         (desc_valid),
+      .dma_cmd_desc_beat          (desc_beat),
+      .dma_cmd_sem_valid          (sem_valid),
+      .dma_cmd_sem_value          (sem_value),
+      .cmd_dma_cancel_valid       (cancel_valid),
+      .cmd_dma_cancel_seq         (cancel_seq),
+      .dma_cmd_idle               (dma_idle),
+      .cmd_cluster_cfg_valid      (cluster_cfg_valid),
+      .cluster_cmd_cfg_ready      (cluster_cfg_ready),
+      .cmd_cluster_cfg            (cluster_cfg),
+      .cmd_act_mesh_cfg_valid     (act_cfg_valid),
+      .act_mesh_cmd_cfg_ready     (act_cfg_ready),
+      .cmd_act_mesh_cfg           (act_cfg),
+      .cmd_weight_mesh_cfg_valid  (weight_cfg_valid),
+      .weight_mesh_cmd_cfg_ready  (weight_cfg_ready),
+      .cmd_weight_mesh_cfg        (weight_cfg),
+      .cmd_feeder_cfg_valid       (feeder_cfg_valid),
+      .feeder_cmd_cfg_ready       (feeder_cfg_ready),
+      .cmd_feeder_cfg             (feeder_cfg),
+      .cmd_wpath_cfg_valid        (wpath_cfg_valid),
+      .wpath_cmd_cfg_ready        (wpath_cfg_ready),
+      .cmd_wpath_cfg              (wpath_cfg),
+      .cmd_post_cfg_valid         (post_cfg_valid),
+      .post_cmd_cfg_ready         (post_cfg_ready),
+      .cmd_post_cfg               (post_cfg),
+      .feeder_cmd_done            (feeder_done),
+      .wpath_cmd_done             (wpath_done),
+      .post_cmd_done              (post_done),
+      .cmd_sources_stop           (sources_stop),
+      .cmd_flush                  (flush),
+      .cmd_power_cluster_hold     (cluster_hold),
+      .cmd_power_bank_hold        (bank_hold),
+      .cmd_power_wake             (wake)
+  );
+
+  // Memory of 16-byte beats
+  logic [127:0] memory[longint];
+  longint error_address;
+
+  function automatic logic [127:0] beat_at(longint address);
+    longint key;
+    key = address >> 4;
+    return memory.exists(key) ? memory[key] : '0;
+  endfunction
+
+  // Descriptor builder
+  typedef logic [DESC_BYTES*8-1:0] desc_bits_t;
+
+  function automatic hn_region_t region(int first_bank, int bank_log2, int base_row, int rows);
+    hn_region_t result;
+    result = '0;
+    result.first_bank = 3'(first_bank);
+    result.bank_log2 = 2'(bank_log2);
+    result.base_row = 11'(base_row);
+    result.row_count = 12'(rows);
+    return result;
+  endfunction
+
+  function automatic hn_xfer_t xfer(longint address, hn_region_t target, int run_bytes, int count1,
+                                    int count2);
+    hn_xfer_t result;
+    result = '0;
+    result.address = 64'(address);
+    result.region = target;
+    result.run_bytes = 16'(run_bytes);
+    result.count1 = 16'(count1);
+    result.count2 = 16'(count2);
+    result.count3 = 16'd1;
+    result.stride1 = 32'(run_bytes);
+    result.stride2 = 32'(run_bytes * count1);
+    return result;
+  endfunction
+
+  function automatic desc_bits_t compute_desc(bit record, bit good_magic, longint input_address,
+                                              bit bad_feeder = 0);
+    desc_bits_t bits;
+    hn_desc_flags_t flags;
+    hn_layer_t layer;
+    hn_mapping_t mapping;
+    hn_feeder_prog_t feeder;
+    hn_route_t route;
+    bits = '0;
+    flags = '0;
+    flags.magic = good_magic ? DESC_MAGIC : 8'h5A;
+    flags.compute = 1'b1;
+    flags.weights = 1'b1;
+    flags.load_input = 1'b1;
+    flags.load_param = 1'b1;
+    flags.store = 1'b1;
+    flags.record = record;
+    bits[DESC_OFF_WEIGHT_ADDR*8+:64] = 64'h4_0000;
+    bits[DESC_OFF_WEIGHT_BYTES*8+:32] = 32'd256;
+    bits[DESC_OFF_FLAGS*8+:32] = flags;
+    bits[DESC_OFF_XFER_INPUT*8+:DESC_XFER_BYTES*8] =
+        xfer(input_address, region(0, 3, 0, 16), 64, 4, 4);
+    bits[DESC_OFF_XFER_PARAM*8+:DESC_XFER_BYTES*8] =
+        xfer(64'h6_0000, region(0, 3, 100, 4), 128, 1, 1);
+    bits[DESC_OFF_XFER_STORE*8+:DESC_XFER_BYTES*8] =
+        xfer(64'h7_0000, region(0, 3, 200, 16), 64, 4, 4);
+    layer = '0;
+    layer.in_height = 16'd4;
+    layer.in_width = 16'd4;
+    layer.in_channels = 16'd8;
+    layer.out_channels = 16'd8;
+    layer.out_height = 16'd4;
+    layer.out_width = 16'd4;
+    layer.kind = LAYER_CONV;
+    layer.filter_rows = 8'd1;
+    layer.filter_cols = 8'd1;
+    layer.stride = 8'd1;
+    layer.input_region = region(0, 3, 0, 16);
+    layer.output_region = region(0, 3, 200, 16);
+    layer.param_region = region(0, 3, 100, 4);
+    bits[DESC_OFF_LAYER*8+:$bits(hn_layer_t)] = layer;
+    mapping = '0;
+    mapping.filters = 8'd8;
+    mapping.channels_per_flit = 8'd8;
+    mapping.fmaps = 8'd1;
+    mapping.outputs_per_pass = 16'd4;
+    mapping.passes = 16'd1;
+    mapping.chain_start_rows = 8'd1;
+    mapping.chain_end_rows = 8'd1;
+    mapping.cluster_enable = 16'h0001;
+    mapping.pe_row_enable = 8'd1;
+    mapping.pe_col_enable = 8'd1;
+    bits[DESC_OFF_MAPPING*8+:$bits(hn_mapping_t)] = mapping;
+    feeder = '0;
+    feeder.enable = 1'b1;
+    feeder.count0 = bad_feeder ? 16'd0 : 16'd1;
+    feeder.count1 = 16'd4;
+    feeder.count2 = 16'd4;
+    feeder.count3 = 16'd1;
+    bits[DESC_OFF_FEEDERS*8+:$bits(hn_feeder_prog_t)] = feeder;
+    route = '0;
+    route.local0 = ROUTE_FROM_WEST;
+    bits[DESC_OFF_ACT_ROUTES*8+:32] = route;
+    bits[DESC_OFF_WEIGHT_ROUTES*8+:32] = route;
+    return bits;
+  endfunction
+
+  function automatic desc_bits_t store_desc(bit record);
+    desc_bits_t bits;
+    hn_desc_flags_t flags;
+    bits = '0;
+    flags = '0;
+    flags.magic = DESC_MAGIC;
+    flags.store = 1'b1;
+    flags.record = record;
+    bits[DESC_OFF_FLAGS*8+:32] = flags;
+    bits[DESC_OFF_XFER_STORE*8+:DESC_XFER_BYTES*8] =
+        xfer(64'h7_8000, region(0, 3, 200, 16), 64, 4, 4);
+    return bits;
+  endfunction
+
+  task automatic put_desc(int index, desc_bits_t bits);
+    for (int beat = 0; beat < DESC_BEATS; beat++) begin
+      memory[(RingBase+index*DESC_BYTES+beat*16)>>4] = bits[beat*128+:128];
+    end
+  endtask
+
+  // DMA model: commands complete in order after a fixed latency
+  typedef struct {
+    longint due;
+    bit is_read;
+    hn_dma_read_cmd_t read;
+    hn_dma_write_cmd_t write;
+  } job_t;
+
+  job_t pending[$];
+  int desc_beat_index;
+  bit desc_active;
+  job_t current;
+  int records_seen;
+  hn_record_t records[$];
+  longint cycle;
+  int passed;
+  int failed;
+  int irq_completions;
+  int irq_faults;
+  int wpath_discards;
+  int irq_overflows;
+
+  assign read_ready = 1'b1;
+  assign write_ready = 1'b1;
+  assign dma_idle = (pending.size() == 0) && !desc_active;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CycleLimit) begin
+      $display("tb_hn_cmd_flow: watchdog expired");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  // Accept commands
+  always @(posedge clk) begin
+    if (rst_n && read_valid && read_ready) begin
+      job_t entry;
+      entry.due = cycle + Latency;
+      entry.is_read = 1;
+      entry.read = read_cmd;
+      pending.push_back(entry);
+    end
+    if (rst_n && write_valid && write_ready) begin
+      job_t entry;
+      entry.due = cycle + Latency;
+      entry.is_read = 0;
+      entry.write = write_cmd;
+      pending.push_back(entry);
+    end
+    if (rst_n && cancel_valid) begin
+      pending.delete();
+      desc_active = 0;
+    end
+  end
+
+  // Complete commands, one response a cycle
+  always @(negedge clk) begin
+    read_done_valid <= 1'b0;
+    write_done_valid <= 1'b0;
+    desc_valid <= 1'b0;
+    sem_valid <= 1'b0;
+    if (desc_active) begin
+      desc_valid <= 1'b1;
+      desc_beat.seq <= current.read.seq;
+      desc_beat.beat <= DESC_BEAT_W'(desc_beat_index);
+      desc_beat.data <= beat_at(longint'(current.read.xfer.address) + desc_beat_index * 16);
+      desc_beat_index++;
+      if (desc_beat_index == DESC_BEATS) begin
+        desc_active = 0;
+        pending.push_front('{due: cycle, is_read: 1, read: current.read, write: '0});
+        pending[0].read.kind  = DMA_READ_TILE;
+        pending[0].read.bytes = 32'hdead;
+      end
+    end else if ((pending.size() > 0) && (pending[0].due <= cycle)) begin
+      job_t entry;
+      entry = pending.pop_front();
+      if (entry.is_read) begin
+        if ((entry.read.kind == DMA_READ_DESC) && (entry.read.bytes != 32'hdead)) begin
+          current = entry;
+          desc_active = 1;
+          desc_beat_index = 0;
+        end else begin
+          read_done_valid <= 1'b1;
+          read_done.seq <= entry.read.seq;
+          read_done.error <= (longint'(entry.read.xfer.address) == error_address);
+          read_done.resp <= (longint'(entry.read.xfer.address) == error_address) ?
+              AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        end
+      end else begin
+        write_done_valid <= 1'b1;
+        write_done.seq   <= entry.write.seq;
+        write_done.error <= 1'b0;
+        write_done.resp  <= AXI_RESP_OKAY;
+        if (entry.write.kind == DMA_WRITE_RECORD) begin
+          records.push_back(entry.write.payload);
+        end
+      end
+    end
+  end
+
+  // Units take configurations at once and finish layers a little later
+  longint feeder_due[$];
+  longint post_due  [$];
+
+  assign cluster_cfg_ready = '1;
+  assign act_cfg_ready = 1'b1;
+  assign weight_cfg_ready = 1'b1;
+  assign feeder_cfg_ready = 1'b1;
+  assign wpath_cfg_ready = 1'b1;
+  assign post_cfg_ready = 1'b1;
+  assign wpath_done = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && read_valid && (read_cmd.kind == DMA_READ_WEIGHTS) && (weights_cycle < 0)) begin
+      weights_cycle = cycle;
+    end
+    if (rst_n && feeder_cfg_valid && (handover_cycle < 0)) begin
+      handover_cycle = cycle;
+    end
+    if (rst_n && feeder_cfg_valid && !flush) begin
+      feeder_due.push_back(cycle + 30);
+      post_due.push_back(cycle + 60);
+    end
+    if (rst_n && wpath_cfg_valid && wpath_cfg.discard) begin
+      wpath_discards++;
+    end
+    if (flush) begin
+      feeder_due.delete();
+      post_due.delete();
+    end
+    if (rst_n && irq_event[IRQ_COMPLETION_BIT]) irq_completions++;
+    if (rst_n && irq_event[IRQ_FAULT_BIT]) irq_faults++;
+    if (rst_n && irq_event[IRQ_OVERFLOW_BIT]) irq_overflows++;
+  end
+
+  always @(negedge clk) begin
+    feeder_done <= 1'b0;
+    post_done   <= 1'b0;
+    if ((feeder_due.size() > 0) && (feeder_due[0] <= cycle)) begin
+      void'(feeder_due.pop_front());
+      feeder_done <= 1'b1;
+    end
+    if ((post_due.size() > 0) && (post_due[0] <= cycle)) begin
+      void'(post_due.pop_front());
+      post_done <= 1'b1;
+    end
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  task automatic check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("tb_hn_cmd_flow: cycle %0d: FAIL %s", cycle, what);
+    end
+  endtask
+
+  task automatic ring(int tail);
+    @(negedge clk);
+    doorbell_valid = 1'b1;
+    doorbell_tail  = RING_INDEX_W'(tail);
+    @(negedge clk);
+    doorbell_valid = 1'b0;
+  endtask
+
+  task automatic wait_idle();
+    repeat (5) @(negedge clk);
+    while (!status.idle) @(negedge clk);
+  endtask
+
+  task automatic expect_record(int number, hn_record_type_e kind, hn_fault_code_e code, int job,
+                               int ring_index, int detail, int descriptors);
+    hn_record_t record;
+    check(records.size() > number, $sformatf("record %0d written", number));
+    if (records.size() > number) begin
+      record = records[number];
+      check(record.kind == kind, $sformatf("record %0d kind %0d", number, record.kind));
+      check(record.code == code, $sformatf(
+            "record %0d code %0d, expected %0d", number, record.code, code));
+      check(int'(record.job) == job, $sformatf("record %0d job %0d", number, record.job));
+      check(int'(record.ring_index) == ring_index, $sformatf(
+            "record %0d ring index %0d, expected %0d", number, record.ring_index, ring_index));
+      check(int'(record.detail) == detail, $sformatf(
+            "record %0d detail %0h, expected %0h", number, record.detail, detail));
+      check(int'(record.descriptors) == descriptors, $sformatf(
+            "record %0d descriptors %0d, expected %0d", number, record.descriptors, descriptors));
+    end
+  endtask
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    irq_completions = 0;
+    irq_faults = 0;
+    wpath_discards = 0;
+    desc_active = 0;
+    error_address = -1;
+    doorbell_cycle = -1;
+    handover_cycle = -1;
+    weights_cycle = -1;
+    if ($value$plusargs("latency=%d", Latency)) begin
+      $display("tb_hn_cmd_flow: memory latency %0d", Latency);
+    end
+    doorbell_valid = 1'b0;
+    doorbell_tail = '0;
+    abort = 1'b0;
+    clear_overflow = 1'b0;
+    clear_record_error = 1'b0;
+    ring_cfg = '0;
+    ring_cfg.ring_base = AXI_ADDR_W'(RingBase);
+    ring_cfg.ring_size = 16'd16;
+    ring_cfg.cq_base = AXI_ADDR_W'(CqBase);
+    ring_cfg.cq_size = 16'd16;
+    ring_cfg.cq_head = '0;
+    ring_cfg.enable = 1'b1;
+
+    // Jobs: two layers and a store; an illegal descriptor; a failing load; a good layer
+    put_desc(0, compute_desc(0, 1, 64'h2_0000));
+    put_desc(1, compute_desc(1, 1, 64'h2_1000));
+    put_desc(2, store_desc(0));
+    put_desc(3, compute_desc(0, 1, 64'h2_0000));
+    put_desc(4, compute_desc(0, 1, 64'h2_0000, 1));
+    put_desc(5, compute_desc(0, 1, 64'h2_0000));
+    put_desc(6, compute_desc(0, 1, 64'h2_3000));
+    put_desc(7, compute_desc(0, 1, 64'h2_0000));
+    put_desc(8, compute_desc(0, 0, 64'h2_0000));
+    for (int index = 9; index < 14; index++) begin
+      put_desc(index, store_desc(0));
+    end
+
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    $display("tb_hn_cmd_flow: job of three descriptors");
+    doorbell_cycle = cycle;
+    ring(3);
+    wait_idle();
+    $display("tb_hn_cmd_flow: doorbell to weight read %0d cycles, to feeder handover %0d cycles",
+             weights_cycle - doorbell_cycle, handover_cycle - doorbell_cycle);
+    expect_record(0, RECORD_COMPLETION, FAULT_NONE, 0, 1, 0, 2);
+    expect_record(1, RECORD_COMPLETION, FAULT_NONE, 0, 2, 0, 3);
+
+    $display("tb_hn_cmd_flow: illegal descriptor behind a good one");
+    ring(5);
+    wait_idle();
+    expect_record(2, RECORD_FAULT, FAULT_ILLEGAL_DESC, 1, 4, int'(FIELD_FEEDER), 1);
+    check(wpath_discards == 1, $sformatf("%0d discard configurations", wpath_discards));
+
+    $display("tb_hn_cmd_flow: failing load");
+    error_address = 64'h2_3000;
+    ring(7);
+    wait_idle();
+    expect_record(3, RECORD_FAULT, FAULT_READ_SLVERR, 2, 6, 32'h2_3000, 1);
+
+    $display("tb_hn_cmd_flow: recovery");
+    ring(8);
+    wait_idle();
+    expect_record(4, RECORD_COMPLETION, FAULT_NONE, 3, 7, 0, 1);
+
+    $display("tb_hn_cmd_flow: bad magic");
+    ring(9);
+    wait_idle();
+    expect_record(5, RECORD_FAULT, FAULT_ILLEGAL_DESC, 4, 8, int'(FIELD_MAGIC), 0);
+    check(status.cq_tail == 16'd6, $sformatf("cq tail %0d", status.cq_tail));
+    check(status.ring_head == 16'd9, $sformatf("ring head %0d", status.ring_head));
+    check(irq_completions == 3, $sformatf("%0d completion events", irq_completions));
+    check(irq_faults == 3, $sformatf("%0d fault events", irq_faults));
+    check(wpath_discards == 1, $sformatf("%0d discard configurations", wpath_discards));
+
+    $display("tb_hn_cmd_flow: doorbell into a full queue, clear and re-ring");
+    ring_cfg.enable = 1'b0;
+    irq_overflows   = 0;
+    for (int tail = 10; tail <= 13; tail++) begin
+      ring(tail);
+    end
+    ring(13);
+    check(status.jobs_queued == 3'd4, $sformatf("%0d jobs queued", status.jobs_queued));
+    check(!status.overflow_error, "no overflow while the queue has room");
+    ring(14);
+    repeat (2) @(negedge clk);
+    check(status.overflow_error, "overflow error after a doorbell into a full queue");
+    check(irq_overflows == 1, $sformatf("%0d overflow events", irq_overflows));
+    ring_cfg.enable = 1'b1;
+    wait_idle();
+    ring(14);
+    repeat (2) @(negedge clk);
+    check(status.jobs_queued == 3'd0, "doorbell refused while the error is set");
+    check(status.ring_tail == 16'd13, $sformatf("ring tail %0d", status.ring_tail));
+    @(negedge clk);
+    clear_overflow = 1'b1;
+    @(negedge clk);
+    clear_overflow = 1'b0;
+    check(!status.overflow_error, "overflow error cleared");
+    ring(14);
+    wait_idle();
+    check(status.cq_tail == 16'd11, $sformatf("cq tail %0d after store jobs", status.cq_tail));
+    check(records.size() == 11, $sformatf("%0d records", records.size()));
+    for (int number = 6; number < 11; number++) begin
+      expect_record(number, RECORD_COMPLETION, FAULT_NONE, number - 1, number + 3, 0, 1);
+    end
+    check(status.ring_head == 16'd14, $sformatf("ring head %0d", status.ring_head));
+
+    $display("tb_hn_cmd_flow: %0d passed, %0d failed", passed, failed);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,18 @@
+# Command processor unit tests
+
+TEST_TARGETS += test-cmd
+
+CMD_TB_SEEDS := 1 2 3
+
+.PHONY: test-cmd test-cmd-scoreboard test-cmd-flow
+test-cmd: test-cmd-scoreboard test-cmd-flow
+
+# Hazard scoreboard against its own reference model
+test-cmd-scoreboard:
+	$(call hn_vbuild,cmd_scoreboard,tb_hn_cmd_scoreboard,-f dv/unit/cmd/tb_scoreboard.f)
+	$(call hn_vrun,cmd_scoreboard,$(CMD_TB_SEEDS))
+
+# Jobs, records, faults and the doorbell queue through the whole command processor
+test-cmd-flow:
+	$(call hn_vbuild,cmd_flow,tb_hn_cmd_flow,-f dv/unit/cmd/tb_flow.f)
+	$(call hn_vrun,cmd_flow,$(CMD_TB_SEEDS))

@@ -1,0 +1,15 @@
+rtl/cmd/hn_cmd_pkg.sv
+rtl/cmd/hn_cmd_jobs.sv
+rtl/cmd/hn_cmd_fetch.sv
+rtl/cmd/hn_cmd_xfer_check.sv
+rtl/cmd/hn_cmd_layer_check.sv
+rtl/cmd/hn_cmd_map_check.sv
+rtl/cmd/hn_cmd_decode.sv
+rtl/cmd/hn_cmd_config.sv
+rtl/cmd/hn_cmd_scoreboard.sv
+rtl/cmd/hn_cmd_sem.sv
+rtl/cmd/hn_cmd_phase.sv
+rtl/cmd/hn_cmd_issue.sv
+rtl/cmd/hn_cmd_records.sv
+rtl/cmd/hn_cmd_fault.sv
+rtl/cmd/hn_cmd.sv

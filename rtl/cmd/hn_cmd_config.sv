@@ -1,0 +1,260 @@
+// Unit shadow configuration writes
+
+module hn_cmd_config
+  import hn_pkg::*;
+  import hn_cmd_pkg::*;
+#(
+    parameter int MESH_DIM = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // Capture from the decoder
+    input logic                   capture_valid,
+    input logic [DESC_BEAT_W-1:0] capture_beat,
+    input logic [ AXI_DATA_W-1:0] capture_data,
+
+    // Commit a validated compute layer, or drop an illegal descriptor's weights
+    input logic        commit,
+    input logic [31:0] commit_weight_bytes,
+    input logic        discard,
+    input logic [31:0] discard_weight_bytes,
+    input logic        feeder_handover,
+
+    // State
+    output logic                             config_free,
+    output hn_layer_t                        layer,
+    output hn_mapping_t                      mapping,
+    output hn_placement_t [MAX_CLUSTERS-1:0] placements,
+
+    // Unit ports
+    output logic            [MESH_DIM*MESH_DIM-1:0] cmd_cluster_cfg_valid,
+    input  logic            [MESH_DIM*MESH_DIM-1:0] cluster_cmd_cfg_ready,
+    output hn_cluster_cfg_t [MESH_DIM*MESH_DIM-1:0] cmd_cluster_cfg,
+    output logic                                    cmd_act_mesh_cfg_valid,
+    input  logic                                    act_mesh_cmd_cfg_ready,
+    output hn_mesh_cfg_t                            cmd_act_mesh_cfg,
+    output logic                                    cmd_weight_mesh_cfg_valid,
+    input  logic                                    weight_mesh_cmd_cfg_ready,
+    output hn_mesh_cfg_t                            cmd_weight_mesh_cfg,
+    output logic                                    cmd_feeder_cfg_valid,
+    input  logic                                    feeder_cmd_cfg_ready,
+    output hn_feeder_cfg_t                          cmd_feeder_cfg,
+    output logic                                    cmd_wpath_cfg_valid,
+    input  logic                                    wpath_cmd_cfg_ready,
+    output hn_wpath_cfg_t                           cmd_wpath_cfg,
+    output logic                                    cmd_post_cfg_valid,
+    input  logic                                    post_cmd_cfg_ready,
+    output hn_post_cfg_t                            cmd_post_cfg
+);
+
+  localparam int Clusters = MESH_DIM * MESH_DIM;
+  localparam int LayerBeat = DESC_OFF_LAYER / AXI_BEAT_BYTES;
+  localparam int HeadBeats = (DESC_OFF_FEEDERS - DESC_OFF_LAYER) / AXI_BEAT_BYTES;
+  localparam int FeederBeat = DESC_OFF_FEEDERS / AXI_BEAT_BYTES;
+  localparam int FeederBeats = (DESC_OFF_ACT_ROUTES - DESC_OFF_FEEDERS) / AXI_BEAT_BYTES;
+  localparam int ActRouteBeat = DESC_OFF_ACT_ROUTES / AXI_BEAT_BYTES;
+  localparam int RouteBeats = (DESC_OFF_WEIGHT_ROUTES - DESC_OFF_ACT_ROUTES) / AXI_BEAT_BYTES;
+  localparam int WeightRouteBeat = DESC_OFF_WEIGHT_ROUTES / AXI_BEAT_BYTES;
+  localparam int LayerBits = $bits(hn_layer_t);
+  localparam int MappingBits = $bits(hn_mapping_t);
+  localparam int PlacementBits = MAX_CLUSTERS * $bits(hn_placement_t);
+
+  // Captured sections: layer with mapping and placements, feeder programs, routes
+  logic [  HeadBeats-1:0][AXI_DATA_W-1:0] head_q;
+  logic [FeederBeats-1:0][AXI_DATA_W-1:0] feeders_q;
+  logic [ RouteBeats-1:0][AXI_DATA_W-1:0] act_routes_q;
+  logic [ RouteBeats-1:0][AXI_DATA_W-1:0] weight_routes_q;
+
+  for (genvar beat = 0; beat < HeadBeats; beat++) begin : gen_head
+    always_ff @(posedge clk) begin
+      if (capture_valid && (capture_beat == DESC_BEAT_W'(LayerBeat + beat))) begin
+        head_q[beat] <= capture_data;
+      end
+    end
+  end
+
+  for (genvar beat = 0; beat < FeederBeats; beat++) begin : gen_feeders
+    always_ff @(posedge clk) begin
+      if (capture_valid && (capture_beat == DESC_BEAT_W'(FeederBeat + beat))) begin
+        feeders_q[beat] <= capture_data;
+      end
+    end
+  end
+
+  for (genvar beat = 0; beat < RouteBeats; beat++) begin : gen_routes
+    always_ff @(posedge clk) begin
+      if (capture_valid && (capture_beat == DESC_BEAT_W'(ActRouteBeat + beat))) begin
+        act_routes_q[beat] <= capture_data;
+      end
+      if (capture_valid && (capture_beat == DESC_BEAT_W'(WeightRouteBeat + beat))) begin
+        weight_routes_q[beat] <= capture_data;
+      end
+    end
+  end
+
+  logic [HeadBeats*AXI_DATA_W-1:0] head_bits;
+
+  assign head_bits = head_q;
+  assign layer = head_bits[LayerBits-1:0];
+  assign mapping = head_bits[LayerBits+:MappingBits];
+  assign placements = head_bits[LayerBits+MappingBits+:PlacementBits];
+
+  // Layer parity, toggled per committed compute layer
+  logic parity_q;
+  logic layer_parity_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_q <= 1'b0;
+      layer_parity_q <= 1'b0;
+    end else if (flush) begin
+      parity_q <= 1'b0;
+      layer_parity_q <= 1'b0;
+    end else if (commit) begin
+      parity_q <= ~parity_q;
+      layer_parity_q <= parity_q;
+    end
+  end
+
+  // Pending writes per unit
+  logic [Clusters-1:0] cluster_pending_q;
+  logic act_pending_q;
+  logic weight_pending_q;
+  logic post_pending_q;
+  logic wpath_pending_q;
+  logic feeder_loaded_q;
+  logic feeder_pending_q;
+  logic wpath_discard_q;
+  logic [31:0] wpath_bytes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cluster_pending_q <= '0;
+    end else if (flush) begin
+      cluster_pending_q <= '0;
+    end else if (commit) begin
+      cluster_pending_q <= '1;
+    end else begin
+      cluster_pending_q <= cluster_pending_q & ~cluster_cmd_cfg_ready;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_pending_q <= 1'b0;
+      weight_pending_q <= 1'b0;
+      post_pending_q <= 1'b0;
+    end else if (flush) begin
+      act_pending_q <= 1'b0;
+      weight_pending_q <= 1'b0;
+      post_pending_q <= 1'b0;
+    end else if (commit) begin
+      act_pending_q <= 1'b1;
+      weight_pending_q <= 1'b1;
+      post_pending_q <= 1'b1;
+    end else begin
+      act_pending_q <= act_pending_q & ~act_mesh_cmd_cfg_ready;
+      weight_pending_q <= weight_pending_q & ~weight_mesh_cmd_cfg_ready;
+      post_pending_q <= post_pending_q & ~post_cmd_cfg_ready;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wpath_pending_q <= 1'b0;
+    end else if (flush) begin
+      wpath_pending_q <= 1'b0;
+    end else if (commit || discard) begin
+      wpath_pending_q <= 1'b1;
+    end else if (wpath_cmd_cfg_ready) begin
+      wpath_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wpath_discard_q <= 1'b0;
+      wpath_bytes_q   <= '0;
+    end else if (commit) begin
+      wpath_discard_q <= 1'b0;
+      wpath_bytes_q   <= commit_weight_bytes;
+    end else if (discard) begin
+      wpath_discard_q <= 1'b1;
+      wpath_bytes_q   <= discard_weight_bytes;
+    end
+  end
+
+  // The feeders take a layer only once its compute phase passes the scoreboard
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feeder_loaded_q  <= 1'b0;
+      feeder_pending_q <= 1'b0;
+    end else if (flush) begin
+      feeder_loaded_q  <= 1'b0;
+      feeder_pending_q <= 1'b0;
+    end else if (commit) begin
+      feeder_loaded_q <= 1'b1;
+    end else if (feeder_handover && feeder_loaded_q) begin
+      feeder_loaded_q  <= 1'b0;
+      feeder_pending_q <= 1'b1;
+    end else if (feeder_cmd_cfg_ready) begin
+      feeder_pending_q <= 1'b0;
+    end
+  end
+
+  assign config_free = (cluster_pending_q == '0) && !act_pending_q && !weight_pending_q &&
+      !post_pending_q && !wpath_pending_q && !feeder_loaded_q && !feeder_pending_q;
+
+  // Drive the unit ports
+  logic [MAX_CLUSTERS-1:0] cluster_to_post;
+
+  always_comb begin
+    cluster_to_post = '0;
+    for (int row = 0; row < MESH_DIM; row++) begin
+      for (int col = 0; col < MESH_DIM; col++) begin
+        cluster_to_post[row*MESH_DIM+col] = mapping.cluster_enable[row*MAX_MESH_DIM+col] &&
+            (placements[row*MAX_MESH_DIM+col].dest == PSUM_DEST_POST);
+      end
+    end
+  end
+
+  for (genvar row = 0; row < MESH_DIM; row++) begin : gen_cluster_row
+    for (genvar col = 0; col < MESH_DIM; col++) begin : gen_cluster_col
+      assign cmd_cluster_cfg[row*MESH_DIM+col] = '{
+              layer_parity: layer_parity_q,
+              layer: layer,
+              mapping: mapping,
+              placement: placements[row*MAX_MESH_DIM+col]
+          };
+    end
+  end
+
+  assign cmd_cluster_cfg_valid = cluster_pending_q;
+  assign cmd_act_mesh_cfg_valid = act_pending_q;
+  assign cmd_act_mesh_cfg = '{layer_parity: layer_parity_q, routes: act_routes_q};
+  assign cmd_weight_mesh_cfg_valid = weight_pending_q;
+  assign cmd_weight_mesh_cfg = '{layer_parity: layer_parity_q, routes: weight_routes_q};
+  assign cmd_post_cfg_valid = post_pending_q;
+  assign cmd_post_cfg = '{
+          layer_parity: layer_parity_q,
+          layer: layer,
+          cluster_to_post: cluster_to_post
+      };
+  assign cmd_feeder_cfg_valid = feeder_pending_q;
+  assign cmd_feeder_cfg = '{
+          layer_parity: layer_parity_q,
+          in_height: layer.in_height,
+          in_width: layer.in_width,
+          input_region: layer.input_region,
+          programs: feeders_q
+      };
+  assign cmd_wpath_cfg_valid = wpath_pending_q;
+  assign cmd_wpath_cfg = '{
+          layer_parity: layer_parity_q,
+          discard: wpath_discard_q,
+          stream_bytes: wpath_bytes_q
+      };
+
+endmodule

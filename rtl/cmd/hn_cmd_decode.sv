@@ -1,0 +1,606 @@
+// Descriptor decode and validation
+
+module hn_cmd_decode
+  import hn_pkg::*;
+  import hn_cmd_pkg::*;
+#(
+    parameter int MESH_DIM = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic [SLOT_W-1:0] restart_slot,
+
+    // Slots and their first beats
+    input logic           [SLOTS-1:0]                 slot_fetching,
+    input logic           [SLOTS-1:0]                 slot_blocked,
+    input logic           [SLOTS-1:0]                 head_arrived,
+    input hn_desc_flags_t [SLOTS-1:0]                 head_flags,
+    input logic           [SLOTS-1:0][DESC_BEATS-1:0] beat_arrived,
+    input logic                                       config_free,
+
+    // Descriptor store reads
+    output logic                       read_valid,
+    output logic [DESC_RAM_ADDR_W-1:0] read_addr,
+    input  logic                       read_grant,
+    input  logic                       ram_data_valid,
+    input  logic                       ram_data_for_issue,
+    input  logic [     AXI_DATA_W-1:0] ram_data,
+
+    // Configuration capture and the captured sections
+    output logic                             capture_valid,
+    output logic          [ DESC_BEAT_W-1:0] capture_beat,
+    output logic          [  AXI_DATA_W-1:0] capture_data,
+    input  hn_layer_t                        layer,
+    input  hn_mapping_t                      mapping,
+    input  hn_placement_t [MAX_CLUSTERS-1:0] placements,
+
+    // Verdict
+    output logic                             verdict_valid,
+    output logic            [    SLOT_W-1:0] verdict_slot,
+    output logic                             verdict_legal,
+    output hn_fault_field_e                  verdict_field,
+    output hn_cmd_summary_t                  verdict_summary,
+    output logic            [SB_REGIONS-1:0] verdict_used,
+    output logic                             busy
+);
+
+  localparam int LastBeat = (DESC_OFF_WEIGHT_ROUTES + MAX_CLUSTERS * DESC_ROUTE_BYTES) /
+      AXI_BEAT_BYTES - 1;
+  localparam int LayerFirstBeat = DESC_OFF_LAYER / AXI_BEAT_BYTES;
+  localparam int PlacementLastBeat = DESC_OFF_FEEDERS / AXI_BEAT_BYTES - 1;
+  localparam int FeederFirstBeat = DESC_OFF_FEEDERS / AXI_BEAT_BYTES;
+  localparam int FeederLastBeat = DESC_OFF_ACT_ROUTES / AXI_BEAT_BYTES - 1;
+  localparam int RouteFirstBeat = DESC_OFF_ACT_ROUTES / AXI_BEAT_BYTES;
+  localparam int WeightRouteBeat = DESC_OFF_WEIGHT_ROUTES / AXI_BEAT_BYTES;
+  localparam int XferLastBeat = XFER_FIRST_BEAT + XFERS * XFER_BEATS - 1;
+  localparam int FeederBeats = DESC_FEEDER_BYTES / AXI_BEAT_BYTES;
+  localparam int RoutesPerBeat = AXI_BEAT_BYTES / DESC_ROUTE_BYTES;
+  localparam int Fields = 18;
+  localparam int XferIndexW = $clog2(XFERS);
+
+  // Bit of each field in the failure vectors
+  localparam int FailMagic = int'(FIELD_MAGIC);
+  localparam int FailWeightStream = int'(FIELD_WEIGHT_STREAM);
+  localparam int FailSemaphore = int'(FIELD_SEMAPHORE);
+  localparam int FailXferInput = int'(FIELD_XFER_INPUT);
+  localparam int FailXferResidual = int'(FIELD_XFER_RESIDUAL);
+  localparam int FailXferParam = int'(FIELD_XFER_PARAM);
+  localparam int FailXferStore = int'(FIELD_XFER_STORE);
+  localparam int FailLayerShape = int'(FIELD_LAYER_SHAPE);
+  localparam int FailRegion = int'(FIELD_REGION);
+  localparam int FailScratchpad = int'(FIELD_SCRATCHPAD);
+  localparam int FailRunLimit = int'(FIELD_RUN_LIMIT);
+  localparam int FailRoute = int'(FIELD_ROUTE);
+  localparam int FailChannelBlock = int'(FIELD_CHANNEL_BLOCK);
+  localparam int FailOutputGroup = int'(FIELD_OUTPUT_GROUP);
+  localparam int FailFeeder = int'(FIELD_FEEDER);
+  localparam int FailUnsupported = int'(FIELD_UNSUPPORTED);
+
+  typedef enum logic [1:0] {
+    DECODE_IDLE,
+    DECODE_READ,
+    DECODE_WAIT,
+    DECODE_VERDICT
+  } decode_state_e;
+
+  // Clusters, feeders and routers that exist in this build
+  function automatic logic in_build(int row, int col);
+    return (row < MESH_DIM) && (col < MESH_DIM);
+  endfunction
+
+  function automatic logic [MAX_CLUSTERS-1:0] build_clusters();
+    logic [MAX_CLUSTERS-1:0] mask;
+    mask = '0;
+    for (int row = 0; row < MAX_MESH_DIM; row++) begin
+      for (int col = 0; col < MAX_MESH_DIM; col++) begin
+        mask[row*MAX_MESH_DIM+col] = in_build(row, col);
+      end
+    end
+    return mask;
+  endfunction
+
+  localparam logic [MAX_CLUSTERS-1:0] BuildClusters = build_clusters();
+
+  // Check one router's table entry
+  function automatic logic route_bad(hn_route_t route, int row, int col, logic weight_network);
+    logic bad;
+    logic [ROUTER_INPUTS-1:0] has_source;
+    hn_route_sel_e [ROUTER_OUTPUTS-1:0] select;
+    bad = (route.reserved != '0);
+    if (!in_build(row, col)) begin
+      return (route != '0);
+    end
+    has_source[ROUTER_IN_NORTH] = (row > 0);
+    has_source[ROUTER_IN_SOUTH] = (row < MESH_DIM - 1);
+    if (weight_network) begin
+      has_source[ROUTER_IN_WEST] = (col > 0) || (row == 0);
+      has_source[ROUTER_IN_EAST] = (col < MESH_DIM - 1);
+    end else begin
+      has_source[ROUTER_IN_WEST] = 1'b1;
+      has_source[ROUTER_IN_EAST] = 1'b1;
+    end
+    select[ROUTER_OUT_NORTH]  = route.north;
+    select[ROUTER_OUT_SOUTH]  = route.south;
+    select[ROUTER_OUT_EAST]   = route.east;
+    select[ROUTER_OUT_WEST]   = route.west;
+    select[ROUTER_OUT_LOCAL0] = route.local0;
+    select[ROUTER_OUT_LOCAL1] = route.local1;
+    for (int out = 0; out < ROUTER_OUTPUTS; out++) begin
+      case (select[out])
+        ROUTE_NONE: ;
+        ROUTE_FROM_WEST: bad |= !has_source[ROUTER_IN_WEST];
+        ROUTE_FROM_EAST: bad |= !has_source[ROUTER_IN_EAST];
+        ROUTE_FROM_NORTH: bad |= !has_source[ROUTER_IN_NORTH];
+        ROUTE_FROM_SOUTH: bad |= !has_source[ROUTER_IN_SOUTH];
+        default: bad = 1'b1;
+      endcase
+    end
+
+    // Outputs take only the inputs that keep every route a tree
+    if (route.east != ROUTE_NONE) begin
+      bad |= (route.east != ROUTE_FROM_WEST) || (col == MESH_DIM - 1);
+    end
+    if (route.west != ROUTE_NONE) begin
+      bad |= (route.west != ROUTE_FROM_EAST) || (col == 0);
+    end
+    if (route.north != ROUTE_NONE) begin
+      bad |= (route.north == ROUTE_FROM_NORTH) || (row == 0);
+    end
+    if (route.south != ROUTE_NONE) begin
+      bad |= (route.south == ROUTE_FROM_SOUTH) || (row == MESH_DIM - 1);
+    end
+    if (weight_network) begin
+      bad |= (route.local1 != ROUTE_NONE);
+    end
+    return bad;
+  endfunction
+
+  // Check one feeder program; only the enable and the loop counts are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic feeder_bad(logic [AXI_DATA_W-1:0] low_half, int index);
+    hn_feeder_prog_t feeder_program;
+    int row;
+    feeder_program = $bits(hn_feeder_prog_t)'(low_half);
+    row = index % MAX_MESH_DIM;
+    if (!feeder_program.enable) begin
+      return 1'b0;
+    end
+    return (row >= MESH_DIM) || (feeder_program.count0 == '0) || (feeder_program.count1 == '0) ||
+        (feeder_program.count2 == '0) || (feeder_program.count3 == '0);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  decode_state_e state_q;
+  logic [SLOT_W-1:0] slot_q;
+  logic [DESC_BEAT_W-1:0] request_beat_q;
+  logic capture_enable_q;
+
+  // Read pipeline, matching the store's two-cycle read
+  logic [1:0] pipe_valid_q;
+  logic [1:0][DESC_BEAT_W-1:0] pipe_beat_q;
+  logic data_valid;
+  logic [DESC_BEAT_W-1:0] data_beat;
+
+  logic start_decode;
+  logic read_fire;
+  logic all_read;
+  logic checks_done;
+
+  assign start_decode = (state_q == DECODE_IDLE) && slot_fetching[slot_q] && head_arrived[slot_q] &&
+      !slot_blocked[slot_q] &&
+      (!(head_flags[slot_q].compute || head_flags[slot_q].weights) || config_free) && !clear;
+  assign read_valid = (state_q == DECODE_READ) && beat_arrived[slot_q][request_beat_q] && !clear;
+  assign read_addr = {slot_q, request_beat_q};
+  assign read_fire = read_valid && read_grant;
+  assign all_read = read_fire && (request_beat_q == DESC_BEAT_W'(LastBeat));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid_q <= '0;
+    end else if (clear) begin
+      pipe_valid_q <= '0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[0], read_fire};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pipe_beat_q <= {pipe_beat_q[0], request_beat_q};
+  end
+
+  assign data_valid = pipe_valid_q[1];
+  assign data_beat  = pipe_beat_q[1];
+
+  // Sequence one descriptor at a time, in slot order
+  logic verdict_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= DECODE_IDLE;
+      slot_q <= '0;
+      request_beat_q <= '0;
+      capture_enable_q <= 1'b0;
+    end else if (clear) begin
+      state_q <= DECODE_IDLE;
+      slot_q <= restart_slot;
+      request_beat_q <= '0;
+      capture_enable_q <= 1'b0;
+    end else begin
+      case (state_q)
+        DECODE_IDLE: begin
+          if (start_decode) begin
+            state_q <= DECODE_READ;
+            request_beat_q <= '0;
+            capture_enable_q <= head_flags[slot_q].compute;
+          end
+        end
+        DECODE_READ: begin
+          if (read_fire) begin
+            request_beat_q <= request_beat_q + 1'b1;
+          end
+          if (all_read) begin
+            state_q <= DECODE_WAIT;
+          end
+        end
+        DECODE_WAIT: begin
+          if (checks_done) begin
+            state_q <= DECODE_VERDICT;
+          end
+        end
+        DECODE_VERDICT: begin
+          state_q <= DECODE_IDLE;
+          slot_q  <= slot_q + 1'b1;
+        end
+        default: state_q <= DECODE_IDLE;
+      endcase
+    end
+  end
+
+  assign verdict_fire = (state_q == DECODE_VERDICT);
+  assign busy = (state_q != DECODE_IDLE);
+
+  // Forward configuration beats
+  assign capture_valid = data_valid && capture_enable_q && (data_beat >= DESC_BEAT_W'(LayerFirstBeat));
+  assign capture_beat = data_beat;
+  assign capture_data = ram_data;
+
+  // Head fields
+  hn_desc_flags_t flags_q;
+  logic [AXI_ADDR_W-1:0] sem_wait_address_q;
+  logic [31:0] sem_wait_value_q;
+  logic [AXI_ADDR_W-1:0] sem_signal_address_q;
+  logic [31:0] sem_signal_value_q;
+  logic [Fields-1:0] fail_q;
+
+  hn_desc_flags_t data_flags;
+  logic [63:0] data_weight_address;
+  logic [31:0] data_weight_bytes;
+  logic [AXI_ADDR_W:0] data_weight_end;
+  // Only the alignment and the bits past the address space are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [63:0] data_sem_address;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign data_flags = ram_data[DESC_OFF_FLAGS*8+:32];
+  assign data_weight_address = ram_data[DESC_OFF_WEIGHT_ADDR*8+:64];
+  assign data_weight_bytes = ram_data[DESC_OFF_WEIGHT_BYTES*8+:32];
+  assign data_weight_end = (AXI_ADDR_W + 1)'(data_weight_address[AXI_ADDR_W-1:0]) +
+      (AXI_ADDR_W + 1)'(data_weight_bytes);
+  assign data_sem_address = ram_data[63:0];
+
+  always_ff @(posedge clk) begin
+    if (data_valid && (data_beat == DESC_BEAT_W'(0))) begin
+      flags_q <= data_flags;
+    end
+    if (data_valid && (data_beat == DESC_BEAT_W'(DESC_OFF_SEM_WAIT_ADDR / AXI_BEAT_BYTES))) begin
+      sem_wait_address_q <= ram_data[(DESC_OFF_SEM_WAIT_ADDR%AXI_BEAT_BYTES)*8+:AXI_ADDR_W];
+      sem_wait_value_q   <= ram_data[(DESC_OFF_SEM_WAIT_VALUE%AXI_BEAT_BYTES)*8+:32];
+      sem_signal_value_q <= ram_data[(DESC_OFF_SEM_SIGNAL_VALUE%AXI_BEAT_BYTES)*8+:32];
+    end
+    if (data_valid && (data_beat == DESC_BEAT_W'(DESC_OFF_SEM_SIGNAL_ADDR / AXI_BEAT_BYTES))) begin
+      sem_signal_address_q <= ram_data[(DESC_OFF_SEM_SIGNAL_ADDR%AXI_BEAT_BYTES)*8+:AXI_ADDR_W];
+    end
+  end
+
+  // Assemble tile transfers and check them in the transfer pipeline
+  logic [1:0] xfer_part_q;
+  logic [XferIndexW-1:0] xfer_index_q;
+  logic [XFER_BEATS-2:0][AXI_DATA_W-1:0] xfer_beats_q;
+  hn_region_t [XFERS-1:0] xfer_region_q;
+  logic xfer_push;
+  hn_xfer_t xfer_assembled;
+  logic in_xfer_beats;
+
+  assign in_xfer_beats = data_valid && (data_beat >= DESC_BEAT_W'(XFER_FIRST_BEAT)) &&
+      (data_beat <= DESC_BEAT_W'(XferLastBeat));
+  assign xfer_push = in_xfer_beats && (xfer_part_q == 2'(XFER_BEATS - 1));
+
+  always_comb begin
+    xfer_assembled = {ram_data, xfer_beats_q[1], xfer_beats_q[0]};
+
+    // Stores have no padding
+    if (xfer_index_q == XferIndexW'(XFER_STORE)) begin
+      xfer_assembled.pad_before1 = '0;
+      xfer_assembled.pad_after1  = '0;
+      xfer_assembled.pad_before2 = '0;
+      xfer_assembled.pad_after2  = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xfer_part_q  <= '0;
+      xfer_index_q <= '0;
+    end else if (clear || start_decode) begin
+      xfer_part_q  <= '0;
+      xfer_index_q <= '0;
+    end else if (in_xfer_beats) begin
+      xfer_part_q <= xfer_push ? 2'd0 : xfer_part_q + 1'b1;
+      if (xfer_push) begin
+        xfer_index_q <= xfer_index_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_xfer_beats && !xfer_push) begin
+      xfer_beats_q[xfer_part_q[0]] <= ram_data;
+    end
+    if (xfer_push) begin
+      xfer_region_q[xfer_index_q] <= xfer_assembled.region;
+    end
+  end
+
+  logic xfer_result_valid;
+  logic [XferIndexW-1:0] xfer_result_index;
+  logic xfer_result_legal;
+  hn_cmd_mem_range_t xfer_result_range;
+  hn_cmd_mem_range_t [XFERS-1:0] xfer_range_q;
+  logic [XFERS-1:0] xfer_legal_q;
+  logic [XFERS-1:0] xfer_done_q;
+
+  hn_cmd_xfer_check u_xfer_check (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (xfer_push),
+      .in_index (xfer_index_q),
+      .in_xfer  (xfer_assembled),
+      .out_valid(xfer_result_valid),
+      .out_index(xfer_result_index),
+      .out_legal(xfer_result_legal),
+      .out_range(xfer_result_range)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xfer_done_q <= '0;
+    end else if (clear || start_decode) begin
+      xfer_done_q <= '0;
+    end else if (xfer_result_valid) begin
+      xfer_done_q[xfer_result_index] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xfer_result_valid) begin
+      xfer_legal_q[xfer_result_index] <= xfer_result_legal;
+      xfer_range_q[xfer_result_index] <= xfer_result_range;
+    end
+  end
+
+  // Layer and mapping rules run once the placements are captured
+  logic late_start_q;
+  logic layer_done;
+  logic layer_done_q;
+  logic map_done;
+  logic map_done_q;
+  logic fail_shape;
+  logic fail_region;
+  logic fail_scratchpad;
+  logic fail_run_limit;
+  logic fail_unsupported;
+  logic fail_channel_block;
+  logic fail_output_group;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_start_q <= 1'b0;
+    end else begin
+      late_start_q <= data_valid && (data_beat == DESC_BEAT_W'(PlacementLastBeat)) && !clear;
+    end
+  end
+
+  hn_cmd_layer_check #(
+      .MESH_DIM(MESH_DIM)
+  ) u_layer_check (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear),
+      .start           (late_start_q),
+      .layer           (layer),
+      .mapping         (mapping),
+      .placements      (placements),
+      .done            (layer_done),
+      .fail_shape      (fail_shape),
+      .fail_region     (fail_region),
+      .fail_scratchpad (fail_scratchpad),
+      .fail_run_limit  (fail_run_limit),
+      .fail_unsupported(fail_unsupported)
+  );
+
+  hn_cmd_map_check #(
+      .MESH_DIM(MESH_DIM)
+  ) u_map_check (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (clear),
+      .start             (late_start_q),
+      .layer             (layer),
+      .mapping           (mapping),
+      .placements        (placements),
+      .done              (map_done),
+      .fail_channel_block(fail_channel_block),
+      .fail_output_group (fail_output_group)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      layer_done_q <= 1'b0;
+      map_done_q   <= 1'b0;
+    end else if (clear || start_decode) begin
+      layer_done_q <= 1'b0;
+      map_done_q   <= 1'b0;
+    end else begin
+      if (layer_done) begin
+        layer_done_q <= 1'b1;
+      end
+      if (map_done) begin
+        map_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // Rules checked on the beats as they pass
+  logic [Fields-1:0] beat_fail;
+
+  always_comb begin
+    beat_fail = '0;
+    if (data_valid) begin
+      if (data_beat == DESC_BEAT_W'(0)) begin
+        beat_fail[FailMagic] = (data_flags.magic != DESC_MAGIC);
+        if (data_flags.weights) begin
+          beat_fail[FailWeightStream] = !data_flags.compute ||
+              (data_weight_address[3:0] != '0) || (data_weight_bytes[3:0] != '0) ||
+              (data_weight_bytes == '0) || (data_weight_address[63:AXI_ADDR_W] != '0) ||
+              data_weight_end[AXI_ADDR_W] && (data_weight_end[AXI_ADDR_W-1:0] != '0);
+        end else begin
+          beat_fail[FailWeightStream] = data_flags.compute;
+        end
+      end
+      if ((data_beat == DESC_BEAT_W'(DESC_OFF_SEM_WAIT_ADDR / AXI_BEAT_BYTES)) && flags_q.sem_wait) begin
+        beat_fail[FailSemaphore] = (data_sem_address[1:0] != '0) ||
+            (data_sem_address[63:AXI_ADDR_W] != '0);
+      end
+      if ((data_beat == DESC_BEAT_W'(DESC_OFF_SEM_SIGNAL_ADDR / AXI_BEAT_BYTES)) &&
+          flags_q.sem_signal) begin
+        beat_fail[FailSemaphore] = (data_sem_address[1:0] != '0) ||
+            (data_sem_address[63:AXI_ADDR_W] != '0);
+      end
+      // Enable and loop counts sit in the first beat of each program
+      if ((data_beat >= DESC_BEAT_W'(FeederFirstBeat)) &&
+          (data_beat <= DESC_BEAT_W'(FeederLastBeat)) && !data_beat[0]) begin
+        beat_fail[FailFeeder] =
+            feeder_bad(ram_data, (int'(data_beat) - FeederFirstBeat) / FeederBeats);
+      end
+      if ((data_beat >= DESC_BEAT_W'(RouteFirstBeat)) && (data_beat <= DESC_BEAT_W'(LastBeat))) begin
+        for (int part = 0; part < RoutesPerBeat; part++) begin
+          beat_fail[FailRoute] |= route_bad(
+              ram_data[part*DESC_ROUTE_BYTES*8+:DESC_ROUTE_BYTES*8],
+              32'(data_beat[1:0]),
+              part,
+              data_beat >= DESC_BEAT_W'(WeightRouteBeat)
+          );
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_q <= '0;
+    end else if (clear || start_decode) begin
+      fail_q <= '0;
+    end else begin
+      fail_q <= fail_q | beat_fail;
+    end
+  end
+
+  // Gather every rule and pick the lowest failing field
+  logic [Fields-1:0] fail_all;
+  logic compute;
+  logic [XFERS-1:0] xfer_used;
+
+  assign compute = flags_q.compute;
+  assign xfer_used = {flags_q.store, flags_q.load_param, flags_q.load_residual, flags_q.load_input};
+  assign checks_done = (pipe_valid_q == '0) && (xfer_done_q == '1) && layer_done_q && map_done_q;
+
+  always_comb begin
+    fail_all = fail_q;
+    if (!compute) begin
+      fail_all[FailRoute]  = 1'b0;
+      fail_all[FailFeeder] = 1'b0;
+    end
+    fail_all[FailXferInput] = xfer_used[XFER_INPUT] && !xfer_legal_q[XFER_INPUT];
+    fail_all[FailXferResidual] = xfer_used[XFER_RESIDUAL] && !xfer_legal_q[XFER_RESIDUAL];
+    fail_all[FailXferParam] = xfer_used[XFER_PARAM] && !xfer_legal_q[XFER_PARAM];
+    fail_all[FailXferStore] = xfer_used[XFER_STORE] && !xfer_legal_q[XFER_STORE];
+    fail_all[FailLayerShape] = compute && fail_shape;
+    fail_all[FailRegion] = compute && fail_region;
+    fail_all[FailScratchpad] = compute && fail_scratchpad;
+    fail_all[FailRunLimit] = compute && fail_run_limit;
+    fail_all[FailChannelBlock] = compute && fail_channel_block;
+    fail_all[FailOutputGroup] = compute && fail_output_group;
+    fail_all[FailUnsupported] = compute && fail_unsupported;
+    fail_all[0] = 1'b0;
+  end
+
+  logic legal_q;
+  hn_fault_field_e field_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      legal_q <= 1'b0;
+      field_q <= FIELD_MAGIC;
+    end else if ((state_q == DECODE_WAIT) && checks_done) begin
+      legal_q <= (fail_all == '0);
+      field_q <= FIELD_MAGIC;
+      for (int field = Fields - 1; field >= 1; field--) begin
+        if (fail_all[field]) begin
+          field_q <= hn_fault_field_e'(field);
+        end
+      end
+    end
+  end
+
+  // Summary of a validated descriptor
+  always_comb begin
+    verdict_summary = '0;
+    verdict_summary.flags = flags_q;
+    verdict_summary.residual_enable = compute && layer.residual_enable[0];
+    verdict_summary.cluster_enable = compute ? (mapping.cluster_enable & BuildClusters) : '0;
+    verdict_summary.regions[SB_LOAD_INPUT] = xfer_region_q[XFER_INPUT];
+    verdict_summary.regions[SB_LOAD_RESIDUAL] = xfer_region_q[XFER_RESIDUAL];
+    verdict_summary.regions[SB_LOAD_PARAM] = xfer_region_q[XFER_PARAM];
+    verdict_summary.regions[SB_COMPUTE_INPUT] = layer.input_region;
+    verdict_summary.regions[SB_COMPUTE_RESIDUAL] = layer.residual_region;
+    verdict_summary.regions[SB_COMPUTE_PARAM] = layer.param_region;
+    verdict_summary.regions[SB_COMPUTE_OUTPUT] = layer.output_region;
+    verdict_summary.regions[SB_STORE] = xfer_region_q[XFER_STORE];
+    verdict_summary.ranges = xfer_range_q;
+    verdict_summary.sem_wait_address = sem_wait_address_q;
+    verdict_summary.sem_wait_value = sem_wait_value_q;
+    verdict_summary.sem_signal_address = sem_signal_address_q;
+    verdict_summary.sem_signal_value = sem_signal_value_q;
+    verdict_used = '0;
+    verdict_used[SB_LOAD_INPUT] = flags_q.load_input;
+    verdict_used[SB_LOAD_RESIDUAL] = flags_q.load_residual;
+    verdict_used[SB_LOAD_PARAM] = flags_q.load_param;
+    verdict_used[SB_COMPUTE_INPUT] = compute;
+    verdict_used[SB_COMPUTE_RESIDUAL] = compute && layer.residual_enable[0];
+    verdict_used[SB_COMPUTE_PARAM] = compute;
+    verdict_used[SB_COMPUTE_OUTPUT] = compute;
+    verdict_used[SB_STORE] = flags_q.store;
+  end
+
+  assign verdict_valid = verdict_fire;
+  assign verdict_slot  = slot_q;
+  assign verdict_legal = legal_q;
+  assign verdict_field = field_q;
+
+  logic unused_signals;
+  assign unused_signals = ^{ram_data_valid, ram_data_for_issue};
+
+endmodule

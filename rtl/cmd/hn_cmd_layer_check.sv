@@ -1,0 +1,208 @@
+// Layer, region, scratchpad and run-length rules
+
+module hn_cmd_layer_check
+  import hn_pkg::*;
+  import hn_cmd_pkg::*;
+#(
+    parameter int MESH_DIM = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input logic                             start,
+    // Each check reads only some fields of the sections
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hn_layer_t                        layer,
+    input hn_mapping_t                      mapping,
+    input hn_placement_t [MAX_CLUSTERS-1:0] placements,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic done,
+    output logic fail_shape,
+    output logic fail_region,
+    output logic fail_scratchpad,
+    output logic fail_run_limit,
+    output logic fail_unsupported
+);
+
+  localparam int Stages = 4;
+  localparam int WordsW = 16;
+  localparam logic [WordsW:0] WordsCap = (WordsW + 1)'(1) << WordsW;
+  localparam int OutRows = 1 << OUT_ROW_W;
+  localparam int OutChannels = 1 << OUT_CH_W;
+
+  function automatic logic [WordsW:0] saturate(logic [63:0] value);
+    return (value >= 64'(WordsCap)) ? WordsCap : (WordsW + 1)'(value);
+  endfunction
+
+  // Clusters that exist in this build
+  function automatic logic [MAX_CLUSTERS-1:0] build_clusters();
+    logic [MAX_CLUSTERS-1:0] mask;
+    mask = '0;
+    for (int row = 0; row < MESH_DIM; row++) begin
+      for (int col = 0; col < MESH_DIM; col++) begin
+        mask[row*MAX_MESH_DIM+col] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  localparam logic [MAX_CLUSTERS-1:0] BuildClusters = build_clusters();
+
+  logic [Stages-1:0] valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (clear) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], start};
+    end
+  end
+
+  // Stage 1: simple field rules and the first products
+  logic shape_bad_q;
+  logic unsupported_q;
+  logic scratch_simple_bad_q;
+  logic [31:0] in_pixels_q;
+  logic [31:0] out_pixels_q;
+  logic [12:0] in_groups_q;
+  logic [12:0] out_groups_q;
+  logic [7:0] window_q;
+  logic [4:0] psum_filters_q;
+  logic [4:0] weight_filters_q;
+  logic [2:0] rows_enabled_q;
+  logic int4_q;
+  logic region_legal_q;
+
+  logic depthwise;
+  logic [7:0] channels_per_flit;
+  logic [7:0] groups;
+  logic placement_bad;
+  logic [2:0] rows_enabled;
+
+  assign depthwise = (layer.kind == LAYER_DEPTHWISE);
+  assign channels_per_flit = mapping.channels_per_flit;
+  assign groups = (mapping.group_log2 <= 8'd3) ? (8'd1 << mapping.group_log2[1:0]) : 8'd0;
+
+  always_comb begin
+    placement_bad = 1'b0;
+    for (int cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+      if (mapping.cluster_enable[cluster] && BuildClusters[cluster] &&
+          (!((placements[cluster].dest == PSUM_DEST_POST) ||
+             (placements[cluster].dest == PSUM_DEST_NONE)) ||
+           placements[cluster].chain_in || placements[cluster].reload_in)) begin
+        placement_bad = 1'b1;
+      end
+    end
+    rows_enabled = 3'(mapping.pe_row_enable[0]) + 3'(mapping.pe_row_enable[1]) +
+        3'(mapping.pe_row_enable[2]) + 3'(mapping.pe_row_enable[3]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      shape_bad_q <= !((layer.kind == LAYER_CONV) || depthwise) ||
+          (layer.filter_rows == '0) || (layer.filter_rows > 8'd3) ||
+          (layer.filter_cols == '0) || (layer.filter_cols > 8'd3) ||
+          (layer.stride == '0) || (layer.stride > 8'd2) ||
+          (layer.in_height == '0) || (layer.in_width == '0) || (layer.in_channels == '0) ||
+          (layer.out_height == '0) || (layer.out_width == '0) || (layer.out_channels == '0) ||
+          (32'(layer.out_height) > 32'(OutRows)) || (32'(layer.out_channels) > 32'(OutChannels)) ||
+          (depthwise && (layer.out_channels != layer.in_channels)) ||
+          (layer.int4 > 8'd1) || (layer.act_mode > ACT_RELU6) || (layer.pool_mode > POOL_AVG) ||
+          (layer.residual_enable > 8'd1);
+      unsupported_q <= (mapping.fmaps != 8'd1) || (layer.pool_mode != POOL_NONE) ||
+          ((mapping.cluster_enable & ~BuildClusters) != '0) || placement_bad;
+      scratch_simple_bad_q <= !((channels_per_flit == 8'd4) || (channels_per_flit == 8'd8)) ||
+          (groups == '0) || (mapping.outputs_per_pass == '0) || (mapping.passes == '0) ||
+          (!depthwise && ((mapping.filters == '0) || (mapping.filters > 8'd16))) ||
+          (mapping.pe_row_enable[7:4] != '0) || (mapping.pe_col_enable[7:4] != '0) ||
+          (mapping.chain_start_rows[7:4] != '0) || (mapping.chain_end_rows[7:4] != '0);
+      in_pixels_q <= layer.in_height * layer.in_width;
+      out_pixels_q <= layer.out_height * layer.out_width;
+      in_groups_q <= 13'((17'(layer.in_channels) + 17'd7) >> 3);
+      out_groups_q <= 13'((17'(layer.out_channels) + 17'd7) >> 3);
+      window_q <= layer.filter_cols[1:0] * channels_per_flit[3:0] * groups[3:0];
+      psum_filters_q <= depthwise ? 5'(channels_per_flit[3:0] * groups[3:0]) :
+          5'(mapping.filters[4:0]);
+      weight_filters_q <= depthwise ? 5'd1 :
+          (layer.int4[0] ? 5'((mapping.filters[4:0] + 5'd3) & 5'h1c) :
+                           5'((mapping.filters[4:0] + 5'd1) & 5'h1e));
+      rows_enabled_q <= rows_enabled;
+      int4_q <= layer.int4[0];
+      region_legal_q <= region_legal(
+          layer.input_region
+      ) && region_legal(
+          layer.output_region
+      ) && region_legal(
+          layer.param_region
+      ) && (!layer.residual_enable[0] || region_legal(
+          layer.residual_region
+      ));
+    end
+  end
+
+  // Stage 2: words each region needs, scratchpad and run totals
+  logic [WordsW:0] in_words_q;
+  logic [WordsW:0] out_words_q;
+  logic [WordsW:0] param_words_q;
+  logic [12:0] weight_units_q;
+  logic [13:0] run_q;
+  logic scratch_bad2_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      in_words_q <= saturate(64'(saturate(64'(in_pixels_q))) * 64'(in_groups_q));
+      out_words_q <= saturate(64'(saturate(64'(out_pixels_q))) * 64'(out_groups_q));
+      param_words_q <= saturate(64'(out_groups_q) << 4);
+      weight_units_q <= 13'(window_q) * 13'(weight_filters_q);
+      run_q <= 14'(window_q) * 14'(rows_enabled_q);
+      scratch_bad2_q <= scratch_simple_bad_q || (window_q > 8'(PE_ACT_BYTES)) ||
+          (psum_filters_q > 5'(PE_PSUM_ENTRIES)) || (psum_filters_q == '0);
+    end
+  end
+
+  // Stage 3: compare against capacities and limits
+  logic region_bad_q;
+  logic scratch_bad3_q;
+  logic run_bad_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      region_bad_q <= !region_legal_q || (17'(in_words_q) > 17'(region_words(
+          layer.input_region
+      ))) || (17'(out_words_q) > 17'(region_words(
+          layer.output_region
+      ))) || (17'(param_words_q) > 17'(region_words(
+          layer.param_region
+      ))) || (layer.residual_enable[0] && (17'(out_words_q) > 17'(region_words(
+          layer.residual_region
+      ))));
+      scratch_bad3_q <= scratch_bad2_q ||
+          (weight_units_q > (int4_q ? 13'(2 * PE_WEIGHT_BYTES) : 13'(PE_WEIGHT_BYTES)));
+      run_bad_q <= int4_q ? (run_q > 14'(RUN_LIMIT_INT4)) : (run_q > 14'(RUN_LIMIT_INT8));
+    end
+  end
+
+  // Stage 4: report
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_shape <= 1'b0;
+      fail_region <= 1'b0;
+      fail_scratchpad <= 1'b0;
+      fail_run_limit <= 1'b0;
+      fail_unsupported <= 1'b0;
+    end else if (valid_q[2]) begin
+      fail_shape <= shape_bad_q;
+      fail_region <= region_bad_q;
+      fail_scratchpad <= scratch_bad3_q;
+      fail_run_limit <= run_bad_q;
+      fail_unsupported <= unsupported_q;
+    end
+  end
+
+  assign done = valid_q[3];
+
+endmodule

@@ -1,0 +1,874 @@
+// Descriptor phases, in-order retire
+
+module hn_cmd_phase
+  import hn_pkg::*;
+  import hn_cmd_pkg::*;
+#(
+    parameter int MESH_DIM = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic fault_active,
+    input logic [SLOT_W-1:0] restart_slot,
+
+    // Job
+    input  logic job_valid,
+    input  logic abort,
+    output logic job_retire,
+
+    // Allocation and first beats
+    input logic                                              alloc_valid,
+    input logic           [      SLOT_W-1:0]                 alloc_slot,
+    input hn_seq_t                                           alloc_seq,
+    input logic           [RING_INDEX_W-1:0]                 alloc_ring_index,
+    input logic           [  AXI_ADDR_W-1:0]                 alloc_address,
+    input logic                                              alloc_last,
+    input logic           [       SLOTS-1:0]                 head_arrived,
+    input hn_desc_flags_t [       SLOTS-1:0]                 head_flags,
+    input logic           [       SLOTS-1:0][AXI_ADDR_W-1:0] head_weight_address,
+    input logic           [       SLOTS-1:0][          31:0] head_weight_bytes,
+    input logic           [       SLOTS-1:0]                 head_weight_ok,
+
+    // Slot status
+    output logic [SLOTS-1:0] slot_free,
+    output logic [SLOTS-1:0] slot_fetching,
+    output logic [SLOTS-1:0] slot_blocked,
+    output logic [SLOT_W-1:0] head_slot,
+    output logic busy,
+
+    // Verdict
+    input logic                         verdict_valid,
+    input logic            [SLOT_W-1:0] verdict_slot,
+    input logic                         verdict_legal,
+    input hn_fault_field_e              verdict_field,
+    // Regions and ranges of the summary go to the scoreboard instead
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hn_cmd_summary_t              verdict_summary,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // DMA responses
+    input logic                                                        dma_cmd_read_done_valid,
+    input hn_dma_rsp_t                                                 dma_cmd_read_done,
+    input logic                                                        dma_cmd_write_done_valid,
+    input hn_dma_rsp_t                                                 dma_cmd_write_done,
+    input logic                                                        dma_cmd_sem_valid,
+    input logic        [     31:0]                                     dma_cmd_sem_value,
+    input logic        [SLOTS-1:0][(1<<PURPOSE_W)-1:0][AXI_ADDR_W-1:0] read_addresses,
+    input logic        [SLOTS-1:0][               1:0][AXI_ADDR_W-1:0] write_addresses,
+
+    // Requests to the issue unit
+    output logic                        weights_request,
+    input  logic                        weights_grant,
+    output hn_seq_t                     weights_seq,
+    output logic    [   AXI_ADDR_W-1:0] weights_address,
+    output logic    [             31:0] weights_bytes,
+    output logic                        sem_read_request,
+    input  logic                        sem_read_grant,
+    output hn_seq_t                     sem_read_seq,
+    output logic    [   AXI_ADDR_W-1:0] sem_read_address,
+    output logic                        load_request,
+    input  logic                        load_grant,
+    output hn_seq_t                     load_seq,
+    output logic    [       SLOT_W-1:0] load_slot,
+    output logic    [$clog2(LOADS)-1:0] load_xfer,
+    output logic                        store_request,
+    input  logic                        store_grant,
+    output hn_seq_t                     store_seq,
+    output logic    [       SLOT_W-1:0] store_slot,
+    output logic                        signal_request,
+    input  logic                        signal_grant,
+    output hn_seq_t                     signal_seq,
+    output logic    [   AXI_ADDR_W-1:0] signal_address,
+    output logic    [             31:0] signal_value,
+
+    // Scoreboard
+    output logic                                     sb_insert_valid,
+    output logic [       SLOT_W-1:0]                 sb_insert_slot,
+    output logic [        SLOTS-1:0][SB_REGIONS-1:0] sb_release,
+    output logic                                     sb_load_query_valid,
+    output logic [       SLOT_W-1:0]                 sb_load_query_slot,
+    output logic [$clog2(LOADS)-1:0]                 sb_load_query_xfer,
+    input  logic                                     sb_load_ok,
+    input  logic [       SLOT_W-1:0]                 sb_load_ok_slot,
+    input  logic [$clog2(LOADS)-1:0]                 sb_load_ok_xfer,
+    output logic                                     sb_compute_query_valid,
+    output logic [       SLOT_W-1:0]                 sb_compute_query_slot,
+    input  logic                                     sb_compute_ok,
+    input  logic [       SLOT_W-1:0]                 sb_compute_ok_slot,
+    output logic                                     sb_store_query_valid,
+    output logic [       SLOT_W-1:0]                 sb_store_query_slot,
+    input  logic                                     sb_store_ok,
+    input  logic [       SLOT_W-1:0]                 sb_store_ok_slot,
+
+    // Configuration
+    output logic        config_commit,
+    output logic [31:0] config_commit_bytes,
+    output logic        config_discard,
+    output logic [31:0] config_discard_bytes,
+    output logic        feeder_handover,
+
+    // Layer progress
+    input logic feeder_cmd_done,
+    input logic post_cmd_done,
+
+    // Records and faults
+    output logic               record_valid,
+    input  logic               record_ready,
+    output hn_cmd_record_req_t record,
+    output logic               fault_ready,
+    output hn_cmd_record_req_t fault_record,
+
+    // Power and status
+    output logic [MESH_DIM*MESH_DIM-1:0] cluster_hold,
+    output logic                         layer_active
+);
+
+  localparam int LoadW = $clog2(LOADS);
+
+  hn_cmd_slot_state_e [SLOTS-1:0] state_q;
+  hn_seq_t [SLOTS-1:0] seq_q;
+  logic [SLOTS-1:0][RING_INDEX_W-1:0] ring_index_q;
+  logic [SLOTS-1:0][AXI_ADDR_W-1:0] desc_address_q;
+  logic [SLOTS-1:0] last_q;
+  logic [SLOTS-1:0] desc_done_q;
+  logic [SLOTS-1:0] verdict_done_q;
+  logic [SLOTS-1:0] legal_q;
+  hn_desc_flags_t [SLOTS-1:0] flags_q;
+  logic [SLOTS-1:0][MAX_CLUSTERS-1:0] cluster_enable_q;
+  logic [SLOTS-1:0][AXI_ADDR_W-1:0] sem_wait_address_q;
+  logic [SLOTS-1:0][31:0] sem_wait_value_q;
+  logic [SLOTS-1:0][AXI_ADDR_W-1:0] signal_address_q;
+  logic [SLOTS-1:0][31:0] signal_value_q;
+  logic [SLOTS-1:0] weights_issued_q;
+  logic [SLOTS-1:0] weights_pending_q;
+  logic [SLOTS-1:0][LOADS-1:0] load_todo_q;
+  logic [SLOTS-1:0][LOADS-1:0] load_pending_q;
+  logic [SLOTS-1:0] handed_q;
+  logic [SLOTS-1:0] feeder_done_q;
+  logic [SLOTS-1:0] post_done_q;
+  logic [SLOTS-1:0] store_issued_q;
+  logic [SLOTS-1:0] signal_issued_q;
+  logic [SLOTS-1:0] fault_q;
+  hn_cmd_fault_t [SLOTS-1:0] fault_info_q;
+  logic [SLOT_W-1:0] head_q;
+  logic [31:0] retired_q;
+
+  // Age order behind the oldest slot
+  function automatic logic [SLOT_W-1:0] age_of(logic [SLOT_W-1:0] slot, logic [SLOT_W-1:0] head);
+    return slot - head;
+  endfunction
+
+  logic [SLOTS-1:0] slot_used;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_used[slot] = (state_q[slot] != SLOT_FREE);
+      slot_free[slot] = !slot_used[slot];
+      slot_fetching[slot] = (state_q[slot] == SLOT_FETCH);
+    end
+  end
+
+  // A fault blocks its own slot and every younger one
+  always_comb begin
+    slot_blocked = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int faulted = 0; faulted < SLOTS; faulted++) begin
+        if (fault_q[faulted] && slot_used[faulted] && slot_used[slot] && (age_of(
+                SLOT_W'(faulted), head_q
+            ) <= age_of(
+                SLOT_W'(slot), head_q
+            ))) begin
+          slot_blocked[slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign head_slot = head_q;
+  assign busy = (slot_used != '0);
+
+  // Oldest slot with a property
+  function automatic logic [SLOT_W:0] oldest(logic [SLOTS-1:0] match, logic [SLOT_W-1:0] head);
+    logic [SLOT_W:0] found;
+    found = '0;
+    for (int step = SLOTS - 1; step >= 0; step--) begin
+      logic [SLOT_W-1:0] slot;
+      slot = head + SLOT_W'(step);
+      if (match[slot]) begin
+        found = {1'b1, slot};
+      end
+    end
+    return found;
+  endfunction
+
+  // Route DMA responses to their slots
+  logic [SLOT_W-1:0] read_slot;
+  logic [PURPOSE_W-1:0] read_purpose;
+  logic read_match;
+  logic [SLOT_W-1:0] write_slot;
+  logic [PURPOSE_W-1:0] write_purpose;
+  logic write_match;
+
+  assign read_slot = dma_cmd_read_done.seq.desc[PURPOSE_W+:SLOT_W];
+  assign read_purpose = dma_cmd_read_done.seq.desc[PURPOSE_W-1:0];
+  assign read_match = dma_cmd_read_done_valid && !fault_active && slot_used[read_slot] &&
+      (dma_cmd_read_done.seq.job == seq_q[read_slot].job) &&
+      (dma_cmd_read_done.seq.desc[DESC_SEQ_W-1:PURPOSE_W] ==
+       seq_q[read_slot].desc[DESC_SEQ_W-1:PURPOSE_W]);
+  assign write_slot = dma_cmd_write_done.seq.desc[PURPOSE_W+:SLOT_W];
+  assign write_purpose = dma_cmd_write_done.seq.desc[PURPOSE_W-1:0];
+  assign write_match = dma_cmd_write_done_valid && !fault_active && slot_used[write_slot] &&
+      ((write_purpose == WRITE_STORE) || (write_purpose == WRITE_SIGNAL)) &&
+      (dma_cmd_write_done.seq.job == seq_q[write_slot].job) &&
+      (dma_cmd_write_done.seq.desc[DESC_SEQ_W-1:PURPOSE_W] ==
+       seq_q[write_slot].desc[DESC_SEQ_W-1:PURPOSE_W]);
+
+  logic read_error;
+  logic write_error;
+  logic desc_done_event;
+  logic sem_done_event;
+  logic weights_done_event;
+  logic [LOADS-1:0] load_done_event;
+  logic store_done_event;
+  logic signal_done_event;
+
+  always_comb begin
+    read_error = read_match && dma_cmd_read_done.error;
+    write_error = write_match && dma_cmd_write_done.error;
+    desc_done_event = read_match && !read_error && (read_purpose == READ_MAIN) &&
+        (state_q[read_slot] == SLOT_FETCH);
+    sem_done_event = read_match && !read_error && (read_purpose == READ_MAIN) &&
+        (state_q[read_slot] == SLOT_SEM_WAIT);
+    weights_done_event = read_match && !read_error && (read_purpose == READ_WEIGHTS);
+    load_done_event = '0;
+    load_done_event[XFER_INPUT] = read_match && !read_error && (read_purpose == READ_MAIN) &&
+        (state_q[read_slot] != SLOT_FETCH) && (state_q[read_slot] != SLOT_SEM_WAIT);
+    load_done_event[XFER_RESIDUAL] = read_match && !read_error && (read_purpose == READ_RESIDUAL);
+    load_done_event[XFER_PARAM] = read_match && !read_error && (read_purpose == READ_PARAM);
+    store_done_event = write_match && !write_error && (write_purpose == WRITE_STORE);
+    signal_done_event = write_match && !write_error && (write_purpose == WRITE_SIGNAL);
+  end
+
+  function automatic hn_fault_code_e read_code(axi_resp_e resp);
+    return (resp == AXI_RESP_DECERR) ? FAULT_READ_DECERR : FAULT_READ_SLVERR;
+  endfunction
+
+  function automatic hn_fault_code_e write_code(axi_resp_e resp);
+    return (resp == AXI_RESP_DECERR) ? FAULT_WRITE_DECERR : FAULT_WRITE_SLVERR;
+  endfunction
+
+  // Semaphore engine serves the oldest waiting slot
+  logic [SLOTS-1:0] sem_waiting;
+  logic [SLOT_W:0] sem_candidate;
+  logic sem_passed;
+  logic [SLOT_W-1:0] sem_slot;
+  logic sem_busy;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      sem_waiting[slot] = (state_q[slot] == SLOT_SEM_WAIT);
+    end
+  end
+
+  assign sem_candidate = oldest(sem_waiting, head_q);
+
+  hn_cmd_sem u_sem (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .candidate_valid  (sem_candidate[SLOT_W]),
+      .candidate_slot   (sem_candidate[SLOT_W-1:0]),
+      .candidate_blocked(slot_blocked[sem_candidate[SLOT_W-1:0]]),
+      .candidate_address(sem_wait_address_q[sem_candidate[SLOT_W-1:0]]),
+      .candidate_value  (sem_wait_value_q[sem_candidate[SLOT_W-1:0]]),
+      .candidate_seq    (seq_q[sem_candidate[SLOT_W-1:0]]),
+      .read_request     (sem_read_request),
+      .read_grant       (sem_read_grant),
+      .read_seq         (sem_read_seq),
+      .read_address     (sem_read_address),
+      .read_done        (sem_done_event),
+      .dma_cmd_sem_valid(dma_cmd_sem_valid),
+      .dma_cmd_sem_value(dma_cmd_sem_value),
+      .passed           (sem_passed),
+      .slot             (sem_slot),
+      .busy             (sem_busy)
+  );
+
+  // Weight reads leave in slot order, from the first beat or after the wait
+  logic [SLOT_W-1:0] weight_slot_q;
+  logic weight_older_legal;
+  logic weight_ready;
+  logic weight_skip;
+  logic weight_sem_clear;
+
+  always_comb begin
+    weight_older_legal = 1'b1;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot_used[slot] && (age_of(
+              SLOT_W'(slot), head_q
+          ) < age_of(
+              weight_slot_q, head_q
+          )) && !(verdict_done_q[slot] && legal_q[slot])) begin
+        weight_older_legal = 1'b0;
+      end
+    end
+    weight_sem_clear = !head_flags[weight_slot_q].sem_wait ||
+        ((state_q[weight_slot_q] != SLOT_FETCH) && (state_q[weight_slot_q] != SLOT_SEM_WAIT));
+    weight_ready = slot_used[weight_slot_q] && head_arrived[weight_slot_q] &&
+        !slot_blocked[weight_slot_q] && weight_older_legal && !fault_active &&
+        !(verdict_valid && (verdict_slot == weight_slot_q)) &&
+        !(verdict_done_q[weight_slot_q] && !legal_q[weight_slot_q]);
+    weight_skip = weight_ready && !head_weight_ok[weight_slot_q];
+  end
+
+  assign weights_request = weight_ready && head_weight_ok[weight_slot_q] && weight_sem_clear;
+  assign weights_seq = '{
+          job: seq_q[weight_slot_q].job,
+          desc: {seq_q[weight_slot_q].desc[DESC_SEQ_W-1:PURPOSE_W], READ_WEIGHTS}
+      };
+  assign weights_address = head_weight_address[weight_slot_q];
+  assign weights_bytes = head_weight_bytes[weight_slot_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_slot_q <= '0;
+    end else if (clear) begin
+      weight_slot_q <= restart_slot;
+    end else if (weight_skip || (weights_request && weights_grant)) begin
+      weight_slot_q <= weight_slot_q + 1'b1;
+    end
+  end
+
+  // Loads of the oldest loading slot, one transfer at a time
+  logic [SLOTS-1:0] loading;
+  logic [SLOT_W:0] load_candidate;
+  logic [SLOT_W-1:0] load_slot_now;
+  logic [LoadW-1:0] load_xfer_now;
+  logic load_active;
+  logic load_requested_q;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      loading[slot] = (state_q[slot] == SLOT_LOAD) && !slot_blocked[slot] &&
+          (load_todo_q[slot] != '0);
+    end
+  end
+
+  assign load_candidate = oldest(loading, head_q);
+  assign load_slot_now = load_candidate[SLOT_W-1:0];
+  assign load_active = load_candidate[SLOT_W] && !fault_active;
+
+  always_comb begin
+    load_xfer_now = '0;
+    for (int xfer = LOADS - 1; xfer >= 0; xfer--) begin
+      if (load_todo_q[load_slot_now][xfer]) begin
+        load_xfer_now = LoadW'(xfer);
+      end
+    end
+  end
+
+  assign sb_load_query_valid = load_active;
+  assign sb_load_query_slot  = load_slot_now;
+  assign sb_load_query_xfer  = load_xfer_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_requested_q <= 1'b0;
+    end else if (clear || load_grant) begin
+      load_requested_q <= 1'b0;
+    end else if (load_active && sb_load_ok && (sb_load_ok_slot == load_slot_now) &&
+                 (sb_load_ok_xfer == load_xfer_now)) begin
+      load_requested_q <= 1'b1;
+    end
+  end
+
+  logic [PURPOSE_W-1:0] load_purpose;
+
+  always_comb begin
+    case (load_xfer_now)
+      LoadW'(XFER_RESIDUAL): load_purpose = READ_RESIDUAL;
+      LoadW'(XFER_PARAM): load_purpose = READ_PARAM;
+      default: load_purpose = READ_MAIN;
+    endcase
+  end
+
+  assign load_request = load_requested_q && load_active;
+  assign load_seq = '{
+          job: seq_q[load_slot_now].job,
+          desc: {seq_q[load_slot_now].desc[DESC_SEQ_W-1:PURPOSE_W], load_purpose}
+      };
+  assign load_slot = load_slot_now;
+  assign load_xfer = load_xfer_now;
+
+  // Compute phases start in layer order
+  logic [SLOTS-1:0] compute_waiting;
+  logic [SLOT_W:0] compute_candidate;
+  logic compute_ready;
+  logic compute_start;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      compute_waiting[slot] = slot_used[slot] && legal_q[slot] && flags_q[slot].compute &&
+          !handed_q[slot];
+    end
+  end
+
+  assign compute_candidate = oldest(compute_waiting, head_q);
+  assign compute_ready = compute_candidate[SLOT_W] &&
+      (state_q[compute_candidate[SLOT_W-1:0]] == SLOT_COMPUTE) &&
+      !slot_blocked[compute_candidate[SLOT_W-1:0]] && !fault_active;
+  assign sb_compute_query_valid = compute_ready;
+  assign sb_compute_query_slot = compute_candidate[SLOT_W-1:0];
+  assign compute_start = compute_ready && sb_compute_ok &&
+      (sb_compute_ok_slot == compute_candidate[SLOT_W-1:0]);
+  assign feeder_handover = compute_start;
+
+  // Layer ends, matched to layers in order
+  logic [SLOTS-1:0] feeding;
+  logic [SLOTS-1:0] draining;
+  logic [SLOT_W:0] feeder_target;
+  logic [SLOT_W:0] post_target;
+  logic feeder_event;
+  logic post_event;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      feeding[slot]  = slot_used[slot] && handed_q[slot] && !feeder_done_q[slot];
+      draining[slot] = slot_used[slot] && handed_q[slot] && !post_done_q[slot];
+    end
+  end
+
+  assign feeder_target = oldest(feeding, head_q);
+  assign post_target = oldest(draining, head_q);
+  assign feeder_event = feeder_cmd_done && feeder_target[SLOT_W] && !fault_active;
+  assign post_event = post_cmd_done && post_target[SLOT_W] && !fault_active;
+
+  // Stores and semaphore writes of the oldest slot only
+  logic head_storing;
+  logic store_requested_q;
+  logic head_signalling;
+
+  assign head_storing = (state_q[head_q] == SLOT_STORE) && !slot_blocked[head_q] &&
+      !store_issued_q[head_q] && !fault_active;
+  assign sb_store_query_valid = head_storing;
+  assign sb_store_query_slot = head_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_requested_q <= 1'b0;
+    end else if (clear || store_grant) begin
+      store_requested_q <= 1'b0;
+    end else if (head_storing && sb_store_ok && (sb_store_ok_slot == head_q)) begin
+      store_requested_q <= 1'b1;
+    end
+  end
+
+  assign store_request = store_requested_q && head_storing;
+  assign store_seq = '{
+          job: seq_q[head_q].job,
+          desc: {seq_q[head_q].desc[DESC_SEQ_W-1:PURPOSE_W], WRITE_STORE}
+      };
+  assign store_slot = head_q;
+
+  assign head_signalling = (state_q[head_q] == SLOT_SIGNAL) && !slot_blocked[head_q] &&
+      !signal_issued_q[head_q] && !fault_active;
+  assign signal_request = head_signalling;
+  assign signal_seq = '{
+          job: seq_q[head_q].job,
+          desc: {seq_q[head_q].desc[DESC_SEQ_W-1:PURPOSE_W], WRITE_SIGNAL}
+      };
+  assign signal_address = signal_address_q[head_q];
+  assign signal_value = signal_value_q[head_q];
+
+  // Retire the oldest slot with its record
+  logic retire_ready;
+  logic retire_needs_record;
+  logic retire;
+
+  assign retire_needs_record = flags_q[head_q].record || last_q[head_q];
+  assign retire_ready = (state_q[head_q] == SLOT_RETIRE) && !slot_blocked[head_q] &&
+      (load_pending_q[head_q] == '0) && !weights_pending_q[head_q] && !fault_active;
+  assign retire = retire_ready && (!retire_needs_record || record_ready);
+  assign record_valid = retire_ready && retire_needs_record;
+  assign job_retire = retire && last_q[head_q];
+
+  always_comb begin
+    record = '0;
+    record.kind = RECORD_COMPLETION;
+    record.code = FAULT_NONE;
+    record.job = seq_q[head_q].job;
+    record.ring_index = ring_index_q[head_q];
+    record.descriptors = retired_q + 1'b1;
+    record.seq = seq_q[head_q];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+    end else if (clear) begin
+      head_q <= restart_slot;
+    end else if (retire) begin
+      head_q <= head_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired_q <= '0;
+    end else if (job_retire || clear) begin
+      retired_q <= '0;
+    end else if (retire) begin
+      retired_q <= retired_q + 1'b1;
+    end
+  end
+
+  // Fault of the oldest slot starts the drain
+  assign fault_ready = fault_q[head_q] && slot_used[head_q] && !fault_active;
+
+  always_comb begin
+    fault_record = '0;
+    fault_record.kind = RECORD_FAULT;
+    fault_record.code = fault_info_q[head_q].code;
+    fault_record.job = seq_q[head_q].job;
+    fault_record.ring_index = ring_index_q[head_q];
+    fault_record.detail = fault_info_q[head_q].detail;
+    fault_record.detail_hi = fault_info_q[head_q].detail_hi;
+    fault_record.descriptors = retired_q;
+    fault_record.seq = seq_q[head_q];
+  end
+
+  // Abort charges the oldest unretired descriptor of the active job
+  logic abort_pending_q;
+  logic abort_apply;
+
+  assign abort_apply = abort_pending_q && slot_used[head_q] && !fault_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_pending_q <= 1'b0;
+    end else if (clear || abort_apply || !job_valid) begin
+      abort_pending_q <= 1'b0;
+    end else if (abort && !fault_active) begin
+      abort_pending_q <= 1'b1;
+    end
+  end
+
+  // Faults found this cycle, one per slot, the first one kept
+  logic [SLOTS-1:0] fault_set;
+  hn_cmd_fault_t [SLOTS-1:0] fault_new;
+
+  always_comb begin
+    fault_set = '0;
+    fault_new = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (abort_apply && (head_q == SLOT_W'(slot))) begin
+        fault_set[slot] = 1'b1;
+        fault_new[slot] = '{code: FAULT_ABORT, detail: '0, detail_hi: '0};
+      end
+      if (verdict_valid && !verdict_legal && (verdict_slot == SLOT_W'(slot))) begin
+        fault_set[slot] = 1'b1;
+        fault_new[slot] = '{code: FAULT_ILLEGAL_DESC, detail: 32'(verdict_field), detail_hi: '0};
+      end
+      if (write_error && (write_slot == SLOT_W'(slot))) begin
+        fault_set[slot] = 1'b1;
+        fault_new[slot] = '{
+            code: write_code(dma_cmd_write_done.resp),
+            detail: write_addresses[slot][write_purpose[0]][31:0],
+            detail_hi: 32'(write_addresses[slot][write_purpose[0]][AXI_ADDR_W-1:32])
+        };
+      end
+      if (read_error && (read_slot == SLOT_W'(slot))) begin
+        fault_set[slot] = 1'b1;
+        fault_new[slot] = '{
+            code: read_code(dma_cmd_read_done.resp),
+            detail:
+            (
+            state_q[slot] == SLOT_FETCH
+            ) && (
+            read_purpose == READ_MAIN
+            ) ?
+            desc_address_q[slot][31:0]
+            :
+            read_addresses[slot][read_purpose][31:0],
+            detail_hi:
+            32'(
+            (
+            state_q[slot] == SLOT_FETCH
+            ) && (
+            read_purpose == READ_MAIN
+            ) ?
+            desc_address_q[slot][AXI_ADDR_W-1:32]
+            :
+            read_addresses[slot][read_purpose][AXI_ADDR_W-1:32]
+            )
+        };
+      end
+    end
+  end
+
+  // Insert and commit a legal descriptor that no fault blocks
+  logic verdict_accept;
+
+  assign verdict_accept = verdict_valid && verdict_legal && !slot_blocked[verdict_slot] &&
+      !fault_active;
+  assign sb_insert_valid = verdict_accept;
+  assign sb_insert_slot = verdict_slot;
+  assign config_commit = verdict_accept && verdict_summary.flags.compute;
+  assign config_commit_bytes = head_weight_bytes[verdict_slot];
+  assign config_discard = verdict_valid && !verdict_legal && weights_issued_q[verdict_slot] &&
+      !fault_active;
+  assign config_discard_bytes = head_weight_bytes[verdict_slot];
+
+  // Releases by last access
+  always_comb begin
+    sb_release = '0;
+    for (int xfer = 0; xfer < LOADS; xfer++) begin
+      if (load_done_event[xfer]) begin
+        sb_release[read_slot][SB_LOAD_INPUT+xfer] = 1'b1;
+      end
+    end
+    if (feeder_event) begin
+      sb_release[feeder_target[SLOT_W-1:0]][SB_COMPUTE_INPUT] = 1'b1;
+    end
+    if (post_event) begin
+      sb_release[post_target[SLOT_W-1:0]][SB_COMPUTE_RESIDUAL] = 1'b1;
+      sb_release[post_target[SLOT_W-1:0]][SB_COMPUTE_PARAM] = 1'b1;
+      sb_release[post_target[SLOT_W-1:0]][SB_COMPUTE_OUTPUT] = 1'b1;
+    end
+    if (store_done_event) begin
+      sb_release[write_slot][SB_STORE] = 1'b1;
+    end
+  end
+
+  // Per-slot state
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
+    localparam logic [SLOT_W-1:0] Slot = SLOT_W'(slot);
+
+    logic allocate;
+    logic accept;
+    logic read_here;
+    logic write_here;
+    hn_cmd_slot_state_e after_compute;
+    hn_cmd_slot_state_e after_store;
+
+    assign allocate = alloc_valid && (alloc_slot == Slot);
+    assign accept = verdict_accept && (verdict_slot == Slot);
+    assign read_here = read_slot == Slot;
+    assign write_here = write_slot == Slot;
+    assign after_store = flags_q[slot].sem_signal ? SLOT_SIGNAL : SLOT_RETIRE;
+    assign after_compute = flags_q[slot].store ? SLOT_STORE : after_store;
+
+    // Phase sequence
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q[slot] <= SLOT_FREE;
+      end else if (clear) begin
+        state_q[slot] <= SLOT_FREE;
+      end else if (allocate) begin
+        state_q[slot] <= SLOT_FETCH;
+      end else if (!slot_blocked[slot]) begin
+        case (state_q[slot])
+          SLOT_FETCH: begin
+            if (legal_q[slot] && desc_done_q[slot]) begin
+              state_q[slot] <= flags_q[slot].sem_wait ? SLOT_SEM_WAIT : SLOT_LOAD;
+            end
+          end
+          SLOT_SEM_WAIT: begin
+            if (sem_passed && (sem_slot == Slot)) begin
+              state_q[slot] <= SLOT_LOAD;
+            end
+          end
+          SLOT_LOAD: begin
+            if (load_todo_q[slot] == '0) begin
+              state_q[slot] <= flags_q[slot].compute ? SLOT_COMPUTE : after_compute;
+            end
+          end
+          SLOT_COMPUTE: begin
+            if (compute_start && (compute_candidate[SLOT_W-1:0] == Slot)) begin
+              state_q[slot] <= SLOT_FEED;
+            end
+          end
+          SLOT_FEED: begin
+            if (feeder_done_q[slot]) begin
+              state_q[slot] <= SLOT_DRAIN;
+            end
+          end
+          SLOT_DRAIN: begin
+            if (post_done_q[slot]) begin
+              state_q[slot] <= after_compute;
+            end
+          end
+          SLOT_STORE: begin
+            if (store_done_event && write_here) begin
+              state_q[slot] <= after_store;
+            end
+          end
+          SLOT_SIGNAL: begin
+            if (signal_done_event && write_here) begin
+              state_q[slot] <= SLOT_RETIRE;
+            end
+          end
+          SLOT_RETIRE: begin
+            if (retire && (head_q == Slot)) begin
+              state_q[slot] <= SLOT_FREE;
+            end
+          end
+          default: state_q[slot] <= SLOT_FREE;
+        endcase
+      end
+    end
+
+    // Identity of the descriptor in the slot
+    always_ff @(posedge clk) begin
+      if (allocate) begin
+        seq_q[slot] <= alloc_seq;
+        ring_index_q[slot] <= alloc_ring_index;
+        desc_address_q[slot] <= alloc_address;
+        last_q[slot] <= alloc_last;
+      end
+    end
+
+    // Validated fields
+    always_ff @(posedge clk) begin
+      if (accept) begin
+        flags_q[slot] <= verdict_summary.flags;
+        cluster_enable_q[slot] <= verdict_summary.cluster_enable;
+        sem_wait_address_q[slot] <= verdict_summary.sem_wait_address;
+        sem_wait_value_q[slot] <= verdict_summary.sem_wait_value;
+        signal_address_q[slot] <= verdict_summary.sem_signal_address;
+        signal_value_q[slot] <= verdict_summary.sem_signal_value;
+      end
+    end
+
+    // Progress flags
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        desc_done_q[slot] <= 1'b0;
+        verdict_done_q[slot] <= 1'b0;
+        legal_q[slot] <= 1'b0;
+        weights_issued_q[slot] <= 1'b0;
+        weights_pending_q[slot] <= 1'b0;
+        load_todo_q[slot] <= '0;
+        load_pending_q[slot] <= '0;
+        handed_q[slot] <= 1'b0;
+        feeder_done_q[slot] <= 1'b0;
+        post_done_q[slot] <= 1'b0;
+        store_issued_q[slot] <= 1'b0;
+        signal_issued_q[slot] <= 1'b0;
+      end else if (clear || allocate) begin
+        desc_done_q[slot] <= 1'b0;
+        verdict_done_q[slot] <= 1'b0;
+        legal_q[slot] <= 1'b0;
+        weights_issued_q[slot] <= 1'b0;
+        weights_pending_q[slot] <= 1'b0;
+        load_todo_q[slot] <= '0;
+        load_pending_q[slot] <= '0;
+        handed_q[slot] <= 1'b0;
+        feeder_done_q[slot] <= 1'b0;
+        post_done_q[slot] <= 1'b0;
+        store_issued_q[slot] <= 1'b0;
+        signal_issued_q[slot] <= 1'b0;
+      end else begin
+        if (desc_done_event && read_here) begin
+          desc_done_q[slot] <= 1'b1;
+        end
+        if (verdict_valid && (verdict_slot == Slot)) begin
+          verdict_done_q[slot] <= 1'b1;
+          legal_q[slot] <= accept;
+        end
+        if (accept) begin
+          load_todo_q[slot] <= {
+            verdict_summary.flags.load_param,
+            verdict_summary.flags.load_residual,
+            verdict_summary.flags.load_input
+          };
+        end else if (load_grant && (load_slot_now == Slot)) begin
+          load_todo_q[slot][load_xfer_now] <= 1'b0;
+        end
+        for (int xfer = 0; xfer < LOADS; xfer++) begin
+          if (load_grant && (load_slot_now == Slot) && (load_xfer_now == LoadW'(xfer))) begin
+            load_pending_q[slot][xfer] <= 1'b1;
+          end else if (load_done_event[xfer] && read_here) begin
+            load_pending_q[slot][xfer] <= 1'b0;
+          end
+        end
+        if (weights_request && weights_grant && (weight_slot_q == Slot)) begin
+          weights_issued_q[slot]  <= 1'b1;
+          weights_pending_q[slot] <= 1'b1;
+        end else if (weights_done_event && read_here) begin
+          weights_pending_q[slot] <= 1'b0;
+        end
+        if (compute_start && (compute_candidate[SLOT_W-1:0] == Slot)) begin
+          handed_q[slot] <= 1'b1;
+        end
+        if (feeder_event && (feeder_target[SLOT_W-1:0] == Slot)) begin
+          feeder_done_q[slot] <= 1'b1;
+        end
+        if (post_event && (post_target[SLOT_W-1:0] == Slot)) begin
+          post_done_q[slot] <= 1'b1;
+        end
+        if (store_grant && (head_q == Slot)) begin
+          store_issued_q[slot] <= 1'b1;
+        end
+        if (signal_grant && (head_q == Slot)) begin
+          signal_issued_q[slot] <= 1'b1;
+        end
+      end
+    end
+
+    // Fault of the slot, the first one kept
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fault_q[slot] <= 1'b0;
+      end else if (clear || allocate) begin
+        fault_q[slot] <= 1'b0;
+      end else if (fault_set[slot] && !fault_q[slot] && !fault_active) begin
+        fault_q[slot] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fault_set[slot] && !fault_q[slot]) begin
+        fault_info_q[slot] <= fault_new[slot];
+      end
+    end
+  end
+
+  // Power holds and layer activity
+  logic [MESH_DIM*MESH_DIM-1:0] cluster_hold_q;
+  logic layer_active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cluster_hold_q <= '0;
+      layer_active_q <= 1'b0;
+    end else begin
+      logic [MAX_CLUSTERS-1:0] hold;
+      logic active;
+      hold   = '0;
+      active = 1'b0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (slot_used[slot] && legal_q[slot] && flags_q[slot].compute && !post_done_q[slot]) begin
+          hold |= cluster_enable_q[slot];
+        end
+        if (slot_used[slot] && handed_q[slot] && !post_done_q[slot]) begin
+          active = 1'b1;
+        end
+      end
+      for (int row = 0; row < MESH_DIM; row++) begin
+        for (int col = 0; col < MESH_DIM; col++) begin
+          cluster_hold_q[row*MESH_DIM+col] <= hold[row*MAX_MESH_DIM+col];
+        end
+      end
+      layer_active_q <= active;
+    end
+  end
+
+  assign cluster_hold = cluster_hold_q;
+  assign layer_active = layer_active_q;
+
+  logic unused_signals;
+  assign unused_signals = sem_busy;
+
+endmodule

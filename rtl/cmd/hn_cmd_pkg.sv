@@ -1,0 +1,168 @@
+// Command processor local definitions
+
+package hn_cmd_pkg;
+
+  import hn_pkg::*;
+
+  // Descriptor slots
+  localparam int SLOTS = DESC_IN_FLIGHT;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int PURPOSE_W = 2;
+  localparam int DESC_NUMBER_W = DESC_SEQ_W - PURPOSE_W;
+  localparam int DESC_RAM_ROWS = SLOTS * DESC_BEATS;
+  localparam int DESC_RAM_ADDR_W = $clog2(DESC_RAM_ROWS);
+  localparam int MEM_RANGE_W = AXI_ADDR_W + 1;
+  localparam int ROW_END_W = GB_ROW_W + 1;
+
+  // The low bits of seq.desc name the request within one descriptor, because a
+  // DMA response carries only the sequence number
+  localparam logic [PURPOSE_W-1:0] READ_MAIN = 2'd0;  // descriptor, semaphore, input load
+  localparam logic [PURPOSE_W-1:0] READ_WEIGHTS = 2'd1;
+  localparam logic [PURPOSE_W-1:0] READ_RESIDUAL = 2'd2;
+  localparam logic [PURPOSE_W-1:0] READ_PARAM = 2'd3;
+  localparam logic [PURPOSE_W-1:0] WRITE_STORE = 2'd0;
+  localparam logic [PURPOSE_W-1:0] WRITE_SIGNAL = 2'd1;
+  localparam logic [PURPOSE_W-1:0] WRITE_COMPLETION = 2'd2;
+  localparam logic [PURPOSE_W-1:0] WRITE_FAULT = 2'd3;
+
+  // Tile transfers of a descriptor
+  localparam int XFERS = 4;
+  localparam int XFER_INPUT = 0;
+  localparam int XFER_RESIDUAL = 1;
+  localparam int XFER_PARAM = 2;
+  localparam int XFER_STORE = 3;
+  localparam int LOADS = 3;
+  localparam int XFER_BEATS = DESC_XFER_BYTES / AXI_BEAT_BYTES;
+  localparam int XFER_FIRST_BEAT = DESC_OFF_XFER_INPUT / AXI_BEAT_BYTES;
+
+  // Scoreboard regions of one descriptor
+  localparam int SB_REGIONS = 8;
+  localparam int SB_LOAD_INPUT = 0;
+  localparam int SB_LOAD_RESIDUAL = 1;
+  localparam int SB_LOAD_PARAM = 2;
+  localparam int SB_COMPUTE_INPUT = 3;
+  localparam int SB_COMPUTE_RESIDUAL = 4;
+  localparam int SB_COMPUTE_PARAM = 5;
+  localparam int SB_COMPUTE_OUTPUT = 6;
+  localparam int SB_STORE = 7;
+
+  typedef enum logic [1:0] {
+    PHASE_LOAD = 2'd0,
+    PHASE_COMPUTE = 2'd1,
+    PHASE_STORE = 2'd2
+  } hn_cmd_phase_e;
+
+  // Phase and access kind of every scoreboard region
+  function automatic hn_cmd_phase_e sb_region_phase(int region);
+    if (region <= SB_LOAD_PARAM) begin
+      return PHASE_LOAD;
+    end else if (region <= SB_COMPUTE_OUTPUT) begin
+      return PHASE_COMPUTE;
+    end
+    return PHASE_STORE;
+  endfunction
+
+  function automatic logic sb_region_writes(int region);
+    return (region <= SB_LOAD_PARAM) || (region == SB_COMPUTE_OUTPUT);
+  endfunction
+
+  // Per-slot descriptor state
+  typedef enum logic [3:0] {
+    SLOT_FREE,
+    SLOT_FETCH,
+    SLOT_SEM_WAIT,
+    SLOT_LOAD,
+    SLOT_COMPUTE,
+    SLOT_FEED,
+    SLOT_DRAIN,
+    SLOT_STORE,
+    SLOT_SIGNAL,
+    SLOT_RETIRE
+  } hn_cmd_slot_state_e;
+
+  // Scoreboard entry, with the bank set and row end worked out on insertion
+  typedef struct packed {
+    logic [GB_BANKS-1:0]  banks;
+    logic [GB_ROW_W-1:0]  row_first;
+    logic [ROW_END_W-1:0] row_end;
+  } hn_cmd_sb_region_t;
+
+  // Byte range of a transfer in memory, end exclusive
+  typedef struct packed {
+    logic [MEM_RANGE_W-1:0] first;
+    logic [MEM_RANGE_W-1:0] last;
+  } hn_cmd_mem_range_t;
+
+  // What the phase engine needs of a validated descriptor
+  typedef struct packed {
+    hn_desc_flags_t flags;
+    logic residual_enable;
+    logic [MAX_CLUSTERS-1:0] cluster_enable;
+    hn_region_t [SB_REGIONS-1:0] regions;
+    hn_cmd_mem_range_t [XFERS-1:0] ranges;
+    logic [AXI_ADDR_W-1:0] sem_wait_address;
+    logic [31:0] sem_wait_value;
+    logic [AXI_ADDR_W-1:0] sem_signal_address;
+    logic [31:0] sem_signal_value;
+  } hn_cmd_summary_t;
+
+  // Record request for the completion queue
+  typedef struct packed {
+    hn_record_type_e kind;
+    hn_fault_code_e code;
+    logic [JOB_SEQ_W-1:0] job;
+    logic [RING_INDEX_W-1:0] ring_index;
+    logic [31:0] detail;
+    logic [31:0] detail_hi;
+    logic [31:0] descriptors;
+    hn_seq_t seq;
+  } hn_cmd_record_req_t;
+
+  // Fault charged to one slot
+  typedef struct packed {
+    hn_fault_code_e code;
+    logic [31:0] detail;
+    logic [31:0] detail_hi;
+  } hn_cmd_fault_t;
+
+  // Work out a region's bank set and row range
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic hn_cmd_sb_region_t sb_region_of(hn_region_t region);
+    hn_cmd_sb_region_t entry;
+    logic [GB_BANKS-1:0] span;
+    case (region.bank_log2)
+      2'd0: span = 8'b0000_0001;
+      2'd1: span = 8'b0000_0011;
+      2'd2: span = 8'b0000_1111;
+      default: span = 8'b1111_1111;
+    endcase
+    entry.banks = span << region.first_bank;
+    entry.row_first = region.base_row;
+    entry.row_end = ROW_END_W'(region.base_row) + ROW_END_W'(region.row_count);
+    return entry;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Two regions overlap when bank sets and row ranges both intersect
+  function automatic logic sb_overlap(hn_cmd_sb_region_t a, hn_cmd_sb_region_t b);
+    return ((a.banks & b.banks) != '0) && (ROW_END_W'(a.row_first) < b.row_end) &&
+        (ROW_END_W'(b.row_first) < a.row_end);
+  endfunction
+
+  // A region is legal when aligned, not empty and inside the buffer
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic region_legal(hn_region_t region);
+    logic aligned;
+    case (region.bank_log2)
+      2'd0: aligned = 1'b1;
+      2'd1: aligned = (region.first_bank[0] == 1'b0);
+      2'd2: aligned = (region.first_bank[1:0] == 2'b00);
+      default: aligned = (region.first_bank == 3'b000);
+    endcase
+    return aligned && (region.row_count != '0) && (region.reserved == '0) &&
+        ((ROW_END_W + 1)'(region.base_row) + (ROW_END_W + 1)'(region.row_count) <=
+         (ROW_END_W + 1)'(GB_ROWS));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

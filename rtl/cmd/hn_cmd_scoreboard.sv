@@ -1,0 +1,246 @@
+// Buffer hazard scoreboard
+
+module hn_cmd_scoreboard
+  import hn_pkg::*;
+  import hn_cmd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // Oldest slot, for the age order
+    input logic [SLOT_W-1:0] head_slot,
+
+    // Insert a validated descriptor
+    input logic                               insert_valid,
+    input logic              [    SLOT_W-1:0] insert_slot,
+    input hn_region_t        [SB_REGIONS-1:0] insert_regions,
+    input logic              [SB_REGIONS-1:0] insert_used,
+    input hn_cmd_mem_range_t [     XFERS-1:0] insert_ranges,
+
+    // Release regions by their last access
+    input logic [SLOTS-1:0][SB_REGIONS-1:0] release_regions,
+
+    // Load query: one transfer of one slot
+    input  logic                     load_query_valid,
+    input  logic [       SLOT_W-1:0] load_query_slot,
+    input  logic [$clog2(LOADS)-1:0] load_query_xfer,
+    output logic                     load_ok,
+    output logic [       SLOT_W-1:0] load_ok_slot,
+    output logic [$clog2(LOADS)-1:0] load_ok_xfer,
+
+    // Compute query
+    input  logic              compute_query_valid,
+    input  logic [SLOT_W-1:0] compute_query_slot,
+    output logic              compute_ok,
+    output logic [SLOT_W-1:0] compute_ok_slot,
+
+    // Store query
+    input  logic              store_query_valid,
+    input  logic [SLOT_W-1:0] store_query_slot,
+    output logic              store_ok,
+    output logic [SLOT_W-1:0] store_ok_slot,
+
+    // Power and status
+    output logic [GB_BANKS-1:0] bank_hold,
+    output logic                busy
+);
+
+  localparam int LoadW = $clog2(LOADS);
+
+  hn_cmd_sb_region_t [SLOTS-1:0][SB_REGIONS-1:0] region_q;
+  logic [SLOTS-1:0][SB_REGIONS-1:0] pending_q;
+  hn_cmd_mem_range_t [SLOTS-1:0][XFERS-1:0] range_q;
+
+  // Store entries and clear them on their release
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
+    logic slot_insert;
+
+    assign slot_insert = insert_valid && (insert_slot == SLOT_W'(slot));
+
+    always_ff @(posedge clk) begin
+      if (slot_insert) begin
+        for (int region = 0; region < SB_REGIONS; region++) begin
+          region_q[slot][region] <= sb_region_of(insert_regions[region]);
+        end
+        range_q[slot] <= insert_ranges;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_q[slot] <= '0;
+      end else if (clear) begin
+        pending_q[slot] <= '0;
+      end else if (slot_insert) begin
+        pending_q[slot] <= insert_used;
+      end else if (release_regions[slot] != '0) begin
+        pending_q[slot] <= pending_q[slot] & ~release_regions[slot];
+      end
+    end
+  end
+
+  // Age of a slot behind the oldest one
+  function automatic logic [SLOT_W-1:0] age_of(logic [SLOT_W-1:0] slot, logic [SLOT_W-1:0] head);
+    return slot - head;
+  endfunction
+
+  // Stage 1: register the queries with the querying slot's own regions
+  logic load_query_q;
+  logic [SLOT_W-1:0] load_slot_q;
+  logic [LoadW-1:0] load_xfer_q;
+  hn_cmd_sb_region_t load_region_q;
+  hn_cmd_mem_range_t load_range_q;
+
+  logic compute_query_q;
+  logic [SLOT_W-1:0] compute_slot_q;
+  hn_cmd_sb_region_t [SB_COMPUTE_OUTPUT-SB_COMPUTE_INPUT:0] compute_region_q;
+  logic [SB_COMPUTE_OUTPUT-SB_COMPUTE_INPUT:0] compute_used_q;
+
+  logic store_query_q;
+  logic [SLOT_W-1:0] store_slot_q;
+  hn_cmd_sb_region_t store_region_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_query_q <= 1'b0;
+      compute_query_q <= 1'b0;
+      store_query_q <= 1'b0;
+    end else begin
+      load_query_q <= load_query_valid & ~clear;
+      compute_query_q <= compute_query_valid & ~clear;
+      store_query_q <= store_query_valid & ~clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_query_valid) begin
+      load_slot_q   <= load_query_slot;
+      load_xfer_q   <= load_query_xfer;
+      load_region_q <= region_q[load_query_slot][SB_LOAD_INPUT+int'(load_query_xfer)];
+      load_range_q  <= range_q[load_query_slot][load_query_xfer];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (compute_query_valid) begin
+      compute_slot_q <= compute_query_slot;
+      for (int region = SB_COMPUTE_INPUT; region <= SB_COMPUTE_OUTPUT; region++) begin
+        compute_region_q[region-SB_COMPUTE_INPUT] <= region_q[compute_query_slot][region];
+        compute_used_q[region-SB_COMPUTE_INPUT]   <= pending_q[compute_query_slot][region];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_query_valid) begin
+      store_slot_q   <= store_query_slot;
+      store_region_q <= region_q[store_query_slot][SB_STORE];
+    end
+  end
+
+  // Stage 2: compare against every unfinished region of an older phase
+  logic load_conflict;
+  logic compute_conflict;
+  logic store_conflict;
+
+  always_comb begin
+    load_conflict = 1'b0;
+    compute_conflict = 1'b0;
+    store_conflict = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic load_older;
+      logic compute_older;
+      logic store_older;
+      load_older = age_of(SLOT_W'(slot), head_slot) < age_of(load_slot_q, head_slot);
+      compute_older = age_of(SLOT_W'(slot), head_slot) < age_of(compute_slot_q, head_slot);
+      store_older = age_of(SLOT_W'(slot), head_slot) < age_of(store_slot_q, head_slot);
+      for (int region = 0; region < SB_REGIONS; region++) begin
+        logic entry_writes;
+        logic load_earlier;
+        logic compute_earlier;
+        logic store_earlier;
+        entry_writes = sb_region_writes(region);
+        load_earlier = load_older;
+        compute_earlier = compute_older ||
+            ((SLOT_W'(slot) == compute_slot_q) && (sb_region_phase(region) < PHASE_COMPUTE));
+        store_earlier = store_older ||
+            ((SLOT_W'(slot) == store_slot_q) && (sb_region_phase(region) < PHASE_STORE));
+
+        // A load writes, so any older access conflicts
+        if (pending_q[slot][region] && load_earlier && sb_overlap(
+                load_region_q, region_q[slot][region]
+            )) begin
+          load_conflict = 1'b1;
+        end
+
+        // Compute reads input, residual and parameters, and writes the output
+        if (pending_q[slot][region] && compute_earlier) begin
+          for (int own = SB_COMPUTE_INPUT; own <= SB_COMPUTE_OUTPUT; own++) begin
+            if (compute_used_q[own-SB_COMPUTE_INPUT] &&
+                (entry_writes || (own == SB_COMPUTE_OUTPUT)) &&
+                sb_overlap(
+                    compute_region_q[own-SB_COMPUTE_INPUT], region_q[slot][region]
+                )) begin
+              compute_conflict = 1'b1;
+            end
+          end
+        end
+
+        // A store reads its region
+        if (pending_q[slot][region] && store_earlier && entry_writes && sb_overlap(
+                store_region_q, region_q[slot][region]
+            )) begin
+          store_conflict = 1'b1;
+        end
+      end
+
+      // A load waits for an older unfinished store to the same memory
+      if (pending_q[slot][SB_STORE] && load_older &&
+          (load_range_q.first < range_q[slot][XFER_STORE].last) &&
+          (range_q[slot][XFER_STORE].first < load_range_q.last)) begin
+        load_conflict = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_ok <= 1'b0;
+      compute_ok <= 1'b0;
+      store_ok <= 1'b0;
+    end else begin
+      load_ok <= load_query_q & ~load_conflict & ~clear & load_query_valid;
+      compute_ok <= compute_query_q & ~compute_conflict & ~clear & compute_query_valid;
+      store_ok <= store_query_q & ~store_conflict & ~clear & store_query_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    load_ok_slot <= load_slot_q;
+    load_ok_xfer <= load_xfer_q;
+    compute_ok_slot <= compute_slot_q;
+    store_ok_slot <= store_slot_q;
+  end
+
+  // Hold every bank an unfinished region uses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_hold <= '0;
+      busy <= 1'b0;
+    end else begin
+      logic [GB_BANKS-1:0] banks;
+      banks = '0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        for (int region = 0; region < SB_REGIONS; region++) begin
+          if (pending_q[slot][region]) begin
+            banks |= region_q[slot][region].banks;
+          end
+        end
+      end
+      bank_hold <= banks;
+      busy <= (pending_q != '0);
+    end
+  end
+
+endmodule

@@ -1,0 +1,94 @@
+// Descriptor phase checker
+
+module hn_cmd_phase_checker
+  import hn_pkg::*;
+  import hn_cmd_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            clear,
+    input hn_cmd_slot_state_e [ SLOTS-1:0] state_q,
+    input logic               [SLOT_W-1:0] head_q,
+    input logic                            retire,
+    input logic                            compute_start,
+    input logic                            sb_compute_ok,
+    input logic                            store_request,
+    input logic                            store_grant,
+    input logic                            signal_request,
+    input logic                            load_request,
+    input logic                            load_grant,
+    input logic               [SLOT_W-1:0] load_slot,
+    input logic                            sb_load_ok,
+    input logic               [SLOT_W-1:0] sb_load_ok_slot,
+    input logic                            record_valid,
+    input logic                            fault_active
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Retire in order: only the oldest slot retires, and the head moves by one
+  a_retire_head :
+  assert property (retire |-> state_q[head_q] == SLOT_RETIRE)
+  else $error("hn_cmd_phase: retire of slot %0d in state %0d", head_q, state_q[head_q]);
+
+  a_head_step :
+  assert property (retire && !clear |=> head_q == $past(head_q) + 1'b1)
+  else $error("hn_cmd_phase: head moved by more than one");
+
+  a_head_still :
+  assert property (!retire && !clear |=> head_q == $past(head_q))
+  else $error("hn_cmd_phase: head moved without a retire");
+
+  // Slots behind the head are never free while the head slot is busy
+  a_head_oldest :
+  assert property ((state_q[head_q] == SLOT_FREE) |-> (state_q == '0))
+  else $error("hn_cmd_phase: busy slot behind a free head");
+
+  // Phases start only with the scoreboard's consent
+  a_compute_consent :
+  assert property (compute_start |-> sb_compute_ok)
+  else $error("hn_cmd_phase: compute started without the scoreboard");
+
+  a_load_consent :
+  assert property (load_request && !$past(
+      load_request
+  ) && !$past(
+      clear
+  ) |-> $past(
+      sb_load_ok && (sb_load_ok_slot == load_slot)
+  ))
+  else $error("hn_cmd_phase: load requested without the scoreboard");
+
+  // Only the oldest descriptor writes memory
+  a_store_oldest :
+  assert property (store_request |-> state_q[head_q] == SLOT_STORE)
+  else $error("hn_cmd_phase: store from a younger descriptor");
+
+  a_signal_oldest :
+  assert property (signal_request |-> state_q[head_q] == SLOT_SIGNAL)
+  else $error("hn_cmd_phase: semaphore write from a younger descriptor");
+
+  a_record_oldest :
+  assert property (record_valid |-> state_q[head_q] == SLOT_RETIRE)
+  else $error("hn_cmd_phase: record before retire");
+
+  // Requests hold until granted
+  a_load_hold :
+  assert property (load_request && !load_grant && !clear && !fault_active |=>
+                   load_request && $stable(
+      load_slot
+  ))
+  else $error("hn_cmd_phase: load request dropped");
+
+  a_store_hold :
+  assert property (store_request && !store_grant && !clear && !fault_active |=> store_request)
+  else $error("hn_cmd_phase: store request dropped");
+
+  c_four_in_flight :
+  cover property (state_q[0] != SLOT_FREE && state_q[1] != SLOT_FREE &&
+                  state_q[2] != SLOT_FREE && state_q[3] != SLOT_FREE);
+
+endmodule

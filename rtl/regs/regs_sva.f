@@ -1,0 +1,2 @@
+rtl/regs/sva/hn_regs_checker.sv
+rtl/regs/sva/hn_regs_bind.sv

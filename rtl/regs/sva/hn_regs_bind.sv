@@ -1,0 +1,3 @@
+// Register block checker binds
+
+bind hn_regs hn_regs_checker u_checker (.*);
