@@ -645,6 +645,8 @@ package hn_pkg;
   // ---------------------------------------------------------------------------
 
   // Map word index to bank and row inside a region
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Row count and reserved bits play no part in locating a word
   function automatic hn_gb_location_t region_locate(hn_region_t region, logic [GB_INDEX_W-1:0] index);
     hn_gb_location_t location;
     logic [GB_BANK_W-1:0] low;
@@ -652,7 +654,7 @@ package hn_pkg;
     logic [GB_BANK_W-1:0] lane;
     low = '0;
     high = '0;
-    unique case (region.bank_log2)
+    case (region.bank_log2)
       2'd0: begin
         low = '0;
         high = '0;
@@ -675,10 +677,14 @@ package hn_pkg;
     location.row = region.base_row + GB_ROW_W'(index >> region.bank_log2);
     return location;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the size fields count words
   function automatic logic [GB_INDEX_W:0] region_words(hn_region_t region);
     return (GB_INDEX_W + 1)'(region.row_count) << region.bank_log2;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Evaluate an identifier formula for a logical PE position
   function automatic logic [15:0] formula_eval(hn_formula_t formula, logic [7:0] lrow, logic [7:0] lcol);

@@ -198,12 +198,14 @@ module hn_top
   logic         [NC-1:0][          1:0] act_mesh_local_ready;
   hn_flit_t     [NC-1:0][          1:0] act_mesh_local_flit;
 
-  // Weight network
+  // Weight network; only the west input of router (0,0) has a source
   logic         [         MESH_DIM-1:0] weight_mesh_west_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         [         MESH_DIM-1:0] weight_mesh_west_ready;
   hn_flit_t     [         MESH_DIM-1:0] weight_mesh_west_flit;
   logic         [         MESH_DIM-1:0] weight_mesh_east_valid;
   logic         [         MESH_DIM-1:0] weight_mesh_east_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   hn_flit_t     [         MESH_DIM-1:0] weight_mesh_east_flit;
   logic         [NC-1:0][          0:0] weight_mesh_local_valid;
   logic         [NC-1:0][          0:0] weight_mesh_local_ready;
@@ -595,13 +597,17 @@ module hn_top
     logic [            1:0] act_ready;
     logic                   weight_ready;
     logic                   chain_ready;
-    logic                   reload_ready;
     logic                   post_valid;
     logic                   chain_out_valid;
     logic                   chain_out_ready;
+
+    // Spill and reload are not connected yet, and the bottom row has no chain below
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                   reload_ready;
     hn_psum_pair_t          chain_out;
     logic                   spill_valid;
     hn_psum_pair_t          spill;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [MAC_COUNT_W-1:0] mac_lanes;
     logic                   busy;
 

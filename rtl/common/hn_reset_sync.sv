@@ -6,7 +6,10 @@ module hn_reset_sync (
     output logic rst_n_sync
 );
 
+  // The chain is the one place where the reset net is also flopped as data
+  /* verilator lint_off SYNCASYNCNET */
   logic [1:0] stage_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // Assert at once, release after two clock edges
   always_ff @(posedge clk or negedge rst_n_async) begin
