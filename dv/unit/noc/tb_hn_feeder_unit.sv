@@ -1,0 +1,403 @@
+// Feeder unit test
+
+module tb_hn_feeder_unit
+  import hn_pkg::*;
+#(
+    parameter string NAME = "feeders4",
+    parameter int MESH_DIM = 4,
+    parameter int LAYERS = 12
+) (
+    input  logic clk,
+    output logic done,
+    output int   passed,
+    output int   failed
+);
+
+  localparam int Feeders = 2 * MESH_DIM;
+  localparam int Latency = GB_READ_LATENCY;
+  localparam int StallLimit = 3000;
+
+  typedef struct {
+    int layer;
+    logic [GB_INDEX_W-1:0] index;
+    hn_region_t region;
+  } read_t;
+
+  logic rst_n;
+  logic cfg_valid;
+  logic cfg_ready;
+  hn_feeder_cfg_t cfg;
+  logic feeder_done;
+  logic [Feeders-1:0] gbuf_valid;
+  logic [Feeders-1:0] gbuf_ready;
+  hn_gb_req_t [Feeders-1:0] gbuf_req;
+  logic [Feeders-1:0] rsp_valid;
+  logic [Feeders-1:0][WORD_W-1:0] rsp_data;
+  logic [Feeders-1:0] mesh_valid;
+  logic [Feeders-1:0] mesh_ready;
+  hn_flit_t [Feeders-1:0] mesh_flit;
+  logic sources_stop;
+  logic flush;
+
+  hn_feeders #(
+      .MESH_DIM(MESH_DIM)
+  ) u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cmd_feeder_cfg_valid (cfg_valid),
+      .feeder_cmd_cfg_ready (cfg_ready),
+      .cmd_feeder_cfg       (cfg),
+      .feeder_cmd_done      (feeder_done),
+      .feeder_gbuf_valid    (gbuf_valid),
+      .gbuf_feeder_ready    (gbuf_ready),
+      .feeder_gbuf_req      (gbuf_req),
+      .gbuf_feeder_rsp_valid(rsp_valid),
+      .gbuf_feeder_rsp_data (rsp_data),
+      .feeder_mesh_valid    (mesh_valid),
+      .mesh_feeder_ready    (mesh_ready),
+      .feeder_mesh_flit     (mesh_flit),
+      .cmd_sources_stop     (sources_stop),
+      .cmd_flush            (flush)
+  );
+
+  hn_feeder_cfg_t cfg_queue[$];
+  hn_flit_t expect_flit[Feeders][$];
+  read_t expect_read[Feeders][$];
+  int reads_left[int];
+  longint layer_last_accept[int];
+  int layer_count;
+  int done_count;
+  int layers_built;
+  int errors;
+  int flits_checked;
+  int pad_flits;
+  longint cycle;
+  longint last_progress;
+  int ready_percent;
+  int mesh_percent;
+  int epoch;
+  logic [Latency-1:0] pipe_valid[Feeders];
+  logic [WORD_W-1:0] pipe_data[Feeders][Latency];
+
+  // Buffer contents as a function of the location
+  function automatic logic [WORD_W-1:0] memory_word(hn_region_t region,
+                                                    logic [GB_INDEX_W-1:0] index);
+    return {16'(region.base_row) ^ 16'h5A00, 8'(epoch), 8'(region.first_bank), 18'd0, index};
+  endfunction
+
+  // Reference loop nest of one prog
+  task automatic model_program(int feeder, hn_feeder_prog_t prog, logic parity, logic [15:0] width,
+                               logic [15:0] height, hn_region_t region, int layer);
+    int total;
+    int position;
+    if (!prog.enable) return;
+    total = int'(prog.count0) * int'(prog.count1) * int'(prog.count2) * int'(prog.count3);
+    position = 0;
+    for (int l3 = 0; l3 < int'(prog.count3); l3++) begin
+      for (int l2 = 0; l2 < int'(prog.count2); l2++) begin
+        for (int l1 = 0; l1 < int'(prog.count1); l1++) begin
+          for (int l0 = 0; l0 < int'(prog.count0); l0++) begin
+            int x;
+            int y;
+            int loops[4];
+            int row_sum;
+            int col_sum;
+            logic [15:0] address;
+            hn_flit_t flit;
+            loops = '{l0, l1, l2, l3};
+            x = int'($signed(
+                     16'(int'($signed(prog.x_start)) + l1 + l3 * int'($signed(prog.x_pass_step)))));
+            y = int'($signed(
+                     16'(int'($signed(prog.y_start)) + l2 + l3 * int'($signed(prog.y_pass_step)))));
+            address = 16'(int'(prog.base) + l0 * int'($signed(prog.stride0)) +
+                          l1 * int'($signed(prog.stride1)) + l2 * int'($signed(prog.stride2)) +
+                          l3 * int'($signed(prog.stride3)));
+            row_sum = int'(prog.tag_row_base);
+            col_sum = int'(prog.tag_col_base);
+            for (int level = 0; level < 4; level++) begin
+              if (prog.tag_row_select[level]) row_sum += loops[level];
+              if (prog.tag_col_select[level]) col_sum += loops[level];
+            end
+            flit.tag.layer_parity = parity;
+            flit.tag.pass_parity = l3[0];
+            flit.tag.last = (position == total - 1);
+            flit.tag.row_all = prog.row_all;
+            flit.tag.col_all = prog.col_all;
+            flit.tag.row = 8'(row_sum);
+            flit.tag.col = 8'(col_sum);
+            if (x >= 0 && x < int'(width) && y >= 0 && y < int'(height)) begin
+              read_t read;
+              read.layer  = layer;
+              read.index  = address[GB_INDEX_W-1:0];
+              read.region = region;
+              expect_read[feeder].push_back(read);
+              reads_left[layer]++;
+              flit.data = memory_word(region, address[GB_INDEX_W-1:0]);
+            end else begin
+              flit.data = '0;
+              pad_flits++;
+            end
+            expect_flit[feeder].push_back(flit);
+            position++;
+          end
+        end
+      end
+    end
+  endtask
+
+  function automatic logic [15:0] signed_range(int low, int high);
+    return 16'(low + int'($urandom_range(high - low)));
+  endfunction
+
+  // Random legal layer with padding at the tile edges
+  task automatic build_layer();
+    hn_feeder_cfg_t layer_cfg;
+    layer_cfg = '0;
+    layer_cfg.layer_parity = layer_count[0];
+    layer_cfg.in_width = 16'($urandom_range(8, 2));
+    layer_cfg.in_height = 16'($urandom_range(8, 2));
+    layer_cfg.input_region.first_bank = 3'($urandom);
+    layer_cfg.input_region.bank_log2 = 2'($urandom);
+    layer_cfg.input_region.base_row = 11'($urandom);
+    layer_cfg.input_region.row_count = 12'($urandom);
+    reads_left[layer_count] = 0;
+    for (int feeder = 0; feeder < Feeders; feeder++) begin
+      hn_feeder_prog_t prog;
+      int slot;
+      slot = (feeder < MESH_DIM) ? feeder : MAX_MESH_DIM + feeder - MESH_DIM;
+      prog = '0;
+      prog.enable = ($urandom_range(99) < 85);
+      prog.base = 16'($urandom_range(16383));
+      prog.count0 = 16'($urandom_range(3, 1));
+      prog.count1 = 16'($urandom_range(5, 1));
+      prog.count2 = 16'($urandom_range(4, 1));
+      prog.count3 = 16'($urandom_range(2, 1));
+      prog.stride0 = signed_range(-40, 40);
+      prog.stride1 = signed_range(-300, 300);
+      prog.stride2 = signed_range(-3000, 3000);
+      prog.stride3 = signed_range(-9000, 9000);
+      prog.x_start = signed_range(-1, 2);
+      prog.y_start = signed_range(-1, 2);
+      prog.x_pass_step = signed_range(-1, 3);
+      prog.y_pass_step = signed_range(-1, 2);
+      prog.tag_row_base = 8'($urandom);
+      prog.tag_col_base = 8'($urandom);
+      prog.tag_row_select = {4'd0, 4'($urandom)};
+      prog.tag_col_select = {4'd0, 4'($urandom)};
+      prog.row_all = 1'($urandom_range(1));
+      prog.col_all = 1'($urandom_range(1));
+      layer_cfg.programs[slot] = prog;
+      model_program(feeder, prog, layer_cfg.layer_parity, layer_cfg.in_width, layer_cfg.in_height,
+                    layer_cfg.input_region, layer_count);
+    end
+    cfg_queue.push_back(layer_cfg);
+    layer_count++;
+  endtask
+
+  function automatic bit all_drained();
+    foreach (expect_flit[feeder]) if (expect_flit[feeder].size() != 0) return 1'b0;
+    return (cfg_queue.size() == 0) && !cfg_valid && (done_count == layers_built);
+  endfunction
+
+  // Configuration driver
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      cfg_valid <= 1'b0;
+    end else begin
+      logic taken;
+      taken = cfg_valid && cfg_ready;
+      if (!cfg_valid || taken) begin
+        if (cfg_queue.size() > 0) begin
+          cfg <= cfg_queue.pop_front();
+          cfg_valid <= 1'b1;
+        end else begin
+          cfg_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Buffer model: fixed read latency, random arbitration losses
+  always_comb begin
+    for (int feeder = 0; feeder < Feeders; feeder++) begin
+      rsp_valid[feeder] = pipe_valid[feeder][Latency-1];
+      rsp_data[feeder]  = pipe_data[feeder][Latency-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    for (int feeder = 0; feeder < Feeders; feeder++) begin
+      logic accept;
+      accept = rst_n && gbuf_valid[feeder] && gbuf_ready[feeder];
+      if (accept) begin
+        last_progress = cycle;
+        if (expect_read[feeder].size() == 0) begin
+          $display("%s: ERROR feeder %0d unexpected read of %0d", NAME, feeder,
+                   gbuf_req[feeder].index);
+          errors++;
+        end else begin
+          read_t read;
+          read = expect_read[feeder].pop_front();
+          if (gbuf_req[feeder].index !== read.index || gbuf_req[feeder].region !== read.region
+              || gbuf_req[feeder].write !== 1'b0) begin
+            $display("%s: ERROR feeder %0d read %0d region %h, expected %0d region %h", NAME,
+                     feeder, gbuf_req[feeder].index, gbuf_req[feeder].region, read.index,
+                     read.region);
+            errors++;
+          end
+          reads_left[read.layer]--;
+          layer_last_accept[read.layer] = cycle;
+        end
+      end
+      pipe_valid[feeder]   <= rst_n ? {pipe_valid[feeder][Latency-2:0], accept} : '0;
+      pipe_data[feeder][0] <= memory_word(gbuf_req[feeder].region, gbuf_req[feeder].index);
+      for (int stage = 1; stage < Latency; stage++)
+      pipe_data[feeder][stage] <= pipe_data[feeder][stage-1];
+      gbuf_ready[feeder] <= ($urandom_range(99) < ready_percent);
+      mesh_ready[feeder] <= ($urandom_range(99) < mesh_percent);
+    end
+  end
+
+  // Flit scoreboard
+  always @(posedge clk) begin
+    for (int feeder = 0; feeder < Feeders; feeder++) begin
+      if (rst_n && !flush && mesh_valid[feeder] && mesh_ready[feeder]) begin
+        last_progress = cycle;
+        if (expect_flit[feeder].size() == 0) begin
+          $display("%s: ERROR feeder %0d unexpected flit %h", NAME, feeder, mesh_flit[feeder]);
+          errors++;
+        end else begin
+          if (mesh_flit[feeder] !== expect_flit[feeder][0]) begin
+            $display("%s: ERROR feeder %0d flit %h expected %h", NAME, feeder, mesh_flit[feeder],
+                     expect_flit[feeder][0]);
+            errors++;
+          end
+          void'(expect_flit[feeder].pop_front());
+          flits_checked++;
+        end
+      end
+    end
+  end
+
+  // Layer end: every read of the layer accepted and its data returned
+  always @(posedge clk) begin
+    if (rst_n && !flush && feeder_done) begin
+      if (done_count >= layers_built) begin
+        $display("%s: ERROR done pulse without a layer", NAME);
+        errors++;
+      end else if (reads_left[done_count] != 0
+                   || (reads_left[done_count] == 0 && layer_last_accept.exists(
+              done_count
+          ) && cycle < layer_last_accept[done_count] + longint'(Latency))) begin
+        $display("%s: ERROR layer %0d done before its read data returned", NAME, done_count);
+        errors++;
+      end
+      done_count++;
+    end
+  end
+
+  task automatic run_to_drain(string phase);
+    while (!all_drained() && (cycle - last_progress) < longint'(StallLimit)) @(negedge clk);
+    repeat (20) @(negedge clk);
+    if (!all_drained()) begin
+      $display("%s: ERROR %s hung, %0d of %0d layers done", NAME, phase, done_count, layers_built);
+      errors++;
+    end
+  endtask
+
+  task automatic finish_phase(string phase, int errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("%s: %s passed (%0d flits checked, %0d padding)", NAME, phase, flits_checked,
+               pad_flits);
+    end else begin
+      failed++;
+      $display("%s: %s FAILED (%0d errors)", NAME, phase, errors - errors_before);
+    end
+  endtask
+
+  task automatic start_epoch();
+    foreach (expect_flit[feeder]) expect_flit[feeder].delete();
+    foreach (expect_read[feeder]) expect_read[feeder].delete();
+    cfg_queue.delete();
+    reads_left.delete();
+    layer_last_accept.delete();
+    layer_count  = 0;
+    layers_built = 0;
+    done_count   = 0;
+    epoch++;
+  endtask
+
+  initial begin
+    int errors_before;
+    done = 1'b0;
+    passed = 0;
+    failed = 0;
+    errors = 0;
+    flits_checked = 0;
+    pad_flits = 0;
+    cycle = 0;
+    last_progress = 0;
+    epoch = 0;
+    layer_count = 0;
+    layers_built = 0;
+    done_count = 0;
+    ready_percent = 100;
+    mesh_percent = 100;
+    rst_n = 1'b0;
+    flush = 1'b0;
+    sources_stop = 1'b0;
+    cfg = '0;
+    foreach (pipe_data[feeder, stage]) pipe_data[feeder][stage] = '0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Back-to-back layers at full rate
+    errors_before = errors;
+    $display("%s: back-to-back layers at full rate", NAME);
+    for (int layer = 0; layer < LAYERS; layer++) build_layer();
+    layers_built = layer_count;
+    run_to_drain("full rate");
+    finish_phase("full rate", errors_before);
+
+    // Buffer and mesh backpressure with source stops
+    errors_before = errors;
+    $display("%s: backpressure and source stops", NAME);
+    for (int batch = 0; batch < 3; batch++) begin
+      ready_percent = $urandom_range(90, 30);
+      mesh_percent  = $urandom_range(90, 20);
+      for (int layer = 0; layer < LAYERS; layer++) build_layer();
+      layers_built = layer_count;
+      for (int burst = 0; burst < 10; burst++) begin
+        repeat ($urandom_range(40, 5)) @(negedge clk);
+        sources_stop = 1'b1;
+        repeat ($urandom_range(20, 1)) @(negedge clk);
+        sources_stop = 1'b0;
+      end
+      run_to_drain("backpressure");
+    end
+    finish_phase("backpressure", errors_before);
+
+    // Flush mid-layer, then fresh layers
+    errors_before = errors;
+    $display("%s: flush under traffic", NAME);
+    for (int round = 0; round < 3; round++) begin
+      for (int layer = 0; layer < 4; layer++) build_layer();
+      layers_built = layer_count;
+      repeat ($urandom_range(40, 3)) @(negedge clk);
+      flush = 1'b1;
+      repeat ($urandom_range(3, 1)) @(negedge clk);
+      start_epoch();
+      flush = 1'b0;
+      last_progress = cycle;
+      for (int layer = 0; layer < 4; layer++) build_layer();
+      layers_built = layer_count;
+      run_to_drain("flush");
+    end
+    finish_phase("flush", errors_before);
+
+    done = 1'b1;
+  end
+
+endmodule

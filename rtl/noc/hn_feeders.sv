@@ -1,0 +1,143 @@
+// Activation feeders
+
+module hn_feeders
+  import hn_pkg::*;
+#(
+    parameter int MESH_DIM = 4
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        cmd_feeder_cfg_valid,
+    output logic                                        feeder_cmd_cfg_ready,
+    input  hn_feeder_cfg_t                              cmd_feeder_cfg,
+    output logic                                        feeder_cmd_done,
+    output logic           [2*MESH_DIM-1:0]             feeder_gbuf_valid,
+    input  logic           [2*MESH_DIM-1:0]             gbuf_feeder_ready,
+    output hn_gb_req_t     [2*MESH_DIM-1:0]             feeder_gbuf_req,
+    input  logic           [2*MESH_DIM-1:0]             gbuf_feeder_rsp_valid,
+    input  logic           [2*MESH_DIM-1:0][WORD_W-1:0] gbuf_feeder_rsp_data,
+    output logic           [2*MESH_DIM-1:0]             feeder_mesh_valid,
+    input  logic           [2*MESH_DIM-1:0]             mesh_feeder_ready,
+    output hn_flit_t       [2*MESH_DIM-1:0]             feeder_mesh_flit,
+    input  logic                                        cmd_sources_stop,
+    input  logic                                        cmd_flush
+);
+
+  localparam int Feeders = 2 * MESH_DIM;
+
+  logic shadow_valid_q;
+  hn_feeder_prog_t [Feeders-1:0] shadow_program_q;
+  logic shadow_parity_q;
+  logic [15:0] shadow_width_q;
+  logic [15:0] shadow_height_q;
+  hn_region_t shadow_region_q;
+
+  logic active_valid_q;
+  logic active_parity_q;
+  logic [15:0] active_width_q;
+  logic [15:0] active_height_q;
+  hn_region_t active_region_q;
+
+  logic cfg_take;
+  logic layer_start;
+  logic layer_end;
+  logic [Feeders-1:0] feeder_busy;
+  logic done_q;
+  hn_feeder_prog_t [Feeders-1:0] cfg_program;
+
+  // Program index per feeder: west feeders use 0.., east feeders 4..
+  always_comb begin
+    for (int feeder = 0; feeder < Feeders; feeder++) begin
+      if (feeder < MESH_DIM) begin
+        cfg_program[feeder] = hn_feeder_prog_t'(cmd_feeder_cfg.programs[feeder]);
+      end else begin
+        cfg_program[feeder] = hn_feeder_prog_t'(cmd_feeder_cfg.programs[MAX_MESH_DIM+feeder-MESH_DIM]);
+      end
+    end
+  end
+
+  // Shadow configuration
+  assign feeder_cmd_cfg_ready = ~shadow_valid_q;
+  assign cfg_take = cmd_feeder_cfg_valid & ~shadow_valid_q & ~cmd_flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_valid_q <= 1'b0;
+    end else if (cmd_flush || cfg_take || layer_start) begin
+      shadow_valid_q <= cfg_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cfg_take) begin
+      shadow_program_q <= cfg_program;
+      shadow_parity_q  <= cmd_feeder_cfg.layer_parity;
+      shadow_width_q   <= cmd_feeder_cfg.in_width;
+      shadow_height_q  <= cmd_feeder_cfg.in_height;
+      shadow_region_q  <= cmd_feeder_cfg.input_region;
+    end
+  end
+
+  // Start a layer once every feeder has queued the previous one's last flit
+  assign layer_end   = active_valid_q & ~(|feeder_busy);
+  assign layer_start = shadow_valid_q & (~active_valid_q | layer_end) & ~cmd_flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_valid_q <= 1'b0;
+    end else if (cmd_flush || layer_start || layer_end) begin
+      active_valid_q <= ~cmd_flush & layer_start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_parity_q <= 1'b0;
+      active_width_q  <= '0;
+      active_height_q <= '0;
+      active_region_q <= '0;
+    end else if (layer_start) begin
+      active_parity_q <= shadow_parity_q;
+      active_width_q  <= shadow_width_q;
+      active_height_q <= shadow_height_q;
+      active_region_q <= shadow_region_q;
+    end
+  end
+
+  // Report the layer end once
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= layer_end & ~cmd_flush;
+    end
+  end
+
+  assign feeder_cmd_done = done_q;
+
+  // Feeders
+  for (genvar feeder = 0; feeder < Feeders; feeder++) begin : g_feeder
+    hn_feeder u_feeder (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .flush        (cmd_flush),
+        .stop         (cmd_sources_stop),
+        .start        (layer_start),
+        .start_program(shadow_program_q[feeder]),
+        .layer_parity (active_parity_q),
+        .in_width     (active_width_q),
+        .in_height    (active_height_q),
+        .input_region (active_region_q),
+        .busy         (feeder_busy[feeder]),
+        .gbuf_valid   (feeder_gbuf_valid[feeder]),
+        .gbuf_ready   (gbuf_feeder_ready[feeder]),
+        .gbuf_req     (feeder_gbuf_req[feeder]),
+        .rsp_valid    (gbuf_feeder_rsp_valid[feeder]),
+        .rsp_data     (gbuf_feeder_rsp_data[feeder]),
+        .mesh_valid   (feeder_mesh_valid[feeder]),
+        .mesh_ready   (mesh_feeder_ready[feeder]),
+        .mesh_flit    (feeder_mesh_flit[feeder])
+    );
+  end
+
+endmodule

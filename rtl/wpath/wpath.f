@@ -1,0 +1,1 @@
+rtl/wpath/hn_wpath.sv
