@@ -1,0 +1,674 @@
+// Post-processing unit testbench
+
+module tb_hn_post;
+
+  import hn_pkg::*;
+
+  localparam int MESH_DIM = 4;
+  localparam int NC = MESH_DIM * MESH_DIM;
+  localparam int GROUPS = MESH_DIM;
+  localparam int MEM_WORDS = GB_BANKS * GB_ROWS;
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+
+  logic cmd_post_cfg_valid;
+  logic post_cmd_cfg_ready;
+  hn_post_cfg_t cmd_post_cfg;
+  logic [NC-1:0] cluster_post_valid;
+  logic [NC-1:0] post_cluster_ready;
+  hn_psum_pair_t [NC-1:0] cluster_post_psum;
+  logic [GROUPS-1:0] post_gbuf_write_valid;
+  logic [GROUPS-1:0] gbuf_post_write_ready;
+  hn_gb_req_t [GROUPS-1:0] post_gbuf_write_req;
+  logic [GROUPS-1:0] post_gbuf_read_valid;
+  logic [GROUPS-1:0] gbuf_post_read_ready;
+  hn_gb_req_t [GROUPS-1:0] post_gbuf_read_req;
+  logic [GROUPS-1:0] gbuf_post_rsp_valid;
+  logic [GROUPS-1:0][WORD_W-1:0] gbuf_post_rsp_data;
+  logic post_cmd_done;
+  logic cmd_flush;
+
+  hn_post #(
+      .MESH_DIM(MESH_DIM)
+  ) u_post (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cmd_post_cfg_valid   (cmd_post_cfg_valid),
+      .post_cmd_cfg_ready   (post_cmd_cfg_ready),
+      .cmd_post_cfg         (cmd_post_cfg),
+      .cluster_post_valid   (cluster_post_valid),
+      .post_cluster_ready   (post_cluster_ready),
+      .cluster_post_psum    (cluster_post_psum),
+      .post_gbuf_write_valid(post_gbuf_write_valid),
+      .gbuf_post_write_ready(gbuf_post_write_ready),
+      .post_gbuf_write_req  (post_gbuf_write_req),
+      .post_gbuf_read_valid (post_gbuf_read_valid),
+      .gbuf_post_read_ready (gbuf_post_read_ready),
+      .post_gbuf_read_req   (post_gbuf_read_req),
+      .gbuf_post_rsp_valid  (gbuf_post_rsp_valid),
+      .gbuf_post_rsp_data   (gbuf_post_rsp_data),
+      .post_cmd_done        (post_cmd_done),
+      .cmd_flush            (cmd_flush)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard state
+  // ---------------------------------------------------------------------------
+
+  int passed;
+  int failed;
+  int cycle;
+
+  // Buffer contents, by bank * GB_ROWS + row
+  logic [WORD_W-1:0] memory[MEM_WORDS];
+
+  // Expected output words, by buffer address
+  logic [WORD_W-1:0] expected_word[int];
+  int expected_layer[int];
+  string expected_detail[int];
+  bit written[int];
+
+  // Layers in flight, oldest first
+  int layer_words_left[int];
+  int layer_order[$];
+  int layers_done;
+  int next_layer_id;
+  int next_row;
+  bit next_parity;
+
+  // Stimulus queues
+  hn_psum_pair_t cluster_queue[NC][$];
+  hn_post_cfg_t cfg_queue[$];
+
+  // Knobs
+  int valid_percent;
+  int ready_percent;
+
+  function automatic void fail(string message);
+    failed++;
+    $display("[%0d] FAIL %s", cycle, message);
+  endfunction
+
+  // Locate a region word, written from the region rule
+  function automatic int locate(hn_region_t region, int index);
+    int k;
+    int low;
+    int high;
+    int bank;
+    int row;
+    k = int'(region.bank_log2);
+    low = index & ((1 << k) - 1);
+    high = (index >> k) & ((1 << k) - 1);
+    bank = int'(region.first_bank) | (low ^ high);
+    row = int'(region.base_row) + (index >> k);
+    return bank * GB_ROWS + row;
+  endfunction
+
+  // Take fresh rows for a region of a given size
+  function automatic hn_region_t make_region(int words);
+    hn_region_t region;
+    int k;
+    int rows;
+    k = $urandom_range(0, 3);
+    rows = (words + (1 << k) - 1) >> k;
+    if (rows < 1) rows = 1;
+    if (next_row + rows > GB_ROWS) next_row = 0;
+    region = '0;
+    region.bank_log2 = 2'(k);
+    region.first_bank = GB_BANK_W'($urandom_range(0, (GB_BANKS >> k) - 1) << k);
+    region.base_row = GB_ROW_W'(next_row);
+    region.row_count = 12'(rows);
+    next_row += rows;
+    return region;
+  endfunction
+
+  function automatic logic [31:0] random_word32();
+    int unsigned pick;
+    pick = $urandom_range(0, 9);
+    case (pick)
+      0: return 32'h7fff_ffff;
+      1: return 32'h8000_0000;
+      2: return 32'h0000_0000;
+      3: return 32'hffff_ffff;
+      4: return 32'($urandom_range(0, 255));
+      5: return -32'($urandom_range(0, 255));
+      default: return $urandom;
+    endcase
+  endfunction
+
+  // Reference lane arithmetic for one channel
+  function automatic logic [7:0] reference_lane(
+      logic [31:0] acc, logic [31:0] bias, logic [31:0] scale, int shift, bit use_residual,
+      logic [7:0] residual, hn_act_mode_e mode, logic [7:0] act_max);
+    int t;
+    longint product;
+    longint value;
+    int limited;
+    t = int'(acc) + int'(bias);
+    product = longint'(t) * longint'(int'(scale));
+    if (shift == 0) begin
+      value = product;
+    end else begin
+      value = (product + (longint'(1) << (shift - 1))) >>> shift;
+    end
+    if (use_residual) value = value + longint'(byte'(residual));
+    if (value > 127) limited = 127;
+    else if (value < -128) limited = -128;
+    else limited = int'(value);
+    if (mode == ACT_RELU || mode == ACT_RELU6) begin
+      if (limited < 0) limited = 0;
+      if (mode == ACT_RELU6 && limited > int'(byte'(act_max))) limited = int'(byte'(act_max));
+    end
+    return 8'(limited);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Layer generation
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int pixel;
+    int first;
+    int last;
+  } task_t;
+
+  // Emit the pairs of one channel range of one pixel
+  function automatic void task_pairs(task_t work, int out_width, bit long_row, bit parity,
+                                     logic [31:0] acc[int], ref hn_psum_pair_t pairs[$]);
+    int channel;
+    hn_psum_pair_t pair;
+    int row;
+    int col;
+    row = work.pixel / out_width;
+    col = work.pixel % out_width;
+    if (long_row) begin
+      col = work.pixel;
+      row = 0;
+    end
+    channel = work.first;
+    if (work.first > 0 && $urandom_range(0, 2) == 0) begin
+      channel = work.first - 1;
+    end
+    while (channel < work.last) begin
+      pair = '0;
+      pair.layer_parity = parity;
+      pair.row = OUT_ROW_W'(row);
+      pair.col = OUT_COL_W'(col);
+      pair.channel = OUT_CH_W'(channel);
+      pair.lane_valid[0] = (channel >= work.first);
+      pair.lane_valid[1] = (channel + 1 < work.last);
+      pair.value[0] = pair.lane_valid[0] ? acc[work.pixel*4096+channel] : $urandom;
+      pair.value[1] = pair.lane_valid[1] ? acc[work.pixel*4096+channel+1] : $urandom;
+      pairs.push_back(pair);
+      channel += 2;
+    end
+  endfunction
+
+  task automatic make_layer(int max_pixels, int max_channels, int cluster_percent);
+    hn_post_cfg_t cfg;
+    int out_height;
+    int out_width;
+    int out_channels;
+    int cgroups;
+    int pixels;
+    int blocks;
+    int words;
+    bit long_row;
+    bit pad_lanes;
+    int layer_id;
+    logic [NC-1:0] active;
+    logic [NC-1:0] to_post;
+    logic [31:0] acc[int];
+    logic [31:0] bias[int];
+    logic [31:0] scale[int];
+    int shift[int];
+    task_t work[NC][$];
+    hn_psum_pair_t pairs[$];
+    int pick;
+
+    layer_id = next_layer_id++;
+    out_height = $urandom_range(1, max_pixels > 4 ? 4 : max_pixels);
+    out_width = $urandom_range(1, max_pixels / out_height);
+    out_channels = $urandom_range(1, max_channels);
+    cgroups = (out_channels + 7) / 8;
+    pixels = out_height * out_width;
+    blocks = (cgroups + 1) / 2;
+    words = pixels * cgroups;
+    long_row = ($urandom_range(0, 3) == 0);
+    pad_lanes = 1'($urandom_range(0, 1));
+
+    cfg = '0;
+    cfg.layer_parity = next_parity;
+    cfg.layer.out_channels = 16'(out_channels);
+    cfg.layer.out_height = 16'(out_height);
+    cfg.layer.out_width = 16'(out_width);
+    cfg.layer.act_mode = hn_act_mode_e'($urandom_range(0, 2));
+    cfg.layer.act_max = ($urandom_range(0, 7) == 0) ? 8'($urandom) : 8'($urandom_range(0, 127));
+    cfg.layer.residual_enable = 8'($urandom_range(0, 1));
+    cfg.layer.pool_mode = POOL_NONE;
+    cfg.layer.output_region = make_region(words);
+    cfg.layer.residual_region = make_region(words);
+    cfg.layer.param_region = make_region(cgroups * 16);
+
+    // Fill parameters
+    for (int channel = 0; channel < cgroups * 8; channel++) begin
+      bias[channel] = random_word32();
+      scale[channel] = ($urandom_range(0, 3) == 0) ? random_word32() :
+          32'($urandom_range(1, 1 << 20));
+      case ($urandom_range(
+          0, 5
+      ))
+        0: shift[channel] = 0;
+        1: shift[channel] = 63;
+        2: shift[channel] = $urandom_range(0, 63);
+        default: shift[channel] = $urandom_range(16, 40);
+      endcase
+    end
+    for (int group = 0; group < cgroups; group++) begin
+      logic [WORD_W-1:0] shifts;
+      shifts = '0;
+      for (int slot = 0; slot < 8; slot++) begin
+        memory[locate(cfg.layer.param_region, group*16+slot)] = {scale[group*8+slot],
+                                                                 bias[group*8+slot]};
+        shifts[8*slot+:8] = 8'(shift[group*8+slot]) | (8'($urandom_range(0, 3)) << 6);
+      end
+      memory[locate(cfg.layer.param_region, group*16+8)] = shifts;
+      for (int reserved = 9; reserved < 16; reserved++) begin
+        memory[locate(cfg.layer.param_region, group*16+reserved)] = {$urandom, $urandom};
+      end
+    end
+
+    // Fill residuals
+    for (int index = 0; index < words; index++) begin
+      memory[locate(cfg.layer.residual_region, index)] = {$urandom, $urandom};
+    end
+
+    // Choose clusters and spread channel blocks over them
+    do begin
+      for (int cluster = 0; cluster < NC; cluster++) begin
+        active[cluster] = ($urandom_range(0, 99) < cluster_percent);
+      end
+    end while (active == '0);
+    to_post = active;
+    if ($urandom_range(0, 3) == 0) to_post[$urandom_range(0, NC-1)] = 1'b1;
+    for (int cluster = 0; cluster < NC; cluster++) begin
+      cfg.cluster_to_post[(cluster/MESH_DIM)*MAX_MESH_DIM+cluster%MESH_DIM] = to_post[cluster];
+    end
+
+    for (int pixel = 0; pixel < pixels; pixel++) begin
+      for (int channel = 0; channel < cgroups * 8; channel++) begin
+        acc[pixel*4096+channel] = random_word32();
+      end
+    end
+
+    for (int block = 0; block < blocks; block++) begin
+      for (int pixel = 0; pixel < pixels; pixel++) begin
+        task_t item;
+        int last;
+        do pick = $urandom_range(0, NC - 1); while (!active[pick]);
+        last = (block * 16 + 16 < cgroups * 8) ? block * 16 + 16 : cgroups * 8;
+        if (!pad_lanes && last > out_channels) last = out_channels;
+        item.pixel = pixel;
+        item.first = block * 16;
+        item.last  = last;
+        work[pick].push_back(item);
+      end
+    end
+
+    // Emit each cluster's pairs, two ranges interleaved at a time
+    for (int cluster = 0; cluster < NC; cluster++) begin
+      if (!to_post[cluster]) continue;
+      if ($urandom_range(0, 2) == 0) work[cluster].shuffle();
+      while (work[cluster].size() > 0) begin
+        hn_psum_pair_t first_pairs [$];
+        hn_psum_pair_t second_pairs[$];
+        task_pairs(work[cluster].pop_front(), out_width, long_row, next_parity, acc, first_pairs);
+        if (work[cluster].size() > 0 && $urandom_range(0, 1) == 1) begin
+          task_pairs(work[cluster].pop_front(), out_width, long_row, next_parity, acc,
+                     second_pairs);
+        end
+        while (first_pairs.size() > 0 || second_pairs.size() > 0) begin
+          if (second_pairs.size() == 0 || (first_pairs.size() > 0 && $urandom_range(
+                  0, 1
+              ) == 0)) begin
+            pairs.push_back(first_pairs.pop_front());
+          end else begin
+            pairs.push_back(second_pairs.pop_front());
+          end
+        end
+      end
+      if (pairs.size() == 0) begin
+        hn_psum_pair_t marker;
+        marker = '0;
+        marker.layer_parity = next_parity;
+        marker.channel = OUT_CH_W'($urandom_range(0, 63));
+        pairs.push_back(marker);
+      end
+      pairs[pairs.size()-1].end_marker = 1'b1;
+      while (pairs.size() > 0) cluster_queue[cluster].push_back(pairs.pop_front());
+    end
+
+    // Compute the expected words
+    for (int pixel = 0; pixel < pixels; pixel++) begin
+      for (int group = 0; group < cgroups; group++) begin
+        int index;
+        int address;
+        logic [WORD_W-1:0] data;
+        logic [WORD_W-1:0] residual;
+        string detail;
+        index = pixel * cgroups + group;
+        residual = memory[locate(cfg.layer.residual_region, index)];
+        data = '0;
+        detail = "";
+        for (int slot = 0; slot < 8; slot++) begin
+          int channel;
+          channel = group * 8 + slot;
+          if (channel < out_channels) begin
+            detail = {
+              detail,
+              $sformatf(
+                  "\n  byte %0d: acc %08h bias %08h scale %08h shift %0d residual %02h",
+                  slot,
+                  acc[pixel*4096+channel],
+                  bias[channel],
+                  scale[channel],
+                  shift[channel],
+                  residual[8*slot+:8]
+              )
+            };
+            data[8*slot+:8] = reference_lane(
+                acc[pixel*4096+channel],
+                bias[channel],
+                scale[channel],
+                shift[channel],
+                cfg.layer.residual_enable[0],
+                residual[8*slot+:8],
+                cfg.layer.act_mode,
+                cfg.layer.act_max
+            );
+          end
+        end
+        address = locate(cfg.layer.output_region, index);
+        expected_word[address] = data;
+        expected_layer[address] = layer_id;
+        expected_detail[address] = detail;
+        written.delete(address);
+      end
+    end
+
+    layer_words_left[layer_id] = words;
+    layer_order.push_back(layer_id);
+    cfg_queue.push_back(cfg);
+    next_parity = ~next_parity;
+    $display("[%0d] layer %0d: %0dx%0d pixels, %0d channels, %0d words, act %0d, residual %0d",
+             cycle, layer_id, out_height, out_width, out_channels, words, cfg.layer.act_mode,
+             cfg.layer.residual_enable[0]);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Drivers and buffer model
+  // ---------------------------------------------------------------------------
+
+  bit traffic_stop;
+
+  // Clusters
+  always @(posedge clk) begin
+    for (int cluster = 0; cluster < NC; cluster++) begin
+      if (!rst_n || cmd_flush || traffic_stop) begin
+        cluster_post_valid[cluster] <= 1'b0;
+      end else if (!cluster_post_valid[cluster] || post_cluster_ready[cluster]) begin
+        if (cluster_queue[cluster].size() > 0 && $urandom_range(0, 99) < valid_percent) begin
+          cluster_post_valid[cluster] <= 1'b1;
+          cluster_post_psum[cluster]  <= cluster_queue[cluster].pop_front();
+        end else begin
+          cluster_post_valid[cluster] <= 1'b0;
+          cluster_post_psum[cluster] <= $bits(
+              hn_psum_pair_t
+          )'({
+            $urandom, $urandom, $urandom, $urandom
+          });
+        end
+      end
+    end
+  end
+
+  // Configurations
+  always @(posedge clk) begin
+    if (!rst_n || cmd_flush || traffic_stop) begin
+      cmd_post_cfg_valid <= 1'b0;
+    end else if (!cmd_post_cfg_valid || post_cmd_cfg_ready) begin
+      if (cfg_queue.size() > 0 && $urandom_range(0, 3) != 0) begin
+        cmd_post_cfg_valid <= 1'b1;
+        cmd_post_cfg <= cfg_queue.pop_front();
+      end else begin
+        cmd_post_cfg_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Buffer ports with random readiness and a fixed read latency
+  logic [GROUPS-1:0][GB_READ_LATENCY-1:0] read_pipe_valid;
+  logic [GROUPS-1:0][GB_READ_LATENCY-1:0][WORD_W-1:0] read_pipe_data;
+
+  always @(posedge clk) begin
+    for (int group = 0; group < GROUPS; group++) begin
+      if (!rst_n) begin
+        gbuf_post_write_ready[group] <= 1'b0;
+        gbuf_post_read_ready[group] <= 1'b0;
+        read_pipe_valid[group] <= '0;
+      end else begin
+        gbuf_post_write_ready[group] <= ($urandom_range(0, 99) < ready_percent);
+        gbuf_post_read_ready[group] <= ($urandom_range(0, 99) < ready_percent);
+        read_pipe_valid[group] <= {
+          read_pipe_valid[group][GB_READ_LATENCY-2:0],
+          post_gbuf_read_valid[group] & gbuf_post_read_ready[group]
+        };
+        for (int stage = GB_READ_LATENCY - 1; stage > 0; stage--) begin
+          read_pipe_data[group][stage] <= read_pipe_data[group][stage-1];
+        end
+        read_pipe_data[group][0] <= memory[locate(
+            post_gbuf_read_req[group].region, int'(post_gbuf_read_req[group].index)
+        )];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      gbuf_post_rsp_valid[group] = read_pipe_valid[group][GB_READ_LATENCY-1];
+      gbuf_post_rsp_data[group] = read_pipe_valid[group][GB_READ_LATENCY-1]
+          ? read_pipe_data[group][GB_READ_LATENCY-1] : {$urandom, $urandom};
+    end
+  end
+
+  // Check every written word
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        if (post_gbuf_write_valid[group] && gbuf_post_write_ready[group]) begin
+          int address;
+          address =
+              locate(post_gbuf_write_req[group].region, int'(post_gbuf_write_req[group].index));
+          if (!expected_word.exists(address)) begin
+            fail($sformatf(
+                 "group %0d wrote unexpected index %0d", group, post_gbuf_write_req[group].index));
+          end else if (written.exists(address)) begin
+            fail($sformatf(
+                 "group %0d wrote index %0d twice", group, post_gbuf_write_req[group].index));
+          end else if (post_gbuf_write_req[group].wdata !== expected_word[address]) begin
+            fail($sformatf(
+                 "layer %0d index %0d: got %016h, expected %016h",
+                 expected_layer[address],
+                 post_gbuf_write_req[group].index,
+                 post_gbuf_write_req[group].wdata,
+                 expected_word[address]
+                 ));
+            $display("%s", expected_detail[address]);
+            written[address] = 1'b1;
+            layer_words_left[expected_layer[address]]--;
+          end else begin
+            passed++;
+            written[address] = 1'b1;
+            layer_words_left[expected_layer[address]]--;
+          end
+        end
+      end
+    end
+  end
+
+  // Check each done pulse retires the oldest layer with every word written
+  always @(posedge clk) begin
+    if (rst_n && post_cmd_done) begin
+      if (layer_order.size() == 0) begin
+        fail("done pulse with no layer outstanding");
+      end else begin
+        int layer_id;
+        layer_id = layer_order.pop_front();
+        if (layer_words_left[layer_id] != 0) begin
+          fail($sformatf(
+               "layer %0d done with %0d words missing", layer_id, layer_words_left[layer_id]));
+        end else begin
+          passed++;
+        end
+        layers_done++;
+      end
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Sequences
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_idle(int limit, string name);
+    int waited;
+    waited = 0;
+    while (layer_order.size() > 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (layer_order.size() > 0) begin
+      fail($sformatf(
+           "%s: %0d layers still outstanding after %0d cycles", name, layer_order.size(), limit));
+    end
+  endtask
+
+  task automatic run_layers(string name, int count, int max_pixels, int max_channels,
+                            int cluster_percent, int valid, int ready);
+    int done_before;
+    done_before   = layers_done;
+    valid_percent = valid;
+    ready_percent = ready;
+    $display("[%0d] %s: %0d layers", cycle, name, count);
+    for (int layer = 0; layer < count; layer++) begin
+      make_layer(max_pixels, max_channels, cluster_percent);
+    end
+    wait_idle(60000, name);
+    $display("[%0d] %s: %0d layers retired", cycle, name, layers_done - done_before);
+  endtask
+
+  // Drop everything the model holds, as the design does on a flush
+  task automatic model_clear();
+    for (int cluster = 0; cluster < NC; cluster++) cluster_queue[cluster].delete();
+    cfg_queue.delete();
+    layer_order.delete();
+    expected_word.delete();
+    expected_layer.delete();
+    expected_detail.delete();
+    written.delete();
+    next_parity = 1'b0;
+  endtask
+
+  task automatic flush_under_traffic();
+    $display("[%0d] flush: traffic then flush", cycle);
+    valid_percent = 80;
+    ready_percent = 70;
+    for (int layer = 0; layer < 4; layer++) make_layer(20, 40, 50);
+    repeat ($urandom_range(40, 400)) @(posedge clk);
+    cmd_flush <= 1'b1;
+    @(posedge clk);
+    model_clear();
+    repeat (FLUSH_CYCLES - 1) @(posedge clk);
+    cmd_flush <= 1'b0;
+    @(posedge clk);
+    if (post_cmd_cfg_ready !== 1'b1) fail("flush: configuration not ready after flush");
+    else passed++;
+  endtask
+
+  task automatic reset_under_traffic();
+    $display("[%0d] reset: traffic then reset", cycle);
+    valid_percent = 80;
+    ready_percent = 70;
+    for (int layer = 0; layer < 3; layer++) make_layer(20, 40, 50);
+    repeat ($urandom_range(40, 300)) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    model_clear();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    next_layer_id = 0;
+    next_row = 0;
+    next_parity = 1'b0;
+    layers_done = 0;
+    traffic_stop = 1'b0;
+    valid_percent = 100;
+    ready_percent = 100;
+    cmd_flush = 1'b0;
+    rst_n = 1'b0;
+    for (int word = 0; word < MEM_WORDS; word++) memory[word] = {$urandom, $urandom};
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    run_layers("single", 1, 4, 8, 30, 100, 100);
+    run_layers("full rate", 6, 24, 48, 100, 100, 100);
+    run_layers("backpressure", 8, 20, 40, 60, 60, 40);
+    run_layers("sparse", 6, 12, 20, 15, 30, 90);
+    run_layers("wide", 3, 16, 128, 100, 90, 80);
+    flush_under_traffic();
+    run_layers("after flush", 6, 20, 40, 60, 80, 60);
+    reset_under_traffic();
+    run_layers("after reset", 6, 20, 40, 60, 80, 60);
+    run_layers("long", 20, 24, 40, 50, 70, 70);
+
+    // Every expected word must have been written
+    foreach (expected_word[address]) begin
+      if (!written.exists(address)) begin
+        fail($sformatf("layer %0d word at %0d never written", expected_layer[address], address));
+      end
+    end
+
+    $display("post: %0d layers retired", layers_done);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG_CYCLES);
+    $display("watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

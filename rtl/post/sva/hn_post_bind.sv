@@ -1,0 +1,48 @@
+// Post-processing checker binds
+
+bind hn_post hn_post_checker #(
+    .MESH_DIM(MESH_DIM)
+) u_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .cmd_flush            (cmd_flush),
+    .cmd_post_cfg_valid   (cmd_post_cfg_valid),
+    .post_cmd_cfg_ready   (post_cmd_cfg_ready),
+    .cfg_parity           (cmd_post_cfg.layer_parity),
+    .slot_valid_q         (slot_valid_q),
+    .cluster_post_valid   (cluster_post_valid),
+    .post_cluster_ready   (post_cluster_ready),
+    .cluster_post_psum    (cluster_post_psum),
+    .post_gbuf_write_valid(post_gbuf_write_valid),
+    .gbuf_post_write_ready(gbuf_post_write_ready),
+    .post_gbuf_write_req  (post_gbuf_write_req),
+    .post_gbuf_read_valid (post_gbuf_read_valid),
+    .gbuf_post_read_ready (gbuf_post_read_ready),
+    .post_gbuf_read_req   (post_gbuf_read_req),
+    .post_cmd_done        (post_cmd_done)
+);
+
+bind hn_post_group hn_post_group_checker u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rsp_valid     (rsp_valid),
+    .read_tag_valid(read_tag_valid_unused)
+);
+
+bind hn_post_pair hn_post_pair_checker u_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .flush                (flush),
+    .head_valid           (head_valid),
+    .marker_only          (marker_only),
+    .params_hit           (params_hit),
+    .admit                (admit),
+    .residual_rsp_valid   (residual_rsp_valid),
+    .residual_ready_unused(residual_ready_unused),
+    .meta_valid_q         (meta_valid_q),
+    .meta_last_lanes      (meta_q[LANE_LATENCY-1].lane_valid),
+    .result_ready_unused  (result_ready_unused),
+    .lane_out_valid_unused(lane_out_valid_unused),
+    .pool_valid_q         (pool_valid_q),
+    .gather_ready         (gather_ready)
+);

@@ -1,0 +1,1 @@
+rtl/power/hn_power.sv

@@ -1,0 +1,2 @@
+rtl/power/sva/hn_power_checker.sv
+rtl/power/sva/hn_power_bind.sv
