@@ -39,9 +39,13 @@ PNR_DIR ?= $(BUILD_DIR)/pnr
 PNR_TOP ?= $(HN_TOP)
 PNR_PARAMS ?= MESH_DIM=2
 PNR_FILE_LISTS ?= $(HN_FILES)
-PNR_NETLIST := $(PNR_DIR)/synth/$(PNR_TOP).v
+PNR_NETLIST = $(PNR_DIR)/$(PNR_TOP).v
 PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/$(PNR_TOP)_2x2/base
 PNR_REPORTS := $(PNR_DIR)/flow/reports/asap7/$(PNR_TOP)_2x2/base
+GATE_SIM_DIR := $(BUILD_DIR)/gate-sim
+GATE_SIM_TOP ?= tb_hn_top
+GATE_SIM_FILES ?= rtl/hn_pkg.sv -f $(MACRO_MODELS) -f dv/top/top.f
+GATE_SIM_TEST ?= 1x1
 
 # Library units that are linted and elaborated on their own
 LIB_FILES := rtl/common/common.f rtl/mem/mem.f
@@ -224,13 +228,33 @@ pnr:
 	@echo "pnr: synthesis of $(PNR_TOP) $(PNR_PARAMS)"
 	$(call synth_run,$(PNR_TOP),$(PNR_PARAMS),$(PNR_FILE_LISTS),$(PNR_DIR)/synth)
 	@cat $(PNR_DIR)/synth/summary.txt
+	@cmp -s $(PNR_DIR)/synth/$(PNR_TOP).v $(PNR_NETLIST) || cp $(PNR_DIR)/synth/$(PNR_TOP).v $(PNR_NETLIST)
 	@echo "pnr: layout of $(PNR_TOP) to routing, log in $(PNR_DIR)/flow.log"
 	$(call pnr_flow,$(PNR_CONFIG),$(PNR_DIR)/flow,$(PNR_TOP),$(PNR_NETLIST),route) \
-		> $(abspath $(PNR_DIR))/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/flow.log; echo "pnr: layout failed"; exit 1; }
+		> $(abspath $(PNR_DIR))/flow.log 2>&1 || { tail -n 40 $(abspath $(PNR_DIR))/flow.log; echo "pnr: layout failed"; exit 1; }
 	@echo "pnr: sign-off report"
 	$(call pnr_flow,$(PNR_CONFIG),$(PNR_DIR)/flow,$(PNR_TOP),$(PNR_NETLIST),run RUN_SCRIPT=$(abspath $(PNR_REPORT))) \
-		> $(abspath $(PNR_DIR))/report.log 2>&1 || { tail -n 40 $(PNR_DIR)/report.log; echo "pnr: sign-off failed"; exit 1; }
+		> $(abspath $(PNR_DIR))/report.log 2>&1 || { tail -n 40 $(abspath $(PNR_DIR))/report.log; echo "pnr: sign-off failed"; exit 1; }
 	@cat $(PNR_REPORTS)/hn_signoff.txt
+
+# Equivalence of the routed reduced build to its RTL, after make pnr
+equiv:
+	@$(call need_files,$(PNR_RESULTS)/hn_route.v,equiv)
+	@test -d $(PNR_DIR)/synth/stages || { echo "equiv: missing $(PNR_DIR)/synth/stages, run make pnr"; exit 1; }
+	@$(EQUIV_RUN) $(PNR_DIR)/equiv $(PNR_TOP) $(PNR_RESULTS)/hn_route.v $(PNR_DIR)/synth/stages -- \
+		$(EQUIV_REF_OPTIONS) $(addprefix -G ,$(PNR_PARAMS)) $(addprefix -f ,$(PNR_FILE_LISTS))
+
+# One top-level test on the synthesized reduced build, started from X, after make pnr
+gate-sim:
+	@$(GATE_SIM_CHECK)
+	@$(call need_files,$(PNR_NETLIST),gate-sim)
+	@mkdir -p $(GATE_SIM_DIR)
+	@echo "gate-sim: $(GATE_SIM_TOP) test $(GATE_SIM_TEST) on $(PNR_NETLIST)"
+	$(call gate_sim_run,$(PNR_NETLIST),$(GATE_SIM_TOP),-G MESH_DIM=2 $(GATE_SIM_FILES),+test=$(subst -,_,$(GATE_SIM_TEST)),$(GATE_SIM_DIR)/run.log)
+	@grep -E '^([A-Za-z0-9_.-]+: )?[0-9]+ passed, [0-9]+ failed' $(GATE_SIM_DIR)/run.log \
+		| tail -n 1 | grep -Eq ' 0 failed$$' \
+		|| { echo "gate-sim: no clean summary, see $(GATE_SIM_DIR)/run.log"; exit 1; }
+	@echo "gate-sim: $(GATE_SIM_TEST) passed"
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,54 @@
+# Hutton-NPU timing constraints
+
+# Times are in picoseconds, the unit of the first standard-cell library.
+set clock_name clk
+set clock_port clk
+set clock_period 2353
+
+# Port budgets as shares of the period
+set input_delay_max_share 0.40
+set input_delay_min_share 0.02
+set output_delay_max_share 0.40
+set output_delay_min_share 0.02
+set reset_delay_max_share 0.40
+set reset_delay_min_share 0.02
+
+set input_delay_max [expr {$clock_period * $input_delay_max_share}]
+set input_delay_min [expr {$clock_period * $input_delay_min_share}]
+set output_delay_max [expr {$clock_period * $output_delay_max_share}]
+set output_delay_min [expr {$clock_period * $output_delay_min_share}]
+set reset_delay_max [expr {$clock_period * $reset_delay_max_share}]
+set reset_delay_min [expr {$clock_period * $reset_delay_min_share}]
+
+# Port drive and load
+set port_driving_cell BUFx2_ASAP7_75t_R
+set port_driving_pin Y
+set output_load 4.0
+
+# Create the clock
+create_clock -name $clock_name -period $clock_period [get_ports $clock_port]
+
+# Split the inputs into reset and data
+set reset_port [get_ports rst_n]
+set data_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_full_name $port] ne "rst_n"} {
+    lappend data_inputs $port
+  }
+}
+
+# Constrain the data inputs
+set_input_delay -max $input_delay_max -clock $clock_name $data_inputs
+set_input_delay -min $input_delay_min -clock $clock_name $data_inputs
+set_driving_cell -lib_cell $port_driving_cell -pin $port_driving_pin $data_inputs
+
+# Constrain the reset input. Its recovery and removal checks count from placement on, when the
+# reset tree exists (syn/pre_place.tcl).
+set_input_delay -max $reset_delay_max -clock $clock_name $reset_port
+set_input_delay -min $reset_delay_min -clock $clock_name $reset_port
+set_driving_cell -lib_cell $port_driving_cell -pin $port_driving_pin $reset_port
+
+# Constrain the outputs
+set_output_delay -max $output_delay_max -clock $clock_name [all_outputs]
+set_output_delay -min $output_delay_min -clock $clock_name [all_outputs]
+set_load $output_load [all_outputs]

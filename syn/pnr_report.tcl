@@ -1,0 +1,116 @@
+# Sign-off report of the routed design
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 5_route.odb 5_route.sdc
+set_propagated_clock [all_clocks]
+
+set results_dir $::env(RESULTS_DIR)
+set reports_dir $::env(REPORTS_DIR)
+set summary_file $reports_dir/hn_signoff.txt
+set failures {}
+
+# Write the routed netlist for the equivalence check
+write_verilog -remove_cells [find_physical_only_masters] $results_dir/hn_route.v
+
+# Extract parasitics from the routed wires
+if {![info exists ::env(RCX_RULES)] || ![file exists $::env(RCX_RULES)]} {
+  puts "pnr: no extraction rules, cannot time the routed design"
+  exit 1
+}
+define_process_corner -ext_model_index 0 X
+extract_parasitics -ext_model_file $::env(RCX_RULES)
+write_spef $results_dir/hn_route.spef
+read_spef $results_dir/hn_route.spef
+
+# Count signal nets without wires
+set block [ord::get_db_block]
+set signal_nets 0
+set unrouted_nets {}
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set connections [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$connections < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    lappend unrouted_nets [$net getName]
+  }
+}
+set routed_nets [expr {$signal_nets - [llength $unrouted_nets]}]
+if {[llength $unrouted_nets] > 0} {
+  lappend failures "[llength $unrouted_nets] unrouted nets, first [lindex $unrouted_nets 0]"
+}
+
+# Count the router's violations, from its metrics and from its report
+set metrics_file $::env(LOG_DIR)/5_2_route.json
+set drc_file $reports_dir/5_route_drc.rpt
+foreach file [list $metrics_file $drc_file] {
+  if {![file exists $file]} {
+    puts "pnr: missing $file"
+    exit 1
+  }
+}
+set channel [open $metrics_file r]
+set metrics [read $channel]
+close $channel
+if {![regexp {"detailedroute__route__drc_errors"\s*:\s*([0-9]+)} $metrics -> drc_count]} {
+  puts "pnr: no violation count in $metrics_file"
+  exit 1
+}
+set channel [open $drc_file r]
+set drc_text [read $channel]
+close $channel
+set drc_listed [regexp -all -line {^\s*violation type:} $drc_text]
+if {[string trim $drc_text] ne "" && $drc_listed == 0} {
+  puts "pnr: $drc_file lists violations in a form this report does not read"
+  exit 1
+}
+if {$drc_listed > $drc_count} {
+  set drc_count $drc_listed
+}
+if {$drc_count > 0} {
+  lappend failures "$drc_count routing violations"
+}
+
+# Time setup and hold at every corner
+set corner_lines {}
+foreach corner [sta::corners] {
+  set name [$corner name]
+  set setup [worst_slack -max -corner $name]
+  set hold [worst_slack -min -corner $name]
+  lappend corner_lines [format "corner %s setup_ws %.1f hold_ws %.1f" $name $setup $hold]
+  if {$setup < 0} {
+    lappend failures "setup slack $setup at corner $name"
+  }
+  if {$hold < 0} {
+    lappend failures "hold slack $hold at corner $name"
+  }
+  report_checks -path_delay max -corner $name -group_path_count 10 -format full_clock_expanded \
+    -fields {slew cap fanout} > $reports_dir/hn_setup_$name.rpt
+  report_checks -path_delay min -corner $name -group_path_count 10 -format full_clock_expanded \
+    -fields {slew cap fanout} > $reports_dir/hn_hold_$name.rpt
+}
+
+# Write the summary
+set channel [open $summary_file w]
+puts $channel "design $::env(DESIGN_NAME)"
+puts $channel "instances [llength [$block getInsts]]"
+puts $channel "signal_nets $signal_nets"
+puts $channel "routed_nets $routed_nets"
+puts $channel "drc_violations $drc_count"
+foreach line $corner_lines {
+  puts $channel $line
+}
+puts $channel "result [expr {[llength $failures] == 0 ? "pass" : "fail"}]"
+close $channel
+
+set channel [open $summary_file r]
+puts -nonewline [read $channel]
+close $channel
+foreach failure $failures {
+  puts "pnr: $failure"
+}
+exit [expr {[llength $failures] == 0 ? 0 : 1}]
