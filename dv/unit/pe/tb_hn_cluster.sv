@@ -1,0 +1,430 @@
+// Cluster pointwise testbench
+
+`timescale 1ns / 1ps
+
+module tb_hn_cluster;
+
+  import hn_pkg::*;
+
+  localparam int Groups = PE_DIM;
+  localparam int InChannels = Groups * 8;
+  localparam int FiltersPerPe = 8;
+  localparam int PassChannels = PE_DIM * FiltersPerPe;
+  localparam int WatchdogCycles = 200000;
+
+  // One pointwise layer
+  typedef struct {
+    bit int4;
+    bit parity;
+    int outputs;
+    int passes;
+    int group_log2;
+  } layer_t;
+
+  typedef struct {
+    int layer;
+    hn_psum_pair_t pair;
+  } expect_t;
+
+  logic clk;
+  logic rst_n;
+  logic flush;
+  logic cfg_valid;
+  logic cfg_ready;
+  hn_cluster_cfg_t cfg;
+  logic [1:0] act_valid;
+  logic [1:0] act_ready;
+  hn_flit_t [1:0] act_flit;
+  logic weight_valid;
+  logic weight_ready;
+  hn_flit_t weight_flit;
+  logic chain_in_ready;
+  logic reload_ready;
+  logic post_valid;
+  logic post_ready;
+  hn_psum_pair_t post;
+  logic chain_out_valid;
+  hn_psum_pair_t chain_out;
+  logic spill_valid;
+  hn_psum_pair_t spill;
+  logic [MAC_COUNT_W-1:0] mac_lanes;
+  logic busy;
+
+  hn_cluster u_cluster (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_valid      (cfg_valid),
+      .cfg_ready      (cfg_ready),
+      .cfg            (cfg),
+      .act_valid      (act_valid),
+      .act_ready      (act_ready),
+      .act_flit       (act_flit),
+      .weight_valid   (weight_valid),
+      .weight_ready   (weight_ready),
+      .weight_flit    (weight_flit),
+      .chain_in_valid (1'b0),
+      .chain_in_ready (chain_in_ready),
+      .chain_in       ('0),
+      .reload_valid   (1'b0),
+      .reload_ready   (reload_ready),
+      .reload         ('0),
+      .post_valid     (post_valid),
+      .post_ready     (post_ready),
+      .post           (post),
+      .chain_out_valid(chain_out_valid),
+      .chain_out_ready(1'b0),
+      .chain_out      (chain_out),
+      .spill_valid    (spill_valid),
+      .spill_ready    (1'b0),
+      .spill          (spill),
+      .mac_lanes      (mac_lanes),
+      .busy           (busy),
+      .flush          (flush)
+  );
+
+  layer_t layers[$];
+  hn_cluster_cfg_t cfgs[$];
+  hn_flit_t act_stream[2][$];
+  hn_flit_t weight_stream[$];
+  expect_t expected[$];
+  longint expected_lanes;
+  longint seen_lanes;
+  longint cycle;
+  int passed;
+  int failed;
+  int errors;
+  int seed;
+  int stall;
+  int gap;
+  bit drivers_go = 1'b0;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Build an identifier formula
+  function automatic hn_formula_t formula(int row_shift, int row_mask, int row_mult, int col_shift,
+                                          int col_mask, int col_mult, int offset);
+    hn_formula_t value;
+    value.row_shift = 8'(row_shift);
+    value.row_mask = 8'(row_mask);
+    value.row_mult = 8'(row_mult);
+    value.col_shift = 8'(col_shift);
+    value.col_mask = 8'(col_mask);
+    value.col_mult = 8'(col_mult);
+    value.offset = 16'(offset);
+    return value;
+  endfunction
+
+  // Signed weight of filter m and input channel c, a byte or a nibble
+  function automatic int weight_of(logic [7:0] weights[int], int layer, int pass, int m, int c);
+    return int'($signed(weights[(layer*4+pass)*8192+m*128+c]));
+  endfunction
+
+  logic [7:0] weight_mem[int];
+  logic [7:0] act_mem[int];
+
+  function automatic int act_key(int layer, int pass, int pixel, int channel);
+    return ((layer * 4 + pass) * 256 + pixel) * 128 + channel;
+  endfunction
+
+  // Build the configuration, streams and expected pairs of one layer
+  task automatic add_layer(layer_t layer);
+    hn_cluster_cfg_t value;
+    int index;
+    int groups_per_pe;
+    int in_channels;
+    index = layers.size();
+    layers.push_back(layer);
+    groups_per_pe = 1 << layer.group_log2;
+    in_channels = InChannels * groups_per_pe;
+
+    value = '0;
+    value.layer_parity = layer.parity;
+    value.layer.kind = LAYER_CONV;
+    value.layer.filter_rows = 8'd1;
+    value.layer.filter_cols = 8'd1;
+    value.layer.stride = 8'd1;
+    value.layer.int4 = 8'(layer.int4);
+    value.layer.in_channels = 16'(in_channels);
+    value.layer.out_channels = 16'(PassChannels * layer.passes);
+    value.mapping.filters = 8'(FiltersPerPe);
+    value.mapping.channels_per_flit = 8'd8;
+    value.mapping.group_log2 = 8'(layer.group_log2);
+    value.mapping.fmaps = 8'd1;
+    value.mapping.outputs_per_pass = 16'(layer.outputs);
+    value.mapping.passes = 16'(layer.passes);
+    value.mapping.chain_start_rows = 8'b0001;
+    value.mapping.chain_end_rows = 8'b1000;
+    value.mapping.cluster_enable = 16'hffff;
+    value.mapping.pe_row_enable = 8'hf;
+    value.mapping.pe_col_enable = 8'hf;
+    value.mapping.act_row = formula(0, 255, 1, 0, 0, 0, 0);
+    value.mapping.act_col = formula(0, 0, 0, 0, 0, 0, 0);
+    value.mapping.act_half = formula(0, 0, 0, 0, 0, 0, 0);
+    value.mapping.act_port = formula(1, 1, 1, 0, 0, 0, 0);
+    value.mapping.w_row = formula(0, 255, 1, 0, 0, 0, 0);
+    value.mapping.w_col = formula(0, 0, 0, 0, 255, 1, 0);
+    value.mapping.out_ch = formula(0, 0, 0, 0, 255, FiltersPerPe, 0);
+    value.mapping.out_row = formula(0, 0, 0, 0, 0, 0, 3);
+    value.mapping.out_col = formula(0, 0, 0, 0, 0, 0, 100);
+    value.mapping.out_ch_pass_step = 16'(PassChannels);
+    value.placement.dest = PSUM_DEST_POST;
+    cfgs.push_back(value);
+
+    for (int pass = 0; pass < layer.passes; pass++) begin
+      // Weights: PE (pr, pc) holds filters 8pc.. of input channels of its groups
+      for (int m = 0; m < PassChannels; m++) begin
+        for (int c = 0; c < in_channels; c++) begin
+          logic [7:0] w;
+          w = layer.int4 ? 8'($signed(4'($urandom))) : 8'($urandom);
+          if ($urandom_range(0, 9) == 0) w = layer.int4 ? 8'hf8 : 8'h80;
+          weight_mem[(index*4+pass)*8192+m*128+c] = w;
+        end
+      end
+      for (int pe = 0; pe < PES_PER_CLUSTER; pe++) begin
+        int pr;
+        int pc;
+        logic [7:0] bytes[96];
+        int count;
+        pr = pe / PE_DIM;
+        pc = pe % PE_DIM;
+        foreach (bytes[b]) bytes[b] = '0;
+        count = 0;
+        for (int gi = 0; gi < groups_per_pe; gi++) begin
+          for (int c = 0; c < 8; c++) begin
+            for (int f = 0; f < FiltersPerPe; f++) begin
+              int unit;
+              int channel;
+              logic [7:0] w;
+              unit = (gi * 8 + c) * FiltersPerPe + f;
+              channel = (pr * groups_per_pe + gi) * 8 + c;
+              w = weight_mem[(index*4+pass)*8192+(pc*FiltersPerPe+f)*128+channel];
+              if (layer.int4) begin
+                if (unit % 2 == 0) bytes[unit/2][3:0] = w[3:0];
+                else bytes[unit/2][7:4] = w[3:0];
+                count = unit / 2 + 1;
+              end else begin
+                bytes[unit] = w;
+                count = unit + 1;
+              end
+            end
+          end
+        end
+        for (int word = 0; word < (count + 7) / 8; word++) begin
+          hn_flit_t flit;
+          flit = '0;
+          flit.tag.layer_parity = layer.parity;
+          flit.tag.pass_parity = 1'(pass);
+          flit.tag.row = 8'(pr);
+          flit.tag.col = 8'(pc);
+          for (int b = 0; b < 8; b++) flit.data[b*8+:8] = bytes[word*8+b];
+          weight_stream.push_back(flit);
+        end
+      end
+
+      // Activations: flit row tag is the channel group of the PE row
+      for (int pixel = 0; pixel < layer.outputs; pixel++) begin
+        for (int group = 0; group < Groups * groups_per_pe; group++) begin
+          hn_flit_t flit;
+          int port;
+          flit = '0;
+          flit.tag.layer_parity = layer.parity;
+          flit.tag.pass_parity = 1'(pass);
+          flit.tag.row = 8'(group / groups_per_pe);
+          flit.tag.col_all = 1'b1;
+          for (int b = 0; b < 8; b++) begin
+            logic [7:0] a;
+            a = ($urandom_range(0, 3) == 0) ? 8'h00 : 8'($urandom);
+            act_mem[act_key(index, pass, pixel, group*8+b)] = a;
+            flit.data[b*8+:8] = a;
+          end
+          port = (group / groups_per_pe) / 2;
+          act_stream[port].push_back(flit);
+        end
+      end
+
+      // Expected pairs, from the layer definition
+      for (int pixel = 0; pixel < layer.outputs; pixel++) begin
+        for (int pc = 0; pc < PE_DIM; pc++) begin
+          for (int pair = 0; pair < FiltersPerPe / 2; pair++) begin
+            expect_t item;
+            item.layer = index;
+            item.pair = '0;
+            item.pair.layer_parity = layer.parity;
+            item.pair.end_marker = (pass == layer.passes - 1) && (pixel == layer.outputs - 1) && (pc == PE_DIM - 1)
+                && (pair == FiltersPerPe / 2 - 1);
+            item.pair.lane_valid = 2'b11;
+            item.pair.row = OUT_ROW_W'(3);
+            item.pair.col = OUT_COL_W'(100 + pixel);
+            item.pair.channel = OUT_CH_W'(pass * PassChannels + pc * FiltersPerPe + 2 * pair);
+            for (int lane = 0; lane < 2; lane++) begin
+              int sum;
+              int m;
+              m   = pc * FiltersPerPe + 2 * pair + lane;
+              sum = 0;
+              for (int c = 0; c < in_channels; c++) begin
+                sum += weight_of(weight_mem, index, pass, m, c) *
+                    int'($signed(act_mem[act_key(index, pass, pixel, c)]));
+              end
+              item.pair.value[lane] = sum;
+            end
+            expected.push_back(item);
+          end
+        end
+      end
+      expected_lanes += longint'(layer.outputs * PES_PER_CLUSTER * 8 * groups_per_pe * FiltersPerPe);
+    end
+
+    // Mark the last flit of the layer on every stream
+    act_stream[0][act_stream[0].size()-1].tag.last = 1'b1;
+    act_stream[1][act_stream[1].size()-1].tag.last = 1'b1;
+    weight_stream[weight_stream.size()-1].tag.last = 1'b1;
+  endtask
+
+  // Drivers
+  initial begin
+    cfg_valid = 1'b0;
+    cfg = '0;
+    wait (drivers_go);
+    foreach (cfgs[index]) begin
+      @(negedge clk);
+      cfg_valid = 1'b1;
+      cfg = cfgs[index];
+      do @(posedge clk); while (!cfg_ready);
+      @(negedge clk);
+      cfg_valid = 1'b0;
+    end
+  end
+
+  for (genvar port = 0; port < 2; port++) begin : g_act_driver
+    initial begin
+      act_valid[port] = 1'b0;
+      act_flit[port]  = '0;
+      wait (drivers_go);
+      foreach (act_stream[port][index]) begin
+        @(negedge clk);
+        act_valid[port] = 1'b0;
+        if ($urandom_range(0, 99) < gap) repeat ($urandom_range(1, 3)) @(negedge clk);
+        act_valid[port] = 1'b1;
+        act_flit[port]  = act_stream[port][index];
+        do @(posedge clk); while (!act_ready[port]);
+      end
+      @(negedge clk);
+      act_valid[port] = 1'b0;
+    end
+  end
+
+  initial begin
+    weight_valid = 1'b0;
+    weight_flit  = '0;
+    wait (drivers_go);
+    foreach (weight_stream[index]) begin
+      @(negedge clk);
+      weight_valid = 1'b0;
+      if ($urandom_range(0, 99) < gap) repeat ($urandom_range(1, 3)) @(negedge clk);
+      weight_valid = 1'b1;
+      weight_flit  = weight_stream[index];
+      do @(posedge clk); while (!weight_ready);
+    end
+    @(negedge clk);
+    weight_valid = 1'b0;
+  end
+
+  always @(negedge clk) post_ready <= ($urandom_range(0, 99) >= stall);
+
+  // Compare every pair leaving the cluster
+  always @(posedge clk) begin
+    if (rst_n && post_valid && post_ready) begin
+      if (expected.size() == 0) begin
+        $display("ERROR: unexpected pair %h", post);
+        errors++;
+      end else begin
+        expect_t item;
+        item = expected.pop_front();
+        if (post !== item.pair) begin
+          errors++;
+          if (errors <= 5) begin
+            $display(
+                "ERROR: layer %0d got ch %0d row %0d col %0d end %b lanes %b parity %b values %0d %0d",
+                item.layer, post.channel, post.row, post.col, post.end_marker, post.lane_valid,
+                post.layer_parity, $signed(post.value[0]), $signed(post.value[1]));
+            $display(
+                "       expected ch %0d row %0d col %0d end %b lanes %b parity %b values %0d %0d",
+                item.pair.channel, item.pair.row, item.pair.col, item.pair.end_marker,
+                item.pair.lane_valid, item.pair.layer_parity, $signed(item.pair.value[0]),
+                $signed(item.pair.value[1]));
+          end
+        end
+        if (item.pair.end_marker) begin
+          $display("layer %0d: end marker seen at cycle %0d, %0d errors so far", item.layer, cycle,
+                   errors);
+        end
+      end
+    end
+    if (rst_n) seen_lanes += longint'(mac_lanes);
+    if (rst_n && (chain_out_valid || spill_valid)) begin
+      $display("ERROR: pair sent to an unused destination");
+      errors++;
+    end
+  end
+
+  initial begin
+    int parity;
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    errors = 0;
+    expected_lanes = 0;
+    seen_lanes = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    stall = $urandom_range(0, 40);
+    gap   = $urandom_range(0, 30);
+    $display("tb_hn_cluster: seed %0d, output stall %0d%%, input gaps %0d%%", seed, stall, gap);
+
+    parity = 0;
+    for (int index = 0; index < 6; index++) begin
+      layer_t layer;
+      layer.int4 = (index >= 4) ? 1'b1 : 1'(index % 2);
+      layer.parity = 1'(parity);
+      layer.outputs = $urandom_range(2, 7);
+      layer.passes = $urandom_range(1, 3);
+      layer.group_log2 = (index >= 4) ? 1 : 0;
+      add_layer(layer);
+      parity ^= 1;
+    end
+
+    flush = 1'b0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    drivers_go = 1'b1;
+
+    while (expected.size() != 0 && cycle < longint'(WatchdogCycles)) @(posedge clk);
+    if (expected.size() != 0) begin
+      $display("ERROR: watchdog at cycle %0d with %0d pairs outstanding", cycle, expected.size());
+      $display("       ports valid %b ready %b, weight valid %b ready %b, busy %b", act_valid,
+               act_ready, weight_valid, weight_ready, busy);
+      errors++;
+    end
+    repeat (20) @(posedge clk);
+
+    if (errors == 0) passed++;
+    else failed++;
+    if (seen_lanes == expected_lanes && !busy) begin
+      passed++;
+      $display("mac lanes: pass, %0d; cluster idle", seen_lanes);
+    end else begin
+      failed++;
+      $display("ERROR: mac lanes %0d, expected %0d, busy %b", seen_lanes, expected_lanes, busy);
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,13 @@
+# Processing element and cluster tests
+
+TEST_TARGETS += test-pe
+
+PE_TB_SEEDS := 1 2 3 4 5 6
+CLUSTER_TB_SEEDS := 1 2 3
+
+.PHONY: test-pe
+test-pe:
+	$(call hn_vbuild,pe,tb_hn_pe,-f dv/unit/pe/tb.f)
+	$(call hn_vrun,pe,$(PE_TB_SEEDS),+seed=$$seed)
+	$(call hn_vbuild,pe_cluster,tb_hn_cluster,-f dv/unit/pe/tb_cluster.f)
+	$(call hn_vrun,pe_cluster,$(CLUSTER_TB_SEEDS),+seed=$$seed)

@@ -1,0 +1,7 @@
+rtl/cluster/hn_cluster_pkg.sv
+rtl/cluster/hn_cluster_skid.sv
+rtl/cluster/hn_pe.sv
+rtl/cluster/hn_cluster_seq.sv
+rtl/cluster/hn_cluster_switch.sv
+rtl/cluster/hn_cluster_out.sv
+rtl/cluster/hn_cluster.sv

@@ -1,0 +1,55 @@
+// Cluster checker
+
+// A checker reads only the fields its properties need
+/* verilator lint_off UNUSEDSIGNAL */
+module hn_cluster_checker
+  import hn_pkg::*;
+(
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  cfg_valid,
+    input logic                                  cfg_ready,
+    input hn_cluster_cfg_t                       cfg,
+    input logic            [PES_PER_CLUSTER-1:0] pe_psum_in_valid,
+    input logic            [PES_PER_CLUSTER-1:0] pe_psum_in_ready,
+    input logic            [PES_PER_CLUSTER-1:0] pe_psum_out_valid,
+    input logic            [PES_PER_CLUSTER-1:0] pe_psum_out_ready,
+    input logic            [PES_PER_CLUSTER-1:0] pe_psum_out_chain_end,
+    input logic            [PES_PER_CLUSTER-1:0] out_pe_valid,
+    input logic            [PES_PER_CLUSTER-1:0] out_pe_ready,
+    input logic            [    MAC_COUNT_W-1:0] mac_lanes
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Check the configuration handshake
+  a_cfg_hold :
+  assert property (cfg_valid && !cfg_ready |=> cfg_valid && $stable(cfg))
+  else $error("hn_cluster: configuration changed while waiting");
+
+  a_mac_lanes_range :
+  assert property (mac_lanes <= MAC_COUNT_W'(LANES_PER_PE * PES_PER_CLUSTER))
+  else $error("hn_cluster: lane count out of range");
+
+  // Check every column link moves a pair to exactly one place
+  for (genvar pe = 0; pe < PES_PER_CLUSTER; pe++) begin : g_link
+    a_link_one_sink :
+    assert property (pe_psum_out_valid[pe] |-> (out_pe_valid[pe] == pe_psum_out_chain_end[pe]))
+    else $error("hn_cluster: PE %0d pair routed to two sinks", pe);
+
+    if (pe >= PE_DIM) begin : g_below
+      a_link_transfer :
+      assert property (pe_psum_in_valid[pe] && pe_psum_in_ready[pe] |-> pe_psum_out_ready[pe-PE_DIM])
+      else $error("hn_cluster: PE %0d took a pair the PE above did not send", pe);
+    end
+
+    a_out_transfer :
+    assert property (out_pe_valid[pe] && out_pe_ready[pe] |-> pe_psum_out_ready[pe])
+    else $error("hn_cluster: output stage took a pair PE %0d did not send", pe);
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,70 @@
+// Cluster output stage checker
+
+// A checker reads only the fields its properties need
+/* verilator lint_off UNUSEDSIGNAL */
+module hn_cluster_out_checker
+  import hn_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input logic          take,
+    input logic          pair_last,
+    input logic          pixel_last,
+    input logic          pass_last,
+    input hn_pe_psum_t   selected,
+    input logic          stage_valid_q,
+    input hn_psum_pair_t stage_pair,
+    input logic          chain_in_valid,
+    input logic          chain_in_ready,
+    input hn_psum_pair_t chain_in,
+    input logic          reload_valid,
+    input logic          reload_ready,
+    input hn_psum_pair_t reload,
+    input logic          post_valid,
+    input logic          post_ready,
+    input hn_psum_pair_t post,
+    input logic          chain_out_valid,
+    input logic          chain_out_ready,
+    input hn_psum_pair_t chain_out
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Check each chain end marks exactly its last pair of the layer
+  a_pe_end_marker :
+  assert property (take |-> selected.end_marker == (pair_last && pixel_last && pass_last))
+  else $error("hn_cluster_out: PE end marker out of step with the pair count");
+
+  // Check added streams carry the same output coordinates
+  a_chain_coordinates :
+  assert property (chain_in_valid && chain_in_ready |-> stage_valid_q && chain_in.row == stage_pair.row
+                   && chain_in.col == stage_pair.col && chain_in.channel == stage_pair.channel
+                   && chain_in.lane_valid == stage_pair.lane_valid)
+  else $error("hn_cluster_out: chained pair coordinates differ");
+
+  a_reload_coordinates :
+  assert property (reload_valid && reload_ready |-> stage_valid_q && reload.row == stage_pair.row
+                   && reload.col == stage_pair.col && reload.channel == stage_pair.channel)
+  else $error("hn_cluster_out: reloaded pair coordinates differ");
+
+  // Check the destination handshakes
+  a_post_hold :
+  assert property (post_valid && !post_ready |=> post_valid && $stable(post))
+  else $error("hn_cluster_out: post pair changed while stalled");
+
+  a_chain_out_hold :
+  assert property (chain_out_valid && !chain_out_ready |=> chain_out_valid && $stable(chain_out))
+  else $error("hn_cluster_out: chain pair changed while stalled");
+
+  a_one_destination :
+  assert property (!(post_valid && chain_out_valid))
+  else $error("hn_cluster_out: pair offered to two destinations");
+
+  c_post_stall :
+  cover property (post_valid && !post_ready);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

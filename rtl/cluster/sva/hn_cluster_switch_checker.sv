@@ -1,0 +1,101 @@
+// Cluster switch checker
+
+// A checker reads only the fields its properties need
+/* verilator lint_off UNUSEDSIGNAL */
+module hn_cluster_switch_checker
+  import hn_pkg::*;
+  import hn_cluster_pkg::*;
+(
+    input logic                                                        clk,
+    input logic                                                        rst_n,
+    input hn_layer_common_t [                1:0]                      slot_common,
+    input hn_pe_ids_t       [                1:0][PES_PER_CLUSTER-1:0] slot_ids,
+    input logic             [PES_PER_CLUSTER-1:0]                      pe_active,
+    input logic             [PES_PER_CLUSTER-1:0]                      pe_slot,
+    input logic             [PES_PER_CLUSTER-1:0]                      pe_act_ready,
+    input logic             [PES_PER_CLUSTER-1:0]                      pe_weight_ready,
+    input hn_flit_t         [PES_PER_CLUSTER-1:0]                      pe_act_flit,
+    input logic             [PES_PER_CLUSTER-1:0]                      pe_act_take,
+    input hn_flit_t                                                    pe_weight_flit,
+    input logic             [PES_PER_CLUSTER-1:0]                      pe_weight_take,
+    input logic             [                2:0]                      head_valid,
+    input logic             [                2:0]                      head_fire,
+    input hn_flit_t         [                2:0]                      head_flit
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Recompute the match of every PE against its own layer identifiers
+  function automatic logic key_hit(logic all, logic [TAG_ID_W-1:0] field, logic [TAG_ID_W-1:0] mask,
+                                   hn_match_key_t key);
+    return all || (key.ok && ((field & mask) == key.key));
+  endfunction
+
+  for (genvar port = 0; port < 3; port++) begin : g_port
+    // Check a waiting flit holds still
+    a_head_hold :
+    assert property (head_valid[port] && !head_fire[port] |=> head_valid[port] && $stable(
+        head_flit[port]
+    ))
+    else $error("hn_cluster_switch: port %0d flit changed while waiting", port);
+
+    a_fire_valid :
+    assert property (head_fire[port] |-> head_valid[port])
+    else $error("hn_cluster_switch: port %0d fired with no flit", port);
+  end
+
+  for (genvar pe = 0; pe < PES_PER_CLUSTER; pe++) begin : g_pe
+    hn_pe_ids_t ids;
+    hn_layer_common_t common;
+    logic act_port;
+    logic act_hit;
+    logic weight_hit;
+
+    assign ids = slot_ids[pe_slot[pe]][pe];
+    assign common = slot_common[pe_slot[pe]];
+    assign act_port = ids.act_port;
+    assign act_hit = pe_active[pe] && ids.enabled
+        && (pe_act_flit[pe].tag.layer_parity == common.layer_parity)
+        && key_hit(
+        pe_act_flit[pe].tag.row_all, pe_act_flit[pe].tag.row, common.act_row_mask, ids.act_row
+    ) && key_hit(
+        pe_act_flit[pe].tag.col_all, pe_act_flit[pe].tag.col, common.act_col_mask, ids.act_col
+    );
+    assign weight_hit = pe_active[pe] && ids.enabled
+        && (pe_weight_flit.tag.layer_parity == common.layer_parity)
+        && key_hit(
+        pe_weight_flit.tag.row_all, pe_weight_flit.tag.row, common.w_row_mask, ids.w_row
+    ) && key_hit(
+        pe_weight_flit.tag.col_all, pe_weight_flit.tag.col, common.w_col_mask, ids.w_col
+    );
+
+    // Check a PE takes only a matching flit, only when ready, and only as the flit leaves its port
+    a_act_take_match :
+    assert property (pe_act_take[pe] |-> act_hit && pe_act_ready[pe] && head_fire[{1'b0, act_port}])
+    else $error("hn_cluster_switch: PE %0d took an activation it does not match", pe);
+
+    a_weight_take_match :
+    assert property (pe_weight_take[pe] |-> weight_hit && pe_weight_ready[pe] && head_fire[2])
+    else $error("hn_cluster_switch: PE %0d took a weight it does not match", pe);
+
+    // Check lockstep: a leaving flit is taken by every matching PE of its port
+    a_act_lockstep :
+    assert property (head_fire[{1'b0, act_port}] && act_hit |-> pe_act_take[pe])
+    else $error("hn_cluster_switch: PE %0d missed a multicast activation", pe);
+
+    a_weight_lockstep :
+    assert property (head_fire[2] && weight_hit |-> pe_weight_take[pe])
+    else $error("hn_cluster_switch: PE %0d missed a multicast weight", pe);
+  end
+
+  c_multicast :
+  cover property (head_fire[0] && $countones(pe_act_take) > 1);
+
+  c_port_wait :
+  cover property (head_valid[2] && !head_fire[2]);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,94 @@
+// Processing element checker
+
+// A checker reads only the fields its properties need
+/* verilator lint_off UNUSEDSIGNAL */
+module hn_pe_checker
+  import hn_pkg::*;
+(
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              cfg_take,
+    input logic                              layer_active,
+    input logic                              act_take,
+    input logic                              act_ready,
+    input logic                              weight_take,
+    input logic                              weight_ready,
+    input logic                              psum_in_valid,
+    input logic                              psum_in_ready,
+    input hn_pe_psum_t                       psum_in,
+    input logic                              psum_out_valid,
+    input logic                              psum_out_ready,
+    input hn_pe_psum_t                       psum_out,
+    input logic                              psum_out_chain_end,
+    input logic        [                2:0] mac_lanes,
+    input logic        [                1:0] drain_count_q,
+    input logic        [                1:0] accum_done_q,
+    input logic                              drain_fire,
+    input logic                              drain_expect_parity,
+    input logic                              drain_expect_end,
+    input logic        [                1:0] drain_expect_lanes,
+    input logic        [PE_PSUM_ENTRIES-1:0] psum_write,
+    input logic        [PE_PSUM_ENTRIES-1:0] psum_clear
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Check takes only when ready
+  a_act_take_ready :
+  assert property (act_take |-> act_ready)
+  else $error("hn_pe: activation taken while not ready");
+
+  a_weight_take_ready :
+  assert property (weight_take |-> weight_ready)
+  else $error("hn_pe: weight taken while not ready");
+
+  a_cfg_take_idle :
+  assert property (cfg_take |-> !layer_active)
+  else $error("hn_pe: configuration taken during a layer");
+
+  a_mac_lanes_range :
+  assert property (mac_lanes <= 3'(LANES_PER_PE))
+  else $error("hn_pe: more than four lanes reported");
+
+  // Check the column link handshake
+  a_out_hold :
+  assert property (psum_out_valid && !psum_out_ready |=> psum_out_valid && $stable(
+      psum_out
+  ) && $stable(
+      psum_out_chain_end
+  ))
+  else $error("hn_pe: psum output changed while stalled");
+
+  // Check the chained pair belongs to the same pixel position of the same layer
+  a_chain_parity :
+  assert property (psum_in_valid && psum_in_ready |-> psum_in.layer_parity == drain_expect_parity)
+  else $error("hn_pe: chained pair of another layer");
+
+  a_chain_end_marker :
+  assert property (psum_in_valid && psum_in_ready |-> psum_in.end_marker == drain_expect_end)
+  else $error("hn_pe: chained end marker out of step");
+
+  a_chain_lanes :
+  assert property (psum_in_valid && psum_in_ready |-> psum_in.lane_valid == drain_expect_lanes)
+  else $error("hn_pe: chained lane mask differs");
+
+  // Check drain bookkeeping
+  a_drain_count :
+  assert property (drain_count_q <= 2'd2 && accum_done_q <= drain_count_q)
+  else $error("hn_pe: drain queue count out of range");
+
+  a_write_not_draining :
+  assert property ((psum_write & psum_clear) == '0)
+  else $error("hn_pe: accumulate into a psum being drained");
+
+  c_drain_backpressure :
+  cover property (drain_fire && psum_out_valid && psum_out_ready);
+
+  c_chain_wait :
+  cover property (!psum_in_valid && drain_count_q != 0 && accum_done_q != 0);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
