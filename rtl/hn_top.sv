@@ -613,12 +613,25 @@ module hn_top
 
     assign clk_on = power_cluster_clk_on[cluster];
 
+    // Clear the PE enables of a cluster that the layer leaves out, so it still
+    // steps through every layer's parity but does no work
+    localparam int MAP_INDEX = ROW * MAX_MESH_DIM + cluster % MESH_DIM;
+    hn_cluster_cfg_t cluster_cfg;
+
+    always_comb begin
+      cluster_cfg = cmd_cluster_cfg[cluster];
+      if (!cmd_cluster_cfg[cluster].mapping.cluster_enable[MAP_INDEX]) begin
+        cluster_cfg.mapping.pe_row_enable = '0;
+        cluster_cfg.mapping.pe_col_enable = '0;
+      end
+    end
+
     hn_cluster u_cluster (
         .clk            (power_cluster_clk[cluster]),
         .rst_n          (rst_n_sync),
         .cfg_valid      (cmd_cluster_cfg_valid[cluster] & clk_on),
         .cfg_ready      (cfg_ready),
-        .cfg            (cmd_cluster_cfg[cluster]),
+        .cfg            (cluster_cfg),
         .act_valid      (act_mesh_local_valid[cluster] & {2{clk_on}}),
         .act_ready      (act_ready),
         .act_flit       (act_mesh_local_flit[cluster]),

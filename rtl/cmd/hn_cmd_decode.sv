@@ -177,9 +177,10 @@ module hn_cmd_decode
   logic [DESC_BEAT_W-1:0] request_beat_q;
   logic capture_enable_q;
 
-  // Read pipeline, matching the store's two-cycle read
-  logic [1:0] pipe_valid_q;
-  logic [1:0][DESC_BEAT_W-1:0] pipe_beat_q;
+  // Read pipeline, matching the store's two-cycle read, then one register for the beat
+  logic [2:0] pipe_valid_q;
+  logic [2:0][DESC_BEAT_W-1:0] pipe_beat_q;
+  logic [AXI_DATA_W-1:0] beat_data_q;
   logic data_valid;
   logic [DESC_BEAT_W-1:0] data_beat;
 
@@ -202,16 +203,23 @@ module hn_cmd_decode
     end else if (clear) begin
       pipe_valid_q <= '0;
     end else begin
-      pipe_valid_q <= {pipe_valid_q[0], read_fire};
+      pipe_valid_q <= {pipe_valid_q[1:0], read_fire};
     end
   end
 
   always_ff @(posedge clk) begin
-    pipe_beat_q <= {pipe_beat_q[0], request_beat_q};
+    pipe_beat_q <= {pipe_beat_q[1:0], request_beat_q};
   end
 
-  assign data_valid = pipe_valid_q[1];
-  assign data_beat  = pipe_beat_q[1];
+  // Register the store's read data before any rule looks at it
+  always_ff @(posedge clk) begin
+    if (pipe_valid_q[1]) begin
+      beat_data_q <= ram_data;
+    end
+  end
+
+  assign data_valid = pipe_valid_q[2];
+  assign data_beat  = pipe_beat_q[2];
 
   // Sequence one descriptor at a time, in slot order
   logic verdict_fire;
@@ -264,7 +272,7 @@ module hn_cmd_decode
   // Forward configuration beats
   assign capture_valid = data_valid && capture_enable_q && (data_beat >= DESC_BEAT_W'(LayerFirstBeat));
   assign capture_beat = data_beat;
-  assign capture_data = ram_data;
+  assign capture_data = beat_data_q;
 
   // Head fields
   hn_desc_flags_t flags_q;
@@ -283,24 +291,24 @@ module hn_cmd_decode
   logic [63:0] data_sem_address;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign data_flags = ram_data[DESC_OFF_FLAGS*8+:32];
-  assign data_weight_address = ram_data[DESC_OFF_WEIGHT_ADDR*8+:64];
-  assign data_weight_bytes = ram_data[DESC_OFF_WEIGHT_BYTES*8+:32];
+  assign data_flags = beat_data_q[DESC_OFF_FLAGS*8+:32];
+  assign data_weight_address = beat_data_q[DESC_OFF_WEIGHT_ADDR*8+:64];
+  assign data_weight_bytes = beat_data_q[DESC_OFF_WEIGHT_BYTES*8+:32];
   assign data_weight_end = (AXI_ADDR_W + 1)'(data_weight_address[AXI_ADDR_W-1:0]) +
       (AXI_ADDR_W + 1)'(data_weight_bytes);
-  assign data_sem_address = ram_data[63:0];
+  assign data_sem_address = beat_data_q[63:0];
 
   always_ff @(posedge clk) begin
     if (data_valid && (data_beat == DESC_BEAT_W'(0))) begin
       flags_q <= data_flags;
     end
     if (data_valid && (data_beat == DESC_BEAT_W'(DESC_OFF_SEM_WAIT_ADDR / AXI_BEAT_BYTES))) begin
-      sem_wait_address_q <= ram_data[(DESC_OFF_SEM_WAIT_ADDR%AXI_BEAT_BYTES)*8+:AXI_ADDR_W];
-      sem_wait_value_q   <= ram_data[(DESC_OFF_SEM_WAIT_VALUE%AXI_BEAT_BYTES)*8+:32];
-      sem_signal_value_q <= ram_data[(DESC_OFF_SEM_SIGNAL_VALUE%AXI_BEAT_BYTES)*8+:32];
+      sem_wait_address_q <= beat_data_q[(DESC_OFF_SEM_WAIT_ADDR%AXI_BEAT_BYTES)*8+:AXI_ADDR_W];
+      sem_wait_value_q   <= beat_data_q[(DESC_OFF_SEM_WAIT_VALUE%AXI_BEAT_BYTES)*8+:32];
+      sem_signal_value_q <= beat_data_q[(DESC_OFF_SEM_SIGNAL_VALUE%AXI_BEAT_BYTES)*8+:32];
     end
     if (data_valid && (data_beat == DESC_BEAT_W'(DESC_OFF_SEM_SIGNAL_ADDR / AXI_BEAT_BYTES))) begin
-      sem_signal_address_q <= ram_data[(DESC_OFF_SEM_SIGNAL_ADDR%AXI_BEAT_BYTES)*8+:AXI_ADDR_W];
+      sem_signal_address_q <= beat_data_q[(DESC_OFF_SEM_SIGNAL_ADDR%AXI_BEAT_BYTES)*8+:AXI_ADDR_W];
     end
   end
 
@@ -318,7 +326,7 @@ module hn_cmd_decode
   assign xfer_push = in_xfer_beats && (xfer_part_q == 2'(XFER_BEATS - 1));
 
   always_comb begin
-    xfer_assembled = {ram_data, xfer_beats_q[1], xfer_beats_q[0]};
+    xfer_assembled = {beat_data_q, xfer_beats_q[1], xfer_beats_q[0]};
 
     // Stores have no padding
     if (xfer_index_q == XferIndexW'(XFER_STORE)) begin
@@ -346,7 +354,7 @@ module hn_cmd_decode
 
   always_ff @(posedge clk) begin
     if (in_xfer_beats && !xfer_push) begin
-      xfer_beats_q[xfer_part_q[0]] <= ram_data;
+      xfer_beats_q[xfer_part_q[0]] <= beat_data_q;
     end
     if (xfer_push) begin
       xfer_region_q[xfer_index_q] <= xfer_assembled.region;
@@ -493,12 +501,12 @@ module hn_cmd_decode
       if ((data_beat >= DESC_BEAT_W'(FeederFirstBeat)) &&
           (data_beat <= DESC_BEAT_W'(FeederLastBeat)) && !data_beat[0]) begin
         beat_fail[FailFeeder] =
-            feeder_bad(ram_data, (int'(data_beat) - FeederFirstBeat) / FeederBeats);
+            feeder_bad(beat_data_q, (int'(data_beat) - FeederFirstBeat) / FeederBeats);
       end
       if ((data_beat >= DESC_BEAT_W'(RouteFirstBeat)) && (data_beat <= DESC_BEAT_W'(LastBeat))) begin
         for (int part = 0; part < RoutesPerBeat; part++) begin
           beat_fail[FailRoute] |= route_bad(
-              ram_data[part*DESC_ROUTE_BYTES*8+:DESC_ROUTE_BYTES*8],
+              beat_data_q[part*DESC_ROUTE_BYTES*8+:DESC_ROUTE_BYTES*8],
               32'(data_beat[1:0]),
               part,
               data_beat >= DESC_BEAT_W'(WeightRouteBeat)

@@ -26,9 +26,9 @@ module hn_cmd_layer_check
     output logic fail_unsupported
 );
 
-  localparam int Stages = 4;
-  localparam int WordsW = 16;
-  localparam logic [WordsW:0] WordsCap = (WordsW + 1)'(1) << WordsW;
+  localparam int Stages = 6;
+  localparam int WordsW = SAT_WORDS_W;
+  localparam logic [WordsW:0] WordsCap = SAT_WORDS_CAP;
   localparam int OutRows = 1 << OUT_ROW_W;
   localparam int OutChannels = 1 << OUT_CH_W;
 
@@ -66,8 +66,8 @@ module hn_cmd_layer_check
   logic shape_bad_q;
   logic unsupported_q;
   logic scratch_simple_bad_q;
-  logic [31:0] in_pixels_q;
-  logic [31:0] out_pixels_q;
+  hn_cmd_sat_operands_t in_pixels_operands_q;
+  hn_cmd_sat_operands_t out_pixels_operands_q;
   logic [12:0] in_groups_q;
   logic [12:0] out_groups_q;
   logic [7:0] window_q;
@@ -120,8 +120,12 @@ module hn_cmd_layer_check
           (!depthwise && ((mapping.filters == '0) || (mapping.filters > 8'd16))) ||
           (mapping.pe_row_enable[7:4] != '0) || (mapping.pe_col_enable[7:4] != '0) ||
           (mapping.chain_start_rows[7:4] != '0) || (mapping.chain_end_rows[7:4] != '0);
-      in_pixels_q <= layer.in_height * layer.in_width;
-      out_pixels_q <= layer.out_height * layer.out_width;
+      in_pixels_operands_q <= sat_operands(
+          SAT_OPERAND_W'(layer.in_height), SAT_OPERAND_W'(layer.in_width)
+      );
+      out_pixels_operands_q <= sat_operands(
+          SAT_OPERAND_W'(layer.out_height), SAT_OPERAND_W'(layer.out_width)
+      );
       in_groups_q <= 13'((17'(layer.in_channels) + 17'd7) >> 3);
       out_groups_q <= 13'((17'(layer.out_channels) + 17'd7) >> 3);
       window_q <= layer.filter_cols[1:0] * channels_per_flit[3:0] * groups[3:0];
@@ -144,9 +148,9 @@ module hn_cmd_layer_check
     end
   end
 
-  // Stage 2: words each region needs, scratchpad and run totals
-  logic [WordsW:0] in_words_q;
-  logic [WordsW:0] out_words_q;
+  // Stage 2: pixels of each tile, scratchpad and run totals
+  logic [WordsW:0] in_pixels_q;
+  logic [WordsW:0] out_pixels_q;
   logic [WordsW:0] param_words_q;
   logic [12:0] weight_units_q;
   logic [13:0] run_q;
@@ -154,8 +158,8 @@ module hn_cmd_layer_check
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      in_words_q <= saturate(64'(saturate(64'(in_pixels_q))) * 64'(in_groups_q));
-      out_words_q <= saturate(64'(saturate(64'(out_pixels_q))) * 64'(out_groups_q));
+      in_pixels_q <= sat_product(in_pixels_operands_q);
+      out_pixels_q <= sat_product(out_pixels_operands_q);
       param_words_q <= saturate(64'(out_groups_q) << 4);
       weight_units_q <= 13'(window_q) * 13'(weight_filters_q);
       run_q <= 14'(window_q) * 14'(rows_enabled_q);
@@ -164,13 +168,37 @@ module hn_cmd_layer_check
     end
   end
 
-  // Stage 3: compare against capacities and limits
+  // Stage 3: operands of the word counts
+  hn_cmd_sat_operands_t in_words_operands_q;
+  hn_cmd_sat_operands_t out_words_operands_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      in_words_operands_q <= sat_operands(SAT_OPERAND_W'(in_pixels_q), SAT_OPERAND_W'(in_groups_q));
+      out_words_operands_q <= sat_operands(
+          SAT_OPERAND_W'(out_pixels_q), SAT_OPERAND_W'(out_groups_q)
+      );
+    end
+  end
+
+  // Stage 4: words each region needs
+  logic [WordsW:0] in_words_q;
+  logic [WordsW:0] out_words_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      in_words_q  <= sat_product(in_words_operands_q);
+      out_words_q <= sat_product(out_words_operands_q);
+    end
+  end
+
+  // Stage 5: compare against capacities and limits
   logic region_bad_q;
   logic scratch_bad3_q;
   logic run_bad_q;
 
   always_ff @(posedge clk) begin
-    if (valid_q[1]) begin
+    if (valid_q[3]) begin
       region_bad_q <= !region_legal_q || (17'(in_words_q) > 17'(region_words(
           layer.input_region
       ))) || (17'(out_words_q) > 17'(region_words(
@@ -186,7 +214,7 @@ module hn_cmd_layer_check
     end
   end
 
-  // Stage 4: report
+  // Stage 6: report
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fail_shape <= 1'b0;
@@ -194,7 +222,7 @@ module hn_cmd_layer_check
       fail_scratchpad <= 1'b0;
       fail_run_limit <= 1'b0;
       fail_unsupported <= 1'b0;
-    end else if (valid_q[2]) begin
+    end else if (valid_q[4]) begin
       fail_shape <= shape_bad_q;
       fail_region <= region_bad_q;
       fail_scratchpad <= scratch_bad3_q;
@@ -203,6 +231,6 @@ module hn_cmd_layer_check
     end
   end
 
-  assign done = valid_q[3];
+  assign done = valid_q[Stages-1];
 
 endmodule

@@ -27,29 +27,45 @@ module hn_cmd_map_check
   localparam int ClusterW = $clog2(Clusters + 1);
   localparam int Pes = PES_PER_CLUSTER;
   localparam int ValueW = 16;
+  localparam int SpanW = ValueW + 1;
   localparam int GroupChannels = CHANNELS_PER_WORD;
   localparam int BlockChannels = 2 * CHANNELS_PER_WORD;
+  localparam int Formulas = 3;
+  localparam int FormulaChannel = 0;
+  localparam int FormulaRow = 1;
+  localparam int FormulaCol = 2;
+  localparam int Quads = Pes / 4;
 
-  typedef enum logic [1:0] {
+  // Per-cluster stages after the walk: terms, products, identifiers, pairs, span and coverage,
+  // span and group verdicts, cluster verdict
+  localparam int Stages = 7;
+  localparam int StageTerms = 0;
+  localparam int StageProducts = 1;
+  localparam int StageIds = 2;
+  localparam int StagePairs = 3;
+  localparam int StageQuads = 4;
+  localparam int StageSpan = 5;
+  localparam int StageVerdict = 6;
+
+  typedef enum logic {
     CHECK_IDLE,
-    CHECK_WALK,
-    CHECK_DRAIN
+    CHECK_WALK
   } check_state_e;
 
   check_state_e state_q;
   logic [ClusterW-1:0] cluster_q;
-  logic [2:0] drain_q;
+  logic walk_last;
+
+  assign walk_last = (cluster_q == ClusterW'(Clusters - 1));
 
   // Walk the clusters one a cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q   <= CHECK_IDLE;
       cluster_q <= '0;
-      drain_q   <= '0;
     end else if (clear) begin
       state_q   <= CHECK_IDLE;
       cluster_q <= '0;
-      drain_q   <= '0;
     end else begin
       case (state_q)
         CHECK_IDLE: begin
@@ -59,17 +75,10 @@ module hn_cmd_map_check
           end
         end
         CHECK_WALK: begin
-          if (cluster_q == ClusterW'(Clusters - 1)) begin
-            state_q <= CHECK_DRAIN;
-            drain_q <= '0;
+          if (walk_last) begin
+            state_q <= CHECK_IDLE;
           end else begin
             cluster_q <= cluster_q + 1'b1;
-          end
-        end
-        CHECK_DRAIN: begin
-          drain_q <= drain_q + 1'b1;
-          if (drain_q == 3'd3) begin
-            state_q <= CHECK_IDLE;
           end
         end
         default: state_q <= CHECK_IDLE;
@@ -81,13 +90,50 @@ module hn_cmd_map_check
   logic depthwise;
   logic [7:0] produced;
   logic [3:0] groups;
+  logic whole_words;
+  logic small_width;
+  logic [GroupChannels-1:0] produced_mask;
 
   assign depthwise = (layer.kind == LAYER_DEPTHWISE);
   assign groups = 4'd1 << mapping.group_log2[1:0];
   assign produced = depthwise ? 8'(mapping.channels_per_flit[3:0] * groups) : mapping.filters;
+  assign whole_words = (produced == 8'd8) || (produced == 8'd16);
+  assign small_width = (produced == 8'd1) || (produced == 8'd2) || (produced == 8'd4);
+  assign produced_mask = GroupChannels'((16'(1) << produced) - 1'b1);
 
-  // Stage 0: pick the cluster
+  // Formulas in stage order
+  hn_formula_t [Formulas-1:0] formulas;
+
+  assign formulas[FormulaChannel] = mapping.out_ch;
+  assign formulas[FormulaRow] = mapping.out_row;
+  assign formulas[FormulaCol] = mapping.out_col;
+
+  // Stage valids and the last-cluster marker
   logic walk_q;
+  logic walk_last_q;
+  logic [Stages-1:0] valid_q;
+  logic [Stages-1:0] last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_q <= 1'b0;
+      walk_last_q <= 1'b0;
+      valid_q <= '0;
+      last_q <= '0;
+    end else if (clear) begin
+      walk_q <= 1'b0;
+      walk_last_q <= 1'b0;
+      valid_q <= '0;
+      last_q <= '0;
+    end else begin
+      walk_q <= (state_q == CHECK_WALK);
+      walk_last_q <= (state_q == CHECK_WALK) && walk_last;
+      valid_q <= {valid_q[Stages-2:0], walk_q};
+      last_q <= {last_q[Stages-2:0], walk_last_q};
+    end
+  end
+
+  // Walk stage: pick the cluster
   logic [7:0] lrow_q;
   logic [7:0] lcol_q;
   logic cluster_used_q;
@@ -101,14 +147,6 @@ module hn_cmd_map_check
       MAX_MESH_DIM
   )) | 32'(cluster_q & ClusterW'(MESH_DIM - 1)));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_q <= 1'b0;
-    end else begin
-      walk_q <= (state_q == CHECK_WALK) & ~clear;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (state_q == CHECK_WALK) begin
       lrow_q <= placements[cluster_index].lrow;
@@ -118,111 +156,197 @@ module hn_cmd_map_check
     end
   end
 
-  // Stage 1: identifiers of every chain-end PE
-  logic evaluate_q;
+  // Terms stage: shifted and masked logical rows and columns of each formula
+  logic [Formulas-1:0][PE_DIM-1:0][7:0] row_term_q;
+  logic [Formulas-1:0][PE_DIM-1:0][7:0] col_term_q;
+  logic [Pes-1:0] active_terms_q;
+
+  always_ff @(posedge clk) begin
+    if (walk_q) begin
+      for (int formula = 0; formula < Formulas; formula++) begin
+        for (int position = 0; position < PE_DIM; position++) begin
+          row_term_q[formula][position] <=
+              ((lrow_q + 8'(position)) >> formulas[formula].row_shift[2:0]) &
+              formulas[formula].row_mask;
+          col_term_q[formula][position] <=
+              ((lcol_q + 8'(position)) >> formulas[formula].col_shift[2:0]) &
+              formulas[formula].col_mask;
+        end
+      end
+      for (int pe = 0; pe < Pes; pe++) begin
+        active_terms_q[pe] <= cluster_used_q && mapping.pe_row_enable[pe/PE_DIM] &&
+            mapping.pe_col_enable[pe%PE_DIM] && mapping.chain_end_rows[pe/PE_DIM];
+      end
+    end
+  end
+
+  // Products stage: row and column products of each formula
+  logic [Formulas-1:0][PE_DIM-1:0][ValueW-1:0] row_product_q;
+  logic [Formulas-1:0][PE_DIM-1:0][ValueW-1:0] col_product_q;
+  logic [Pes-1:0] active_products_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[StageTerms]) begin
+      for (int formula = 0; formula < Formulas; formula++) begin
+        for (int position = 0; position < PE_DIM; position++) begin
+          row_product_q[formula][position] <=
+              ValueW'(row_term_q[formula][position] * formulas[formula].row_mult);
+          col_product_q[formula][position] <=
+              ValueW'(col_term_q[formula][position] * formulas[formula].col_mult);
+        end
+      end
+      active_products_q <= active_terms_q;
+    end
+  end
+
+  // Identifiers stage: output channel, row and column of every chain-end PE
   logic [Pes-1:0] active_q;
   logic [Pes-1:0][ValueW-1:0] channel_q;
   logic [Pes-1:0][ValueW-1:0] row_q;
   logic [Pes-1:0][ValueW-1:0] col_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      evaluate_q <= 1'b0;
-    end else begin
-      evaluate_q <= walk_q & ~clear;
+  function automatic logic [ValueW-1:0] formula_sum(logic [ValueW-1:0] row_product,
+                                                    logic [ValueW-1:0] col_product,
+                                                    logic [ValueW-1:0] offset);
+    return row_product + col_product + offset;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (valid_q[StageProducts]) begin
+      for (int pe = 0; pe < Pes; pe++) begin
+        channel_q[pe] <= formula_sum(
+            row_product_q[FormulaChannel][pe/PE_DIM],
+            col_product_q[FormulaChannel][pe%PE_DIM],
+            formulas[FormulaChannel].offset
+        );
+        row_q[pe] <= formula_sum(
+            row_product_q[FormulaRow][pe/PE_DIM],
+            col_product_q[FormulaRow][pe%PE_DIM],
+            formulas[FormulaRow].offset
+        );
+        col_q[pe] <= formula_sum(
+            row_product_q[FormulaCol][pe/PE_DIM],
+            col_product_q[FormulaCol][pe%PE_DIM],
+            formulas[FormulaCol].offset
+        );
+      end
+      active_q <= active_products_q;
     end
   end
 
+  // Pairs stage: channel span ends, same-word matches, lane masks and alignment per PE
+  logic [Pes-1:0][SpanW-1:0] first_q;
+  logic [Pes-1:0][SpanW-1:0] last_channel_q;
+  logic [Pes-1:0][Pes-1:0] match_q;
+  logic [Pes-1:0][GroupChannels-1:0] lanes_q;
+  logic [Pes-1:0][GroupChannels-1:0] beyond_q;
+  logic [Pes-1:0] align_bad_q;
+  logic [Pes-1:0] active_pairs_q;
+
   always_ff @(posedge clk) begin
-    if (walk_q) begin
+    if (valid_q[StageIds]) begin
       for (int pe = 0; pe < Pes; pe++) begin
-        logic [7:0] logical_row;
-        logic [7:0] logical_col;
-        logical_row = lrow_q + 8'(pe / PE_DIM);
-        logical_col = lcol_q + 8'(pe % PE_DIM);
-        active_q[pe] <= cluster_used_q && mapping.pe_row_enable[pe/PE_DIM] &&
-            mapping.pe_col_enable[pe%PE_DIM] && mapping.chain_end_rows[pe/PE_DIM];
-        channel_q[pe] <= formula_eval(mapping.out_ch, logical_row, logical_col);
-        row_q[pe] <= formula_eval(mapping.out_row, logical_row, logical_col);
-        col_q[pe] <= formula_eval(mapping.out_col, logical_row, logical_col);
+        first_q[pe] <= active_q[pe] ? SpanW'(channel_q[pe]) : '1;
+        last_channel_q[pe] <= active_q[pe] ?
+            (SpanW'(channel_q[pe]) + SpanW'(produced) - 1'b1) : '0;
+        for (int other = 0; other < Pes; other++) begin
+          match_q[pe][other] <= active_q[other] && (row_q[other] == row_q[pe]) &&
+              (col_q[other] == col_q[pe]) &&
+              (channel_q[other][ValueW-1:3] == channel_q[pe][ValueW-1:3]);
+        end
+        lanes_q[pe] <= produced_mask << channel_q[pe][2:0];
+        for (int lane = 0; lane < GroupChannels; lane++) begin
+          beyond_q[pe][lane] <=
+              (32'({channel_q[pe][ValueW-1:3], 3'(lane)}) >= 32'(layer.out_channels));
+        end
+        if (whole_words) begin
+          align_bad_q[pe] <= (channel_q[pe][2:0] != '0);
+        end else if (small_width) begin
+          align_bad_q[pe] <= ((channel_q[pe][2:0] & 3'(produced - 1'b1)) != '0);
+        end else begin
+          align_bad_q[pe] <= 1'b1;
+        end
+      end
+      active_pairs_q <= active_q;
+    end
+  end
+
+  // Pick the smaller or larger span end
+  function automatic logic [SpanW-1:0] span_min(logic [SpanW-1:0] left, logic [SpanW-1:0] right);
+    return (right < left) ? right : left;
+  endfunction
+
+  function automatic logic [SpanW-1:0] span_max(logic [SpanW-1:0] left, logic [SpanW-1:0] right);
+    return (right > left) ? right : left;
+  endfunction
+
+  // Quads stage: span of each group of four PEs, and word coverage per PE
+  logic [Quads-1:0][SpanW-1:0] quad_lowest_q;
+  logic [Quads-1:0][SpanW-1:0] quad_highest_q;
+  logic [Pes-1:0] pe_group_bad_q;
+  logic quads_active_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[StagePairs]) begin
+      quads_active_q <= (active_pairs_q != '0);
+      for (int quad = 0; quad < Quads; quad++) begin
+        quad_lowest_q[quad] <= span_min(
+            span_min(first_q[quad*4], first_q[quad*4+1]),
+            span_min(first_q[quad*4+2], first_q[quad*4+3])
+        );
+        quad_highest_q[quad] <= span_max(
+            span_max(last_channel_q[quad*4], last_channel_q[quad*4+1]),
+            span_max(last_channel_q[quad*4+2], last_channel_q[quad*4+3])
+        );
+      end
+      for (int pe = 0; pe < Pes; pe++) begin
+        logic [GroupChannels-1:0] covered;
+        covered = '0;
+        for (int other = 0; other < Pes; other++) begin
+          if (match_q[pe][other]) begin
+            covered |= lanes_q[other];
+          end
+        end
+        pe_group_bad_q[pe] <= active_pairs_q[pe] && (align_bad_q[pe] ||
+            (small_width && ((covered | beyond_q[pe]) != '1)));
       end
     end
   end
 
-  // Stage 2: channel span of the cluster and word coverage per PE
-  logic judge_q;
+  // Span stage: span of the cluster, and its group verdict
+  logic [SpanW-1:0] lowest_q;
+  logic [SpanW-1:0] highest_q;
+  logic span_group_bad_q;
+  logic span_active_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[StageQuads]) begin
+      span_active_q <= quads_active_q;
+      lowest_q <= span_min(
+          span_min(quad_lowest_q[0], quad_lowest_q[1]), span_min(quad_lowest_q[2], quad_lowest_q[3])
+      );
+      highest_q <= span_max(
+          span_max(quad_highest_q[0], quad_highest_q[1]),
+          span_max(quad_highest_q[2], quad_highest_q[3])
+      );
+      span_group_bad_q <= (pe_group_bad_q != '0);
+    end
+  end
+
+  // Verdict stage: the cluster's block and group verdicts
   logic block_bad_q;
   logic group_bad_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      judge_q <= 1'b0;
-    end else begin
-      judge_q <= evaluate_q & ~clear;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    if (evaluate_q) begin
-      logic [ValueW:0] lowest;
-      logic [ValueW:0] highest;
-      logic any_active;
-      logic group_bad;
-      logic small_width;
-      lowest = '1;
-      highest = '0;
-      any_active = 1'b0;
-      group_bad = 1'b0;
-      small_width = (produced == 8'd1) || (produced == 8'd2) || (produced == 8'd4);
-      for (int pe = 0; pe < Pes; pe++) begin
-        if (active_q[pe]) begin
-          logic [ValueW:0] last_channel;
-          logic [GroupChannels-1:0] covered;
-          logic [GroupChannels-1:0] beyond;
-          any_active   = 1'b1;
-          last_channel = (ValueW + 1)'(channel_q[pe]) + (ValueW + 1)'(produced) - 1'b1;
-          if ((ValueW + 1)'(channel_q[pe]) < lowest) begin
-            lowest = (ValueW + 1)'(channel_q[pe]);
-          end
-          if (last_channel > highest) begin
-            highest = last_channel;
-          end
-
-          // Whole words from one PE, or several PEs filling one word of a pixel
-          if ((produced == 8'd8) || (produced == 8'd16)) begin
-            if (channel_q[pe][2:0] != '0) begin
-              group_bad = 1'b1;
-            end
-          end else if (small_width) begin
-            if ((channel_q[pe][2:0] & 3'(produced - 1'b1)) != '0) begin
-              group_bad = 1'b1;
-            end
-            covered = '0;
-            for (int other = 0; other < Pes; other++) begin
-              if (active_q[other] && (row_q[other] == row_q[pe]) &&
-                  (col_q[other] == col_q[pe]) &&
-                  (channel_q[other][ValueW-1:3] == channel_q[pe][ValueW-1:3])) begin
-                covered |= GroupChannels'((16'(1) << produced) - 1'b1) << channel_q[other][2:0];
-              end
-            end
-            for (int lane = 0; lane < GroupChannels; lane++) begin
-              beyond[lane] = (32'({channel_q[pe][ValueW-1:3], 3'(lane)}) >= 32'(layer.out_channels));
-            end
-            if ((covered | beyond) != '1) begin
-              group_bad = 1'b1;
-            end
-          end else begin
-            group_bad = 1'b1;
-          end
-        end
-      end
-      block_bad_q <= any_active && ((lowest >> 4) != (highest >> 4));
-      group_bad_q <= group_bad;
+    if (valid_q[StageSpan]) begin
+      block_bad_q <= span_active_q && ((lowest_q >> 4) != (highest_q >> 4));
+      group_bad_q <= span_group_bad_q;
     end
   end
 
-  // Stage 3: gather the verdicts of every cluster
+  // Gather the verdicts of every cluster
   logic multi_pass;
+  logic done_q;
 
   assign multi_pass = (mapping.passes > 16'd1);
 
@@ -237,12 +361,20 @@ module hn_cmd_map_check
       fail_output_group <= multi_pass && (mapping.out_ch_pass_step[$clog2(
           GroupChannels
       )-1:0] != '0);
-    end else if (judge_q) begin
+    end else if (valid_q[StageVerdict]) begin
       fail_channel_block <= fail_channel_block | block_bad_q;
       fail_output_group  <= fail_output_group | group_bad_q;
     end
   end
 
-  assign done = (state_q == CHECK_DRAIN) && (drain_q == 3'd3);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= valid_q[StageVerdict] && last_q[StageVerdict] && !clear;
+    end
+  end
+
+  assign done = done_q;
 
 endmodule

@@ -165,4 +165,41 @@ package hn_cmd_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Saturating word counts, capped at 2^16 words, which exceeds every region.
+  // A product is taken in two cycles: the operands are sorted first, and when both
+  // pass eight bits the product is known to reach the cap without a multiply.
+  localparam int SAT_WORDS_W = 16;
+  localparam int SAT_OPERAND_W = 18;
+  localparam int SAT_NARROW_W = 8;
+  localparam logic [SAT_WORDS_W:0] SAT_WORDS_CAP = (SAT_WORDS_W + 1)'(1) << SAT_WORDS_W;
+
+  typedef struct packed {
+    logic big;
+    logic [SAT_NARROW_W-1:0] narrow;
+    logic [SAT_OPERAND_W-1:0] wide;
+  } hn_cmd_sat_operands_t;
+
+  function automatic hn_cmd_sat_operands_t sat_operands(logic [SAT_OPERAND_W-1:0] left,
+                                                        logic [SAT_OPERAND_W-1:0] right);
+    hn_cmd_sat_operands_t operands;
+    logic left_big;
+    logic right_big;
+    left_big = (left[SAT_OPERAND_W-1:SAT_NARROW_W] != '0);
+    right_big = (right[SAT_OPERAND_W-1:SAT_NARROW_W] != '0);
+    operands.big = left_big && right_big;
+    operands.narrow = left_big ? right[SAT_NARROW_W-1:0] : left[SAT_NARROW_W-1:0];
+    operands.wide = left_big ? left : right;
+    return operands;
+  endfunction
+
+  function automatic logic [SAT_WORDS_W:0] sat_product(hn_cmd_sat_operands_t operands);
+    logic [SAT_OPERAND_W+SAT_NARROW_W-1:0] product;
+    product = (SAT_OPERAND_W + SAT_NARROW_W)'(operands.narrow) *
+        (SAT_OPERAND_W + SAT_NARROW_W)'(operands.wide);
+    if (operands.big || (product[SAT_OPERAND_W+SAT_NARROW_W-1:SAT_WORDS_W] != '0)) begin
+      return SAT_WORDS_CAP;
+    end
+    return (SAT_WORDS_W + 1)'(product);
+  endfunction
+
 endpackage
