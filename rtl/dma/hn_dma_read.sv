@@ -1,0 +1,607 @@
+// DMA read engine
+
+module hn_dma_read
+  import hn_pkg::*;
+  import hn_dma_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Commands and responses
+    input  logic                    cmd_dma_read_valid,
+    output logic                    dma_cmd_read_ready,
+    input  hn_dma_read_cmd_t        cmd_dma_read_cmd,
+    output logic                    dma_cmd_read_done_valid,
+    output hn_dma_rsp_t             dma_cmd_read_done,
+    output logic                    dma_cmd_desc_valid,
+    output hn_desc_beat_t           dma_cmd_desc_beat,
+    output logic                    dma_cmd_sem_valid,
+    output logic             [31:0] dma_cmd_sem_value,
+    input  logic                    cmd_dma_cancel_valid,
+    input  hn_seq_t                 cmd_dma_cancel_seq,
+
+    // AXI4 read channels
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [           7:0] m_axi_arlen,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+
+    // Landing
+    output logic                                  land_beat_valid,
+    output logic                                  land_beat_pending,
+    input  logic                                  land_beat_ready,
+    output hn_dma_land_op_t                       land_beat_op,
+    output logic                                  land_pad_valid,
+    input  logic                                  land_pad_ready,
+    output hn_dma_land_op_t                       land_pad_op,
+    output hn_region_t      [ DMA_READ_SLOTS-1:0] slot_region,
+    output logic            [ DMA_READ_SLOTS-1:0] slot_cancelled,
+    input  logic                                  land_retire_valid,
+    input  logic            [DMA_READ_SLOT_W-1:0] land_retire_slot,
+
+    // Weight ring
+    output logic                    dma_wpath_reserve_valid,
+    input  logic                    wpath_dma_reserve_ready,
+    output logic [             4:0] dma_wpath_reserve_beats,
+    input  logic [WRING_SLOT_W-1:0] wpath_dma_reserve_slot,
+    output logic                    dma_wpath_write_valid,
+    output logic [WRING_SLOT_W-1:0] dma_wpath_write_slot,
+    output logic [  AXI_DATA_W-1:0] dma_wpath_write_data,
+
+    output logic read_idle
+);
+
+  localparam int Slots = DMA_READ_SLOTS;
+  localparam int SlotW = DMA_READ_SLOT_W;
+  localparam int Tags = DMA_READ_TAGS;
+  localparam int TagW = DMA_READ_TAG_W;
+  localparam int RunW = SlotW + $bits(hn_dma_run_t);
+  localparam int ArW = AXI_ID_W + AXI_ADDR_W + 8;
+
+  // ---------------------------------------------------------------------------
+  // Command slots
+  // ---------------------------------------------------------------------------
+
+  logic              [       Slots-1:0]                    slot_busy_q;
+  hn_dma_read_kind_e [       Slots-1:0]                    slot_kind_q;
+  hn_seq_t           [       Slots-1:0]                    slot_seq_q;
+  hn_region_t        [       Slots-1:0]                    slot_region_q;
+  logic              [       Slots-1:0]                    slot_cancelled_q;
+  logic              [       Slots-1:0]                    slot_issued_q;
+  logic              [       Slots-1:0][DMA_PENDING_W-1:0] slot_pending_q;
+  logic              [       Slots-1:0]                    slot_error_q;
+  axi_resp_e         [       Slots-1:0]                    slot_resp_q;
+
+  logic                                                    active_q;
+  logic              [       Slots-1:0]                    slot_free;
+  logic              [       Slots-1:0]                    slot_alloc_onehot;
+  logic              [       SlotW-1:0]                    slot_alloc;
+  logic                                                    cmd_take;
+  logic                                                    command_valid_q;
+  logic                                                    command_cancelled_q;
+  logic                                                    command_drop;
+  hn_dma_read_cmd_t                                        command_q;
+
+  logic              [       Slots-1:0]                    slot_closing;
+  logic              [       Slots-1:0]                    slot_close_onehot;
+  logic              [       SlotW-1:0]                    slot_close;
+  logic                                                    close_valid;
+
+  // Events from the pipeline
+  logic                                                    count_valid;
+  logic              [       SlotW-1:0]                    count_slot;
+  logic                                                    direct_retire_valid;
+  logic              [       SlotW-1:0]                    direct_retire_slot;
+  logic                                                    issued_valid;
+  logic              [       SlotW-1:0]                    issued_slot;
+  logic                                                    error_valid;
+  logic              [       SlotW-1:0]                    error_slot;
+  axi_resp_e                                               error_resp;
+
+  // Walker and splitter
+  logic                                                    walk_job_ready;
+  hn_dma_walk_job_t                                        walk_job;
+  logic              [       SlotW-1:0]                    walk_slot;
+  logic                                                    run_valid;
+  logic                                                    run_ready;
+  logic              [       SlotW-1:0]                    run_slot;
+  hn_dma_run_t                                             run;
+  logic                                                    split_run_valid;
+  logic                                                    split_run_ready;
+  logic              [        RunW-1:0]                    split_run_data;
+  logic              [       SlotW-1:0]                    split_slot;
+  logic                                                    item_valid;
+  logic                                                    item_ready;
+  logic              [       SlotW-1:0]                    item_slot;
+  // The splitter reports the last item itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  hn_dma_item_t                                            item;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hn_dma_dest_e                                            item_dest;
+
+  // Tags
+  logic              [        Tags-1:0]                    tag_busy_q;
+  hn_dma_read_tag_t  [        Tags-1:0]                    tag_entry_q;
+  logic              [        Tags-1:0][              3:0] tag_beat_q;
+  logic              [        Tags-1:0]                    tag_free_onehot;
+  logic              [        TagW-1:0]                    tag_alloc;
+  logic                                                    tag_available;
+  hn_dma_read_tag_t                                        tag_new;
+
+  // Read address
+  logic                                                    ar_in_valid;
+  logic                                                    ar_in_ready;
+  logic              [         ArW-1:0]                    ar_in_data;
+  logic              [         ArW-1:0]                    ar_out_data;
+  logic                                                    burst_ready;
+  logic                                                    burst_issue;
+  logic                                                    reserved_q;
+  logic              [WRING_SLOT_W-1:0]                    reserved_slot_q;
+
+  // Read data
+  logic                                                    r_valid_q;
+  logic              [        TagW-1:0]                    r_tag_q;
+  logic              [  AXI_DATA_W-1:0]                    r_data_q;
+  axi_resp_e                                               r_resp_q;
+  logic                                                    r_last_q;
+  logic                                                    r_take;
+  logic                                                    r_advance;
+  hn_dma_read_tag_t                                        r_entry;
+  logic              [             3:0]                    r_beat;
+  logic                                                    r_cancelled;
+  logic                                                    r_error;
+  logic              [             5:0]                    r_half;
+  logic                                                    r_low_valid;
+  logic                                                    r_high_valid;
+
+  // Take a command when a slot is free and the walker is idle
+  assign slot_free = ~slot_busy_q;
+  assign slot_alloc_onehot = slot_free & (~slot_free + 1'b1);
+
+  always_comb begin
+    slot_alloc = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (slot_alloc_onehot[slot]) begin
+        slot_alloc = SlotW'(slot);
+      end
+    end
+  end
+
+  // Accept nothing until the first cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Hold each command one cycle so its walk shape is computed from a register
+  assign command_drop = command_valid_q & command_cancelled_q;
+  assign cmd_take = command_valid_q & ~command_cancelled_q & walk_job_ready & (slot_free != '0);
+  assign dma_cmd_read_ready = active_q & (~command_valid_q | cmd_take | command_drop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_valid_q     <= 1'b0;
+      command_cancelled_q <= 1'b0;
+    end else if (dma_cmd_read_ready) begin
+      command_valid_q <= cmd_dma_read_valid;
+      command_cancelled_q <= cmd_dma_cancel_valid && seq_cancelled(
+          cmd_dma_read_cmd.seq, cmd_dma_cancel_seq
+      );
+    end else if (cmd_dma_cancel_valid && seq_cancelled(command_q.seq, cmd_dma_cancel_seq)) begin
+      command_cancelled_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dma_cmd_read_ready && cmd_dma_read_valid) begin
+      command_q <= cmd_dma_read_cmd;
+    end
+  end
+
+  // Close a slot once its last item is issued and every item has retired
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_closing[slot] = slot_busy_q[slot] && slot_issued_q[slot] && (slot_pending_q[slot] == '0);
+    end
+  end
+
+  assign slot_close_onehot = slot_closing & (~slot_closing + 1'b1);
+  assign close_valid = slot_closing != '0;
+
+  always_comb begin
+    slot_close = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (slot_close_onehot[slot]) begin
+        slot_close = SlotW'(slot);
+      end
+    end
+  end
+
+  // Update slot state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy_q      <= '0;
+      slot_cancelled_q <= '0;
+      slot_issued_q    <= '0;
+      slot_pending_q   <= '0;
+      slot_error_q     <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        logic [DMA_PENDING_W-1:0] pending;
+        pending = slot_pending_q[slot];
+        if (count_valid && count_slot == SlotW'(slot)) begin
+          pending = pending + 1'b1;
+        end
+        if (land_retire_valid && land_retire_slot == SlotW'(slot)) begin
+          pending = pending - 1'b1;
+        end
+        if (direct_retire_valid && direct_retire_slot == SlotW'(slot)) begin
+          pending = pending - 1'b1;
+        end
+        slot_pending_q[slot] <= pending;
+
+        if (cmd_take && slot_alloc == SlotW'(slot)) begin
+          slot_busy_q[slot] <= 1'b1;
+          slot_cancelled_q[slot] <= cmd_dma_cancel_valid && seq_cancelled(
+              command_q.seq, cmd_dma_cancel_seq
+          );
+          slot_issued_q[slot] <= 1'b0;
+          slot_error_q[slot] <= 1'b0;
+        end else begin
+          if (close_valid && slot_close == SlotW'(slot)) begin
+            slot_busy_q[slot] <= 1'b0;
+          end
+          if (cmd_dma_cancel_valid && slot_busy_q[slot] && seq_cancelled(
+                  slot_seq_q[slot], cmd_dma_cancel_seq
+              )) begin
+            slot_cancelled_q[slot] <= 1'b1;
+          end
+          if (issued_valid && issued_slot == SlotW'(slot)) begin
+            slot_issued_q[slot] <= 1'b1;
+          end
+          if (error_valid && error_slot == SlotW'(slot) && !slot_error_q[slot]) begin
+            slot_error_q[slot] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+    always_ff @(posedge clk) begin
+      if (cmd_take && slot_alloc == SlotW'(slot)) begin
+        slot_kind_q[slot]   <= command_q.kind;
+        slot_seq_q[slot]    <= command_q.seq;
+        slot_region_q[slot] <= command_q.xfer.region;
+        slot_resp_q[slot]   <= AXI_RESP_OKAY;
+      end else if (error_valid && error_slot == SlotW'(slot) && !slot_error_q[slot]) begin
+        slot_resp_q[slot] <= error_resp;
+      end
+    end
+  end
+
+  assign slot_region = slot_region_q;
+  assign slot_cancelled = slot_cancelled_q;
+
+  // Send one response per closed slot that was not cancelled
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_cmd_read_done_valid <= 1'b0;
+    end else begin
+      dma_cmd_read_done_valid <= close_valid && !slot_cancelled_q[slot_close];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close_valid) begin
+      dma_cmd_read_done.error <= slot_error_q[slot_close];
+      dma_cmd_read_done.resp  <= slot_resp_q[slot_close];
+      dma_cmd_read_done.seq   <= slot_seq_q[slot_close];
+    end
+  end
+
+  assign read_idle = (slot_busy_q == '0) && !command_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Address generation
+  // ---------------------------------------------------------------------------
+
+  // Shape the walk from the command
+  always_comb begin
+    walk_job = tile_job(command_q.xfer, 1'b1);
+    case (command_q.kind)
+      DMA_READ_TILE: walk_job = tile_job(command_q.xfer, 1'b1);
+      DMA_READ_DESC: walk_job.run_words = DMA_RUN_WORDS_W'(DMA_DESC_WORDS);
+      DMA_READ_WEIGHTS: walk_job.run_words = command_q.bytes[31:3];
+      default: walk_job.run_words = DMA_RUN_WORDS_W'(1);
+    endcase
+    if (command_q.kind != DMA_READ_TILE) begin
+      walk_job.merge       = 1'b0;
+      walk_job.count1      = 16'd1;
+      walk_job.count2      = 16'd1;
+      walk_job.count3      = 16'd1;
+      walk_job.pad_before1 = '0;
+      walk_job.pad_after1  = '0;
+      walk_job.pad_before2 = '0;
+      walk_job.pad_after2  = '0;
+    end
+  end
+
+  hn_dma_walk #(
+      .SLOT_W(SlotW)
+  ) u_walk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .job_valid  (cmd_take),
+      .job_ready  (walk_job_ready),
+      .job_slot   (slot_alloc),
+      .job        (walk_job),
+      .walk_slot  (walk_slot),
+      .walk_cancel(slot_cancelled_q[walk_slot]),
+      .run_valid  (run_valid),
+      .run_ready  (run_ready),
+      .run_slot   (run_slot),
+      .run        (run)
+  );
+
+  // Decouple the walker from the issue handshakes
+  // The run queue level has no use here
+  /* verilator lint_off PINCONNECTEMPTY */
+  hn_fifo #(
+      .WIDTH(RunW),
+      .DEPTH(2)
+  ) u_run_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (run_valid),
+      .in_ready (run_ready),
+      .in_data  ({run_slot, run}),
+      .out_valid(split_run_valid),
+      .out_ready(split_run_ready),
+      .out_data (split_run_data),
+      .level    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  hn_dma_split #(
+      .SLOT_W     (SlotW),
+      .BURST_WORDS(DMA_READ_BURST_WORDS)
+  ) u_split (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .run_valid   (split_run_valid),
+      .run_ready   (split_run_ready),
+      .run_slot    (split_run_data[RunW-1-:SlotW]),
+      .run         (split_run_data[$bits(hn_dma_run_t)-1:0]),
+      .split_slot  (split_slot),
+      .split_cancel(slot_cancelled_q[split_slot]),
+      .item_valid  (item_valid),
+      .item_ready  (item_ready),
+      .item_slot   (item_slot),
+      .item        (item),
+      .item_cancel (slot_cancelled_q[item_slot]),
+      .issued_valid(issued_valid),
+      .issued_slot (issued_slot)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Burst issue
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    case (slot_kind_q[item_slot])
+      DMA_READ_DESC: item_dest = DMA_DEST_DESC;
+      DMA_READ_WEIGHTS: item_dest = DMA_DEST_WEIGHTS;
+      DMA_READ_SEM: item_dest = DMA_DEST_SEM;
+      default: item_dest = DMA_DEST_TILE;
+    endcase
+  end
+
+  // Pick the lowest free tag
+  assign tag_free_onehot = ~tag_busy_q & (tag_busy_q + 1'b1);
+  assign tag_available   = ~&tag_busy_q;
+
+  always_comb begin
+    tag_alloc = '0;
+    for (int tag = 0; tag < Tags; tag++) begin
+      if (tag_free_onehot[tag]) begin
+        tag_alloc = TagW'(tag);
+      end
+    end
+  end
+
+  // Reserve ring slots for a weight burst one cycle ahead of its address, so the ring handshake stays off the issue path
+  assign burst_ready = tag_available & ar_in_ready;
+  assign dma_wpath_reserve_valid = item_valid & ~item.pad & (item_dest == DMA_DEST_WEIGHTS) & ~reserved_q;
+  assign dma_wpath_reserve_beats = 5'(item_beats(item.address[3], item.words));
+  assign burst_issue = item_valid & ~item.pad & burst_ready & ((item_dest != DMA_DEST_WEIGHTS) | reserved_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= 1'b0;
+    end else if (burst_issue || !item_valid) begin
+      reserved_q <= 1'b0;
+    end else if (dma_wpath_reserve_valid && wpath_dma_reserve_ready) begin
+      reserved_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dma_wpath_reserve_valid && wpath_dma_reserve_ready) begin
+      reserved_slot_q <= wpath_dma_reserve_slot;
+    end
+  end
+
+  // Padding goes straight to the landing queue
+  assign land_pad_valid = item_valid & item.pad;
+  assign land_pad_op.slot = item_slot;
+  assign land_pad_op.item_last = 1'b1;
+  assign land_pad_op.low_valid = 1'b1;
+  assign land_pad_op.high_valid = item.words > DMA_ITEM_WORDS_W'(1);
+  assign land_pad_op.index = item.index;
+  assign land_pad_op.data = '0;
+
+  assign item_ready = item.pad ? land_pad_ready : burst_issue;
+
+  // Count every issued item against its slot
+  assign count_valid = item_valid & item_ready;
+  assign count_slot = item_slot;
+
+  // Fill the tag entry
+  always_comb begin
+    tag_new.slot       = item_slot;
+    tag_new.dest       = item_dest;
+    tag_new.first_half = item.address[3];
+    tag_new.words      = 6'(item.words);
+    case (item_dest)
+      DMA_DEST_DESC: tag_new.base = GB_INDEX_W'(item.address[DESC_BEAT_W+3:4]);
+      DMA_DEST_WEIGHTS: tag_new.base = GB_INDEX_W'(reserved_slot_q);
+      DMA_DEST_SEM: tag_new.base = GB_INDEX_W'(item.address[3:2]);
+      default: tag_new.base = item.index;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_busy_q <= '0;
+    end else begin
+      for (int tag = 0; tag < Tags; tag++) begin
+        if (burst_issue && tag_alloc == TagW'(tag)) begin
+          tag_busy_q[tag] <= 1'b1;
+        end else if (r_take && r_last_q && r_tag_q == TagW'(tag)) begin
+          tag_busy_q[tag] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar tag = 0; tag < Tags; tag++) begin : g_tag
+    always_ff @(posedge clk) begin
+      if (burst_issue && tag_alloc == TagW'(tag)) begin
+        tag_entry_q[tag] <= tag_new;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (burst_issue && tag_alloc == TagW'(tag)) begin
+        tag_beat_q[tag] <= '0;
+      end else if (r_take && r_tag_q == TagW'(tag)) begin
+        tag_beat_q[tag] <= tag_beat_q[tag] + 1'b1;
+      end
+    end
+  end
+
+  // Send the address through a skid buffer
+  assign ar_in_valid = burst_issue;
+  assign ar_in_data = {
+    AXI_ID_W'(tag_alloc),
+    item.address[AXI_ADDR_W-1:4],
+    4'b0000,
+    8'(item_beats(item.address[3], item.words) - 1'b1)
+  };
+
+  hn_skid #(
+      .WIDTH(ArW)
+  ) u_ar_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_in_valid),
+      .in_ready (ar_in_ready),
+      .in_data  (ar_in_data),
+      .out_valid(m_axi_arvalid),
+      .out_ready(m_axi_arready),
+      .out_data (ar_out_data)
+  );
+
+  assign {m_axi_arid, m_axi_araddr, m_axi_arlen} = ar_out_data;
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+
+  // Register each beat before the tag lookup
+  assign m_axi_rready = active_q & (~r_valid_q | r_advance);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+    end else if (m_axi_rready) begin
+      r_valid_q <= m_axi_rvalid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_axi_rready && m_axi_rvalid) begin
+      r_tag_q  <= TagW'(m_axi_rid);
+      r_data_q <= m_axi_rdata;
+      r_resp_q <= axi_resp_e'(m_axi_rresp);
+      r_last_q <= m_axi_rlast;
+    end
+  end
+
+  // Look up the destination
+  assign r_entry = tag_entry_q[r_tag_q];
+  assign r_beat = tag_beat_q[r_tag_q];
+  assign r_cancelled = slot_cancelled_q[r_entry.slot];
+  assign r_error = (r_resp_q != AXI_RESP_OKAY);
+  assign r_advance = (r_entry.dest != DMA_DEST_TILE) | land_beat_ready;
+  assign r_take = r_valid_q & r_advance;
+
+  // Place the two words of a tile beat; an error beat or a cancelled slot writes nothing
+  assign r_half = {1'b0, r_beat, 1'b0} - 6'(r_entry.first_half);
+  assign r_low_valid = !(r_beat == '0 && r_entry.first_half) && (r_half < r_entry.words);
+  assign r_high_valid = (r_half + 1'b1) < r_entry.words;
+
+  assign land_beat_valid = r_valid_q & (r_entry.dest == DMA_DEST_TILE);
+  assign land_beat_pending = r_valid_q;
+  assign land_beat_op.slot = r_entry.slot;
+  assign land_beat_op.item_last = r_last_q;
+  assign land_beat_op.low_valid = r_low_valid & ~r_error & ~r_cancelled;
+  assign land_beat_op.high_valid = r_high_valid & ~r_error & ~r_cancelled;
+  assign land_beat_op.index = r_entry.base + GB_INDEX_W'({r_beat, 1'b0}) - GB_INDEX_W'(r_entry.first_half);
+  assign land_beat_op.data = r_data_q;
+
+  // Retire direct destinations at their last beat
+  assign direct_retire_valid = r_take & r_last_q & (r_entry.dest != DMA_DEST_TILE);
+  assign direct_retire_slot = r_entry.slot;
+
+  // Record errors
+  assign error_valid = r_take & r_error;
+  assign error_slot = r_entry.slot;
+  assign error_resp = r_resp_q;
+
+  // Register the direct outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_cmd_desc_valid    <= 1'b0;
+      dma_cmd_sem_valid     <= 1'b0;
+      dma_wpath_write_valid <= 1'b0;
+    end else begin
+      dma_cmd_desc_valid    <= r_take && !r_cancelled && (r_entry.dest == DMA_DEST_DESC);
+      dma_cmd_sem_valid     <= r_take && !r_cancelled && (r_entry.dest == DMA_DEST_SEM);
+      dma_wpath_write_valid <= r_take && !r_cancelled && (r_entry.dest == DMA_DEST_WEIGHTS);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_take) begin
+      dma_cmd_desc_beat.seq  <= slot_seq_q[r_entry.slot];
+      dma_cmd_desc_beat.beat <= r_entry.base[DESC_BEAT_W-1:0] + DESC_BEAT_W'(r_beat);
+      dma_cmd_desc_beat.data <= r_data_q;
+      dma_cmd_sem_value      <= r_data_q[32*r_entry.base[1:0]+:32];
+      dma_wpath_write_slot   <= r_entry.base[WRING_SLOT_W-1:0] + WRING_SLOT_W'(r_beat);
+      dma_wpath_write_data   <= r_data_q;
+    end
+  end
+
+endmodule

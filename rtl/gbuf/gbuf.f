@@ -1,0 +1,1 @@
+rtl/gbuf/hn_gbuf.sv

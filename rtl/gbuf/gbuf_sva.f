@@ -1,0 +1,2 @@
+rtl/gbuf/sva/hn_gbuf_checker.sv
+rtl/gbuf/sva/hn_gbuf_bind.sv

@@ -1,0 +1,205 @@
+// Global buffer
+
+module hn_gbuf
+  import hn_pkg::*;
+#(
+    parameter int PORTS = 22
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic       [   PORTS-1:0]             port_req_valid,
+    output logic       [   PORTS-1:0]             port_req_ready,
+    input  hn_gb_req_t [   PORTS-1:0]             port_req,
+    output logic       [   PORTS-1:0]             port_rsp_valid,
+    output logic       [   PORTS-1:0][WORD_W-1:0] port_rsp_data,
+    input  logic       [GB_BANKS-1:0]             power_gbuf_sleep_req,
+    output logic       [GB_BANKS-1:0]             gbuf_power_awake,
+    output logic       [GB_BANKS-1:0]             gbuf_power_bank_demand,
+    output logic       [ GB_BANK_W:0]             gbuf_regs_access_count
+);
+
+  // Bank side of the request pipeline
+  typedef struct packed {
+    logic write;
+    logic [GB_ROW_W-1:0] row;
+    logic [WORD_W-1:0] wdata;
+  } bank_req_t;
+
+  hn_gb_location_t [   PORTS-1:0]             port_location;
+  logic            [GB_BANKS-1:0][ PORTS-1:0] bank_port_request;
+  logic            [GB_BANKS-1:0][ PORTS-1:0] bank_port_grant;
+  logic                                       active_q;
+  logic            [GB_BANKS-1:0]             bank_open;
+  logic            [GB_BANKS-1:0]             bank_granted;
+  bank_req_t       [GB_BANKS-1:0]             bank_req;
+  logic            [GB_BANKS-1:0][ PORTS-1:0] bank_read_select;
+
+  logic            [GB_BANKS-1:0]             bank_req_valid_q1;
+  bank_req_t       [GB_BANKS-1:0]             bank_req_q1;
+  logic            [GB_BANKS-1:0][ PORTS-1:0] bank_select_q1;
+  logic            [GB_BANKS-1:0][ PORTS-1:0] bank_select_q2;
+  logic            [GB_BANKS-1:0][ PORTS-1:0] bank_select_q3;
+
+  logic            [GB_BANKS-1:0]             bank_rdata_valid;
+  logic            [GB_BANKS-1:0][WORD_W-1:0] bank_rdata;
+  // The acknowledge is only watched by the checker, because awake alone gates access
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [GB_BANKS-1:0]             bank_sleep_ack;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [GB_BANKS-1:0]             bank_awake;
+
+  // Locate every port request
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      port_location[port] = region_locate(port_req[port].region, port_req[port].index);
+    end
+  end
+
+  // Gather requests per bank
+  always_comb begin
+    bank_port_request = '0;
+    for (int bank = 0; bank < GB_BANKS; bank++) begin
+      for (int port = 0; port < PORTS; port++) begin
+        bank_port_request[bank][port] = port_req_valid[port]
+            && (port_location[port].bank == GB_BANK_W'(bank));
+      end
+    end
+  end
+
+  // Grant nothing until the first cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Grant only banks that stay awake through the next cycle, so no access meets a sleeping macro
+  assign bank_open = active_q ? bank_awake & ~power_gbuf_sleep_req : '0;
+
+  for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_arb
+    logic [PORTS-1:0] arb_req;
+
+    assign arb_req = bank_open[bank] ? bank_port_request[bank] : '0;
+
+    hn_rr_arb #(
+        .N(PORTS)
+    ) u_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (arb_req),
+        .advance(1'b1),
+        .grant  (bank_port_grant[bank])
+    );
+
+    assign bank_granted[bank] = |bank_port_grant[bank];
+  end
+
+  // Accept granted ports
+  always_comb begin
+    port_req_ready = '0;
+    for (int bank = 0; bank < GB_BANKS; bank++) begin
+      port_req_ready |= bank_port_grant[bank];
+    end
+  end
+
+  // Select the granted request per bank
+  always_comb begin
+    for (int bank = 0; bank < GB_BANKS; bank++) begin
+      bank_req[bank] = '0;
+      for (int port = 0; port < PORTS; port++) begin
+        if (bank_port_grant[bank][port]) begin
+          bank_req[bank].write = port_req[port].write;
+          bank_req[bank].row   = port_location[port].row;
+          bank_req[bank].wdata = port_req[port].wdata;
+        end
+      end
+      bank_read_select[bank] = bank_granted[bank] && !bank_req[bank].write ? bank_port_grant[bank] : '0;
+    end
+  end
+
+  // Register the bank requests
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_req_valid_q1 <= '0;
+    end else begin
+      bank_req_valid_q1 <= bank_granted;
+    end
+  end
+
+  for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_bank_req
+    always_ff @(posedge clk) begin
+      if (bank_granted[bank]) begin
+        bank_req_q1[bank] <= bank_req[bank];
+      end
+    end
+  end
+
+  // Carry the reading port alongside the macro latency
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_select_q1 <= '0;
+      bank_select_q2 <= '0;
+      bank_select_q3 <= '0;
+    end else begin
+      bank_select_q1 <= bank_read_select;
+      bank_select_q2 <= bank_select_q1;
+      bank_select_q3 <= bank_select_q2;
+    end
+  end
+
+  // Banks
+  for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_bank
+    hn_sram_sp #(
+        .ROWS (GB_ROWS),
+        .WIDTH(WORD_W)
+    ) u_sram (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (bank_req_valid_q1[bank]),
+        .write      (bank_req_q1[bank].write),
+        .addr       (bank_req_q1[bank].row),
+        .wdata      (bank_req_q1[bank].wdata),
+        .rdata_valid(bank_rdata_valid[bank]),
+        .rdata      (bank_rdata[bank]),
+        .sleep_req  (power_gbuf_sleep_req[bank]),
+        .sleep_ack  (bank_sleep_ack[bank]),
+        .awake      (bank_awake[bank])
+    );
+  end
+
+  // Return read data to its port
+  always_comb begin
+    port_rsp_valid = '0;
+    port_rsp_data  = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      for (int bank = 0; bank < GB_BANKS; bank++) begin
+        port_rsp_valid[port] |= bank_select_q3[bank][port] & bank_rdata_valid[bank];
+        port_rsp_data[port] |= bank_rdata[bank] & {WORD_W{bank_select_q3[bank][port]}};
+      end
+    end
+  end
+
+  // Report power and activity
+  assign gbuf_power_awake = bank_awake;
+
+  // Register demand and activity, which only feed the power manager and the counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gbuf_power_bank_demand <= '0;
+    end else begin
+      for (int bank = 0; bank < GB_BANKS; bank++) begin
+        gbuf_power_bank_demand[bank] <= |bank_port_request[bank];
+      end
+    end
+  end
+
+  always_comb begin
+    gbuf_regs_access_count = '0;
+    for (int bank = 0; bank < GB_BANKS; bank++) begin
+      gbuf_regs_access_count += (GB_BANK_W + 1)'(bank_req_valid_q1[bank]);
+    end
+  end
+
+endmodule
