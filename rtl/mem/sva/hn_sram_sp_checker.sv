@@ -61,8 +61,9 @@ module hn_sram_sp_checker #(
   assert property (awake && sleep_req |=> !awake)
   else $error("hn_sram_sp: still awake after the sleep request");
 
+  // A started entry completes even if the request drops, so look back to its start
   a_ack_needs_req :
-  assert property ($rose(sleep_ack) |-> $past(sleep_req))
+  assert property ($rose(sleep_ack) |-> $past(sleep_req, 3))
   else $error("hn_sram_sp: sleep acknowledged without a request");
 
   // Count cycles that each request waits
