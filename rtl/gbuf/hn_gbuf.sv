@@ -21,37 +21,42 @@ module hn_gbuf
   // Bank side of the request pipeline
   typedef struct packed {
     logic write;
-    logic [GB_ROW_W-1:0] row;
+    logic [GB_ROW_W-1:0] base_row;
+    logic [GB_ROW_W-1:0] offset;
     logic [WORD_W-1:0] wdata;
   } bank_req_t;
 
-  hn_gb_location_t [   PORTS-1:0]             port_location;
-  logic            [GB_BANKS-1:0][ PORTS-1:0] bank_port_request;
-  logic            [GB_BANKS-1:0][ PORTS-1:0] bank_port_grant;
-  logic                                       active_q;
-  logic            [GB_BANKS-1:0]             bank_open;
-  logic            [GB_BANKS-1:0]             bank_granted;
-  bank_req_t       [GB_BANKS-1:0]             bank_req;
-  logic            [GB_BANKS-1:0][ PORTS-1:0] bank_read_select;
+  hn_region_t      [   PORTS-1:0]               port_region;
+  hn_gb_location_t [   PORTS-1:0]               port_location;
+  logic            [GB_BANKS-1:0][   PORTS-1:0] bank_port_request;
+  logic            [GB_BANKS-1:0][   PORTS-1:0] bank_port_grant;
+  logic                                         active_q;
+  logic            [GB_BANKS-1:0]               bank_open;
+  logic            [GB_BANKS-1:0]               bank_granted;
+  bank_req_t       [GB_BANKS-1:0]               bank_req;
+  logic            [GB_BANKS-1:0][   PORTS-1:0] bank_read_select;
 
-  logic            [GB_BANKS-1:0]             bank_req_valid_q1;
-  bank_req_t       [GB_BANKS-1:0]             bank_req_q1;
-  logic            [GB_BANKS-1:0][ PORTS-1:0] bank_select_q1;
-  logic            [GB_BANKS-1:0][ PORTS-1:0] bank_select_q2;
-  logic            [GB_BANKS-1:0][ PORTS-1:0] bank_select_q3;
+  logic            [GB_BANKS-1:0]               bank_req_valid_q1;
+  bank_req_t       [GB_BANKS-1:0]               bank_req_q1;
+  logic            [GB_BANKS-1:0][GB_ROW_W-1:0] bank_row_q1;
+  logic            [GB_BANKS-1:0][   PORTS-1:0] bank_select_q1;
+  logic            [GB_BANKS-1:0][   PORTS-1:0] bank_select_q2;
+  logic            [GB_BANKS-1:0][   PORTS-1:0] bank_select_q3;
 
-  logic            [GB_BANKS-1:0]             bank_rdata_valid;
-  logic            [GB_BANKS-1:0][WORD_W-1:0] bank_rdata;
+  logic            [GB_BANKS-1:0]               bank_rdata_valid;
+  logic            [GB_BANKS-1:0][  WORD_W-1:0] bank_rdata;
   // The acknowledge is only watched by the checker, because awake alone gates access
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [GB_BANKS-1:0]             bank_sleep_ack;
+  logic            [GB_BANKS-1:0]               bank_sleep_ack;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [GB_BANKS-1:0]             bank_awake;
+  logic            [GB_BANKS-1:0]               bank_awake;
 
-  // Locate every port request
+  // Locate every port request relative to its base row, which is added after the bank register
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
-      port_location[port] = region_locate(port_req[port].region, port_req[port].index);
+      port_region[port] = port_req[port].region;
+      port_region[port].base_row = '0;
+      port_location[port] = region_locate(port_region[port], port_req[port].index);
     end
   end
 
@@ -93,7 +98,8 @@ module hn_gbuf
         .grant  (bank_port_grant[bank])
     );
 
-    assign bank_granted[bank] = |bank_port_grant[bank];
+    // Take the enable from the requests, because a grant follows any request
+    assign bank_granted[bank] = |arb_req;
   end
 
   // Accept granted ports
@@ -104,18 +110,23 @@ module hn_gbuf
     end
   end
 
-  // Select the granted request per bank
+  // Select the granted request per bank with a one-hot AND-OR
   always_comb begin
     for (int bank = 0; bank < GB_BANKS; bank++) begin
       bank_req[bank] = '0;
       for (int port = 0; port < PORTS; port++) begin
-        if (bank_port_grant[bank][port]) begin
-          bank_req[bank].write = port_req[port].write;
-          bank_req[bank].row   = port_location[port].row;
-          bank_req[bank].wdata = port_req[port].wdata;
-        end
+        bank_req[bank].write |= bank_port_grant[bank][port] & port_req[port].write;
+        bank_req[bank].base_row |= port_req[port].region.base_row
+            & {GB_ROW_W{bank_port_grant[bank][port]}};
+        bank_req[bank].offset |= port_location[port].row & {GB_ROW_W{bank_port_grant[bank][port]}};
+        bank_req[bank].wdata |= port_req[port].wdata & {WORD_W{bank_port_grant[bank][port]}};
       end
-      bank_read_select[bank] = bank_granted[bank] && !bank_req[bank].write ? bank_port_grant[bank] : '0;
+    end
+  end
+
+  for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_read_select
+    for (genvar port = 0; port < PORTS; port++) begin : g_port
+      assign bank_read_select[bank][port] = bank_port_grant[bank][port] & ~port_req[port].write;
     end
   end
 
@@ -134,6 +145,11 @@ module hn_gbuf
         bank_req_q1[bank] <= bank_req[bank];
       end
     end
+  end
+
+  // Form the bank row
+  for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_bank_row
+    assign bank_row_q1[bank] = bank_req_q1[bank].base_row + bank_req_q1[bank].offset;
   end
 
   // Carry the reading port alongside the macro latency
@@ -159,7 +175,7 @@ module hn_gbuf
         .rst_n      (rst_n),
         .req        (bank_req_valid_q1[bank]),
         .write      (bank_req_q1[bank].write),
-        .addr       (bank_req_q1[bank].row),
+        .addr       (bank_row_q1[bank]),
         .wdata      (bank_req_q1[bank].wdata),
         .rdata_valid(bank_rdata_valid[bank]),
         .rdata      (bank_rdata[bank]),

@@ -8,7 +8,7 @@ package hn_post_pkg;
   localparam int SHIFT_W = 6;
   localparam int PRODUCT_W = 2 * PSUM_W;
   localparam int LANE_CLAMP_W = 10;
-  localparam int LANE_LATENCY = 6;
+  localparam int LANE_LATENCY = 7;
 
   // Channel blocks and groups
   localparam int PARAM_BLOCK_CHANNELS = 16;
@@ -18,7 +18,7 @@ package hn_post_pkg;
   localparam int PARAM_SHIFT_WORD = 8;
 
   // Buffering per lane pair
-  localparam int RESULT_DEPTH = 8;
+  localparam int RESULT_DEPTH = 10;
   localparam int RESIDUAL_DEPTH = 4;
   localparam int GATHER_ENTRIES = 4;
   localparam int WORD_QUEUE_DEPTH = 2;
