@@ -471,6 +471,26 @@ module hn_cmd_decode
     end
   end
 
+  // Take the weight stream end one cycle after beat 0, out of the wide add
+  logic [AXI_ADDR_W:0] weight_end_q;
+  logic weight_end_check_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_end_check_q <= 1'b0;
+    end else if (clear || start_decode) begin
+      weight_end_check_q <= 1'b0;
+    end else begin
+      weight_end_check_q <= data_valid && (data_beat == DESC_BEAT_W'(0));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_valid && (data_beat == DESC_BEAT_W'(0))) begin
+      weight_end_q <= data_weight_end;
+    end
+  end
+
   // Rules checked on the beats as they pass
   logic [Fields-1:0] beat_fail;
 
@@ -482,8 +502,7 @@ module hn_cmd_decode
         if (data_flags.weights) begin
           beat_fail[FailWeightStream] = !data_flags.compute ||
               (data_weight_address[3:0] != '0) || (data_weight_bytes[3:0] != '0) ||
-              (data_weight_bytes == '0) || (data_weight_address[63:AXI_ADDR_W] != '0) ||
-              data_weight_end[AXI_ADDR_W] && (data_weight_end[AXI_ADDR_W-1:0] != '0);
+              (data_weight_bytes == '0) || (data_weight_address[63:AXI_ADDR_W] != '0);
         end else begin
           beat_fail[FailWeightStream] = data_flags.compute;
         end
@@ -514,6 +533,10 @@ module hn_cmd_decode
         end
       end
     end
+    if (weight_end_check_q && flags_q.weights) begin
+      beat_fail[FailWeightStream] = beat_fail[FailWeightStream] ||
+          (weight_end_q[AXI_ADDR_W] && (weight_end_q[AXI_ADDR_W-1:0] != '0));
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -533,7 +556,7 @@ module hn_cmd_decode
 
   assign compute = flags_q.compute;
   assign xfer_used = {flags_q.store, flags_q.load_param, flags_q.load_residual, flags_q.load_input};
-  assign checks_done = (pipe_valid_q == '0) && (xfer_done_q == '1) && layer_done_q && map_done_q;
+  assign checks_done = (pipe_valid_q == '0) && !weight_end_check_q && (xfer_done_q == '1) && layer_done_q && map_done_q;
 
   always_comb begin
     fail_all = fail_q;

@@ -205,9 +205,8 @@ module hn_cmd_map_check
   logic [Pes-1:0][ValueW-1:0] row_q;
   logic [Pes-1:0][ValueW-1:0] col_q;
 
-  function automatic logic [ValueW-1:0] formula_sum(logic [ValueW-1:0] row_product,
-                                                    logic [ValueW-1:0] col_product,
-                                                    logic [ValueW-1:0] offset);
+  function automatic logic [ValueW-1:0] formula_sum(
+      logic [ValueW-1:0] row_product, logic [ValueW-1:0] col_product, logic [ValueW-1:0] offset);
     return row_product + col_product + offset;
   endfunction
 
@@ -247,8 +246,7 @@ module hn_cmd_map_check
     if (valid_q[StageIds]) begin
       for (int pe = 0; pe < Pes; pe++) begin
         first_q[pe] <= active_q[pe] ? SpanW'(channel_q[pe]) : '1;
-        last_channel_q[pe] <= active_q[pe] ?
-            (SpanW'(channel_q[pe]) + SpanW'(produced) - 1'b1) : '0;
+        last_channel_q[pe] <= active_q[pe] ? (SpanW'(channel_q[pe]) + SpanW'(produced) - 1'b1) : '0;
         for (int other = 0; other < Pes; other++) begin
           match_q[pe][other] <= active_q[other] && (row_q[other] == row_q[pe]) &&
               (col_q[other] == col_q[pe]) &&
@@ -291,12 +289,18 @@ module hn_cmd_map_check
       quads_active_q <= (active_pairs_q != '0);
       for (int quad = 0; quad < Quads; quad++) begin
         quad_lowest_q[quad] <= span_min(
-            span_min(first_q[quad*4], first_q[quad*4+1]),
-            span_min(first_q[quad*4+2], first_q[quad*4+3])
+            span_min(
+                first_q[quad*4], first_q[quad*4+1]
+            ),
+            span_min(
+                first_q[quad*4+2], first_q[quad*4+3])
         );
         quad_highest_q[quad] <= span_max(
-            span_max(last_channel_q[quad*4], last_channel_q[quad*4+1]),
-            span_max(last_channel_q[quad*4+2], last_channel_q[quad*4+3])
+            span_max(
+                last_channel_q[quad*4], last_channel_q[quad*4+1]
+            ),
+            span_max(
+                last_channel_q[quad*4+2], last_channel_q[quad*4+3])
         );
       end
       for (int pe = 0; pe < Pes; pe++) begin
@@ -326,8 +330,11 @@ module hn_cmd_map_check
           span_min(quad_lowest_q[0], quad_lowest_q[1]), span_min(quad_lowest_q[2], quad_lowest_q[3])
       );
       highest_q <= span_max(
-          span_max(quad_highest_q[0], quad_highest_q[1]),
-          span_max(quad_highest_q[2], quad_highest_q[3])
+          span_max(
+              quad_highest_q[0], quad_highest_q[1]
+          ),
+          span_max(
+              quad_highest_q[2], quad_highest_q[3])
       );
       span_group_bad_q <= (pe_group_bad_q != '0);
     end

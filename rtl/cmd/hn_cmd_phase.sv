@@ -129,13 +129,10 @@ module hn_cmd_phase
   hn_cmd_slot_state_e [SLOTS-1:0] state_q;
   hn_seq_t [SLOTS-1:0] seq_q;
   logic [SLOTS-1:0][RING_INDEX_W-1:0] ring_index_q;
-  logic [SLOTS-1:0][AXI_ADDR_W-1:0] desc_address_q;
   logic [SLOTS-1:0] last_q;
-  logic [SLOTS-1:0] desc_done_q;
   logic [SLOTS-1:0] verdict_done_q;
   logic [SLOTS-1:0] legal_q;
   hn_desc_flags_t [SLOTS-1:0] flags_q;
-  logic [SLOTS-1:0][MAX_CLUSTERS-1:0] cluster_enable_q;
   logic [SLOTS-1:0][AXI_ADDR_W-1:0] sem_wait_address_q;
   logic [SLOTS-1:0][31:0] sem_wait_value_q;
   logic [SLOTS-1:0][AXI_ADDR_W-1:0] signal_address_q;
@@ -249,14 +246,6 @@ module hn_cmd_phase
     store_done_event = write_match && !write_error && (write_purpose == WRITE_STORE);
     signal_done_event = write_match && !write_error && (write_purpose == WRITE_SIGNAL);
   end
-
-  function automatic hn_fault_code_e read_code(axi_resp_e resp);
-    return (resp == AXI_RESP_DECERR) ? FAULT_READ_DECERR : FAULT_READ_SLVERR;
-  endfunction
-
-  function automatic hn_fault_code_e write_code(axi_resp_e resp);
-    return (resp == AXI_RESP_DECERR) ? FAULT_WRITE_DECERR : FAULT_WRITE_SLVERR;
-  endfunction
 
   // Semaphore engine serves the oldest waiting slot
   logic [SLOTS-1:0] sem_waiting;
@@ -554,59 +543,6 @@ module hn_cmd_phase
     end
   end
 
-  // Faults found this cycle, one per slot, the first one kept
-  logic [SLOTS-1:0] fault_set;
-  hn_cmd_fault_t [SLOTS-1:0] fault_new;
-
-  always_comb begin
-    fault_set = '0;
-    fault_new = '0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      if (abort_apply && (head_q == SLOT_W'(slot))) begin
-        fault_set[slot] = 1'b1;
-        fault_new[slot] = '{code: FAULT_ABORT, detail: '0, detail_hi: '0};
-      end
-      if (verdict_valid && !verdict_legal && (verdict_slot == SLOT_W'(slot))) begin
-        fault_set[slot] = 1'b1;
-        fault_new[slot] = '{code: FAULT_ILLEGAL_DESC, detail: 32'(verdict_field), detail_hi: '0};
-      end
-      if (write_error && (write_slot == SLOT_W'(slot))) begin
-        fault_set[slot] = 1'b1;
-        fault_new[slot] = '{
-            code: write_code(dma_cmd_write_done.resp),
-            detail: write_addresses[slot][write_purpose[0]][31:0],
-            detail_hi: 32'(write_addresses[slot][write_purpose[0]][AXI_ADDR_W-1:32])
-        };
-      end
-      if (read_error && (read_slot == SLOT_W'(slot))) begin
-        fault_set[slot] = 1'b1;
-        fault_new[slot] = '{
-            code: read_code(dma_cmd_read_done.resp),
-            detail:
-            (
-            state_q[slot] == SLOT_FETCH
-            ) && (
-            read_purpose == READ_MAIN
-            ) ?
-            desc_address_q[slot][31:0]
-            :
-            read_addresses[slot][read_purpose][31:0],
-            detail_hi:
-            32'(
-            (
-            state_q[slot] == SLOT_FETCH
-            ) && (
-            read_purpose == READ_MAIN
-            ) ?
-            desc_address_q[slot][AXI_ADDR_W-1:32]
-            :
-            read_addresses[slot][read_purpose][AXI_ADDR_W-1:32]
-            )
-        };
-      end
-    end
-  end
-
   // Insert and commit a legal descriptor that no fault blocks
   logic verdict_accept;
 
@@ -641,232 +577,86 @@ module hn_cmd_phase
     end
   end
 
-  // Per-slot state
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
-    localparam logic [SLOT_W-1:0] Slot = SLOT_W'(slot);
-
-    logic allocate;
-    logic accept;
-    logic read_here;
-    logic write_here;
-    hn_cmd_slot_state_e after_compute;
-    hn_cmd_slot_state_e after_store;
-
-    assign allocate = alloc_valid && (alloc_slot == Slot);
-    assign accept = verdict_accept && (verdict_slot == Slot);
-    assign read_here = read_slot == Slot;
-    assign write_here = write_slot == Slot;
-    assign after_store = flags_q[slot].sem_signal ? SLOT_SIGNAL : SLOT_RETIRE;
-    assign after_compute = flags_q[slot].store ? SLOT_STORE : after_store;
-
-    // Phase sequence
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        state_q[slot] <= SLOT_FREE;
-      end else if (clear) begin
-        state_q[slot] <= SLOT_FREE;
-      end else if (allocate) begin
-        state_q[slot] <= SLOT_FETCH;
-      end else if (!slot_blocked[slot]) begin
-        case (state_q[slot])
-          SLOT_FETCH: begin
-            if (legal_q[slot] && desc_done_q[slot]) begin
-              state_q[slot] <= flags_q[slot].sem_wait ? SLOT_SEM_WAIT : SLOT_LOAD;
-            end
-          end
-          SLOT_SEM_WAIT: begin
-            if (sem_passed && (sem_slot == Slot)) begin
-              state_q[slot] <= SLOT_LOAD;
-            end
-          end
-          SLOT_LOAD: begin
-            if (load_todo_q[slot] == '0) begin
-              state_q[slot] <= flags_q[slot].compute ? SLOT_COMPUTE : after_compute;
-            end
-          end
-          SLOT_COMPUTE: begin
-            if (compute_start && (compute_candidate[SLOT_W-1:0] == Slot)) begin
-              state_q[slot] <= SLOT_FEED;
-            end
-          end
-          SLOT_FEED: begin
-            if (feeder_done_q[slot]) begin
-              state_q[slot] <= SLOT_DRAIN;
-            end
-          end
-          SLOT_DRAIN: begin
-            if (post_done_q[slot]) begin
-              state_q[slot] <= after_compute;
-            end
-          end
-          SLOT_STORE: begin
-            if (store_done_event && write_here) begin
-              state_q[slot] <= after_store;
-            end
-          end
-          SLOT_SIGNAL: begin
-            if (signal_done_event && write_here) begin
-              state_q[slot] <= SLOT_RETIRE;
-            end
-          end
-          SLOT_RETIRE: begin
-            if (retire && (head_q == Slot)) begin
-              state_q[slot] <= SLOT_FREE;
-            end
-          end
-          default: state_q[slot] <= SLOT_FREE;
-        endcase
-      end
-    end
-
-    // Identity of the descriptor in the slot
-    always_ff @(posedge clk) begin
-      if (allocate) begin
-        seq_q[slot] <= alloc_seq;
-        ring_index_q[slot] <= alloc_ring_index;
-        desc_address_q[slot] <= alloc_address;
-        last_q[slot] <= alloc_last;
-      end
-    end
-
-    // Validated fields
-    always_ff @(posedge clk) begin
-      if (accept) begin
-        flags_q[slot] <= verdict_summary.flags;
-        cluster_enable_q[slot] <= verdict_summary.cluster_enable;
-        sem_wait_address_q[slot] <= verdict_summary.sem_wait_address;
-        sem_wait_value_q[slot] <= verdict_summary.sem_wait_value;
-        signal_address_q[slot] <= verdict_summary.sem_signal_address;
-        signal_value_q[slot] <= verdict_summary.sem_signal_value;
-      end
-    end
-
-    // Progress flags
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        desc_done_q[slot] <= 1'b0;
-        verdict_done_q[slot] <= 1'b0;
-        legal_q[slot] <= 1'b0;
-        weights_issued_q[slot] <= 1'b0;
-        weights_pending_q[slot] <= 1'b0;
-        load_todo_q[slot] <= '0;
-        load_pending_q[slot] <= '0;
-        handed_q[slot] <= 1'b0;
-        feeder_done_q[slot] <= 1'b0;
-        post_done_q[slot] <= 1'b0;
-        store_issued_q[slot] <= 1'b0;
-        signal_issued_q[slot] <= 1'b0;
-      end else if (clear || allocate) begin
-        desc_done_q[slot] <= 1'b0;
-        verdict_done_q[slot] <= 1'b0;
-        legal_q[slot] <= 1'b0;
-        weights_issued_q[slot] <= 1'b0;
-        weights_pending_q[slot] <= 1'b0;
-        load_todo_q[slot] <= '0;
-        load_pending_q[slot] <= '0;
-        handed_q[slot] <= 1'b0;
-        feeder_done_q[slot] <= 1'b0;
-        post_done_q[slot] <= 1'b0;
-        store_issued_q[slot] <= 1'b0;
-        signal_issued_q[slot] <= 1'b0;
-      end else begin
-        if (desc_done_event && read_here) begin
-          desc_done_q[slot] <= 1'b1;
-        end
-        if (verdict_valid && (verdict_slot == Slot)) begin
-          verdict_done_q[slot] <= 1'b1;
-          legal_q[slot] <= accept;
-        end
-        if (accept) begin
-          load_todo_q[slot] <= {
-            verdict_summary.flags.load_param,
-            verdict_summary.flags.load_residual,
-            verdict_summary.flags.load_input
-          };
-        end else if (load_grant && (load_slot_now == Slot)) begin
-          load_todo_q[slot][load_xfer_now] <= 1'b0;
-        end
-        for (int xfer = 0; xfer < LOADS; xfer++) begin
-          if (load_grant && (load_slot_now == Slot) && (load_xfer_now == LoadW'(xfer))) begin
-            load_pending_q[slot][xfer] <= 1'b1;
-          end else if (load_done_event[xfer] && read_here) begin
-            load_pending_q[slot][xfer] <= 1'b0;
-          end
-        end
-        if (weights_request && weights_grant && (weight_slot_q == Slot)) begin
-          weights_issued_q[slot]  <= 1'b1;
-          weights_pending_q[slot] <= 1'b1;
-        end else if (weights_done_event && read_here) begin
-          weights_pending_q[slot] <= 1'b0;
-        end
-        if (compute_start && (compute_candidate[SLOT_W-1:0] == Slot)) begin
-          handed_q[slot] <= 1'b1;
-        end
-        if (feeder_event && (feeder_target[SLOT_W-1:0] == Slot)) begin
-          feeder_done_q[slot] <= 1'b1;
-        end
-        if (post_event && (post_target[SLOT_W-1:0] == Slot)) begin
-          post_done_q[slot] <= 1'b1;
-        end
-        if (store_grant && (head_q == Slot)) begin
-          store_issued_q[slot] <= 1'b1;
-        end
-        if (signal_grant && (head_q == Slot)) begin
-          signal_issued_q[slot] <= 1'b1;
-        end
-      end
-    end
-
-    // Fault of the slot, the first one kept
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        fault_q[slot] <= 1'b0;
-      end else if (clear || allocate) begin
-        fault_q[slot] <= 1'b0;
-      end else if (fault_set[slot] && !fault_q[slot] && !fault_active) begin
-        fault_q[slot] <= 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (fault_set[slot] && !fault_q[slot]) begin
-        fault_info_q[slot] <= fault_new[slot];
-      end
-    end
-  end
-
-  // Power holds and layer activity
-  logic [MESH_DIM*MESH_DIM-1:0] cluster_hold_q;
-  logic layer_active_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cluster_hold_q <= '0;
-      layer_active_q <= 1'b0;
-    end else begin
-      logic [MAX_CLUSTERS-1:0] hold;
-      logic active;
-      hold   = '0;
-      active = 1'b0;
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if (slot_used[slot] && legal_q[slot] && flags_q[slot].compute && !post_done_q[slot]) begin
-          hold |= cluster_enable_q[slot];
-        end
-        if (slot_used[slot] && handed_q[slot] && !post_done_q[slot]) begin
-          active = 1'b1;
-        end
-      end
-      for (int row = 0; row < MESH_DIM; row++) begin
-        for (int col = 0; col < MESH_DIM; col++) begin
-          cluster_hold_q[row*MESH_DIM+col] <= hold[row*MAX_MESH_DIM+col];
-        end
-      end
-      layer_active_q <= active;
-    end
-  end
-
-  assign cluster_hold = cluster_hold_q;
-  assign layer_active = layer_active_q;
+  // Phase sequence and progress of every slot
+  hn_cmd_slots #(
+      .MESH_DIM(MESH_DIM)
+  ) u_slots (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (clear),
+      .fault_active      (fault_active),
+      .alloc_valid       (alloc_valid),
+      .alloc_slot        (alloc_slot),
+      .alloc_seq         (alloc_seq),
+      .alloc_ring_index  (alloc_ring_index),
+      .alloc_address     (alloc_address),
+      .alloc_last        (alloc_last),
+      .verdict_valid     (verdict_valid),
+      .verdict_slot      (verdict_slot),
+      .verdict_accept    (verdict_accept),
+      .verdict_summary   (verdict_summary),
+      .head_q            (head_q),
+      .slot_used         (slot_used),
+      .slot_blocked      (slot_blocked),
+      .desc_done_event   (desc_done_event),
+      .weights_done_event(weights_done_event),
+      .load_done_event   (load_done_event),
+      .store_done_event  (store_done_event),
+      .signal_done_event (signal_done_event),
+      .read_slot         (read_slot),
+      .write_slot        (write_slot),
+      .sem_passed        (sem_passed),
+      .sem_slot          (sem_slot),
+      .weights_issue     (weights_request && weights_grant),
+      .weight_slot       (weight_slot_q),
+      .load_grant        (load_grant),
+      .load_slot_now     (load_slot_now),
+      .load_xfer_now     (load_xfer_now),
+      .compute_start     (compute_start),
+      .compute_slot      (compute_candidate[SLOT_W-1:0]),
+      .feeder_event      (feeder_event),
+      .feeder_slot       (feeder_target[SLOT_W-1:0]),
+      .post_event        (post_event),
+      .post_slot         (post_target[SLOT_W-1:0]),
+      .store_grant       (store_grant),
+      .signal_grant      (signal_grant),
+      .retire            (retire),
+      .abort_apply       (abort_apply),
+      .verdict_legal     (verdict_legal),
+      .verdict_field     (verdict_field),
+      .read_error        (read_error),
+      .read_resp         (dma_cmd_read_done.resp),
+      .read_purpose      (read_purpose),
+      .read_addresses    (read_addresses),
+      .write_error       (write_error),
+      .write_resp        (dma_cmd_write_done.resp),
+      .write_select      (write_purpose[0]),
+      .write_addresses   (write_addresses),
+      .state_q           (state_q),
+      .seq_q             (seq_q),
+      .ring_index_q      (ring_index_q),
+      .last_q            (last_q),
+      .flags_q           (flags_q),
+      .sem_wait_address_q(sem_wait_address_q),
+      .sem_wait_value_q  (sem_wait_value_q),
+      .signal_address_q  (signal_address_q),
+      .signal_value_q    (signal_value_q),
+      .verdict_done_q    (verdict_done_q),
+      .legal_q           (legal_q),
+      .weights_issued_q  (weights_issued_q),
+      .weights_pending_q (weights_pending_q),
+      .load_todo_q       (load_todo_q),
+      .load_pending_q    (load_pending_q),
+      .handed_q          (handed_q),
+      .feeder_done_q     (feeder_done_q),
+      .post_done_q       (post_done_q),
+      .store_issued_q    (store_issued_q),
+      .signal_issued_q   (signal_issued_q),
+      .fault_q           (fault_q),
+      .fault_info_q      (fault_info_q),
+      .cluster_hold      (cluster_hold),
+      .layer_active      (layer_active)
+  );
 
   logic unused_signals;
   assign unused_signals = sem_busy;

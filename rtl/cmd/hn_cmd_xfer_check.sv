@@ -120,7 +120,7 @@ module hn_cmd_xfer_check
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int term = 0; term < Terms; term++) begin
-        half_low_q[term] <= HalfW'(partial_q[term][0]) + (HalfW'(partial_q[term][1]) << 8);
+        half_low_q[term]  <= HalfW'(partial_q[term][0]) + (HalfW'(partial_q[term][1]) << 8);
         half_high_q[term] <= HalfW'(partial_q[term][2]) + (HalfW'(partial_q[term][3]) << 8);
       end
       words_a_operands_q <= sat_operands(SAT_OPERAND_W'(count3_2_q), SAT_OPERAND_W'(run_words_q));

@@ -16,3 +16,12 @@ test-cmd-scoreboard:
 test-cmd-flow:
 	$(call hn_vbuild,cmd_flow,tb_hn_cmd_flow,-f dv/unit/cmd/tb_flow.f)
 	$(call hn_vrun,cmd_flow,$(CMD_TB_SEEDS))
+
+# Register block against the register map
+TEST_TARGETS += test-regs
+REGS_TB_SEEDS := 1 2
+
+.PHONY: test-regs
+test-regs:
+	$(call hn_vbuild,regs,tb_hn_regs,-f dv/unit/cmd/tb_regs.f)
+	$(call hn_vrun,regs,$(REGS_TB_SEEDS))

@@ -1,0 +1,759 @@
+// Register block testbench
+
+module tb_hn_regs;
+
+  import hn_pkg::*;
+
+  localparam int MeshDim = 4;
+  localparam int Clusters = MeshDim * MeshDim;
+  localparam longint CycleLimit = 8_000_000;
+  localparam int IrqSettle = 3;
+  localparam int CounterSettle = 12;
+
+  // Address lists
+  localparam logic [AXIL_ADDR_W-1:0] ReadOnly[7] = '{
+      REG_ID,
+      REG_VERSION,
+      REG_STATUS,
+      REG_RING_HEAD,
+      REG_RING_TAIL,
+      REG_CQ_TAIL,
+      REG_POWER_STATUS
+  };
+  localparam logic [AXIL_ADDR_W-1:0] WriteOnly[3] = '{REG_DOORBELL, REG_ERROR_CLEAR, REG_ABORT};
+  localparam logic [AXIL_ADDR_W-1:0] Unmapped[8] = '{
+      12'h034,
+      12'h038,
+      12'h054,
+      12'h064,
+      12'h084,
+      12'h0B0,
+      12'h0C4,
+      12'hFFC
+  };
+
+  logic clk;
+  logic rst_n;
+
+  logic awvalid;
+  logic awready;
+  logic [AXIL_ADDR_W-1:0] awaddr;
+  logic wvalid;
+  logic wready;
+  logic [AXIL_DATA_W-1:0] wdata;
+  logic [3:0] wstrb;
+  logic bvalid;
+  logic bready;
+  logic [1:0] bresp;
+  logic arvalid;
+  logic arready;
+  logic [AXIL_ADDR_W-1:0] araddr;
+  logic rvalid;
+  logic rready;
+  logic [AXIL_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+
+  hn_ring_cfg_t ring_cfg;
+  logic doorbell_valid;
+  logic [RING_INDEX_W-1:0] doorbell_tail;
+  logic abort;
+  logic clear_overflow;
+  logic clear_record_error;
+  hn_cmd_status_t status;
+  logic [IRQ_CAUSES-1:0] irq_event;
+  logic layer_active;
+  logic [Clusters-1:0][MAC_COUNT_W-1:0] mac_lanes;
+  logic [GB_BANK_W:0] access_count;
+  logic [MAX_CLUSTERS-1:0] cluster_on;
+  logic [GB_BANKS-1:0] bank_awake;
+  logic irq;
+
+  hn_regs #(
+      .MESH_DIM(MeshDim)
+  ) u_dut (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .s_axil_awvalid             (awvalid),
+      .s_axil_awready             (awready),
+      .s_axil_awaddr              (awaddr),
+      .s_axil_awprot              (3'b000),
+      .s_axil_wvalid              (wvalid),
+      .s_axil_wready              (wready),
+      .s_axil_wdata               (wdata),
+      .s_axil_wstrb               (wstrb),
+      .s_axil_bvalid              (bvalid),
+      .s_axil_bready              (bready),
+      .s_axil_bresp               (bresp),
+      .s_axil_arvalid             (arvalid),
+      .s_axil_arready             (arready),
+      .s_axil_araddr              (araddr),
+      .s_axil_arprot              (3'b000),
+      .s_axil_rvalid              (rvalid),
+      .s_axil_rready              (rready),
+      .s_axil_rdata               (rdata),
+      .s_axil_rresp               (rresp),
+      .regs_cmd_ring_cfg          (ring_cfg),
+      .regs_cmd_doorbell_valid    (doorbell_valid),
+      .regs_cmd_doorbell_tail     (doorbell_tail),
+      .regs_cmd_abort             (abort),
+      .regs_cmd_clear_overflow    (clear_overflow),
+      .regs_cmd_clear_record_error(clear_record_error),
+      .cmd_regs_status            (status),
+      .cmd_regs_irq_event         (irq_event),
+      .cmd_regs_layer_active      (layer_active),
+      .cluster_regs_mac_lanes     (mac_lanes),
+      .gbuf_regs_access_count     (access_count),
+      .power_regs_cluster_on      (cluster_on),
+      .power_regs_bank_awake      (bank_awake),
+      .irq                        (irq)
+  );
+
+  // Clock, cycle count and time limit
+  longint cycle = 0;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CycleLimit) begin
+      $display("tb_hn_regs: time limit reached");
+      $display("tb_hn_regs: 0 passed, 1 failed");
+      $finish;
+    end
+  end
+
+  // Results
+  int passed;
+  int failed;
+
+  function automatic void check(logic condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("tb_hn_regs: FAIL at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // Count the command processor pulses
+  int doorbells;
+  int aborts;
+  int overflow_clears;
+  int record_clears;
+  logic [RING_INDEX_W-1:0] last_tail;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      doorbells <= 0;
+      aborts <= 0;
+      overflow_clears <= 0;
+      record_clears <= 0;
+    end else begin
+      if (doorbell_valid) begin
+        doorbells <= doorbells + 1;
+        last_tail <= doorbell_tail;
+      end
+      if (abort) begin
+        aborts <= aborts + 1;
+      end
+      if (clear_overflow) begin
+        overflow_clears <= overflow_clears + 1;
+      end
+      if (clear_record_error) begin
+        record_clears <= record_clears + 1;
+      end
+    end
+  end
+
+  // Random backpressure, off for the exact timing sections
+  int stall_percent;
+
+  function automatic bit stall();
+    return ($urandom_range(99) < stall_percent);
+  endfunction
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // AXI4-Lite write; address and data channels start on their own random delays
+  task automatic axil_write(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data,
+                            input logic [3:0] strobes, output logic [1:0] response);
+    bit address_done;
+    bit data_done;
+    int address_delay;
+    int data_delay;
+    address_done = 0;
+    data_done = 0;
+    address_delay = stall() ? $urandom_range(3) : 0;
+    data_delay = stall() ? $urandom_range(3) : 0;
+    while (!(address_done && data_done)) begin
+      awvalid <= !address_done && (address_delay == 0);
+      awaddr  <= address;
+      wvalid  <= !data_done && (data_delay == 0);
+      wdata   <= data;
+      wstrb   <= strobes;
+      @(posedge clk);
+      if (awvalid && awready) begin
+        address_done = 1;
+      end
+      if (wvalid && wready) begin
+        data_done = 1;
+      end
+      if (address_delay > 0) begin
+        address_delay--;
+      end
+      if (data_delay > 0) begin
+        data_delay--;
+      end
+    end
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    forever begin
+      bready <= !stall();
+      @(posedge clk);
+      if (bvalid && bready) begin
+        break;
+      end
+    end
+    response = bresp;
+    bready <= 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [AXIL_ADDR_W-1:0] address, output logic [31:0] data,
+                           output logic [1:0] response);
+    forever begin
+      arvalid <= 1'b1;
+      araddr  <= address;
+      @(posedge clk);
+      if (arready) begin
+        break;
+      end
+    end
+    arvalid <= 1'b0;
+    forever begin
+      rready <= !stall();
+      @(posedge clk);
+      if (rvalid && rready) begin
+        break;
+      end
+    end
+    data = rdata;
+    response = rresp;
+    rready <= 1'b0;
+  endtask
+
+  task automatic expect_read(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] expected,
+                             input string name);
+    logic [31:0] data;
+    logic [ 1:0] response;
+    axil_read(address, data, response);
+    check(response == AXI_RESP_OKAY, $sformatf("%s read response %0d", name, response));
+    check(data == expected, $sformatf("%s read 0x%08x, expected 0x%08x", name, data, expected));
+  endtask
+
+  task automatic expect_write_okay(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] data,
+                                   input string name);
+    logic [1:0] response;
+    axil_write(address, data, 4'hf, response);
+    check(response == AXI_RESP_OKAY, $sformatf("%s write response %0d", name, response));
+  endtask
+
+  // 64-bit counter read, LO first
+  task automatic read_counter(input logic [AXIL_ADDR_W-1:0] low_address, output longint value,
+                              output longint accept_cycle);
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [ 1:0] response;
+    axil_read(low_address, low, response);
+    accept_cycle = cycle;
+    check(response == AXI_RESP_OKAY, "counter LO response");
+    axil_read(low_address + 12'h4, high, response);
+    check(response == AXI_RESP_OKAY, "counter HI response");
+    value = {high, low};
+  endtask
+
+  // Registers of section 8 that software can read
+  typedef struct {
+    logic [AXIL_ADDR_W-1:0] address;
+    string name;
+  } register_t;
+
+  logic [31:0] read_data;
+  logic [ 1:0] read_response;
+  logic [ 1:0] write_response;
+
+  initial begin
+    longint value;
+    longint previous;
+    longint accepted;
+    longint start_cycle;
+    int count;
+    logic [31:0] expected;
+
+    passed = 0;
+    failed = 0;
+    stall_percent = 0;
+    awvalid = 1'b0;
+    awaddr = '0;
+    wvalid = 1'b0;
+    wdata = '0;
+    wstrb = '0;
+    bready = 1'b0;
+    arvalid = 1'b0;
+    araddr = '0;
+    rready = 1'b0;
+    status = '0;
+    irq_event = '0;
+    layer_active = 1'b0;
+    mac_lanes = '0;
+    access_count = '0;
+    cluster_on = '0;
+    bank_awake = '0;
+
+    // Access in the first cycle after reset: AW, W and AR are all offered during reset
+    rst_n = 1'b0;
+    $display("tb_hn_regs: access in the first cycle after reset");
+    awvalid = 1'b1;
+    awaddr  = REG_IRQ_ENABLE;
+    wvalid  = 1'b1;
+    wdata   = 32'h5;
+    wstrb   = 4'hf;
+    arvalid = 1'b1;
+    araddr  = REG_ID;
+    repeat (4) @(posedge clk);
+    check(!awready && !wready && !arready, "ready during reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    count = 0;
+    while (!(awready && wready)) begin
+      @(posedge clk);
+      count++;
+      check(count < 4, "write accepted within four cycles after reset");
+      if (count >= 4) begin
+        break;
+      end
+    end
+    @(posedge clk);
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b1;
+    while (!bvalid) begin
+      @(posedge clk);
+    end
+    check(bresp == AXI_RESP_OKAY, "first write response");
+    @(posedge clk);
+    bready <= 1'b0;
+    rready <= 1'b1;
+    while (!(arvalid && arready)) begin
+      @(posedge clk);
+    end
+    arvalid <= 1'b0;
+    while (!rvalid) begin
+      @(posedge clk);
+    end
+    check(rdata == HN_ID_VALUE, "first read returns ID");
+    @(posedge clk);
+    rready <= 1'b0;
+    expect_read(REG_IRQ_ENABLE, 32'h5, "IRQ_ENABLE after the first write");
+    expect_write_okay(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
+
+    // Reset values
+    $display("tb_hn_regs: reset values");
+    rst_n = 1'b0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_cycles(2);
+    expect_read(REG_ID, 32'h484E_5055, "ID");
+    expect_read(REG_VERSION, 32'h0001_0000, "VERSION");
+    expect_read(REG_CTRL, 32'h0, "CTRL");
+    expect_read(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
+    expect_read(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
+    expect_read(REG_RING_BASE_LO, 32'h0, "RING_BASE_LO");
+    expect_read(REG_RING_BASE_HI, 32'h0, "RING_BASE_HI");
+    expect_read(REG_CQ_BASE_LO, 32'h0, "CQ_BASE_LO");
+    expect_read(REG_CQ_BASE_HI, 32'h0, "CQ_BASE_HI");
+    expect_read(REG_CQ_HEAD, 32'h0, "CQ_HEAD");
+    expect_read(REG_COUNTER_CTRL, 32'h0, "COUNTER_CTRL");
+    axil_read(REG_RING_SIZE, read_data, read_response);
+    check((read_data != 0) && ((read_data & (read_data - 1)) == 0) && (read_data <= 32768),
+          $sformatf("RING_SIZE resets to a legal size, read %0d", read_data));
+    axil_read(REG_CQ_SIZE, read_data, read_response);
+    check((read_data != 0) && ((read_data & (read_data - 1)) == 0), $sformatf(
+          "CQ_SIZE resets to a power of two, read %0d", read_data));
+    check(!ring_cfg.enable, "fetch disabled after reset");
+    check(!irq, "irq low after reset");
+
+    // Random backpressure from here on
+    stall_percent = 40;
+
+    // Read-only registers follow their sources and ignore writes
+    $display("tb_hn_regs: read-only registers");
+    for (int round = 0; round < 4; round++) begin
+      status.idle = 1'($urandom);
+      status.overflow_error = 1'($urandom);
+      status.record_error = 1'($urandom);
+      status.jobs_queued = 3'($urandom_range(4));
+      status.ring_head = 16'($urandom);
+      status.ring_tail = 16'($urandom);
+      status.cq_tail = 16'($urandom);
+      cluster_on = 16'($urandom);
+      bank_awake = 8'($urandom);
+      expected = '0;
+      expected[0] = status.idle;
+      expected[1] = status.overflow_error;
+      expected[2] = status.record_error;
+      expected[10:8] = status.jobs_queued;
+      expect_read(REG_STATUS, expected, "STATUS");
+      expect_read(REG_RING_HEAD, 32'(status.ring_head), "RING_HEAD");
+      expect_read(REG_RING_TAIL, 32'(status.ring_tail), "RING_TAIL");
+      expect_read(REG_CQ_TAIL, 32'(status.cq_tail), "CQ_TAIL");
+      expect_read(REG_POWER_STATUS, {8'h0, bank_awake, cluster_on}, "POWER_STATUS");
+    end
+    foreach (ReadOnly[index]) begin
+      expect_write_okay(ReadOnly[index], 32'hFFFF_FFFF, "read-only register");
+    end
+    expect_read(REG_ID, 32'h484E_5055, "ID after a write");
+    expect_read(REG_VERSION, 32'h0001_0000, "VERSION after a write");
+    expect_read(REG_RING_HEAD, 32'(status.ring_head), "RING_HEAD after a write");
+    check(doorbells == 0 && aborts == 0, "writes to read-only registers send no pulse");
+
+    // Read-write registers, with byte strobes and field widths
+    $display("tb_hn_regs: read-write registers");
+    for (int round = 0; round < 8; round++) begin
+      logic [31:0] data;
+      data = $urandom;
+      expect_write_okay(REG_RING_BASE_LO, data, "RING_BASE_LO");
+      expect_read(REG_RING_BASE_LO, data & 32'hFFFF_FC00, "RING_BASE_LO 1 KiB aligned");
+      expect_write_okay(REG_RING_BASE_HI, data, "RING_BASE_HI");
+      expect_read(REG_RING_BASE_HI, data & 32'h0000_00FF, "RING_BASE_HI 40 bits");
+      check(ring_cfg.ring_base == {data[7:0], data[31:10], 10'h0}, "ring base to the processor");
+      expect_write_okay(REG_CQ_BASE_LO, data, "CQ_BASE_LO");
+      expect_read(REG_CQ_BASE_LO, data & 32'hFFFF_FFE0, "CQ_BASE_LO 32-byte aligned");
+      expect_write_okay(REG_CQ_BASE_HI, data, "CQ_BASE_HI");
+      expect_read(REG_CQ_BASE_HI, data & 32'h0000_00FF, "CQ_BASE_HI 40 bits");
+      expect_write_okay(REG_RING_SIZE, 32'(1) << (round * 2), "RING_SIZE");
+      expect_read(REG_RING_SIZE, 32'(1) << (round * 2), "RING_SIZE");
+      check(ring_cfg.ring_size == 16'(1 << (round * 2)), "ring size to the processor");
+      expect_write_okay(REG_CQ_SIZE, 32'(1) << round, "CQ_SIZE");
+      expect_read(REG_CQ_SIZE, 32'(1) << round, "CQ_SIZE");
+      expect_write_okay(REG_CQ_HEAD, data, "CQ_HEAD");
+      expect_read(REG_CQ_HEAD, data & 32'h0000_FFFF, "CQ_HEAD");
+      check(ring_cfg.cq_head == data[15:0], "cq head to the processor");
+      expect_write_okay(REG_CTRL, data, "CTRL");
+      expect_read(REG_CTRL, data & 32'h1, "CTRL");
+      check(ring_cfg.enable == data[0], "enable to the processor");
+      expect_write_okay(REG_IRQ_ENABLE, data, "IRQ_ENABLE");
+      expect_read(REG_IRQ_ENABLE, data & 32'hF, "IRQ_ENABLE");
+    end
+
+    // Byte strobes: only the named bytes change
+    expect_write_okay(REG_CQ_HEAD, 32'h0000_1234, "CQ_HEAD");
+    axil_write(REG_CQ_HEAD, 32'h0000_ABCD, 4'b0010, write_response);
+    check(write_response == AXI_RESP_OKAY, "strobed write response");
+    expect_read(REG_CQ_HEAD, 32'h0000_AB34, "CQ_HEAD upper byte only");
+    axil_write(REG_CQ_HEAD, 32'h0000_00EF, 4'b0000, write_response);
+    expect_read(REG_CQ_HEAD, 32'h0000_AB34, "CQ_HEAD with no strobe");
+
+    // Write-only registers read as mapped
+    foreach (WriteOnly[index]) begin
+      axil_read(WriteOnly[index], read_data, read_response);
+      check(read_response == AXI_RESP_OKAY, $sformatf(
+            "write-only 0x%03x read response %0d", WriteOnly[index], read_response));
+    end
+
+    // Unmapped addresses
+    $display("tb_hn_regs: unmapped addresses");
+    foreach (Unmapped[index]) begin
+      axil_read(Unmapped[index], read_data, read_response);
+      check(read_response == AXI_RESP_SLVERR, $sformatf(
+            "unmapped 0x%03x read response %0d", Unmapped[index], read_response));
+      check(read_data == 0, $sformatf("unmapped 0x%03x read data", Unmapped[index]));
+      axil_write(Unmapped[index], 32'hFFFF_FFFF, 4'hf, write_response);
+      check(write_response == AXI_RESP_SLVERR, $sformatf(
+            "unmapped 0x%03x write response %0d", Unmapped[index], write_response));
+    end
+    check(doorbells == 0 && aborts == 0 && overflow_clears == 0 && record_clears == 0,
+          "unmapped writes send no pulse");
+    expect_read(REG_CTRL, 32'(ring_cfg.enable), "CTRL after unmapped writes");
+
+    // Doorbell, abort and error clear pulses
+    $display("tb_hn_regs: command pulses");
+    for (int round = 0; round < 6; round++) begin
+      logic [31:0] tail;
+      tail  = $urandom;
+      count = doorbells;
+      expect_write_okay(REG_DOORBELL, tail, "DOORBELL");
+      wait_cycles(3);
+      check(doorbells == count + 1, "one doorbell pulse per write");
+      check(last_tail == tail[15:0], "doorbell tail");
+    end
+    count = aborts;
+    expect_write_okay(REG_ABORT, 32'h0, "ABORT of 0");
+    wait_cycles(3);
+    check(aborts == count, "abort of 0 sends no pulse");
+    expect_write_okay(REG_ABORT, 32'h1, "ABORT of 1");
+    wait_cycles(3);
+    check(aborts == count + 1, "abort of 1 sends one pulse");
+    for (int bits = 0; bits < 4; bits++) begin
+      int overflow_before;
+      int record_before;
+      overflow_before = overflow_clears;
+      record_before   = record_clears;
+      expect_write_okay(REG_ERROR_CLEAR, 32'(bits), "ERROR_CLEAR");
+      wait_cycles(3);
+      check(overflow_clears == overflow_before + (bits & 1), "overflow clear pulse");
+      check(record_clears == record_before + ((bits >> 1) & 1), "record error clear pulse");
+    end
+
+    // Interrupt status and the irq output
+    $display("tb_hn_regs: interrupts");
+    expect_write_okay(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
+    expect_write_okay(REG_IRQ_STATUS, 32'hF, "IRQ_STATUS clear all");
+    expect_read(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after clear");
+    for (int round = 0; round < 16; round++) begin
+      logic [IRQ_CAUSES-1:0] events;
+      logic [IRQ_CAUSES-1:0] enables;
+      logic [IRQ_CAUSES-1:0] clears;
+      events  = 4'($urandom);
+      enables = 4'($urandom);
+      clears  = 4'($urandom);
+      expect_write_okay(REG_IRQ_ENABLE, 32'(enables), "IRQ_ENABLE");
+      @(posedge clk);
+      irq_event <= events;
+      @(posedge clk);
+      irq_event <= '0;
+      wait_cycles(IrqSettle);
+      expect_read(REG_IRQ_STATUS, 32'(events), "IRQ_STATUS after events");
+      wait_cycles(IrqSettle);
+      check(irq == |(events & enables), $sformatf(
+            "irq %0b with status %b and enable %b", irq, events, enables));
+      expect_write_okay(REG_IRQ_STATUS, 32'(clears), "IRQ_STATUS write one to clear");
+      expect_read(REG_IRQ_STATUS, 32'(4'(events & ~clears)), "IRQ_STATUS after clear");
+      wait_cycles(IrqSettle);
+      check(irq == |(events & ~clears & enables), "irq after clear");
+      expect_write_okay(REG_IRQ_STATUS, 32'hF, "IRQ_STATUS clear all");
+      wait_cycles(IrqSettle);
+      check(!irq, "irq low with no status");
+    end
+
+    // Counters: exact totals of known input bursts
+    $display("tb_hn_regs: counters");
+    expect_write_okay(REG_COUNTER_CTRL, 32'h1, "COUNTER_CTRL clear");
+    wait_cycles(CounterSettle);
+    begin
+      int lanes;
+      int burst;
+      int accesses;
+      lanes = $urandom_range(1, 64);
+      burst = $urandom_range(50, 200);
+      accesses = $urandom_range(1, 8);
+      expect_write_okay(REG_COUNTER_CTRL, 32'h1, "COUNTER_CTRL clear");
+      wait_cycles(CounterSettle);
+      read_counter(REG_MAC_ACTIVE_LO, value, accepted);
+      check(value == 0, $sformatf("MAC_ACTIVE after clear %0d", value));
+      read_counter(REG_STALL_LO, value, accepted);
+      check(value == 0, $sformatf("STALL after clear %0d", value));
+      read_counter(REG_GB_ACCESS_LO, value, accepted);
+      check(value == 0, $sformatf("GB_ACCESS after clear %0d", value));
+
+      // A burst of lane activity and buffer accesses, then a burst of stall
+      @(posedge clk);
+      layer_active <= 1'b1;
+      for (int index = 0; index < Clusters; index++) begin
+        mac_lanes[index] <= MAC_COUNT_W'(lanes);
+      end
+      access_count <= (GB_BANK_W + 1)'(accesses);
+      wait_cycles(burst);
+      mac_lanes <= '0;
+      access_count <= '0;
+      wait_cycles(burst / 2);
+      layer_active <= 1'b0;
+      wait_cycles(CounterSettle);
+      read_counter(REG_MAC_ACTIVE_LO, value, accepted);
+      check(value == longint'(burst) * lanes * Clusters, $sformatf(
+            "MAC_ACTIVE %0d, expected %0d", value, longint'(burst) * lanes * Clusters));
+      read_counter(REG_GB_ACCESS_LO, value, accepted);
+      check(value == longint'(burst) * accesses, $sformatf(
+            "GB_ACCESS %0d, expected %0d", value, longint'(burst) * accesses));
+      read_counter(REG_STALL_LO, value, accepted);
+      check(value == longint'(burst) / 2, $sformatf("STALL %0d, expected %0d", value, burst / 2));
+
+      // Freeze holds every counter
+      expect_write_okay(REG_COUNTER_CTRL, 32'h2, "COUNTER_CTRL freeze");
+      expect_read(REG_COUNTER_CTRL, 32'h2, "COUNTER_CTRL freeze bit");
+      read_counter(REG_CYCLES_LO, previous, accepted);
+      wait_cycles(50);
+      read_counter(REG_CYCLES_LO, value, accepted);
+      check(value == previous, "CYCLES frozen");
+
+      // Clear while frozen, then count again
+      expect_write_okay(REG_COUNTER_CTRL, 32'h3, "COUNTER_CTRL clear while frozen");
+      expect_read(REG_COUNTER_CTRL, 32'h2, "COUNTER_CTRL clear bit reads 0");
+      read_counter(REG_CYCLES_LO, value, accepted);
+      check(value == 0, $sformatf("CYCLES cleared while frozen %0d", value));
+      expect_write_okay(REG_COUNTER_CTRL, 32'h0, "COUNTER_CTRL run");
+      start_cycle = cycle;
+      wait_cycles(100);
+      read_counter(REG_CYCLES_LO, value, accepted);
+      check((value > 0) && (value <= accepted - start_cycle + 1), $sformatf(
+            "CYCLES %0d within %0d cycles", value, accepted - start_cycle + 1));
+    end
+
+    // Clear wins over an increment: with lanes busy every cycle, a clear leaves a count of
+    // whole cycles of lanes since the clear, never the old total plus an increment
+    $display("tb_hn_regs: clear against increments");
+    for (int index = 0; index < Clusters; index++) begin
+      mac_lanes[index] <= MAC_COUNT_W'(64);
+    end
+    wait_cycles(300);
+    for (int round = 0; round < 4; round++) begin
+      expect_write_okay(REG_COUNTER_CTRL, 32'h1, "COUNTER_CTRL clear under traffic");
+      start_cycle = cycle;
+      read_counter(REG_MAC_ACTIVE_LO, value, accepted);
+      check((value % (64 * Clusters)) == 0, "MAC_ACTIVE whole cycles after clear");
+      check(value <= (accepted - start_cycle + 2) * 64 * Clusters, $sformatf(
+            "MAC_ACTIVE %0d after a clear %0d cycles earlier", value, accepted - start_cycle));
+    end
+
+    // Carry into the high half with atomic LO/HI reads: every lane busy runs the low half
+    // over in about four million cycles
+    $display("tb_hn_regs: carry into the high half");
+    stall_percent = 20;
+    for (int index = 0; index < Clusters; index++) begin
+      mac_lanes[index] <= MAC_COUNT_W'(LANES_PER_PE * PES_PER_CLUSTER);
+    end
+    expect_write_okay(REG_COUNTER_CTRL, 32'h1, "COUNTER_CTRL clear");
+    start_cycle = cycle;
+    previous = 0;
+    begin
+      longint per_cycle;
+      longint reads;
+      per_cycle = longint'(LANES_PER_PE * PES_PER_CLUSTER) * Clusters;
+      reads = 0;
+      wait_cycles(int'((longint'(1) << 32) / per_cycle) - 2000);
+      while (previous < (longint'(1) << 32) + 4 * per_cycle * 100) begin
+        read_counter(REG_MAC_ACTIVE_LO, value, accepted);
+        reads++;
+        check(value >= previous, $sformatf(
+              "MAC_ACTIVE went back from 0x%0x to 0x%0x", previous, value));
+        check((value % per_cycle) == 0, $sformatf("MAC_ACTIVE 0x%0x not whole cycles", value));
+        check(value <= (accepted - start_cycle + 2) * per_cycle, $sformatf(
+              "MAC_ACTIVE 0x%0x ahead of %0d cycles", value, accepted - start_cycle));
+        check(
+            value + (longint'(CounterSettle) + 2) * per_cycle >= (accepted - start_cycle) * per_cycle,
+            $sformatf("MAC_ACTIVE 0x%0x behind %0d cycles", value, accepted - start_cycle));
+        previous = value;
+        if (failed > 20) begin
+          break;
+        end
+      end
+      check(previous >= (longint'(1) << 32), "MAC_ACTIVE passed 2^32");
+      $display("tb_hn_regs: %0d LO/HI reads across the carry", reads);
+    end
+    mac_lanes <= '0;
+
+    // A write and a read offered together: the write is performed first
+    $display("tb_hn_regs: simultaneous write and read");
+    stall_percent = 0;
+    for (int round = 0; round < 8; round++) begin
+      logic [15:0] head;
+      head = 16'($urandom);
+      @(posedge clk);
+      awvalid <= 1'b1;
+      awaddr  <= REG_CQ_HEAD;
+      wvalid  <= 1'b1;
+      wdata   <= 32'(head);
+      wstrb   <= 4'hf;
+      arvalid <= 1'b1;
+      araddr  <= REG_CQ_HEAD;
+      bready  <= 1'b1;
+      rready  <= ($urandom_range(1) == 1);
+      begin
+        bit write_done;
+        bit read_done;
+        bit address_done;
+        bit data_done;
+        bit read_address_done;
+        write_done = 0;
+        read_done = 0;
+        address_done = 0;
+        data_done = 0;
+        read_address_done = 0;
+        while (!(write_done && read_done)) begin
+          @(posedge clk);
+          if (awvalid && awready) begin
+            address_done = 1;
+            awvalid <= 1'b0;
+          end
+          if (wvalid && wready) begin
+            data_done = 1;
+            wvalid <= 1'b0;
+          end
+          if (arvalid && arready) begin
+            read_address_done = 1;
+            check(address_done, "write accepted no later than the read");
+            arvalid <= 1'b0;
+          end
+          if (bvalid && bready) begin
+            write_done = 1;
+            check(bresp == AXI_RESP_OKAY, "simultaneous write response");
+          end
+          if (rvalid && rready) begin
+            read_done = 1;
+            check(rdata == 32'(head), $sformatf(
+                  "simultaneous read 0x%0x, expected 0x%0x", rdata, head));
+          end
+          rready <= ($urandom_range(1) == 1);
+        end
+        bready <= 1'b0;
+        rready <= 1'b0;
+      end
+    end
+
+    // Random traffic to the RW registers against a shadow copy, with backpressure
+    $display("tb_hn_regs: random register traffic");
+    stall_percent = 50;
+    begin
+      logic [31:0] shadow_head;
+      logic [31:0] shadow_enable;
+      shadow_head   = '0;
+      shadow_enable = '0;
+      expect_write_okay(REG_CQ_HEAD, 32'h0, "CQ_HEAD");
+      expect_write_okay(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
+      for (int round = 0; round < 200; round++) begin
+        logic [31:0] data;
+        logic [ 3:0] strobes;
+        logic [31:0] mask;
+        data = $urandom;
+        strobes = 4'($urandom);
+        for (int lane = 0; lane < 4; lane++) begin
+          mask[lane*8+:8] = {8{strobes[lane]}};
+        end
+        case ($urandom_range(
+            3
+        ))
+          0: begin
+            axil_write(REG_CQ_HEAD, data, strobes, write_response);
+            check(write_response == AXI_RESP_OKAY, "random CQ_HEAD write");
+            shadow_head = ((shadow_head & ~mask) | (data & mask)) & 32'hFFFF;
+          end
+          1: begin
+            axil_write(REG_IRQ_ENABLE, data, strobes, write_response);
+            check(write_response == AXI_RESP_OKAY, "random IRQ_ENABLE write");
+            shadow_enable = ((shadow_enable & ~mask) | (data & mask)) & 32'hF;
+          end
+          2: expect_read(REG_CQ_HEAD, shadow_head, "random CQ_HEAD read");
+          default: expect_read(REG_IRQ_ENABLE, shadow_enable, "random IRQ_ENABLE read");
+        endcase
+      end
+    end
+
+    $display("tb_hn_regs: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
