@@ -54,9 +54,13 @@ module hn_cluster
   // PE signals
   logic [PeCount-1:0] pe_active;
   logic [PeCount-1:0] pe_act_ready;
+  logic [PeCount-1:0] pe_act_room;
+  logic [PeCount-1:0] pe_act_parity;
   logic [PeCount-1:0] pe_act_take;
   hn_flit_t [PeCount-1:0] pe_act_flit;
   logic [PeCount-1:0] pe_weight_ready;
+  logic [PeCount-1:0] pe_weight_room;
+  logic [PeCount-1:0] pe_weight_parity;
   logic [PeCount-1:0] pe_weight_take;
   hn_flit_t pe_weight_flit;
   logic [PeCount-1:0] pe_psum_in_valid;
@@ -89,27 +93,29 @@ module hn_cluster
   );
 
   hn_cluster_switch u_switch (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (flush),
-      .act_valid      (act_valid),
-      .act_ready      (act_ready),
-      .act_flit       (act_flit),
-      .weight_valid   (weight_valid),
-      .weight_ready   (weight_ready),
-      .weight_flit    (weight_flit),
-      .slot_common    (slot_common),
-      .slot_ids       (slot_ids),
-      .slot_pending   (slot_pending),
-      .publish_count  (publish_count),
-      .pe_active      (pe_active),
-      .pe_slot        (consumer_slot[PeCount-1:0]),
-      .pe_act_ready   (pe_act_ready),
-      .pe_weight_ready(pe_weight_ready),
-      .pe_act_flit    (pe_act_flit),
-      .pe_act_take    (pe_act_take),
-      .pe_weight_flit (pe_weight_flit),
-      .pe_weight_take (pe_weight_take)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .act_valid       (act_valid),
+      .act_ready       (act_ready),
+      .act_flit        (act_flit),
+      .weight_valid    (weight_valid),
+      .weight_ready    (weight_ready),
+      .weight_flit     (weight_flit),
+      .slot_common     (slot_common),
+      .slot_ids        (slot_ids),
+      .slot_pending    (slot_pending),
+      .publish_count   (publish_count),
+      .pe_active       (pe_active),
+      .pe_slot         (consumer_slot[PeCount-1:0]),
+      .pe_act_room     (pe_act_room),
+      .pe_act_parity   (pe_act_parity),
+      .pe_weight_room  (pe_weight_room),
+      .pe_weight_parity(pe_weight_parity),
+      .pe_act_flit     (pe_act_flit),
+      .pe_act_take     (pe_act_take),
+      .pe_weight_flit  (pe_weight_flit),
+      .pe_weight_take  (pe_weight_take)
   );
 
   // Processing elements and their column links
@@ -132,9 +138,13 @@ module hn_cluster
         .layer_done        (consumer_done[i]),
         .act_flit          (pe_act_flit[i]),
         .act_ready         (pe_act_ready[i]),
+        .act_room          (pe_act_room[i]),
+        .act_pass_parity   (pe_act_parity[i]),
         .act_take          (pe_act_take[i]),
         .weight_flit       (pe_weight_flit),
         .weight_ready      (pe_weight_ready[i]),
+        .weight_room       (pe_weight_room[i]),
+        .weight_pass_parity(pe_weight_parity[i]),
         .weight_take       (pe_weight_take[i]),
         .psum_in_valid     (pe_psum_in_valid[i]),
         .psum_in_ready     (pe_psum_in_ready[i]),
@@ -215,6 +225,10 @@ module hn_cluster
           + MAC_COUNT_W'(lane_partial_q[2]) + MAC_COUNT_W'(lane_partial_q[3]);
     end
   end
+
+  // The switch decides from room and pass parity; the full ready is for the PE checker
+  logic unused_ready;
+  assign unused_ready = ^{pe_act_ready, pe_weight_ready};
 
   assign mac_lanes = mac_lanes_q;
   assign busy = seq_busy | out_busy | (pe_active != '0) | (pe_psum_out_valid != '0);

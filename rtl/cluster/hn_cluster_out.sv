@@ -228,21 +228,57 @@ module hn_cluster_out
     end
   end
 
+  // Register the chained and reloaded pairs at the cluster boundary
+  logic chain_head_valid;
+  logic chain_head_ready;
+  hn_psum_pair_t chain_head;
+  logic reload_head_valid;
+  logic reload_head_ready;
+  hn_psum_pair_t reload_head;
+
+  hn_cluster_skid #(
+      .WIDTH($bits(hn_psum_pair_t))
+  ) u_chain_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (chain_in_valid),
+      .in_ready (chain_in_ready),
+      .in_data  (chain_in),
+      .out_valid(chain_head_valid),
+      .out_ready(chain_head_ready),
+      .out_data (chain_head)
+  );
+
+  hn_cluster_skid #(
+      .WIDTH($bits(hn_psum_pair_t))
+  ) u_reload_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (reload_valid),
+      .in_ready (reload_ready),
+      .in_data  (reload),
+      .out_valid(reload_head_valid),
+      .out_ready(reload_head_ready),
+      .out_data (reload_head)
+  );
+
   // Add the chained and reloaded pairs, which must arrive in the same order
-  assign stage_advance = stage_valid_q & skid_in_ready & (~stage_q.chain_in | chain_in_valid)
-      & (~stage_q.reload_in | reload_valid);
+  assign stage_advance = stage_valid_q & skid_in_ready & (~stage_q.chain_in | chain_head_valid)
+      & (~stage_q.reload_in | reload_head_valid);
   assign stage_free = ~stage_valid_q | stage_advance;
-  assign chain_in_ready = stage_valid_q & stage_q.chain_in & skid_in_ready
-      & (~stage_q.reload_in | reload_valid);
-  assign reload_ready = stage_valid_q & stage_q.reload_in & skid_in_ready
-      & (~stage_q.chain_in | chain_in_valid);
+  assign chain_head_ready = stage_valid_q & stage_q.chain_in & skid_in_ready
+      & (~stage_q.reload_in | reload_head_valid);
+  assign reload_head_ready = stage_valid_q & stage_q.reload_in & skid_in_ready
+      & (~stage_q.chain_in | chain_head_valid);
 
   always_comb begin
     skid_in = stage_q;
     for (int lane = 0; lane < 2; lane++) begin
       skid_in.pair.value[lane] = stage_q.pair.value[lane]
-          + (stage_q.chain_in ? chain_in.value[lane] : '0)
-          + (stage_q.reload_in ? reload.value[lane] : '0);
+          + (stage_q.chain_in ? chain_head.value[lane] : '0)
+          + (stage_q.reload_in ? reload_head.value[lane] : '0);
     end
   end
 
@@ -279,11 +315,12 @@ module hn_cluster_out
 
   // The PE end marker and the chained pair tags are checked by the bound checker
   logic unused_tags;
-  assign unused_tags = ^{selected.layer_parity, selected.end_marker, chain_in.layer_parity, chain_in.end_marker,
-                         chain_in.lane_valid, chain_in.row, chain_in.col, chain_in.channel, reload.layer_parity,
-                         reload.end_marker, reload.lane_valid, reload.row, reload.col, reload.channel,
+  assign unused_tags = ^{selected.layer_parity, selected.end_marker, chain_head.layer_parity,
+                         chain_head.end_marker, chain_head.lane_valid, chain_head.row, chain_head.col,
+                         chain_head.channel, reload_head.layer_parity, reload_head.end_marker,
+                         reload_head.lane_valid, reload_head.row, reload_head.col, reload_head.channel,
                          skid_out.chain_in, skid_out.reload_in};
 
-  assign busy = (state_q == OUT_RUN) | stage_valid_q | skid_out_valid;
+  assign busy = (state_q == OUT_RUN) | stage_valid_q | skid_out_valid | chain_head_valid | reload_head_valid;
 
 endmodule

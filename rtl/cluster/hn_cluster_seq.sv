@@ -60,11 +60,12 @@ module hn_cluster_seq
   logic derive_start;
   logic derive_last;
   logic publish;
+  logic fields_valid_q;
   logic terms_valid_q;
 
   // Accept a configuration into the raw shadow
   assign cfg_ready = ~raw_valid_q;
-  assign derive_start = (state_q == SEQ_IDLE) & ~terms_valid_q & raw_valid_q & (pending_q[write_slot_q] == '0);
+  assign derive_start = (state_q == SEQ_IDLE) & ~fields_valid_q & ~terms_valid_q & raw_valid_q & (pending_q[write_slot_q] == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,6 +157,14 @@ module hn_cluster_seq
   hn_formula_t formula;
   logic [PE_DIM-1:0][TermW-1:0] row_term;
   logic [PE_DIM-1:0][TermW-1:0] col_term;
+  logic [PE_DIM-1:0][7:0] row_field;
+  logic [PE_DIM-1:0][7:0] col_field;
+  logic [StepW-1:0] fields_step_q;
+  logic [PE_DIM-1:0][7:0] row_field_q;
+  logic [PE_DIM-1:0][7:0] col_field_q;
+  logic [7:0] row_mult_q;
+  logic [7:0] col_mult_q;
+  logic [IdW-1:0] fields_offset_q;
   logic [StepW-1:0] terms_field_q;
   logic [PE_DIM-1:0][TermW-1:0] row_term_q;
   logic [PE_DIM-1:0][TermW-1:0] col_term_q;
@@ -175,19 +184,17 @@ module hn_cluster_seq
     endcase
   end
 
-  // Split each formula into a row term and a column term
+  // Split each formula into a row field and a column field
   for (genvar index = 0; index < PE_DIM; index++) begin : g_term
     logic [7:0] logical_row;
     logic [7:0] logical_col;
-    logic [7:0] row_field;
-    logic [7:0] col_field;
 
     assign logical_row = raw_q.placement.lrow + 8'(index);
     assign logical_col = raw_q.placement.lcol + 8'(index);
-    assign row_field = (logical_row >> formula.row_shift[2:0]) & formula.row_mask;
-    assign col_field = (logical_col >> formula.col_shift[2:0]) & formula.col_mask;
-    assign row_term[index] = TermW'(row_field) * TermW'(formula.row_mult);
-    assign col_term[index] = TermW'(col_field) * TermW'(formula.col_mult);
+    assign row_field[index] = (logical_row >> formula.row_shift[2:0]) & formula.row_mask;
+    assign col_field[index] = (logical_col >> formula.col_shift[2:0]) & formula.col_mask;
+    assign row_term[index] = TermW'(row_field_q[index]) * TermW'(row_mult_q);
+    assign col_term[index] = TermW'(col_field_q[index]) * TermW'(col_mult_q);
   end
 
   assign derive_last = (state_q == SEQ_DERIVE) & (step_q == StepW'(FormulaCount - 1));
@@ -196,13 +203,16 @@ module hn_cluster_seq
     if (!rst_n) begin
       state_q <= SEQ_IDLE;
       step_q <= '0;
+      fields_valid_q <= 1'b0;
       terms_valid_q <= 1'b0;
     end else if (flush) begin
       state_q <= SEQ_IDLE;
       step_q <= '0;
+      fields_valid_q <= 1'b0;
       terms_valid_q <= 1'b0;
     end else begin
-      terms_valid_q <= (state_q == SEQ_DERIVE);
+      fields_valid_q <= (state_q == SEQ_DERIVE);
+      terms_valid_q  <= fields_valid_q;
       if (derive_start) begin
         state_q <= SEQ_DERIVE;
         step_q  <= '0;
@@ -215,12 +225,24 @@ module hn_cluster_seq
     end
   end
 
+  // Register the fields, then multiply in the next stage
   always_ff @(posedge clk) begin
     if (state_q == SEQ_DERIVE) begin
+      row_field_q <= row_field;
+      col_field_q <= col_field;
+      row_mult_q <= formula.row_mult;
+      col_mult_q <= formula.col_mult;
+      fields_offset_q <= formula.offset;
+      fields_step_q <= step_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fields_valid_q) begin
       row_term_q <= row_term;
       col_term_q <= col_term;
-      offset_q <= formula.offset;
-      terms_field_q <= step_q;
+      offset_q <= fields_offset_q;
+      terms_field_q <= fields_step_q;
     end
   end
 
@@ -358,6 +380,6 @@ module hn_cluster_seq
   logic unused_flits;
   assign unused_flits = ^weight_flits[12:WEIGHT_WORD_W+1];
 
-  assign busy = raw_valid_q | (state_q == SEQ_DERIVE) | terms_valid_q | (pending_q != '0);
+  assign busy = raw_valid_q | (state_q == SEQ_DERIVE) | fields_valid_q | terms_valid_q | (pending_q != '0);
 
 endmodule

@@ -22,8 +22,10 @@ module hn_cluster_switch
     // PE state
     input  logic             [PES_PER_CLUSTER-1:0]                      pe_active,
     input  logic             [PES_PER_CLUSTER-1:0]                      pe_slot,
-    input  logic             [PES_PER_CLUSTER-1:0]                      pe_act_ready,
-    input  logic             [PES_PER_CLUSTER-1:0]                      pe_weight_ready,
+    input  logic             [PES_PER_CLUSTER-1:0]                      pe_act_room,
+    input  logic             [PES_PER_CLUSTER-1:0]                      pe_act_parity,
+    input  logic             [PES_PER_CLUSTER-1:0]                      pe_weight_room,
+    input  logic             [PES_PER_CLUSTER-1:0]                      pe_weight_parity,
     // Delivery
     output hn_flit_t         [PES_PER_CLUSTER-1:0]                      pe_act_flit,
     output logic             [PES_PER_CLUSTER-1:0]                      pe_act_take,
@@ -37,8 +39,14 @@ module hn_cluster_switch
   hn_flit_t [Ports-1:0] in_flit;
   logic [Ports-1:0] in_valid;
   logic [Ports-1:0] in_ready;
+  hn_flit_t [Ports-1:0] skid_flit;
+  logic [Ports-1:0] skid_valid;
+  logic [Ports-1:0] skid_ready;
   hn_flit_t [Ports-1:0] head_flit;
+  // Head valid is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [Ports-1:0] head_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [Ports-1:0] head_fire;
   logic [Ports-1:0][PES_PER_CLUSTER-1:0] port_match;
 
@@ -47,11 +55,35 @@ module hn_cluster_switch
   assign act_ready = in_ready[1:0];
   assign weight_ready = in_ready[PortWeight];
 
-  // Register each flit at its port
+  // Match one PE against the identifiers of one slot, reading only the match fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic tag_match(hn_tag_t tag, hn_layer_common_t common, hn_pe_ids_t ids,
+                                     logic weight, logic port);
+    logic listening;
+    logic row_hit;
+    logic col_hit;
+    if (weight) begin
+      listening = ids.enabled;
+      row_hit   = tag.row_all | (ids.w_row.ok & ((tag.row & common.w_row_mask) == ids.w_row.key));
+      col_hit   = tag.col_all | (ids.w_col.ok & ((tag.col & common.w_col_mask) == ids.w_col.key));
+    end else begin
+      listening = ids.enabled & (ids.act_port == port);
+      row_hit = tag.row_all | (ids.act_row.ok & ((tag.row & common.act_row_mask) == ids.act_row.key));
+      col_hit = tag.col_all | (ids.act_col.ok & ((tag.col & common.act_col_mask) == ids.act_col.key));
+    end
+    return listening & row_hit & col_hit;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Each port registers the flit, matches it against both slots, then delivers it in the next stage
   for (genvar port = 0; port < Ports; port++) begin : g_port
+    localparam logic IsWeight = (port == PortWeight);
+    localparam logic PortBit = 1'(port);
     logic head_parity;
     logic layer_slot;
     logic slot_ok;
+    logic head_load;
+    logic head_free;
     logic [LAYER_SEQ_W-1:0] layer_q;
     logic [LAYER_SEQ_W-1:0] layer_distance;
     logic layer_live;
@@ -60,8 +92,12 @@ module hn_cluster_switch
     logic blocked;
     logic all_ready;
     logic [PES_PER_CLUSTER-1:0] on_slot;
-    logic [PES_PER_CLUSTER-1:0] listening;
     logic [PES_PER_CLUSTER-1:0] pe_ready;
+    logic [1:0][PES_PER_CLUSTER-1:0] match_next;
+    logic [1:0][PES_PER_CLUSTER-1:0] match_held;
+    logic [1:0][PES_PER_CLUSTER-1:0] match_q;
+    logic head_valid_q;
+    hn_flit_t head_flit_q;
     // Only the masks and the parity of the layer are read here
     /* verilator lint_off UNUSEDSIGNAL */
     hn_layer_common_t common;
@@ -76,13 +112,56 @@ module hn_cluster_switch
         .in_valid (in_valid[port]),
         .in_ready (in_ready[port]),
         .in_data  (in_flit[port]),
-        .out_valid(head_valid[port]),
-        .out_ready(head_fire[port]),
-        .out_data (head_flit[port])
+        .out_valid(skid_valid[port]),
+        .out_ready(skid_ready[port]),
+        .out_data (skid_flit[port])
     );
 
+    // Load the head register when it is empty or its flit leaves
+    assign head_free = ~head_valid_q | head_fire[port];
+    assign head_load = head_free & skid_valid[port];
+    assign skid_ready[port] = head_free;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_valid_q <= 1'b0;
+      end else if (flush) begin
+        head_valid_q <= 1'b0;
+      end else if (head_free) begin
+        head_valid_q <= skid_valid[port];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (head_load) begin
+        head_flit_q <= skid_flit[port];
+      end
+    end
+
+    // Match the incoming and the held flit against both slots. The held flit is matched again
+    // every cycle so that identifiers written into a slot reach its match bits.
+    for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+      for (genvar pe = 0; pe < PES_PER_CLUSTER; pe++) begin : g_match
+        assign match_next[slot][pe] = tag_match(
+            skid_flit[port].tag, slot_common[slot], slot_ids[slot][pe], IsWeight, PortBit
+        );
+        assign match_held[slot][pe] = tag_match(
+            head_flit_q.tag, slot_common[slot], slot_ids[slot][pe], IsWeight, PortBit
+        );
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (head_load || head_valid_q) begin
+        match_q <= head_load ? match_next : match_held;
+      end
+    end
+
+    assign head_valid[port] = head_valid_q;
+    assign head_flit[port] = head_flit_q;
+
     // Follow the layers in publish order; the two newest layers sit in the slots
-    assign head_parity = head_flit[port].tag.layer_parity;
+    assign head_parity = head_flit_q.tag.layer_parity;
     assign layer_distance = publish_count - layer_q;
     assign layer_live = (layer_distance == LAYER_SEQ_W'(1)) | (layer_distance == LAYER_SEQ_W'(2));
     assign layer_stale = (layer_distance > LAYER_SEQ_W'(2));
@@ -91,7 +170,7 @@ module hn_cluster_switch
     assign slot_ok = layer_live & (common.layer_parity == head_parity);
 
     // A flit of the other parity means the port's layer ended without its own traffic
-    assign layer_passed = layer_live & head_valid[port] & (common.layer_parity != head_parity);
+    assign layer_passed = layer_live & head_valid_q & (common.layer_parity != head_parity);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -100,45 +179,25 @@ module hn_cluster_switch
         layer_q <= '0;
       end else if (layer_stale) begin
         layer_q <= publish_count - LAYER_SEQ_W'(2);
-      end else if (layer_passed || (head_fire[port] && head_flit[port].tag.last)) begin
+      end else if (layer_passed || (head_fire[port] && head_flit_q.tag.last)) begin
         layer_q <= layer_q + 1'b1;
       end
     end
 
     // Hold the flit while a PE that still owes this layer has not switched to it
     for (genvar pe = 0; pe < PES_PER_CLUSTER; pe++) begin : g_pe
-      // Only the match fields of the identifiers are read here
-      /* verilator lint_off UNUSEDSIGNAL */
-      hn_pe_ids_t ids;
-      /* verilator lint_on UNUSEDSIGNAL */
-      logic row_hit;
-      logic col_hit;
-
-      assign ids = slot_ids[layer_slot][pe];
       assign on_slot[pe] = pe_active[pe] & (pe_slot[pe] == layer_slot);
-
       if (port == PortWeight) begin : g_weight
-        assign listening[pe] = ids.enabled;
-        assign row_hit = head_flit[port].tag.row_all
-            | (ids.w_row.ok & ((head_flit[port].tag.row & common.w_row_mask) == ids.w_row.key));
-        assign col_hit = head_flit[port].tag.col_all
-            | (ids.w_col.ok & ((head_flit[port].tag.col & common.w_col_mask) == ids.w_col.key));
-        assign pe_ready[pe] = pe_weight_ready[pe];
+        assign pe_ready[pe] = pe_weight_room[pe] & (pe_weight_parity[pe] == head_flit_q.tag.pass_parity);
       end else begin : g_act
-        assign listening[pe] = ids.enabled & (ids.act_port == 1'(port));
-        assign row_hit = head_flit[port].tag.row_all
-            | (ids.act_row.ok & ((head_flit[port].tag.row & common.act_row_mask) == ids.act_row.key));
-        assign col_hit = head_flit[port].tag.col_all
-            | (ids.act_col.ok & ((head_flit[port].tag.col & common.act_col_mask) == ids.act_col.key));
-        assign pe_ready[pe] = pe_act_ready[pe];
+        assign pe_ready[pe] = pe_act_room[pe] & (pe_act_parity[pe] == head_flit_q.tag.pass_parity);
       end
-
-      assign port_match[port][pe] = on_slot[pe] & listening[pe] & row_hit & col_hit;
+      assign port_match[port][pe] = on_slot[pe] & match_q[layer_slot][pe];
     end
 
     assign blocked = ((slot_pending[layer_slot][PES_PER_CLUSTER-1:0] & ~on_slot) != '0);
     assign all_ready = ((port_match[port] & ~pe_ready) == '0);
-    assign head_fire[port] = head_valid[port] & slot_ok & ~blocked & all_ready;
+    assign head_fire[port] = head_valid_q & slot_ok & ~blocked & all_ready;
   end
 
   // Each PE sees the head of the activation port it listens to in its own layer

@@ -16,10 +16,14 @@ module hn_pe
     // Activations
     input  hn_flit_t          act_flit,
     output logic              act_ready,
+    output logic              act_room,
+    output logic              act_pass_parity,
     input  logic              act_take,
     // Weights
     input  hn_flit_t          weight_flit,
     output logic              weight_ready,
+    output logic              weight_room,
+    output logic              weight_pass_parity,
     input  logic              weight_take,
     // Psum from the PE above
     input  logic              psum_in_valid,
@@ -90,7 +94,6 @@ module hn_pe
   logic [WEIGHT_WORD_W:0] fill_word_q;
   logic fill_half_q;
   logic [1:0] weight_loaded_q;
-  logic weight_room;
   logic fill_last_word;
   logic fill_done;
   logic [WEIGHT_WORD_W-1:0] fill_index;
@@ -100,6 +103,7 @@ module hn_pe
       & (weight_loaded_q < (cfg_q.weight_double ? 2'd2 : 2'd1));
   assign weight_ready = weight_room & (weight_flit.tag.pass_parity == fill_pass_q[0])
       & (weight_flit.tag.layer_parity == cfg_q.layer_parity);
+  assign weight_pass_parity = fill_pass_q[0];
   assign fill_last_word = (fill_word_q == cfg_q.weight_flits - 1'b1);
   assign fill_done = weight_take & fill_last_word;
   assign fill_index = (cfg_q.weight_double & fill_half_q) ? HalfWordBase + WEIGHT_WORD_W'(fill_word_q)
@@ -155,7 +159,6 @@ module hn_pe
   logic signed [WINDOW_AHEAD_W-1:0] slot_count;
   logic signed [WINDOW_AHEAD_W-1:0] ahead_excess;
   logic signed [WINDOW_AHEAD_W-1:0] ahead_next;
-  logic act_room;
   logic act_room_free;
   logic act_room_read;
   logic act_position_done;
@@ -186,6 +189,7 @@ module hn_pe
       & (act_room_free | act_room_read);
   assign act_ready = act_room & (act_flit.tag.pass_parity == pass_q[0])
       & (act_flit.tag.layer_parity == cfg_q.layer_parity);
+  assign act_pass_parity = pass_q[0];
   assign act_position_done = act_take & (act_group_q == group_last_index);
 
   // Locate the slot group of the incoming flit
@@ -668,7 +672,8 @@ module hn_pe
   assign psum_in_ready = drain_ok & out_free & ~drain_head.chain_start;
   assign drain_last_pair = (drain_pair_q == drain_head.pairs - 1'b1);
   assign drain_pop = drain_fire & drain_last_pair;
-  assign drain_entry0 = PSUM_INDEX_W'({drain_head.bank, 3'b000}) + PSUM_INDEX_W'({drain_pair_q, 1'b0});
+  // Place the pair in its bank with an OR, since a double-buffered bank holds at most four pairs
+  assign drain_entry0 = PSUM_INDEX_W'({drain_head.bank, 3'b000}) | PSUM_INDEX_W'({drain_pair_q, 1'b0});
   assign drain_entry1 = drain_entry0 | PSUM_INDEX_W'(1);
   assign drain_own[0] = live_q[drain_entry0] ? psum_q[drain_entry0] : '0;
   assign drain_own[1] = live_q[drain_entry1] ? psum_q[drain_entry1] : '0;

@@ -55,9 +55,13 @@ module tb_hn_pe;
   logic layer_done;
   hn_flit_t act_flit;
   logic act_ready;
+  logic act_room;
+  logic act_pass_parity;
   logic act_take;
   hn_flit_t weight_flit;
   logic weight_ready;
+  logic weight_room;
+  logic weight_pass_parity;
   logic weight_take;
   logic psum_in_valid;
   logic psum_in_ready;
@@ -79,9 +83,13 @@ module tb_hn_pe;
       .layer_done        (layer_done),
       .act_flit          (act_flit),
       .act_ready         (act_ready),
+      .act_room          (act_room),
+      .act_pass_parity   (act_pass_parity),
       .act_take          (act_take),
       .weight_flit       (weight_flit),
       .weight_ready      (weight_ready),
+      .weight_room       (weight_room),
+      .weight_pass_parity(weight_pass_parity),
       .weight_take       (weight_take),
       .psum_in_valid     (psum_in_valid),
       .psum_in_ready     (psum_in_ready),

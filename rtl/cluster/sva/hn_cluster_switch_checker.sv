@@ -12,8 +12,10 @@ module hn_cluster_switch_checker
     input hn_pe_ids_t       [                1:0][PES_PER_CLUSTER-1:0] slot_ids,
     input logic             [PES_PER_CLUSTER-1:0]                      pe_active,
     input logic             [PES_PER_CLUSTER-1:0]                      pe_slot,
-    input logic             [PES_PER_CLUSTER-1:0]                      pe_act_ready,
-    input logic             [PES_PER_CLUSTER-1:0]                      pe_weight_ready,
+    input logic             [PES_PER_CLUSTER-1:0]                      pe_act_room,
+    input logic             [PES_PER_CLUSTER-1:0]                      pe_act_parity,
+    input logic             [PES_PER_CLUSTER-1:0]                      pe_weight_room,
+    input logic             [PES_PER_CLUSTER-1:0]                      pe_weight_parity,
     input hn_flit_t         [PES_PER_CLUSTER-1:0]                      pe_act_flit,
     input logic             [PES_PER_CLUSTER-1:0]                      pe_act_take,
     input hn_flit_t                                                    pe_weight_flit,
@@ -74,11 +76,13 @@ module hn_cluster_switch_checker
 
     // Check a PE takes only a matching flit, only when ready, and only as the flit leaves its port
     a_act_take_match :
-    assert property (pe_act_take[pe] |-> act_hit && pe_act_ready[pe] && head_fire[{1'b0, act_port}])
+    assert property (pe_act_take[pe] |-> act_hit && pe_act_room[pe]
+                     && (pe_act_parity[pe] == pe_act_flit[pe].tag.pass_parity) && head_fire[{1'b0, act_port}])
     else $error("hn_cluster_switch: PE %0d took an activation it does not match", pe);
 
     a_weight_take_match :
-    assert property (pe_weight_take[pe] |-> weight_hit && pe_weight_ready[pe] && head_fire[2])
+    assert property (pe_weight_take[pe] |-> weight_hit && pe_weight_room[pe]
+                     && (pe_weight_parity[pe] == pe_weight_flit.tag.pass_parity) && head_fire[2])
     else $error("hn_cluster_switch: PE %0d took a weight it does not match", pe);
 
     // Check lockstep: a leaving flit is taken by every matching PE of its port

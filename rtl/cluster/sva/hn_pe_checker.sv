@@ -4,6 +4,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module hn_pe_checker
   import hn_pkg::*;
+  import hn_cluster_pkg::*;
 (
     input logic                              clk,
     input logic                              rst_n,
@@ -27,6 +28,8 @@ module hn_pe_checker
     input logic                              drain_expect_parity,
     input logic                              drain_expect_end,
     input logic        [                1:0] drain_expect_lanes,
+    input logic                              drain_bank,
+    input logic        [         PAIR_W-1:0] drain_pair_q,
     input logic        [PE_PSUM_ENTRIES-1:0] psum_write,
     input logic        [PE_PSUM_ENTRIES-1:0] psum_clear
 );
@@ -79,6 +82,10 @@ module hn_pe_checker
   a_drain_count :
   assert property (drain_count_q <= 2'd2 && accum_done_q <= drain_count_q)
   else $error("hn_pe: drain queue count out of range");
+
+  a_drain_bank_pairs :
+  assert property (drain_count_q != '0 && drain_bank |-> drain_pair_q < PAIR_W'(PSUM_BANK_ENTRIES / 2))
+  else $error("hn_pe: upper psum bank drained past its four pairs");
 
   a_write_not_draining :
   assert property ((psum_write & psum_clear) == '0)
