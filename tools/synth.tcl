@@ -145,7 +145,15 @@ foreach key {cells registers area {worst slack}} {
   }
 }
 set worst [dict get $results {worst slack}]
-set failing [llength [read_report $out_dir/setup_failing.rpt]]
+set failing 0
+foreach line [read_report $out_dir/setup_failing.rpt] {
+  if {[string match "Endpoint *" $line]} {
+    incr failing
+  } elseif {![string match -nocase "*no path is found*" $line]} {
+    puts stderr "synth: unparsed line in $out_dir/setup_failing.rpt: $line"
+    exit 1
+  }
+}
 
 set summary [open $out_dir/summary.txt w]
 puts $summary "top $top $parameters"
