@@ -1,0 +1,311 @@
+// AXI4 memory model
+
+module hn_tb_axi_mem
+  import hn_pkg::*;
+  import hn_tb_base_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                  awvalid,
+    output logic                  awready,
+    input  logic [  AXI_ID_W-1:0] awid,
+    input  logic [AXI_ADDR_W-1:0] awaddr,
+    input  logic [           7:0] awlen,
+    input  logic [           2:0] awsize,
+    input  logic [           1:0] awburst,
+    input  logic                  awlock,
+    input  logic [           3:0] awcache,
+    input  logic [           2:0] awprot,
+    input  logic [           3:0] awqos,
+    input  logic                  wvalid,
+    output logic                  wready,
+    input  logic [AXI_DATA_W-1:0] wdata,
+    input  logic [AXI_STRB_W-1:0] wstrb,
+    input  logic                  wlast,
+    output logic                  bvalid,
+    input  logic                  bready,
+    output logic [  AXI_ID_W-1:0] bid,
+    output logic [           1:0] bresp,
+    input  logic                  arvalid,
+    output logic                  arready,
+    input  logic [  AXI_ID_W-1:0] arid,
+    input  logic [AXI_ADDR_W-1:0] araddr,
+    input  logic [           7:0] arlen,
+    input  logic [           2:0] arsize,
+    input  logic [           1:0] arburst,
+    input  logic                  arlock,
+    input  logic [           3:0] arcache,
+    input  logic [           2:0] arprot,
+    input  logic [           3:0] arqos,
+    output logic                  rvalid,
+    input  logic                  rready,
+    output logic [  AXI_ID_W-1:0] rid,
+    output logic [AXI_DATA_W-1:0] rdata,
+    output logic [           1:0] rresp,
+    output logic                  rlast
+);
+
+  typedef struct {
+    int id;
+    longint unsigned address;
+    int len;
+    int beat;
+    longint ready_cycle;
+    bit [1:0] resp;
+  } burst_t;
+
+  burst_t reads[$];
+  burst_t writes[$];
+  burst_t responses[$];
+  int read_current;
+  int read_previous;
+  int response_current;
+  longint cycle;
+  hn_tb_rng rng;
+
+  bit trace;
+
+  initial begin
+    rng   = new(64'h5EED_0A11);
+    trace = $test$plusargs("axi_trace");
+  end
+
+  function automatic void protocol_error(string text);
+    hn_tb_globals::knobs.protocol_errors++;
+    $display("AXI PROTOCOL ERROR at cycle %0d: %s", cycle, text);
+  endfunction
+
+  // Checks common to both address channels
+  function automatic void check_address(string channel, longint unsigned address, int len, int size,
+                                        int burst, int lock, int cache, int prot, int qos,
+                                        int max_len);
+    longint unsigned first;
+    longint unsigned last;
+    first = address & ~64'(15);
+    last  = first + 16 * (len + 1) - 1;
+    if (len + 1 > max_len)
+      protocol_error($sformatf("%s burst of %0d beats at %h", channel, len + 1, address));
+    if (size != 4) protocol_error($sformatf("%s size %0d at %h", channel, size, address));
+    if (burst != 1) protocol_error($sformatf("%s burst type %0d at %h", channel, burst, address));
+    if ((first >> 12) != (last >> 12))
+      protocol_error($sformatf("%s crosses 4 KB at %h len %0d", channel, address, len));
+    if (lock != 0 || cache != 3 || prot != 0 || qos != 0) begin
+      protocol_error(
+          $sformatf(
+          "%s attributes lock %0d cache %0d prot %0d qos %0d", channel, lock, cache, prot, qos));
+    end
+  endfunction
+
+  // Oldest burst of its ID whose latency has passed
+  function automatic bit eligible(ref burst_t queue[$], input int index);
+    if (queue[index].ready_cycle > cycle) return 1'b0;
+    for (int i = 0; i < index; i++) if (queue[i].id == queue[index].id) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit [AXI_DATA_W-1:0] read_beat(longint unsigned address);
+    bit [AXI_DATA_W-1:0] value;
+    for (int i = 0; i < AXI_BEAT_BYTES; i++)
+    value[8*i+:8] = hn_tb_globals::memory.read8(address + i);
+    return value;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads.delete();
+      writes.delete();
+      responses.delete();
+      read_current = -1;
+      read_previous = -1;
+      response_current = -1;
+      awready <= 1'b0;
+      wready <= 1'b0;
+      bvalid <= 1'b0;
+      arready <= 1'b0;
+      rvalid <= 1'b0;
+      bid <= '0;
+      bresp <= '0;
+      rid <= '0;
+      rdata <= '0;
+      rresp <= '0;
+      rlast <= 1'b0;
+      cycle = 0;
+    end else begin
+      hn_tb_axi_knobs knobs;
+      bit r_free;
+      bit b_free;
+      knobs = hn_tb_globals::knobs;
+      cycle++;
+
+      // Accept a read burst
+      if (arvalid && arready) begin
+        burst_t burst;
+        check_address("AR", araddr, int'(arlen), int'(arsize), int'(arburst), int'(arlock),
+                      int'(arcache), int'(arprot), int'(arqos), DMA_READ_MAX_BEATS);
+        foreach (reads[i]) begin
+          if (reads[i].id == int'(arid))
+            protocol_error($sformatf("read tag %0d reused while outstanding", arid));
+        end
+        if (trace) $display("AXI AR cycle %0d id %0d addr %h len %0d", cycle, arid, araddr, arlen);
+        burst.id = int'(arid);
+        burst.address = araddr;
+        burst.len = int'(arlen);
+        burst.beat = 0;
+        burst.ready_cycle = cycle + rng.range(knobs.read_latency_min, knobs.read_latency_max);
+        burst.resp = knobs.burst_resp(1'b0, araddr);
+        reads.push_back(burst);
+        knobs.read_bursts++;
+        if (reads.size() > DMA_READ_TAGS)
+          protocol_error($sformatf("%0d reads outstanding", reads.size()));
+        if (reads.size() > knobs.max_reads_outstanding) knobs.max_reads_outstanding = reads.size();
+      end
+
+      // Retire a read beat
+      r_free = !rvalid;
+      if (rvalid && rready) begin
+        if (trace)
+          $display(
+              "AXI R  cycle %0d id %0d beat %0d last %0d resp %0d",
+              cycle,
+              rid,
+              reads[read_current].beat,
+              rlast,
+              rresp
+          );
+        knobs.read_beats++;
+        reads[read_current].beat++;
+        read_previous = read_current;
+        if (reads[read_current].beat > reads[read_current].len) begin
+          reads.delete(read_current);
+          read_previous = -1;
+        end
+        read_current = -1;
+        r_free = 1'b1;
+      end
+
+      // Offer the next read beat from any eligible burst
+      if (r_free) begin
+        int candidates[$];
+        int pick;
+        candidates.delete();
+        rvalid <= 1'b0;
+        rlast  <= 1'b0;
+        if (read_previous >= 0 && !knobs.interleave && eligible(reads, read_previous)) begin
+          candidates.push_back(read_previous);
+        end else begin
+          foreach (reads[i]) if (eligible(reads, i)) candidates.push_back(i);
+        end
+        if (candidates.size() > 0 && rng.chance(knobs.r_valid_percent)) begin
+          pick = candidates[rng.range(0, candidates.size()-1)];
+          if (read_previous >= 0 && pick != read_previous) knobs.interleave_events++;
+          read_current = pick;
+          if (trace) begin
+            $display("AXI R  cycle %0d offer id %0d beat %0d", cycle, reads[pick].id,
+                     reads[pick].beat);
+          end
+          rvalid <= 1'b1;
+          rid <= AXI_ID_W'(reads[pick].id);
+          rdata <= read_beat((reads[pick].address & ~64'(15)) + 16 * reads[pick].beat);
+          rresp <= reads[pick].resp;
+          rlast <= reads[pick].beat == reads[pick].len;
+        end
+      end
+      arready <= rng.chance(knobs.ar_ready_percent);
+
+      // Accept a write burst
+      if (awvalid && awready) begin
+        burst_t burst;
+        check_address("AW", awaddr, int'(awlen), int'(awsize), int'(awburst), int'(awlock),
+                      int'(awcache), int'(awprot), int'(awqos), DMA_WRITE_MAX_BEATS);
+        if (int'(awid) >= DMA_WRITE_TAGS)
+          protocol_error($sformatf("write tag %0d out of range", awid));
+        if (trace) $display("AXI AW cycle %0d id %0d addr %h len %0d", cycle, awid, awaddr, awlen);
+        burst.id = int'(awid);
+        burst.address = awaddr;
+        burst.len = int'(awlen);
+        burst.beat = 0;
+        burst.ready_cycle = 0;
+        burst.resp = knobs.burst_resp(1'b1, awaddr);
+        writes.push_back(burst);
+        knobs.write_bursts++;
+        if (writes.size() + responses.size() > DMA_WRITE_TAGS) begin
+          protocol_error($sformatf("%0d writes outstanding", writes.size() + responses.size()));
+        end
+        if (writes.size() + responses.size() > knobs.max_writes_outstanding) begin
+          knobs.max_writes_outstanding = writes.size() + responses.size();
+        end
+      end
+
+      // Take a write beat for the oldest burst
+      if (wvalid && wready) begin
+        longint unsigned beat_address;
+        knobs.write_beats++;
+        if (writes.size() == 0) begin
+          protocol_error("write beat without a burst");
+        end else begin
+          beat_address = (writes[0].address & ~64'(15)) + 16 * writes[0].beat;
+          if (wlast != (writes[0].beat == writes[0].len)) begin
+            protocol_error($sformatf(
+                           "WLAST %0d on beat %0d of %0d at %h",
+                           wlast,
+                           writes[0].beat,
+                           writes[0].len + 1,
+                           writes[0].address
+                           ));
+          end
+          if (writes[0].beat == 0) begin
+            for (int i = 0; i < int'(writes[0].address % 16); i++) begin
+              if (wstrb[i])
+                protocol_error($sformatf("strobe below the start address %h", writes[0].address));
+            end
+          end
+          if (writes[0].resp == 2'b00) begin
+            for (int i = 0; i < AXI_BEAT_BYTES; i++) begin
+              if (wstrb[i]) begin
+                if (knobs.check_windows && !knobs.in_window(beat_address + i)) begin
+                  knobs.stray_writes++;
+                  if (knobs.stray_writes <= 8)
+                    $display("AXI STRAY WRITE at %h cycle %0d", beat_address + i, cycle);
+                end
+                hn_tb_globals::memory.write8(beat_address + i, wdata[8*i+:8]);
+              end
+            end
+          end
+          writes[0].beat++;
+          if (writes[0].beat > writes[0].len) begin
+            burst_t done;
+            done = writes[0];
+            done.ready_cycle = cycle + rng.range(0, knobs.write_latency_max);
+            responses.push_back(done);
+            writes.delete(0);
+          end
+        end
+      end
+      awready <= rng.chance(knobs.aw_ready_percent);
+      wready  <= (writes.size() > 0) && rng.chance(knobs.w_ready_percent);
+
+      // Write responses, in order per ID
+      b_free = !bvalid;
+      if (bvalid && bready) begin
+        if (trace) $display("AXI B  cycle %0d id %0d resp %0d", cycle, bid, bresp);
+        responses.delete(response_current);
+        response_current = -1;
+        b_free = 1'b1;
+      end
+      if (b_free) begin
+        int candidates[$];
+        candidates.delete();
+        bvalid <= 1'b0;
+        foreach (responses[i]) if (eligible(responses, i)) candidates.push_back(i);
+        if (candidates.size() > 0 && rng.chance(knobs.b_valid_percent)) begin
+          response_current = candidates[rng.range(0, candidates.size()-1)];
+          bvalid <= 1'b1;
+          bid <= AXI_ID_W'(responses[response_current].id);
+          bresp <= responses[response_current].resp;
+        end
+      end
+    end
+  end
+
+endmodule

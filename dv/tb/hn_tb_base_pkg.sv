@@ -1,0 +1,380 @@
+// Testbench base classes
+
+package hn_tb_base_pkg;
+  import hn_pkg::*;
+
+  // Deterministic random numbers, independent of the simulator
+  class hn_tb_rng;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+      if (state == 0) state = 64'h1234_5678_9ABC_DEF1;
+      void'(next64());
+    endfunction
+
+    function longint unsigned next64();
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      return state * 64'h2545_F491_4F6C_DD1D;
+    endfunction
+
+    function int unsigned next32();
+      longint unsigned value;
+      value = next64();
+      return value[63:32];
+    endfunction
+
+    // Uniform in [low, high]
+    function int range(int low, int high);
+      longint unsigned span;
+      if (high <= low) return low;
+      span = longint'(high) - longint'(low) + 1;
+      return int'(longint'(low) + longint'(next64() % span));
+    endfunction
+
+    function bit chance(int percent);
+      return range(0, 99) < percent;
+    endfunction
+  endclass
+
+  // Sparse byte memory
+  class hn_tb_memory;
+    bit [7:0] bytes[longint unsigned];
+
+    function bit [7:0] read8(longint unsigned address);
+      if (bytes.exists(address)) return bytes[address];
+      return 8'h00;
+    endfunction
+
+    function void write8(longint unsigned address, bit [7:0] value);
+      bytes[address] = value;
+    endfunction
+
+    function bit [63:0] read64(longint unsigned address);
+      bit [63:0] value;
+      for (int i = 0; i < 8; i++) value[8*i+:8] = read8(address + i);
+      return value;
+    endfunction
+
+    function void write64(longint unsigned address, bit [63:0] value);
+      for (int i = 0; i < 8; i++) write8(address + i, value[8*i+:8]);
+    endfunction
+
+    function bit [31:0] read32(longint unsigned address);
+      bit [31:0] value;
+      for (int i = 0; i < 4; i++) value[8*i+:8] = read8(address + i);
+      return value;
+    endfunction
+
+    function void write32(longint unsigned address, bit [31:0] value);
+      for (int i = 0; i < 4; i++) write8(address + i, value[8*i+:8]);
+    endfunction
+
+    function void write_array(longint unsigned address, ref bit [7:0] data[]);
+      foreach (data[i]) write8(address + i, data[i]);
+    endfunction
+
+    // Fill a range with a pattern so that stray writes and stale data show up
+    function void poison(longint unsigned address, int count, bit [7:0] value);
+      for (int i = 0; i < count; i++) write8(address + i, value);
+    endfunction
+  endclass
+
+  // Error to inject on a chosen burst
+  class hn_tb_error_rule;
+    bit is_write;
+    longint unsigned address_low;
+    longint unsigned address_high;
+    int skip;
+    bit [1:0] resp;
+    int remaining;
+    longint unsigned hit_address[$];
+  endclass
+
+  // Memory model settings and statistics
+  class hn_tb_axi_knobs;
+    int read_latency_min = 1;
+    int read_latency_max = 20;
+    int write_latency_max = 10;
+    int ar_ready_percent = 100;
+    int aw_ready_percent = 100;
+    int w_ready_percent = 100;
+    int r_valid_percent = 100;
+    int b_valid_percent = 100;
+    bit interleave = 1;
+    hn_tb_error_rule rules[$];
+
+    // Statistics
+    longint read_bursts;
+    longint write_bursts;
+    longint read_beats;
+    longint write_beats;
+    int max_reads_outstanding;
+    int max_writes_outstanding;
+    int interleave_events;
+    int protocol_errors;
+    int stray_writes;
+
+    // Windows that the design may write, checked beat by beat
+    longint unsigned window_low[$];
+    longint unsigned window_high[$];
+    bit check_windows;
+
+    // Plusargs override the settings of a test
+    function void apply_plusargs();
+      int value;
+      if ($test$plusargs("axi_no_interleave")) interleave = 1'b0;
+      if ($value$plusargs("axi_latency=%d", value)) read_latency_max = value;
+    endfunction
+
+    function void set_quiet();
+      read_latency_min  = 1;
+      read_latency_max  = 4;
+      write_latency_max = 2;
+      ar_ready_percent  = 100;
+      aw_ready_percent  = 100;
+      w_ready_percent   = 100;
+      r_valid_percent   = 100;
+      b_valid_percent   = 100;
+      apply_plusargs();
+    endfunction
+
+    function void set_stress(int latency_max);
+      read_latency_min = 1;
+      read_latency_max = latency_max;
+      write_latency_max = latency_max / 2 + 1;
+      ar_ready_percent = 60;
+      aw_ready_percent = 60;
+      w_ready_percent = 70;
+      r_valid_percent = 70;
+      b_valid_percent = 60;
+      interleave = 1;
+      apply_plusargs();
+    endfunction
+
+    function void add_window(longint unsigned low, longint unsigned high);
+      window_low.push_back(low);
+      window_high.push_back(high);
+    endfunction
+
+    function bit in_window(longint unsigned address);
+      foreach (window_low[i]) begin
+        if (address >= window_low[i] && address < window_high[i]) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function hn_tb_error_rule add_rule(bit is_write, longint unsigned low, longint unsigned high,
+                                       int skip, bit [1:0] resp);
+      hn_tb_error_rule rule;
+      rule = new();
+      rule.is_write = is_write;
+      rule.address_low = low;
+      rule.address_high = high;
+      rule.skip = skip;
+      rule.resp = resp;
+      rule.remaining = 1;
+      rules.push_back(rule);
+      return rule;
+    endfunction
+
+    // Return the response for a new burst and consume a matching rule
+    function bit [1:0] burst_resp(bit is_write, longint unsigned address);
+      foreach (rules[i]) begin
+        if (rules[i].is_write == is_write && rules[i].remaining > 0 &&
+            address >= rules[i].address_low && address < rules[i].address_high) begin
+          if (rules[i].skip > 0) begin
+            rules[i].skip--;
+          end else begin
+            rules[i].remaining--;
+            rules[i].hit_address.push_back(address);
+            return rules[i].resp;
+          end
+        end
+      end
+      return 2'b00;
+    endfunction
+  endclass
+
+  // Expected flit at one PE
+  typedef struct {
+    bit [63:0] data;
+    hn_tag_t   tag;
+  } hn_tb_flit_expect_t;
+
+  // Per-PE flit scoreboard fed by the bound PE monitors
+  class hn_tb_flit_board;
+    int mesh_dim = 4;
+    bit enabled = 1'b1;
+    hn_tb_flit_expect_t act_queue[int][$];
+    hn_tb_flit_expect_t weight_queue[int][$];
+    longint act_takes[int];
+    longint weight_takes[int];
+    longint mac_lanes_total;
+    int errors;
+    int reported;
+
+    function int pe_key(int cluster, int pe);
+      return cluster * PES_PER_CLUSTER + pe;
+    endfunction
+
+    function void expect_act(int cluster, int pe, bit [63:0] data, hn_tag_t tag);
+      hn_tb_flit_expect_t item;
+      item.data = data;
+      item.tag  = tag;
+      act_queue[pe_key(cluster, pe)].push_back(item);
+    endfunction
+
+    function void expect_weight(int cluster, int pe, bit [63:0] data, hn_tag_t tag);
+      hn_tb_flit_expect_t item;
+      item.data = data;
+      item.tag  = tag;
+      weight_queue[pe_key(cluster, pe)].push_back(item);
+    endfunction
+
+    function void report(string text);
+      errors++;
+      if (reported < 20) $display("FLIT ERROR: %s", text);
+      reported++;
+    endfunction
+
+    // Compare a take against the next expected flit; layer parity is not predicted
+    function void take(bit is_weight, int cluster, int pe, hn_flit_t flit);
+      int key;
+      hn_tb_flit_expect_t item;
+      hn_tag_t seen;
+      string kind;
+      key  = pe_key(cluster, pe);
+      kind = is_weight ? "weight" : "act";
+      if (is_weight) weight_takes[key] = (weight_takes.exists(key) ? weight_takes[key] : 0) + 1;
+      else act_takes[key] = (act_takes.exists(key) ? act_takes[key] : 0) + 1;
+      if (!enabled) return;
+      if (is_weight ? (!weight_queue.exists(
+              key
+          ) || weight_queue[key].size() == 0) : (!act_queue.exists(
+              key
+          ) || act_queue[key].size() == 0)) begin
+        report($sformatf(
+               "cluster %0d pe %0d took an unexpected %s flit %h tag %h",
+               cluster,
+               pe,
+               kind,
+               flit.data,
+               flit.tag
+               ));
+        return;
+      end
+      item = is_weight ? weight_queue[key].pop_front() : act_queue[key].pop_front();
+      seen = flit.tag;
+      seen.layer_parity = 1'b0;
+      if (flit.data !== item.data || seen !== item.tag) begin
+        report($sformatf(
+               "cluster %0d pe %0d %s flit: expected %h tag %h, seen %h tag %h",
+               cluster,
+               pe,
+               kind,
+               item.data,
+               item.tag,
+               flit.data,
+               seen
+               ));
+      end
+    endfunction
+
+    // Count flits still expected; each one is lost
+    function int pending();
+      int count;
+      count = 0;
+      foreach (act_queue[key]) count += act_queue[key].size();
+      foreach (weight_queue[key]) count += weight_queue[key].size();
+      return count;
+    endfunction
+
+    function void report_pending();
+      int shown;
+      shown = 0;
+      foreach (act_queue[key]) begin
+        if (act_queue[key].size() != 0 && shown < 8) begin
+          $display("FLIT ERROR: cluster %0d pe %0d never took %0d act flits (next %h)", key / 16,
+                   key % 16, act_queue[key].size(), act_queue[key][0].data);
+          shown++;
+        end
+      end
+      foreach (weight_queue[key]) begin
+        if (weight_queue[key].size() != 0 && shown < 16) begin
+          $display("FLIT ERROR: cluster %0d pe %0d never took %0d weight flits (next %h)",
+                   key / 16, key % 16, weight_queue[key].size(), weight_queue[key][0].data);
+          shown++;
+        end
+      end
+    endfunction
+
+    function void clear();
+      act_queue.delete();
+      weight_queue.delete();
+    endfunction
+  endclass
+
+  // Handshake counts at one unit boundary
+  class hn_tb_probe_counts;
+    string name;
+    longint transfers[];
+    longint stalls[];
+    longint last_transfer;
+
+    function new(string path, int width);
+      name = path;
+      transfers = new[width];
+      stalls = new[width];
+    endfunction
+
+    function string summary();
+      string text;
+      text = $sformatf("%s transfers", name);
+      foreach (transfers[i]) text = {text, $sformatf(" %0d", transfers[i])};
+      text = {text, ", stalled cycles"};
+      foreach (stalls[i]) text = {text, $sformatf(" %0d", stalls[i])};
+      return {text, $sformatf(", last transfer at cycle %0d", last_transfer)};
+    endfunction
+  endclass
+
+  // Handles shared by the testbench modules and classes
+  class hn_tb_globals;
+    static hn_tb_memory memory;
+    static hn_tb_axi_knobs knobs;
+    static hn_tb_flit_board flits;
+    static longint cycle;
+    static hn_tb_probe_counts probes[$];
+
+    static function void report_probes();
+      foreach (probes[i]) $display("PROBE %s", probes[i].summary());
+    endfunction
+  endclass
+
+  // Extract the number after a prefix such as "g_cluster[" in a hierarchical name
+  function automatic int hn_tb_name_index(string path, string prefix);
+    int length;
+    int value;
+    length = prefix.len();
+    for (int i = 0; i + length <= path.len(); i++) begin
+      if (path.substr(i, i + length - 1) == prefix) begin
+        value = 0;
+        for (int j = i + length; j < path.len(); j++) begin
+          if (path[j] < "0" || path[j] > "9") break;
+          value = value * 10 + (path[j] - "0");
+        end
+        return value;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Copy the low bytes of a packed value into a byte array, little-endian
+  function automatic void hn_tb_put(ref bit [7:0] data[], input int offset,
+                                    input logic [1023:0] value, input int count);
+    for (int i = 0; i < count; i++) data[offset+i] = value[8*i+:8];
+  endfunction
+
+endpackage

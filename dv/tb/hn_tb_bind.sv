@@ -1,0 +1,172 @@
+// Testbench monitors bound into the design
+
+bind hn_top hn_tb_axi_checker u_tb_axi_checker (.*);
+
+bind hn_pe hn_tb_pe_monitor u_tb_pe_monitor (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .act_take   (act_take),
+    .act_flit   (act_flit),
+    .weight_take(weight_take),
+    .weight_flit(weight_flit),
+    .mac_lanes  (mac_lanes)
+);
+
+// Handshake probes on the unit boundaries of the specification, read when a job hangs
+bind hn_feeders hn_tb_probe #(
+    .WIDTH(1)
+) u_tb_probe_cfg (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(cmd_feeder_cfg_valid),
+    .ready(feeder_cmd_cfg_ready)
+);
+bind hn_feeders hn_tb_probe #(
+    .WIDTH($bits(feeder_mesh_valid))
+) u_tb_probe_mesh (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(feeder_mesh_valid),
+    .ready(mesh_feeder_ready)
+);
+bind hn_feeders hn_tb_probe #(
+    .WIDTH($bits(feeder_gbuf_valid))
+) u_tb_probe_gbuf (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(feeder_gbuf_valid),
+    .ready(gbuf_feeder_ready)
+);
+bind hn_feeders hn_tb_probe #(
+    .WIDTH(1)
+) u_tb_probe_done (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(feeder_cmd_done),
+    .ready(1'b1)
+);
+bind hn_wpath hn_tb_probe #(
+    .WIDTH(1)
+) u_tb_probe_cfg (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(cmd_wpath_cfg_valid),
+    .ready(wpath_cmd_cfg_ready)
+);
+bind hn_wpath hn_tb_probe #(
+    .WIDTH(1)
+) u_tb_probe_reserve (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(dma_wpath_reserve_valid),
+    .ready(wpath_dma_reserve_ready)
+);
+bind hn_wpath hn_tb_probe #(
+    .WIDTH(1)
+) u_tb_probe_mesh (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(wpath_mesh_valid),
+    .ready(mesh_wpath_ready)
+);
+bind hn_wpath hn_tb_probe #(
+    .WIDTH(1)
+) u_tb_probe_done (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(wpath_cmd_done),
+    .ready(1'b1)
+);
+bind hn_mesh hn_tb_probe #(
+    .WIDTH(1)
+) u_tb_probe_cfg (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(cfg_valid),
+    .ready(cfg_ready)
+);
+bind hn_mesh hn_tb_probe #(
+    .WIDTH($bits(west_valid))
+) u_tb_probe_west (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(west_valid),
+    .ready(west_ready)
+);
+bind hn_mesh hn_tb_probe #(
+    .WIDTH($bits(local_valid))
+) u_tb_probe_local (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(local_valid),
+    .ready(local_ready)
+);
+bind hn_cluster hn_tb_probe #(
+    .WIDTH(1)
+) u_tb_probe_cfg (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(cfg_valid),
+    .ready(cfg_ready)
+);
+bind hn_cluster hn_tb_probe #(
+    .WIDTH(2)
+) u_tb_probe_act (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(act_valid),
+    .ready(act_ready)
+);
+bind hn_cluster hn_tb_probe #(
+    .WIDTH(1)
+) u_tb_probe_weight (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(weight_valid),
+    .ready(weight_ready)
+);
+bind hn_cluster hn_tb_probe #(
+    .WIDTH(1)
+) u_tb_probe_post (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(post_valid),
+    .ready(post_ready)
+);
+bind hn_post hn_tb_probe #(
+    .WIDTH(1)
+) u_tb_probe_cfg (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(cmd_post_cfg_valid),
+    .ready(post_cmd_cfg_ready)
+);
+bind hn_post hn_tb_probe #(
+    .WIDTH(1)
+) u_tb_probe_done (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(post_cmd_done),
+    .ready(1'b1)
+);
+bind hn_post hn_tb_probe #(
+    .WIDTH($bits(post_gbuf_write_valid))
+) u_tb_probe_write (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(post_gbuf_write_valid),
+    .ready(gbuf_post_write_ready)
+);
+bind hn_cluster hn_tb_cluster_probe u_tb_cluster_probe (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg_valid   (cfg_valid),
+    .cfg_ready   (cfg_ready),
+    .cfg         (cfg),
+    .act_valid   (act_valid),
+    .act_ready   (act_ready),
+    .act_flit    (act_flit),
+    .weight_valid(weight_valid),
+    .weight_ready(weight_ready),
+    .weight_flit (weight_flit)
+);

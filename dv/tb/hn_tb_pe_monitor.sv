@@ -1,0 +1,36 @@
+// PE take monitor
+
+module hn_tb_pe_monitor
+  import hn_pkg::*;
+  import hn_tb_base_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic act_take,
+    input hn_flit_t act_flit,
+    input logic weight_take,
+    input hn_flit_t weight_flit,
+    input logic [2:0] mac_lanes
+);
+
+  int cluster;
+  int pe;
+
+  // Find the PE from the instance path
+  initial begin
+    string path;
+    path = $sformatf("%m");
+    cluster = hn_tb_name_index(path, "g_cluster[");
+    pe = hn_tb_name_index(path, "g_pe[");
+    if (cluster < 0 || pe < 0) $error("PE monitor cannot place itself: %s", path);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && hn_tb_globals::flits != null) begin
+      if (act_take) hn_tb_globals::flits.take(1'b0, cluster, pe, act_flit);
+      if (weight_take) hn_tb_globals::flits.take(1'b1, cluster, pe, weight_flit);
+      hn_tb_globals::flits.mac_lanes_total += longint'(mac_lanes);
+    end
+  end
+
+endmodule

@@ -1,0 +1,48 @@
+# Top-level tests
+#
+# One simulator build per mesh size; every test runs that binary with +test=<name>.
+# Each run dumps its layers, and dv/scripts/check_accumulators.py recomputes their
+# accumulators with ConvInteger and NumPy before the run counts as passed.
+
+TOP_SEED ?= 1
+TOP_PYTHON ?= python3
+TOP_DIR := $(SIM_DIR)/top
+TOP_FILES := -f $(HN_FILES) -f $(MACRO_MODELS) -f $(HN_SVA_FILES) dv/top/tb.vlt -f dv/top/top.f
+TOP_SOURCES = $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f rtl/*/sva/*.sv rtl/*/models/*.sv) \
+	$(wildcard dv/tb/*.sv dv/model/*.sv dv/top/*.sv dv/top/top.f dv/top/tb.vlt)
+
+TOP_TESTS := model mapping tiny tiny-pair 1x1 random jobs reset faults pointwise-perf
+TOP_TESTS_2X2 := 1x1 random
+
+# Lint owns warnings, so a warning does not stop the simulation build
+$(TOP_DIR)/sim_top $(SIM_DIR)/top2x2/sim_top2x2: VSIM_WARN = -Wno-fatal
+
+$(TOP_DIR)/sim_top: $(TOP_SOURCES)
+	$(call hn_vbuild,top,tb_hn_top,$(TOP_FILES))
+
+$(SIM_DIR)/top2x2/sim_top2x2: $(TOP_SOURCES)
+	$(call hn_vbuild,top2x2,tb_hn_top,-GMESH_DIM=2 $(TOP_FILES))
+
+# Run one test: $(call top_run,BINARY,TEST,LOGDIR)
+# A run passes when it prints a summary without failures and its layers recompute.
+define top_run
+	@rm -rf $(3) && mkdir -p $(3)
+	@echo "$(2): running seed $(TOP_SEED)"
+	@$(1) +verilator+seed+$(TOP_SEED) $(VSIM_RUN_FLAGS) +test=$(subst -,_,$(2)) +dump_dir=$(3) \
+		2>&1 | tee $(3)/run.log
+	@grep -E '^([A-Za-z0-9_.-]+: )?[0-9]+ passed, [0-9]+ failed' $(3)/run.log \
+		| tail -n 1 | grep -Eq ' 0 failed$$' \
+		|| { echo "test-top-$(2): no clean summary, see $(3)/run.log"; exit 1; }
+	@$(TOP_PYTHON) dv/scripts/check_accumulators.py $(3)
+endef
+
+.PHONY: $(addprefix test-top-,$(TOP_TESTS)) $(addprefix test-top-2x2-,$(TOP_TESTS_2X2))
+
+$(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(TOP_DIR)/sim_top
+	$(call top_run,$(TOP_DIR)/sim_top,$*,$(TOP_DIR)/$*)
+
+$(addprefix test-top-2x2-,$(TOP_TESTS_2X2)): test-top-2x2-%: $(SIM_DIR)/top2x2/sim_top2x2
+	$(call top_run,$(SIM_DIR)/top2x2/sim_top2x2,$*,$(SIM_DIR)/top2x2/$*)
+
+# The 2x2 build doubles the simulator build time, so it stays out of make test
+TEST_TARGETS += $(addprefix test-top-,$(TOP_TESTS))

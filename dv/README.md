@@ -1,0 +1,61 @@
+# Top-level verification
+
+The top-level testbench drives `hn_top` through its two bus ports only. An AXI4-Lite driver programs the registers and rings the doorbell, and an AXI4 memory model serves descriptors, tensors, weight streams and records from a sparse byte memory. Expected values come from the reference model in `dv/model/`, which implements the layer semantics and post-processing of the specification and knows nothing of the mapping. The testbench is plain class-based SystemVerilog and builds with Verilator (`--binary`, assertions on).
+
+## Running the tests
+
+Every top-level test is a make target that runs one simulator binary with `+test=<name>`:
+
+| Target | What it does |
+|---|---|
+| `test-top-model` | Hand-worked post-processing values, and random conv, depthwise, strided and padded layers for the recomputation script |
+| `test-top-mapping` | 40 generated mappings through the mapping interpreter, without the design |
+| `test-top-tiny` | One pixel, 8 to 8 channels, through one PE of one cluster |
+| `test-top-tiny-pair` | The same pixel on two clusters, so each weight packet also reaches a cluster where no PE matches it |
+| `test-top-1x1` | A directed 8x8, 64 to 64 channel 1x1 layer with ReLU on all 16 clusters, loaded and stored by DMA, with record, interrupt and MAC_ACTIVE checks |
+| `test-top-random` | Nine jobs of one or two random 1x1 layers (INT8 and INT4, q of 4 or 8, residual, random regions and transfer shapes) under no stress, backpressure, or up to 300 cycles of read latency |
+| `test-top-jobs` | Four jobs queued with fetching off, a refused fifth doorbell, overflow clear, the fifth job rung again, five completion records |
+| `test-top-reset` | Reset during a busy layer, a read and a write raised in the first cycle after reset, then a clean job |
+| `test-top-faults` | A read SLVERR among outstanding reads, a bad magic, an unsupported psum destination and an abort, each followed by a bit-exact job |
+| `test-top-pointwise-perf` | 28x28, 64 to 128 channels with the input resident and three output row tiles ping-ponged; prints the MAC-active figure against the 75% target |
+| `test-top-2x2-1x1`, `test-top-2x2-random` | The same tests on a 2x2-cluster build |
+
+You can run one test with `make test-top-random`, and change its seed with `TOP_SEED=<n>`. Each run writes its log and its layer dumps to `build/sim/top/<test>/`, and `dv/scripts/check_accumulators.py` then recomputes every dumped layer's 32-bit accumulators with onnxruntime's ConvInteger and with NumPy. A test passes only when its summary line reports no failure and every dump agrees. The script needs the Python packages `onnxruntime`, `onnx` and `numpy`, and fails when it cannot import them.
+
+## Checks
+
+After every job the scoreboard compares each output byte in memory with the model, including the zero channels of the last output word, and checks that the padding between output rows still holds its fill pattern. It reads the completion queue and checks each record's kind, code, job number, ring index, descriptor count and timestamp order, then the interrupt line, IRQ_STATUS, STATUS and RING_HEAD.
+
+A monitor bound into every `hn_pe` reports each `act_take` and `weight_take` to a flit scoreboard. From the descriptor, the testbench predicts the exact sequence of activation and weight flits (data and tag, except layer parity) that every PE must take. A take that does not match the head of that PE's queue is a misrouted or duplicated flit, and anything left in a queue after the job is a lost flit. The monitors also add up `mac_lanes`, and the 1x1 test compares the sum with MAC_ACTIVE.
+
+The memory model checks every burst: 16-byte beats, INCR, at most 16 beats per read and 32 per write, no 4 KB crossing, AxCACHE, AxPROT, AxLOCK and AxQOS values, write IDs below 16, no read tag reused while outstanding, at most 32 reads and 16 writes outstanding, WLAST on the last beat only, and no write outside the output areas and the completion queue. A bound checker (`hn_tb_axi_checker`) holds the concurrent assertions on both ports: stable requests until accepted, closed ports during reset, legal response codes and known handshakes.
+
+Before a layer goes to the design, the mapping interpreter (`dv/model/hn_mapping_model_pkg.sv`) runs its descriptor in software. It walks the feeder programs, follows the route tables, evaluates every PE's identifier formulas, takes the matching flits, multiplies with the PE weight layout, accumulates down the chains and places the results with the output formulas. Every output must be produced exactly once and agree with the model.
+
+## The 1x1 mapping
+
+The generator treats a 1x1 layer as a pixel stream. PE rows form one chain over the input channels, PE columns hold different filters, mesh rows take different blocks of pixels and mesh columns take different filter blocks. The placement of cluster (r, c) is lrow = 4r and lcol = c * pe_cols, so a PE at (pr, pc) sees LR = 4r + pr and LC = c * pe_cols + pc.
+
+With q = 8, PE row pr accumulates channel groups pr*G to pr*G + G - 1. With q = 4, two PE rows share each flit: row pr takes byte half pr mod 2 of channel groups (pr/2)*G to (pr/2)*G + G - 1. The formulas are:
+
+| Formula | q = 8 | q = 4 |
+|---|---|---|
+| act_row | (LR & 3) | (LR >> 1) & 1 |
+| act_half | 0 | LR & 1 |
+| act_row_match_shift | log2 G | log2 G |
+| w_row, w_col | LR & 3, LC | LR & 3, LC |
+| out_ch | LC * P | LC * P |
+| out_col | (LR >> 2) * F | (LR >> 2) * F |
+| out_row | 0 | 0 |
+
+F is the pixel block of a mesh row and out_ch_pass_step is (mesh columns) * pe_cols * P, so pass k of PE column LC produces filters LC*P + k*step to LC*P + k*step + P - 1. The output tile index (row * out_width + col) * out_groups + channel / 8 then equals the dense tile index because out_row is 0 and out_col is the linear pixel index.
+
+The west feeder of mesh row r walks l0 over the channel groups, l1 over x, l2 over the rows of its block and l3 over the passes, with stride0 = 1, stride1 = in_groups, stride2 = width * in_groups and stride3 = 0, so every pass replays the same pixels. The tag row is l0 and col_all is set. A layer described as one long row (height 1) splits x instead of rows. Activation routes run east along each used mesh row to local port 0. Weight routes run east along mesh row 0, south down each used column and into local port 0. Weight packets are addressed by (pe row, LC), so one packet reaches the same PE in every mesh row.
+
+Worked through for the directed layer (8x8 pixels, 64 to 64 channels, 4x4 mesh): in_groups = 8, q = 8, 4 chain rows, G = 2, P = 4, 4 PE columns, F = 16 pixels per mesh row and one pass. PE (pr, pc) of cluster (r, c) takes 32 flits (16 pixels x 2 groups), holds 2 x 8 x 4 = 64 weight bytes for filters 16c + 4pc to 16c + 4pc + 3 and channels 16pr to 16pr + 15, and the chain end (pr = 3) emits pixels 16r to 16r + 15.
+
+Constraints kept by the generator: q * G <= 16 activation bytes, G * q * Pp <= 96 weight bytes (Pp is P rounded up to 2, or to 4 with INT4 weights, where bytes are halved), P <= 16, a cluster covers 8 or 16 output channels per pass, the filter slots exceed out_channels by less than 8, and F <= 255 because out_col uses an 8-bit multiplier. Weight payload per PE is always a whole number of words. When the stream would have an odd number of words, one packet is split in two packets with the same tag, because a PE fills its weight half in arrival order either way.
+
+## Mutants
+
+`mutants/draw.sh COUNT` draws lines with `shuf` from `rtl/<unit>/*.sv` (checkers excluded), half of them control lines, picks each fault from a fixed operator list, and appends rows to `mutants/table.tsv`. `mutants/run.sh` applies rows to copies of the tree under `build/mutants/` and runs each row's test target. A build failure never counts as a kill, and a testbench watchdog does. `mutants/ci_units.txt` lists the units whose rows run in CI.
