@@ -489,6 +489,7 @@ package hn_pkg;
   } hn_dma_write_cmd_t;
 
   typedef struct packed {
+    logic [AXI_ADDR_W-1:0] address;
     logic error;
     axi_resp_e resp;
     hn_seq_t seq;

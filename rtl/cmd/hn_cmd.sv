@@ -129,7 +129,6 @@ module hn_cmd
   logic [SLOT_W-1:0] alloc_slot;
   hn_seq_t alloc_seq;
   logic [RING_INDEX_W-1:0] alloc_ring_index;
-  logic [AXI_ADDR_W-1:0] alloc_address;
   logic alloc_last;
   logic fetch_request;
   logic fetch_grant;
@@ -170,7 +169,6 @@ module hn_cmd
       .alloc_slot         (alloc_slot),
       .alloc_seq          (alloc_seq),
       .alloc_ring_index   (alloc_ring_index),
-      .alloc_address      (alloc_address),
       .alloc_last         (alloc_last),
       .read_request       (fetch_request),
       .read_grant         (fetch_grant),
@@ -272,8 +270,6 @@ module hn_cmd
   hn_seq_t signal_seq;
   logic [AXI_ADDR_W-1:0] signal_address;
   logic [31:0] signal_value;
-  logic [SLOTS-1:0][(1<<PURPOSE_W)-1:0][AXI_ADDR_W-1:0] read_addresses;
-  logic [SLOTS-1:0][1:0][AXI_ADDR_W-1:0] write_addresses;
   logic sb_insert_valid;
   logic [SLOT_W-1:0] sb_insert_slot;
   logic [SLOTS-1:0][SB_REGIONS-1:0] sb_release;
@@ -315,7 +311,6 @@ module hn_cmd
       .alloc_slot              (alloc_slot),
       .alloc_seq               (alloc_seq),
       .alloc_ring_index        (alloc_ring_index),
-      .alloc_address           (alloc_address),
       .alloc_last              (alloc_last),
       .head_arrived            (head_arrived),
       .head_flags              (head_flags),
@@ -338,8 +333,6 @@ module hn_cmd
       .dma_cmd_write_done      (dma_cmd_write_done),
       .dma_cmd_sem_valid       (dma_cmd_sem_valid),
       .dma_cmd_sem_value       (dma_cmd_sem_value),
-      .read_addresses          (read_addresses),
-      .write_addresses         (write_addresses),
       .weights_request         (weights_request),
       .weights_grant           (weights_grant),
       .weights_seq             (weights_seq),
@@ -560,8 +553,6 @@ module hn_cmd
       .ram_data_valid     (ram_data_valid),
       .ram_data_for_issue (ram_data_for_issue),
       .ram_data           (ram_data),
-      .read_addresses     (read_addresses),
-      .write_addresses    (write_addresses),
       .cmd_dma_read_valid (cmd_dma_read_valid),
       .dma_cmd_read_ready (dma_cmd_read_ready),
       .cmd_dma_read_cmd   (cmd_dma_read_cmd),

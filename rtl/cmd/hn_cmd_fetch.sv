@@ -26,7 +26,6 @@ module hn_cmd_fetch
     output logic    [      SLOT_W-1:0] alloc_slot,
     output hn_seq_t                    alloc_seq,
     output logic    [RING_INDEX_W-1:0] alloc_ring_index,
-    output logic    [  AXI_ADDR_W-1:0] alloc_address,
     output logic                       alloc_last,
 
     // Descriptor read request to the issue unit
@@ -82,7 +81,6 @@ module hn_cmd_fetch
   assign alloc_slot = next_slot;
   assign alloc_seq = read_seq;
   assign alloc_ring_index = ring_head;
-  assign alloc_address = read_address;
   assign alloc_last = (ring_head + 1'b1) == job_end;
 
   always_ff @(posedge clk or negedge rst_n) begin

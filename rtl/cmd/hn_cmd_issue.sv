@@ -60,8 +60,6 @@ module hn_cmd_issue
     input  logic [     AXI_DATA_W-1:0] ram_data,
 
     // Addresses of issued commands, for fault records
-    output logic [SLOTS-1:0][(1<<PURPOSE_W)-1:0][AXI_ADDR_W-1:0] read_addresses,
-    output logic [SLOTS-1:0][               1:0][AXI_ADDR_W-1:0] write_addresses,
 
     // DMA
     output logic              cmd_dma_read_valid,
@@ -272,49 +270,8 @@ module hn_cmd_issue
   end
 
   assign cmd_dma_write_valid = write_valid_q;
-  assign cmd_dma_write_cmd   = write_cmd_q;
+  assign cmd_dma_write_cmd = write_cmd_q;
 
-  // Remember command addresses per slot and purpose
-  logic [SLOTS-1:0][(1<<PURPOSE_W)-1:0][AXI_ADDR_W-1:0] read_addresses_q;
-  logic [SLOTS-1:0][1:0][AXI_ADDR_W-1:0] write_addresses_q;
-  // The job number is not needed to pick the slot
-  /* verilator lint_off UNUSEDSIGNAL */
-  hn_seq_t read_seq;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [AXI_ADDR_W-1:0] read_address;
-  logic read_granted;
-
-  assign read_granted = fetch_grant | weights_grant | sem_read_grant | load_grant;
-
-  always_comb begin
-    read_seq = fetch_seq;
-    read_address = fetch_address;
-    if (weights_grant) begin
-      read_seq = weights_seq;
-      read_address = weights_address;
-    end else if (sem_read_grant) begin
-      read_seq = sem_read_seq;
-      read_address = sem_read_address;
-    end else if (load_grant) begin
-      read_seq = build_seq_q;
-      read_address = build_xfer.address[AXI_ADDR_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_granted) begin
-      read_addresses_q[read_seq.desc[PURPOSE_W+:SLOT_W]][read_seq.desc[PURPOSE_W-1:0]] <= read_address;
-    end
-    if (store_grant) begin
-      write_addresses_q[build_seq_q.desc[PURPOSE_W+:SLOT_W]][0] <=
-          build_xfer.address[AXI_ADDR_W-1:0];
-    end else if (signal_grant) begin
-      write_addresses_q[signal_seq.desc[PURPOSE_W+:SLOT_W]][1] <= signal_address;
-    end
-  end
-
-  assign read_addresses = read_addresses_q;
-  assign write_addresses = write_addresses_q;
   assign busy = read_valid_q || write_valid_q || (build_state_q != BUILD_IDLE);
 
 endmodule

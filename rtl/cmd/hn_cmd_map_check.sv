@@ -52,33 +52,84 @@ module hn_cmd_map_check
     CHECK_WALK
   } check_state_e;
 
+  localparam int PassW = $clog2(BlockChannels);
+
   check_state_e state_q;
   logic [ClusterW-1:0] cluster_q;
+  logic [PassW-1:0] pass_q;
+  logic [PassW-1:0] pass_last_q;
+  logic [ValueW-1:0] shift_q;
+  logic walk_used;
+  logic cluster_done;
   logic walk_last;
 
-  assign walk_last = (cluster_q == ClusterW'(Clusters - 1));
+  // Count the passes to check: the pass shift repeats modulo the block size, and a later pass
+  // with the same residue has a larger shift, so only the first period of passes can fail
+  logic [PassW:0] period;
+  logic [PassW:0] pass_count;
+  logic [3:0] step_residue;
 
-  // Walk the clusters one a cycle
+  assign step_residue = mapping.out_ch_pass_step[3:0];
+
+  always_comb begin
+    if (step_residue == '0) begin
+      period = (PassW + 1)'(1);
+    end else if (step_residue[0]) begin
+      period = (PassW + 1)'(16);
+    end else if (step_residue[1]) begin
+      period = (PassW + 1)'(8);
+    end else if (step_residue[2]) begin
+      period = (PassW + 1)'(4);
+    end else begin
+      period = (PassW + 1)'(2);
+    end
+    if (mapping.passes == '0) begin
+      pass_count = (PassW + 1)'(1);
+    end else if (mapping.passes < 16'(period)) begin
+      pass_count = (PassW + 1)'(mapping.passes);
+    end else begin
+      pass_count = period;
+    end
+  end
+
+  assign cluster_done = !walk_used || (pass_q == pass_last_q);
+  assign walk_last = (cluster_q == ClusterW'(Clusters - 1)) && cluster_done;
+
+  // Walk the clusters one pass a cycle; an unused cluster takes one cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q   <= CHECK_IDLE;
-      cluster_q <= '0;
+      state_q     <= CHECK_IDLE;
+      cluster_q   <= '0;
+      pass_q      <= '0;
+      pass_last_q <= '0;
+      shift_q     <= '0;
     end else if (clear) begin
-      state_q   <= CHECK_IDLE;
-      cluster_q <= '0;
+      state_q     <= CHECK_IDLE;
+      cluster_q   <= '0;
+      pass_q      <= '0;
+      pass_last_q <= '0;
+      shift_q     <= '0;
     end else begin
       case (state_q)
         CHECK_IDLE: begin
           if (start) begin
-            state_q   <= CHECK_WALK;
-            cluster_q <= '0;
+            state_q     <= CHECK_WALK;
+            cluster_q   <= '0;
+            pass_q      <= '0;
+            pass_last_q <= PassW'(pass_count - 1'b1);
+            shift_q     <= '0;
           end
         end
         CHECK_WALK: begin
           if (walk_last) begin
             state_q <= CHECK_IDLE;
-          end else begin
+          end else if (cluster_done) begin
             cluster_q <= cluster_q + 1'b1;
+            pass_q    <= '0;
+            shift_q   <= '0;
+          end else begin
+            pass_q  <= pass_q + 1'b1;
+            shift_q <= shift_q + mapping.out_ch_pass_step;
           end
         end
         default: state_q <= CHECK_IDLE;
@@ -133,10 +184,13 @@ module hn_cmd_map_check
     end
   end
 
-  // Walk stage: pick the cluster
+  // Walk stage: pick the cluster and the pass
   logic [7:0] lrow_q;
   logic [7:0] lcol_q;
   logic cluster_used_q;
+  logic [ValueW-1:0] walk_shift_q;
+  logic [ValueW-1:0] terms_shift_q;
+  logic [ValueW-1:0] channel_offset_q;
   logic [$clog2(MAX_CLUSTERS)-1:0] cluster_index;
 
   localparam int DimW = (MESH_DIM > 1) ? $clog2(MESH_DIM) : 1;
@@ -147,12 +201,15 @@ module hn_cmd_map_check
       MAX_MESH_DIM
   )) | 32'(cluster_q & ClusterW'(MESH_DIM - 1)));
 
+  assign walk_used = mapping.cluster_enable[cluster_index] &&
+      (placements[cluster_index].dest == PSUM_DEST_POST);
+
   always_ff @(posedge clk) begin
     if (state_q == CHECK_WALK) begin
       lrow_q <= placements[cluster_index].lrow;
       lcol_q <= placements[cluster_index].lcol;
-      cluster_used_q <= mapping.cluster_enable[cluster_index] &&
-          (placements[cluster_index].dest == PSUM_DEST_POST);
+      cluster_used_q <= walk_used;
+      walk_shift_q <= shift_q;
     end
   end
 
@@ -173,6 +230,7 @@ module hn_cmd_map_check
               formulas[formula].col_mask;
         end
       end
+      terms_shift_q <= walk_shift_q;
       for (int pe = 0; pe < Pes; pe++) begin
         active_terms_q[pe] <= cluster_used_q && mapping.pe_row_enable[pe/PE_DIM] &&
             mapping.pe_col_enable[pe%PE_DIM] && mapping.chain_end_rows[pe/PE_DIM];
@@ -196,6 +254,7 @@ module hn_cmd_map_check
         end
       end
       active_products_q <= active_terms_q;
+      channel_offset_q  <= formulas[FormulaChannel].offset + terms_shift_q;
     end
   end
 
@@ -216,7 +275,7 @@ module hn_cmd_map_check
         channel_q[pe] <= formula_sum(
             row_product_q[FormulaChannel][pe/PE_DIM],
             col_product_q[FormulaChannel][pe%PE_DIM],
-            formulas[FormulaChannel].offset
+            channel_offset_q
         );
         row_q[pe] <= formula_sum(
             row_product_q[FormulaRow][pe/PE_DIM],
@@ -351,23 +410,16 @@ module hn_cmd_map_check
     end
   end
 
-  // Gather the verdicts of every cluster
-  logic multi_pass;
+  // Gather the verdicts of every cluster and pass
   logic done_q;
-
-  assign multi_pass = (mapping.passes > 16'd1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fail_channel_block <= 1'b0;
       fail_output_group  <= 1'b0;
     end else if (start) begin
-      fail_channel_block <= multi_pass && (mapping.out_ch_pass_step[$clog2(
-          BlockChannels
-      )-1:0] != '0);
-      fail_output_group <= multi_pass && (mapping.out_ch_pass_step[$clog2(
-          GroupChannels
-      )-1:0] != '0);
+      fail_channel_block <= 1'b0;
+      fail_output_group  <= 1'b0;
     end else if (valid_q[StageVerdict]) begin
       fail_channel_block <= fail_channel_block | block_bad_q;
       fail_output_group  <= fail_output_group | group_bad_q;

@@ -16,7 +16,6 @@ module hn_cmd_slots
     input logic    [      SLOT_W-1:0] alloc_slot,
     input hn_seq_t                    alloc_seq,
     input logic    [RING_INDEX_W-1:0] alloc_ring_index,
-    input logic    [  AXI_ADDR_W-1:0] alloc_address,
     input logic                       alloc_last,
 
     // Verdict
@@ -64,12 +63,10 @@ module hn_cmd_slots
     input hn_fault_field_e verdict_field,
     input logic read_error,
     input axi_resp_e read_resp,
-    input logic [PURPOSE_W-1:0] read_purpose,
-    input logic [SLOTS-1:0][(1<<PURPOSE_W)-1:0][AXI_ADDR_W-1:0] read_addresses,
+    input logic [AXI_ADDR_W-1:0] read_address,
     input logic write_error,
     input axi_resp_e write_resp,
-    input logic write_select,
-    input logic [SLOTS-1:0][1:0][AXI_ADDR_W-1:0] write_addresses,
+    input logic [AXI_ADDR_W-1:0] write_address,
 
     // Slot state
     output hn_cmd_slot_state_e [SLOTS-1:0]                   state_q,
@@ -103,7 +100,6 @@ module hn_cmd_slots
   localparam int LoadW = $clog2(LOADS);
 
   logic [SLOTS-1:0] desc_done_q;
-  logic [SLOTS-1:0][AXI_ADDR_W-1:0] desc_address_q;
   logic [SLOTS-1:0][MAX_CLUSTERS-1:0] cluster_enable_q;
 
   function automatic hn_fault_code_e read_code(axi_resp_e resp);
@@ -134,34 +130,16 @@ module hn_cmd_slots
         fault_set[slot] = 1'b1;
         fault_new[slot] = '{
             code: write_code(write_resp),
-            detail: write_addresses[slot][write_select][31:0],
-            detail_hi: 32'(write_addresses[slot][write_select][AXI_ADDR_W-1:32])
+            detail: write_address[31:0],
+            detail_hi: 32'(write_address[AXI_ADDR_W-1:32])
         };
       end
       if (read_error && (read_slot == SLOT_W'(slot))) begin
         fault_set[slot] = 1'b1;
         fault_new[slot] = '{
             code: read_code(read_resp),
-            detail:
-            (
-            state_q[slot] == SLOT_FETCH
-            ) && (
-            read_purpose == READ_MAIN
-            ) ?
-            desc_address_q[slot][31:0]
-            :
-            read_addresses[slot][read_purpose][31:0],
-            detail_hi:
-            32'(
-            (
-            state_q[slot] == SLOT_FETCH
-            ) && (
-            read_purpose == READ_MAIN
-            ) ?
-            desc_address_q[slot][AXI_ADDR_W-1:32]
-            :
-            read_addresses[slot][read_purpose][AXI_ADDR_W-1:32]
-            )
+            detail: read_address[31:0],
+            detail_hi: 32'(read_address[AXI_ADDR_W-1:32])
         };
       end
     end
@@ -251,7 +229,6 @@ module hn_cmd_slots
       if (allocate) begin
         seq_q[slot] <= alloc_seq;
         ring_index_q[slot] <= alloc_ring_index;
-        desc_address_q[slot] <= alloc_address;
         last_q[slot] <= alloc_last;
       end
     end

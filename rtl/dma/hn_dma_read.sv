@@ -78,6 +78,7 @@ module hn_dma_read
   logic              [       Slots-1:0][DMA_PENDING_W-1:0] slot_pending_q;
   logic              [       Slots-1:0]                    slot_error_q;
   axi_resp_e         [       Slots-1:0]                    slot_resp_q;
+  logic              [       Slots-1:0][   AXI_ADDR_W-1:0] slot_address_q;
 
   logic                                                    active_q;
   logic              [       Slots-1:0]                    slot_free;
@@ -104,6 +105,7 @@ module hn_dma_read
   logic                                                    error_valid;
   logic              [       SlotW-1:0]                    error_slot;
   axi_resp_e                                               error_resp;
+  logic              [  AXI_ADDR_W-1:0]                    error_address;
 
   // Walker and splitter
   logic                                                    walk_job_ready;
@@ -129,6 +131,7 @@ module hn_dma_read
   // Tags
   logic              [        Tags-1:0]                    tag_busy_q;
   hn_dma_read_tag_t  [        Tags-1:0]                    tag_entry_q;
+  logic              [        Tags-1:0][   AXI_ADDR_W-1:4] tag_address_q;
   logic              [        Tags-1:0][              3:0] tag_beat_q;
   logic              [        Tags-1:0]                    tag_free_onehot;
   logic              [        TagW-1:0]                    tag_alloc;
@@ -284,8 +287,10 @@ module hn_dma_read
         slot_seq_q[slot]    <= command_q.seq;
         slot_region_q[slot] <= command_q.xfer.region;
         slot_resp_q[slot]   <= AXI_RESP_OKAY;
+        slot_address_q[slot] <= '0;
       end else if (error_valid && error_slot == SlotW'(slot) && !slot_error_q[slot]) begin
         slot_resp_q[slot] <= error_resp;
+        slot_address_q[slot] <= error_address;
       end
     end
   end
@@ -305,8 +310,9 @@ module hn_dma_read
   always_ff @(posedge clk) begin
     if (close_valid) begin
       dma_cmd_read_done.error <= slot_error_q[slot_close];
-      dma_cmd_read_done.resp  <= slot_resp_q[slot_close];
-      dma_cmd_read_done.seq   <= slot_seq_q[slot_close];
+      dma_cmd_read_done.resp <= slot_resp_q[slot_close];
+      dma_cmd_read_done.seq <= slot_seq_q[slot_close];
+      dma_cmd_read_done.address <= slot_address_q[slot_close];
     end
   end
 
@@ -488,7 +494,8 @@ module hn_dma_read
   for (genvar tag = 0; tag < Tags; tag++) begin : g_tag
     always_ff @(posedge clk) begin
       if (burst_issue && tag_alloc == TagW'(tag)) begin
-        tag_entry_q[tag] <= tag_new;
+        tag_entry_q[tag]   <= tag_new;
+        tag_address_q[tag] <= item.address[AXI_ADDR_W-1:4];
       end
     end
 
@@ -579,6 +586,7 @@ module hn_dma_read
   assign error_valid = r_take & r_error;
   assign error_slot = r_entry.slot;
   assign error_resp = r_resp_q;
+  assign error_address = {tag_address_q[r_tag_q], 4'b0000};
 
   // Register the direct outputs
   always_ff @(posedge clk or negedge rst_n) begin

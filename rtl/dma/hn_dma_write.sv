@@ -51,72 +51,74 @@ module hn_dma_write
   localparam int AwW = AXI_ID_W + AXI_ADDR_W + 8;
 
   // Command slots
-  logic               [Slots-1:0]               slot_busy_q;
-  hn_dma_write_kind_e [Slots-1:0]               slot_kind_q;
-  hn_seq_t            [Slots-1:0]               slot_seq_q;
-  hn_region_t         [Slots-1:0]               slot_region_q;
-  logic               [Slots-1:0][       255:0] slot_payload_q;
-  logic               [Slots-1:0]               slot_cancelled_q;
-  logic               [Slots-1:0]               slot_issued_q;
-  logic               [Slots-1:0][PendingW-1:0] slot_pending_q;
-  logic               [Slots-1:0]               slot_error_q;
-  axi_resp_e          [Slots-1:0]               slot_resp_q;
+  logic               [Slots-1:0]                 slot_busy_q;
+  hn_dma_write_kind_e [Slots-1:0]                 slot_kind_q;
+  hn_seq_t            [Slots-1:0]                 slot_seq_q;
+  hn_region_t         [Slots-1:0]                 slot_region_q;
+  logic               [Slots-1:0][         255:0] slot_payload_q;
+  logic               [Slots-1:0]                 slot_cancelled_q;
+  logic               [Slots-1:0]                 slot_issued_q;
+  logic               [Slots-1:0][  PendingW-1:0] slot_pending_q;
+  logic               [Slots-1:0]                 slot_error_q;
+  axi_resp_e          [Slots-1:0]                 slot_resp_q;
+  logic               [Slots-1:0][AXI_ADDR_W-1:0] slot_address_q;
 
-  logic                                         active_q;
-  logic               [Slots-1:0]               slot_free;
-  logic               [Slots-1:0]               slot_alloc_onehot;
-  logic               [SlotW-1:0]               slot_alloc;
-  logic                                         cmd_take;
-  logic                                         command_valid_q;
-  logic                                         command_cancelled_q;
-  logic                                         command_drop;
+  logic                                           active_q;
+  logic               [Slots-1:0]                 slot_free;
+  logic               [Slots-1:0]                 slot_alloc_onehot;
+  logic               [SlotW-1:0]                 slot_alloc;
+  logic                                           cmd_take;
+  logic                                           command_valid_q;
+  logic                                           command_cancelled_q;
+  logic                                           command_drop;
   // The payload size follows from the kind
   /* verilator lint_off UNUSEDSIGNAL */
-  hn_dma_write_cmd_t                            command_q;
+  hn_dma_write_cmd_t                              command_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic               [Slots-1:0]               slot_closing;
-  logic               [Slots-1:0]               slot_close_onehot;
-  logic               [SlotW-1:0]               slot_close;
-  logic                                         close_valid;
+  logic               [Slots-1:0]                 slot_closing;
+  logic               [Slots-1:0]                 slot_close_onehot;
+  logic               [SlotW-1:0]                 slot_close;
+  logic                                           close_valid;
 
   // Walker and splitter
-  logic                                         walk_job_ready;
-  hn_dma_walk_job_t                             walk_job;
-  logic               [SlotW-1:0]               walk_slot;
-  logic                                         run_valid;
-  logic                                         run_ready;
-  logic               [SlotW-1:0]               run_slot;
-  hn_dma_run_t                                  run;
-  logic                                         split_run_valid;
-  logic                                         split_run_ready;
-  logic               [ RunW-1:0]               split_run_data;
-  logic               [SlotW-1:0]               split_slot;
-  logic                                         item_valid;
-  logic                                         item_ready;
-  logic               [SlotW-1:0]               item_slot;
+  logic                                           walk_job_ready;
+  hn_dma_walk_job_t                               walk_job;
+  logic               [SlotW-1:0]                 walk_slot;
+  logic                                           run_valid;
+  logic                                           run_ready;
+  logic               [SlotW-1:0]                 run_slot;
+  hn_dma_run_t                                    run;
+  logic                                           split_run_valid;
+  logic                                           split_run_ready;
+  logic               [ RunW-1:0]                 split_run_data;
+  logic               [SlotW-1:0]                 split_slot;
+  logic                                           item_valid;
+  logic                                           item_ready;
+  logic               [SlotW-1:0]                 item_slot;
   // Stores have no padding, and the splitter reports the last item itself
   /* verilator lint_off UNUSEDSIGNAL */
-  hn_dma_item_t                                 item;
+  hn_dma_item_t                                   item;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         issued_valid;
-  logic               [SlotW-1:0]               issued_slot;
+  logic                                           issued_valid;
+  logic               [SlotW-1:0]                 issued_slot;
 
   // Tags and channels
-  logic               [ Tags-1:0]               tag_busy_q;
-  logic               [ Tags-1:0][   SlotW-1:0] tag_slot_q;
-  logic               [ Tags-1:0]               tag_free_onehot;
-  logic               [ TagW-1:0]               tag_alloc;
-  logic                                         tag_available;
-  logic                                         aw_in_ready;
-  logic               [  AwW-1:0]               aw_in_data;
-  logic               [  AwW-1:0]               aw_out_data;
-  logic                                         burst_issue;
+  logic               [ Tags-1:0]                 tag_busy_q;
+  logic               [ Tags-1:0][     SlotW-1:0] tag_slot_q;
+  logic               [ Tags-1:0][AXI_ADDR_W-1:4] tag_address_q;
+  logic               [ Tags-1:0]                 tag_free_onehot;
+  logic               [ TagW-1:0]                 tag_alloc;
+  logic                                           tag_available;
+  logic                                           aw_in_ready;
+  logic               [  AwW-1:0]                 aw_in_data;
+  logic               [  AwW-1:0]                 aw_out_data;
+  logic                                           burst_issue;
 
-  logic                                         b_valid_q;
-  logic               [ TagW-1:0]               b_tag_q;
-  axi_resp_e                                    b_resp_q;
-  logic               [SlotW-1:0]               b_slot;
-  logic                                         b_error;
+  logic                                           b_valid_q;
+  logic               [ TagW-1:0]                 b_tag_q;
+  axi_resp_e                                      b_resp_q;
+  logic               [SlotW-1:0]                 b_slot;
+  logic                                           b_error;
 
   // Take a command when a slot is free and the walker is idle
   assign slot_free = ~slot_busy_q;
@@ -239,8 +241,10 @@ module hn_dma_write
         slot_region_q[slot]  <= command_q.xfer.region;
         slot_payload_q[slot] <= command_q.payload;
         slot_resp_q[slot]    <= AXI_RESP_OKAY;
+        slot_address_q[slot] <= '0;
       end else if (b_error && b_slot == SlotW'(slot) && !slot_error_q[slot]) begin
-        slot_resp_q[slot] <= b_resp_q;
+        slot_resp_q[slot]    <= b_resp_q;
+        slot_address_q[slot] <= {tag_address_q[b_tag_q], 4'b0000};
       end
     end
   end
@@ -262,8 +266,9 @@ module hn_dma_write
   always_ff @(posedge clk) begin
     if (close_valid) begin
       dma_cmd_write_done.error <= slot_error_q[slot_close];
-      dma_cmd_write_done.resp  <= slot_resp_q[slot_close];
-      dma_cmd_write_done.seq   <= slot_seq_q[slot_close];
+      dma_cmd_write_done.resp <= slot_resp_q[slot_close];
+      dma_cmd_write_done.seq <= slot_seq_q[slot_close];
+      dma_cmd_write_done.address <= slot_address_q[slot_close];
     end
   end
 
@@ -381,7 +386,8 @@ module hn_dma_write
   for (genvar tag = 0; tag < Tags; tag++) begin : g_tag
     always_ff @(posedge clk) begin
       if (burst_issue && tag_alloc == TagW'(tag)) begin
-        tag_slot_q[tag] <= item_slot;
+        tag_slot_q[tag]    <= item_slot;
+        tag_address_q[tag] <= item.address[AXI_ADDR_W-1:4];
       end
     end
   end

@@ -234,6 +234,42 @@ module tb_hn_cmd_flow;
     return bits;
   endfunction
 
+  // Multi-pass layer whose pass steps are not multiples of the block size
+  // wide = 0: two PE columns of four filters, 14 channels, step 8 (legal)
+  // wide = 1: one PE column of eight filters at channel 8, step 24 (legal)
+  // wide = 2: eight filters, step 4 (pass 1 splits an output group)
+  // wide = 3: eight filters, step 12 (pass 1 crosses a channel block)
+  function automatic desc_bits_t multi_pass_desc(int wide);
+    desc_bits_t  bits;
+    hn_layer_t   layer;
+    hn_mapping_t mapping;
+    bits = compute_desc(0, 1, 64'h2_0000);
+    layer = bits[DESC_OFF_LAYER*8+:$bits(hn_layer_t)];
+    mapping = bits[DESC_OFF_MAPPING*8+:$bits(hn_mapping_t)];
+    layer.out_channels = 16'd16;
+    mapping.passes = 16'd2;
+    case (wide)
+      0: begin
+        layer.out_channels = 16'd14;
+        mapping.filters = 8'd4;
+        mapping.pe_col_enable = 8'h3;
+        mapping.out_ch.col_mask = 8'hff;
+        mapping.out_ch.col_mult = 8'd4;
+        mapping.out_ch_pass_step = 16'd8;
+      end
+      1: begin
+        mapping.passes = 16'd3;
+        mapping.out_ch.offset = 16'd8;
+        mapping.out_ch_pass_step = 16'd24;
+      end
+      2: mapping.out_ch_pass_step = 16'd4;
+      default: mapping.out_ch_pass_step = 16'd12;
+    endcase
+    bits[DESC_OFF_LAYER*8+:$bits(hn_layer_t)] = layer;
+    bits[DESC_OFF_MAPPING*8+:$bits(hn_mapping_t)] = mapping;
+    return bits;
+  endfunction
+
   function automatic desc_bits_t store_desc(bit record);
     desc_bits_t bits;
     hn_desc_flags_t flags;
@@ -343,12 +379,16 @@ module tb_hn_cmd_flow;
           read_done.error <= (longint'(entry.read.xfer.address) == error_address);
           read_done.resp <= (longint'(entry.read.xfer.address) == error_address) ?
               AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          // Report the second burst of the command as the failing one
+          read_done.address <= (longint'(entry.read.xfer.address) == error_address) ?
+              AXI_ADDR_W'(error_address + 'h100) : '0;
         end
       end else begin
         write_done_valid <= 1'b1;
-        write_done.seq   <= entry.write.seq;
+        write_done.seq <= entry.write.seq;
         write_done.error <= 1'b0;
-        write_done.resp  <= AXI_RESP_OKAY;
+        write_done.resp <= AXI_RESP_OKAY;
+        write_done.address <= '0;
         if (entry.write.kind == DMA_WRITE_RECORD) begin
           records.push_back(entry.write.payload);
         end
@@ -515,7 +555,7 @@ module tb_hn_cmd_flow;
     error_address = 64'h2_3000;
     ring(7);
     wait_idle();
-    expect_record(3, RECORD_FAULT, FAULT_READ_SLVERR, 2, 6, 32'h2_3000, 1);
+    expect_record(3, RECORD_FAULT, FAULT_READ_SLVERR, 2, 6, 32'h2_3100, 1);
 
     $display("tb_hn_cmd_flow: recovery");
     ring(8);
@@ -564,6 +604,25 @@ module tb_hn_cmd_flow;
       expect_record(number, RECORD_COMPLETION, FAULT_NONE, number - 1, number + 3, 0, 1);
     end
     check(status.ring_head == 16'd14, $sformatf("ring head %0d", status.ring_head));
+
+    $display("tb_hn_cmd_flow: multi-pass channel steps");
+    put_desc(14, multi_pass_desc(0));
+    put_desc(15, multi_pass_desc(1));
+    ring(15);
+    wait_idle();
+    ring(16);
+    wait_idle();
+    put_desc(0, multi_pass_desc(2));
+    put_desc(1, multi_pass_desc(3));
+    ring(17);
+    wait_idle();
+    ring(18);
+    wait_idle();
+    check(records.size() == 15, $sformatf("%0d records", records.size()));
+    expect_record(11, RECORD_COMPLETION, FAULT_NONE, 10, 14, 0, 1);
+    expect_record(12, RECORD_COMPLETION, FAULT_NONE, 11, 15, 0, 1);
+    expect_record(13, RECORD_FAULT, FAULT_ILLEGAL_DESC, 12, 16, int'(FIELD_OUTPUT_GROUP), 0);
+    expect_record(14, RECORD_FAULT, FAULT_ILLEGAL_DESC, 13, 17, int'(FIELD_CHANNEL_BLOCK), 0);
 
     $display("tb_hn_cmd_flow: %0d passed, %0d failed", passed, failed);
     $display("%0d passed, %0d failed", passed, failed);

@@ -784,6 +784,24 @@ module tb_hn_dma;
     end
   end
 
+  // Check that a failed command names a burst start inside the failing area
+  function automatic void check_error_address(logic [AXI_ADDR_W-1:0] address, bit is_write,
+                                              hn_seq_t seq);
+    longint unsigned base;
+    longint unsigned size;
+    base = is_write ? u_mem.write_error_base : u_mem.read_error_base;
+    size = is_write ? u_mem.write_error_size : u_mem.read_error_size;
+    check(address[3:0] == 4'd0 && longint'(address) >= base && longint'(address) < base + size,
+          $sformatf(
+          "sequence %0d.%0d: error address %h outside %h..%h",
+          seq.job,
+          seq.desc,
+          address,
+          base,
+          base + size - 1
+          ));
+  endfunction
+
   // Check a finished command against the transfer semantics
   function automatic void complete(hn_dma_rsp_t response, bit is_write);
     int key = seq_key(response.seq);
@@ -814,6 +832,7 @@ module tb_hn_dma;
         recs[index].expect_error
         ));
     if (recs[index].expect_error) begin
+      check_error_address(response.address, is_write, response.seq);
       resync(index);
       return;
     end
