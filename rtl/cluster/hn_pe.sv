@@ -650,6 +650,15 @@ module hn_pe
   logic [1:0][PE_PSUM_W-1:0] drain_own;
   logic [1:0] bank_claim;
   logic [1:0] bank_release;
+  logic pair_valid_q;
+  logic [1:0][PE_PSUM_W-1:0] pair_own_q;
+  logic pair_parity_q;
+  logic pair_end_q;
+  logic [1:0] pair_lanes_q;
+  logic pair_chain_start_q;
+  logic pair_chain_end_q;
+  logic pair_free;
+  logic out_fire;
   logic out_valid_q;
   hn_pe_psum_t out_q;
   logic out_chain_end_q;
@@ -668,8 +677,10 @@ module hn_pe
   assign drain_head = drain_q[drain_head_q];
   assign drain_ok = (drain_count_q != '0) & (accum_done_q != '0);
   assign out_free = ~out_valid_q | psum_out_ready;
-  assign drain_fire = drain_ok & out_free & (drain_head.chain_start | psum_in_valid);
-  assign psum_in_ready = drain_ok & out_free & ~drain_head.chain_start;
+  assign out_fire = pair_valid_q & out_free & (pair_chain_start_q | psum_in_valid);
+  assign psum_in_ready = pair_valid_q & out_free & ~pair_chain_start_q;
+  assign pair_free = ~pair_valid_q | out_fire;
+  assign drain_fire = drain_ok & pair_free;
   assign drain_last_pair = (drain_pair_q == drain_head.pairs - 1'b1);
   assign drain_pop = drain_fire & drain_last_pair;
   // Place the pair in its bank with an OR, since a double-buffered bank holds at most four pairs
@@ -754,6 +765,29 @@ module hn_pe
     end
   end
 
+  // Read the pair one stage ahead of the add, so the psum select and the column add sit in separate
+  // cycles. The entries are cleared as the pair is read, so the next pixel may reuse the bank.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_valid_q <= 1'b0;
+    end else if (flush) begin
+      pair_valid_q <= 1'b0;
+    end else if (pair_free) begin
+      pair_valid_q <= drain_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drain_fire) begin
+      pair_own_q         <= drain_own;
+      pair_parity_q      <= drain_head.parity;
+      pair_end_q         <= drain_head.last & drain_last_pair;
+      pair_lanes_q       <= {~(drain_last_pair & drain_head.odd), 1'b1};
+      pair_chain_start_q <= drain_head.chain_start;
+      pair_chain_end_q   <= drain_head.chain_end;
+    end
+  end
+
   // Add the pair from above and register the output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -761,19 +795,19 @@ module hn_pe
     end else if (flush) begin
       out_valid_q <= 1'b0;
     end else if (out_free) begin
-      out_valid_q <= drain_fire;
+      out_valid_q <= out_fire;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (drain_fire) begin
-      out_q.layer_parity <= drain_head.parity;
-      out_q.end_marker   <= drain_head.last & drain_last_pair;
-      out_q.lane_valid   <= {~(drain_last_pair & drain_head.odd), 1'b1};
+    if (out_fire) begin
+      out_q.layer_parity <= pair_parity_q;
+      out_q.end_marker   <= pair_end_q;
+      out_q.lane_valid   <= pair_lanes_q;
       for (int lane = 0; lane < 2; lane++) begin
-        out_q.value[lane] <= drain_own[lane] + (drain_head.chain_start ? '0 : psum_in.value[lane]);
+        out_q.value[lane] <= pair_own_q[lane] + (pair_chain_start_q ? '0 : psum_in.value[lane]);
       end
-      out_chain_end_q <= drain_head.chain_end;
+      out_chain_end_q <= pair_chain_end_q;
     end
   end
 

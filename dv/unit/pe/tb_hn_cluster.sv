@@ -27,6 +27,8 @@ module tb_hn_cluster;
   } expect_t;
 
   logic clk;
+  logic clk_on;
+  logic cluster_clk;
   logic rst_n;
   logic flush;
   logic cfg_valid;
@@ -50,8 +52,11 @@ module tb_hn_cluster;
   logic [MAC_COUNT_W-1:0] mac_lanes;
   logic busy;
 
+  // Gate the cluster clock as the power manager does, changing the enable while clk is low
+  assign cluster_clk = clk & clk_on;
+
   hn_cluster u_cluster (
-      .clk            (clk),
+      .clk            (cluster_clk),
       .rst_n          (rst_n),
       .cfg_valid      (cfg_valid),
       .cfg_ready      (cfg_ready),
@@ -100,6 +105,7 @@ module tb_hn_cluster;
 
   initial begin
     clk = 1'b0;
+    clk_on = 1'b1;
     forever #1 clk = ~clk;
   end
 
@@ -372,6 +378,70 @@ module tb_hn_cluster;
     end
   end
 
+  // Offer one flit on every port until all three wait at the switch heads
+  task automatic park_flits(input bit parity, output bit parked);
+    hn_flit_t flit;
+    flit = '0;
+    flit.tag.layer_parity = parity;
+    flit.tag.row_all = 1'b1;
+    flit.tag.col_all = 1'b1;
+    @(negedge clk);
+    act_valid = 2'b11;
+    act_flit = {flit, flit};
+    weight_valid = 1'b1;
+    weight_flit = flit;
+    repeat (8) @(negedge clk);
+    act_valid = 2'b00;
+    weight_valid = 1'b0;
+    repeat (4) @(negedge clk);
+    parked = (u_cluster.u_switch.head_valid == 3'b111);
+  endtask
+
+  // Check the cluster is back in its reset state with nothing parked
+  task automatic check_clear(input string step);
+    repeat (4) @(negedge clk);
+    if (u_cluster.u_switch.head_valid != '0 || busy || post_valid || !cfg_ready) begin
+      $display("ERROR: %s: heads %b busy %b post %b cfg_ready %b", step,
+               u_cluster.u_switch.head_valid, busy, post_valid, cfg_ready);
+      failed++;
+    end else begin
+      $display("%s: pass, switch empty and cluster idle", step);
+      passed++;
+    end
+  endtask
+
+  // Drop parked flits with a flush, then with a reset while the cluster clock is stopped
+  task automatic run_clear_steps(input bit parity);
+    bit parked;
+    park_flits(parity, parked);
+    if (!parked) begin
+      $display("ERROR: flush step: flits did not park at the switch heads (%b)",
+               u_cluster.u_switch.head_valid);
+      failed++;
+    end
+    @(negedge clk);
+    flush = 1'b1;
+    repeat (FLUSH_CYCLES) @(negedge clk);
+    flush = 1'b0;
+    check_clear("flush with flits waiting");
+
+    park_flits(parity, parked);
+    if (!parked) begin
+      $display("ERROR: reset step: flits did not park at the switch heads (%b)",
+               u_cluster.u_switch.head_valid);
+      failed++;
+    end
+    @(negedge clk);
+    clk_on = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (7) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    clk_on = 1'b1;
+    check_clear("reset with the cluster clock stopped");
+  endtask
+
   initial begin
     int parity;
     cycle = 0;
@@ -423,6 +493,7 @@ module tb_hn_cluster;
       failed++;
       $display("ERROR: mac lanes %0d, expected %0d, busy %b", seen_lanes, expected_lanes, busy);
     end
+    run_clear_steps(1'(parity));
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -3,6 +3,7 @@
 bind hn_pe hn_pe_checker u_checker (
     .clk                (clk),
     .rst_n              (rst_n),
+    .flush              (flush),
     .cfg_take           (cfg_take),
     .layer_active       (layer_active),
     .act_take           (act_take),
@@ -20,9 +21,11 @@ bind hn_pe hn_pe_checker u_checker (
     .drain_count_q      (drain_count_q),
     .accum_done_q       (accum_done_q),
     .drain_fire         (drain_fire),
-    .drain_expect_parity(drain_head.parity),
-    .drain_expect_end   (drain_head.last & drain_last_pair),
-    .drain_expect_lanes ({~(drain_last_pair & drain_head.odd), 1'b1}),
+    .pair_valid_q       (pair_valid_q),
+    .out_fire           (out_fire),
+    .drain_expect_parity(pair_parity_q),
+    .drain_expect_end   (pair_end_q),
+    .drain_expect_lanes (pair_lanes_q),
     .drain_bank         (drain_head.bank),
     .drain_pair_q       (drain_pair_q),
     .psum_write         (psum_write),
@@ -32,6 +35,7 @@ bind hn_pe hn_pe_checker u_checker (
 bind hn_cluster_switch hn_cluster_switch_checker u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
+    .flush           (flush),
     .slot_common     (slot_common),
     .slot_ids        (slot_ids),
     .pe_active       (pe_active),
@@ -52,6 +56,7 @@ bind hn_cluster_switch hn_cluster_switch_checker u_checker (
 bind hn_cluster_out hn_cluster_out_checker u_checker (
     .clk            (clk),
     .rst_n          (rst_n),
+    .flush          (flush),
     .take           (take),
     .pair_last      (pair_last),
     .pixel_last     (pixel_last),
@@ -76,6 +81,7 @@ bind hn_cluster_out hn_cluster_out_checker u_checker (
 bind hn_cluster hn_cluster_checker u_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
+    .flush                (flush),
     .cfg_valid            (cfg_valid),
     .cfg_ready            (cfg_ready),
     .cfg                  (cfg),

@@ -7,6 +7,7 @@ module hn_cluster_checker
 (
     input logic                                  clk,
     input logic                                  rst_n,
+    input logic                                  flush,
     input logic                                  cfg_valid,
     input logic                                  cfg_ready,
     input hn_cluster_cfg_t                       cfg,
@@ -25,9 +26,28 @@ module hn_cluster_checker
 
   default disable iff (!rst_n);
 
+  // A flush may drop a held item. The record is cleared by the asynchronous reset, because the gated
+  // cluster clock can stop across a reset and a sampled reset would then never disable the check.
+  logic cfg_wait_q;
+  hn_cluster_cfg_t cfg_wait_cfg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_wait_q <= 1'b0;
+    end else begin
+      cfg_wait_q <= cfg_valid && !cfg_ready && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cfg_valid) begin
+      cfg_wait_cfg_q <= cfg;
+    end
+  end
+
   // Check the configuration handshake
   a_cfg_hold :
-  assert property (cfg_valid && !cfg_ready |=> cfg_valid && $stable(cfg))
+  assert property (cfg_wait_q |-> cfg_valid && cfg == cfg_wait_cfg_q)
   else $error("hn_cluster: configuration changed while waiting");
 
   a_mac_lanes_range :

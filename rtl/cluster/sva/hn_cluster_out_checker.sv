@@ -7,6 +7,7 @@ module hn_cluster_out_checker
 (
     input logic          clk,
     input logic          rst_n,
+    input logic          flush,
     input logic          take,
     input logic          pair_last,
     input logic          pixel_last,
@@ -50,13 +51,39 @@ module hn_cluster_out_checker
                    && reload.col == stage_pair.col && reload.channel == stage_pair.channel)
   else $error("hn_cluster_out: reloaded pair coordinates differ");
 
+  // A flush may drop a held item. The record is cleared by the asynchronous reset, because the gated
+  // cluster clock can stop across a reset and a sampled reset would then never disable the check.
+  logic post_wait_q;
+  logic chain_out_wait_q;
+  hn_psum_pair_t post_wait_pair_q;
+  hn_psum_pair_t chain_out_wait_pair_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_wait_q <= 1'b0;
+      chain_out_wait_q <= 1'b0;
+    end else begin
+      post_wait_q <= post_valid && !post_ready && !flush;
+      chain_out_wait_q <= chain_out_valid && !chain_out_ready && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (post_valid) begin
+      post_wait_pair_q <= post;
+    end
+    if (chain_out_valid) begin
+      chain_out_wait_pair_q <= chain_out;
+    end
+  end
+
   // Check the destination handshakes
   a_post_hold :
-  assert property (post_valid && !post_ready |=> post_valid && $stable(post))
+  assert property (post_wait_q |-> post_valid && post == post_wait_pair_q)
   else $error("hn_cluster_out: post pair changed while stalled");
 
   a_chain_out_hold :
-  assert property (chain_out_valid && !chain_out_ready |=> chain_out_valid && $stable(chain_out))
+  assert property (chain_out_wait_q |-> chain_out_valid && chain_out == chain_out_wait_pair_q)
   else $error("hn_cluster_out: chain pair changed while stalled");
 
   a_one_destination :

@@ -8,6 +8,7 @@ module hn_cluster_switch_checker
 (
     input logic                                                        clk,
     input logic                                                        rst_n,
+    input logic                                                        flush,
     input hn_layer_common_t [                1:0]                      slot_common,
     input hn_pe_ids_t       [                1:0][PES_PER_CLUSTER-1:0] slot_ids,
     input logic             [PES_PER_CLUSTER-1:0]                      pe_active,
@@ -36,12 +37,29 @@ module hn_cluster_switch_checker
     return all || (key.ok && ((field & mask) == key.key));
   endfunction
 
+  // A flush may drop a held item. The record is cleared by the asynchronous reset, because the gated
+  // cluster clock can stop across a reset and a sampled reset would then never disable the check.
   for (genvar port = 0; port < 3; port++) begin : g_port
+    logic wait_q;
+    hn_flit_t wait_flit_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_q <= 1'b0;
+      end else begin
+        wait_q <= head_valid[port] && !head_fire[port] && !flush;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (head_valid[port]) begin
+        wait_flit_q <= head_flit[port];
+      end
+    end
+
     // Check a waiting flit holds still
     a_head_hold :
-    assert property (head_valid[port] && !head_fire[port] |=> head_valid[port] && $stable(
-        head_flit[port]
-    ))
+    assert property (wait_q |-> head_valid[port] && head_flit[port] == wait_flit_q)
     else $error("hn_cluster_switch: port %0d flit changed while waiting", port);
 
     a_fire_valid :

@@ -8,6 +8,7 @@ module hn_pe_checker
 (
     input logic                              clk,
     input logic                              rst_n,
+    input logic                              flush,
     input logic                              cfg_take,
     input logic                              layer_active,
     input logic                              act_take,
@@ -25,6 +26,8 @@ module hn_pe_checker
     input logic        [                1:0] drain_count_q,
     input logic        [                1:0] accum_done_q,
     input logic                              drain_fire,
+    input logic                              pair_valid_q,
+    input logic                              out_fire,
     input logic                              drain_expect_parity,
     input logic                              drain_expect_end,
     input logic        [                1:0] drain_expect_lanes,
@@ -56,13 +59,31 @@ module hn_pe_checker
   assert property (mac_lanes <= 3'(LANES_PER_PE))
   else $error("hn_pe: more than four lanes reported");
 
+  // A flush may drop a held item. The record is cleared by the asynchronous reset, because the gated
+  // cluster clock can stop across a reset and a sampled reset would then never disable the check.
+  logic out_wait_q;
+  hn_pe_psum_t out_wait_psum_q;
+  logic out_wait_chain_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_wait_q <= 1'b0;
+    end else begin
+      out_wait_q <= psum_out_valid && !psum_out_ready && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (psum_out_valid) begin
+      out_wait_psum_q <= psum_out;
+      out_wait_chain_end_q <= psum_out_chain_end;
+    end
+  end
+
   // Check the column link handshake
   a_out_hold :
-  assert property (psum_out_valid && !psum_out_ready |=> psum_out_valid && $stable(
-      psum_out
-  ) && $stable(
-      psum_out_chain_end
-  ))
+  assert property (out_wait_q |-> psum_out_valid && psum_out == out_wait_psum_q
+                   && psum_out_chain_end == out_wait_chain_end_q)
   else $error("hn_pe: psum output changed while stalled");
 
   // Check the chained pair belongs to the same pixel position of the same layer
@@ -78,6 +99,15 @@ module hn_pe_checker
   assert property (psum_in_valid && psum_in_ready |-> psum_in.lane_valid == drain_expect_lanes)
   else $error("hn_pe: chained lane mask differs");
 
+  // Check the read stage feeds the add only with a pair and never reads over a waiting pair
+  a_out_fire_pair :
+  assert property (out_fire |-> pair_valid_q)
+  else $error("hn_pe: psum add with no pair read");
+
+  a_read_over_pair :
+  assert property (drain_fire && pair_valid_q |-> out_fire)
+  else $error("hn_pe: psum read over a waiting pair");
+
   // Check drain bookkeeping
   a_drain_count :
   assert property (drain_count_q <= 2'd2 && accum_done_q <= drain_count_q)
@@ -92,7 +122,7 @@ module hn_pe_checker
   else $error("hn_pe: accumulate into a psum being drained");
 
   c_drain_backpressure :
-  cover property (drain_fire && psum_out_valid && psum_out_ready);
+  cover property (drain_fire && out_fire && psum_out_valid && psum_out_ready);
 
   c_chain_wait :
   cover property (!psum_in_valid && drain_count_q != 0 && accum_done_q != 0);
