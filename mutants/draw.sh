@@ -2,13 +2,14 @@
 # Draw one-line RTL faults into the mutant table
 #
 # Usage: mutants/draw.sh COUNT [TABLE] [SEED]
+# Without SEED the draw uses shuf's own randomness; the committed table is the record of it.
 # Half of the rows come from control lines (if, case, state, valid, ready, enable).
 # Rows are only ever appended; ids continue after the last row of the table.
 set -euo pipefail
 
 count=${1:?usage: draw.sh COUNT [TABLE] [SEED]}
 table=${2:-mutants/table.tsv}
-seed=${3:-hutton}
+seed=${3:-}
 root=$(git rev-parse --show-toplevel 2>/dev/null || pwd)
 cd "$root"
 
@@ -18,8 +19,10 @@ units="common mem regs cmd dma gbuf wpath noc cluster post power"
 target_of() {
   case "$1" in
     common | mem) echo test-common ;;
-    regs | cmd) echo test-cmd ;;
-    dma | gbuf) echo test-dma ;;
+    regs) echo test-regs ;;
+    cmd) echo test-cmd ;;
+    dma) echo test-dma ;;
+    gbuf) echo test-gbuf ;;
     wpath | noc) echo test-noc ;;
     cluster) echo test-pe ;;
     post) echo test-post ;;
@@ -47,8 +50,11 @@ operators=(
 
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
-random_source="$work/random"
-yes "$seed" | head -c 1048576 > "$random_source" || true
+shuffle=(shuf)
+if [ -n "$seed" ]; then
+  yes "$seed" | head -c 1048576 > "$work/random" || true
+  shuffle=(shuf --random-source="$work/random")
+fi
 
 # Collect candidate lines: code, not comments, declarations or assertions
 for unit in $units; do
@@ -82,15 +88,15 @@ awk -F'\t' 'FILENAME == ARGV[1] {taken[$1] = 1; next} !(($4 ":" $3) in taken)' "
 control_count=$(( (count + 1) / 2 ))
 data_count=$(( count - control_count ))
 {
-  grep -P '^control\t' "$work/fresh" | shuf --random-source="$random_source" -n "$control_count" || true
-  grep -P '^data\t' "$work/fresh" | shuf --random-source="$random_source" -n "$data_count" || true
+  grep -P '^control\t' "$work/fresh" | "${shuffle[@]}" -n "$control_count" || true
+  grep -P '^data\t' "$work/fresh" | "${shuffle[@]}" -n "$data_count" || true
 } > "$work/drawn"
 
 next_id=$(tail -n +2 "$table" | awk -F'\t' 'BEGIN {max = 0} {if ($1 + 0 > max) max = $1 + 0} END {print max + 1}')
 drawn=0
 while IFS=$'\t' read -r kind unit line file; do
   old=$(sed -n "${line}p" "$file")
-  start=$(shuf --random-source="$random_source" -i 0-$(( ${#operators[@]} - 1 )) -n 1)
+  start=$("${shuffle[@]}" -i 0-$(( ${#operators[@]} - 1 )) -n 1)
   new=""
   for step in $(seq 0 $(( ${#operators[@]} - 1 ))); do
     pair=${operators[$(( (start + step) % ${#operators[@]} ))]}

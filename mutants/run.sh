@@ -3,6 +3,7 @@
 #
 # Usage: mutants/run.sh [--ci] [ID ...]
 # --ci keeps only rows whose unit is listed in mutants/ci_units.txt.
+# MUTANT_JOBS rows run at once (default 4), each in its own copy of the tree.
 # A row is killed when its test target fails after the design built; a build
 # failure is reported as no-build, never as a kill.
 set -euo pipefail
@@ -12,6 +13,7 @@ cd "$root"
 table=mutants/table.tsv
 work=${MUTANT_WORK:-build/mutants}
 limit=${MUTANT_TIMEOUT:-1800}
+jobs=${MUTANT_JOBS:-4}
 ci=0
 ids=()
 for argument in "$@"; do
@@ -22,57 +24,83 @@ for argument in "$@"; do
 done
 
 test -f "$table" || { echo "mutants: $table not found"; exit 1; }
+rm -rf "$work"
 mkdir -p "$work"
-results="$work/results.tsv"
-printf 'id\tunit\tresult\ttarget\n' > "$results"
-killed=0
-survived=0
-unbuilt=0
-gone=0
 
-while IFS=$'\t' read -r id unit file line old new target; do
-  [ "$id" = "id" ] && continue
-  if [ ${#ids[@]} -gt 0 ] && [[ ! " ${ids[*]} " == *" $id "* ]]; then continue; fi
-  if [ "$ci" -eq 1 ] && ! grep -qx "$unit" mutants/ci_units.txt 2>/dev/null; then continue; fi
-
-  # Copy the tree without build output or git state
-  copy="$work/$id"
-  rm -rf "$copy"
+# Run one row in its own copy and write its result line
+run_row() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 target=$7
+  local copy="$work/$id" log="$work/$id.log" result status current
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
   current=$(sed -n "${line}p" "$copy/$file" 2>/dev/null || true)
   if [ "$current" != "$old" ]; then
     echo "mutants: row $id: line $file:$line has changed, not run"
-    printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "line-gone" "$target" >> "$results"
-    gone=$((gone + 1))
-    continue
+    printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "line-gone" "$target" > "$work/$id.result"
+    rm -rf "$copy"
+    return
   fi
   MUTANT_LINE="$line" MUTANT_NEW="$new" awk 'NR == ENVIRON["MUTANT_LINE"] {print ENVIRON["MUTANT_NEW"]; next} {print}' \
     "$copy/$file" > "$copy/$file.mutant"
   mv "$copy/$file.mutant" "$copy/$file"
 
   echo "mutants: row $id: $file:$line under $target"
-  log="$work/$id.log"
   status=0
   # shellcheck disable=SC2086
   timeout "$limit" make -C "$copy" --no-print-directory $target > "$log" 2>&1 || status=$?
   if [ "$status" -eq 0 ]; then
     result=survived
-    survived=$((survived + 1))
   elif grep -q "running seed" "$log"; then
     result=killed
     [ "$status" -eq 124 ] && result=killed-timeout
-    killed=$((killed + 1))
   else
     result=no-build
-    unbuilt=$((unbuilt + 1))
   fi
   echo "mutants: row $id: $result"
-  printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$result" "$target" >> "$results"
-  rm -rf "$copy/build"
+  printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$result" "$target" > "$work/$id.result"
+  rm -rf "$copy"
+}
+
+# Start every selected row, at most MUTANT_JOBS at once
+selected=0
+while IFS=$'\t' read -r id unit file line old new target; do
+  [ "$id" = "id" ] && continue
+  if [ ${#ids[@]} -gt 0 ] && [[ ! " ${ids[*]} " == *" $id "* ]]; then continue; fi
+  if [ "$ci" -eq 1 ] && ! grep -qx "$unit" mutants/ci_units.txt 2>/dev/null; then continue; fi
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n || true; done
+  run_row "$id" "$unit" "$file" "$line" "$old" "$new" "$target" &
+  selected=$((selected + 1))
+done < "$table"
+wait
+
+# Collect the results
+results="$work/results.tsv"
+printf 'id\tunit\tresult\ttarget\n' > "$results"
+killed=0
+survived=0
+unbuilt=0
+gone=0
+missing=0
+while IFS=$'\t' read -r id unit file line old new target; do
+  [ "$id" = "id" ] && continue
+  if [ ${#ids[@]} -gt 0 ] && [[ ! " ${ids[*]} " == *" $id "* ]]; then continue; fi
+  if [ "$ci" -eq 1 ] && ! grep -qx "$unit" mutants/ci_units.txt 2>/dev/null; then continue; fi
+  if [ ! -f "$work/$id.result" ]; then
+    echo "mutants: row $id left no result"
+    missing=$((missing + 1))
+    continue
+  fi
+  cat "$work/$id.result" >> "$results"
+  case "$(cut -f3 "$work/$id.result")" in
+    killed | killed-timeout) killed=$((killed + 1)) ;;
+    survived) survived=$((survived + 1)) ;;
+    no-build) unbuilt=$((unbuilt + 1)) ;;
+    line-gone) gone=$((gone + 1)) ;;
+  esac
 done < "$table"
 
-echo "mutants: $killed killed, $survived survived, $unbuilt did not build, $gone lines gone"
-echo "$killed passed, $((survived + unbuilt)) failed"
-test $((survived + unbuilt)) -eq 0
+test "$selected" -gt 0 || { echo "mutants: no row selected"; exit 1; }
+echo "mutants: $killed killed, $survived survived, $unbuilt did not build, $gone lines gone, $missing without result"
+echo "mutants: $killed passed, $((survived + unbuilt + gone + missing)) failed"
+test $((survived + unbuilt + gone + missing)) -eq 0
