@@ -29,10 +29,11 @@ case, the row says so.
        cluster has not drained there, or while anything waits at its ports.
        The idle count starts only when neither holds. A doorbell wakes every
        cluster and bank.
-     - ``test-top-jobs`` (doorbell with every cluster gated and every bank
-       asleep), ``test-top-random`` (memory stalls). The assertion that no
-       flit waits at a gated cluster beyond the wake latency: test not
-       written yet.
+     - The power manager's checker asserts in every simulation that a
+       cluster with anything waiting at its ports runs in the next cycle.
+       ``test-top-random`` runs layers with up to 300 cycles of read
+       latency. A directed doorbell with every cluster gated and every bank
+       asleep: test not written yet.
    * - A depthwise layer is followed by a chained 1x1 layer. The cluster
        switches its psum routing when the last activation flit arrives, so
        the depthwise layer's last psums go down the chain. The weight
@@ -43,10 +44,12 @@ case, the row says so.
        the end of its own layer leaves it. The cluster switch holds
        next-layer flits until the target PEs have finished. An end marker
        follows the last psum pair to the packer.
-     - ``test-top-random`` (back-to-back layers of all delivery modes,
-       flit scoreboard at each PE), ``test-noc``, ``test-pe``. A route
-       change while psums drain into a chain needs chaining, which is not
-       built: test not written yet.
+     - ``test-noc`` (back-to-back layers with different route tables and
+       parities, flits checked at every local port), ``test-pe``, and
+       ``test-top-random`` (back-to-back 1x1 layers with a flit scoreboard
+       at every PE). Other delivery modes at the top level, and a route
+       change while psums drain into a chain (chaining is not built): test
+       not written yet.
    * - A residual layer's feeders finish and the residual region is marked
        free. The next descriptor's load lands there, and the last output
        rows add the wrong residual. Reload regions have the same problem.
@@ -54,8 +57,10 @@ case, the row says so.
      - Each region is released by its own last access. Residual and
        parameter reads are released at the layer's last output word, input
        reads at the feeders' last word.
-     - ``test-cmd`` (scoreboard), ``test-top-random`` (tiled residual
-       layers). Formal proof of the scoreboard ordering: not written yet.
+     - ``test-cmd`` (scoreboard against an independent model),
+       ``test-top-random`` (residual layers), and the scoreboard model in
+       ``model/``. Formal proof of the scoreboard ordering: not written
+       yet.
    * - An SLVERR on a younger descriptor's load drains the whole block while
        an older descriptor is storing, so the older output is cut off and
        its job gets no record. Stale weight flits survive the drain into the
@@ -67,9 +72,11 @@ case, the row says so.
        loading only after the previous job retired. The drain stops the
        feeders and weight parser first, then flushes and clears all
        configurations.
-     - ``test-top-faults`` (SLVERR among 20 outstanding reads with an older
-       descriptor storing, abort mid-layer, illegal descriptor, each followed
-       by a job that must be bit-exact), ``test-dma`` (cancel).
+     - ``test-top-faults`` (a read SLVERR among outstanding reads, an
+       illegal descriptor and an abort mid-layer, each followed by a job
+       that must be bit-exact), ``test-dma`` (cancel with reads and writes
+       in flight), ``test-cmd``. An SLVERR while an older descriptor
+       stores: test not written yet.
    * - With four jobs queued a fifth doorbell is dropped. A later doorbell
        is accepted and its job spans both tails, losing a record and a fault
        boundary.
@@ -110,16 +117,16 @@ case, the row says so.
      - Each cluster that feeds post-processing must produce complete
        aligned 8-channel groups for each pixel. The command processor
        rejects other mappings with ``FIELD_OUTPUT_GROUP``.
-     - ``test-cmd`` (rule), ``test-top-faults`` (illegal descriptor),
-       ``test-top-random`` (random legal depthwise mappings).
+     - ``test-cmd`` (the rule, with legal and rejected channel steps).
+       Depthwise mappings at the top level: test not written yet.
    * - In INT4 mode two multiplier halves share one activation. In a
        depthwise layer the two filters belong to different channels, so the
        product a[c] x w[c+1] was formed and a[c+1] x w[c+1] never was.
      - high (wrong data)
      - In an INT4 depthwise layer each multiplier takes its own channel's
        nibble and the other half idles.
-     - ``test-pe``, ``test-top-random`` (depthwise layers with INT4
-       weights, with a cover point).
+     - ``test-pe`` (random depthwise layers with INT4 weights). Depthwise
+       layers at the top level: test not written yet.
    * - Two figures in the plan were wrong. Two 24-bit psums need a 48-bit
        link, and the write round trip is 332 cycles, not 316.
      - low
@@ -164,4 +171,18 @@ case, the row says so.
      - Feeders send zero flits without a buffer read for coordinates outside
        the tensor. The DMA pads tile loads, and the feeders pad
        buffer-resident inputs.
-     - ``test-noc`` (feeder), ``test-top-random`` (padded 3x3 layers).
+     - ``test-noc`` (feeder padding against an independent model of the
+       loop nest). Padded layers at the top level: test not written yet.
+
+Protocol models
+===============
+
+The two Murphi models in ``model/`` found two more faults before the RTL
+was written. The cluster switch first held a flit until every PE on its
+port had reached the flit's layer, which deadlocks once a PE finishes its
+share of a layer early. It now passes over PEs that have finished. The
+scoreboard model showed that a younger descriptor could store to a memory
+range that an older one was still storing to, which the rule that only the
+oldest descriptor writes memory prevents. The fixes are in the
+specification, and ``model/README.rst`` describes both models.
+

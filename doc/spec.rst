@@ -859,7 +859,8 @@ memory. The ``MAC_ACTIVE`` counter gives the sum.
        next tile computes. Next-pass weights preload, using at most 48 bytes
        of each weight scratchpad per pass. The layer has 6,422,528 products
        (12,544 cycles at full rate), so it must finish in 16,725 cycles.
-     - ``make test`` (``test-top-pointwise-perf``), not yet measured
+     - ``make test-top-pointwise-perf``, part of ``make test``. The README
+       gives the measured figure.
    * - MAC-active, depthwise 28x28x64, 3x3, INT8
      - at least 40%
      - Tensors resident in the buffer. The layer has 451,584 products (882
@@ -885,4 +886,5 @@ memory. The ``MAC_ACTIVE`` counter gives the sum.
      - 425 MHz
      - Setup and hold at the slow and fast ASAP7 corners after synthesis and
        layout.
-     - ``make synth`` (full array) and ``make pnr`` (2x2 build), not yet run
+     - ``make synth`` (full array, slow corner; the README gives the
+       result) and ``make pnr`` (2x2 build, not yet run to the end)

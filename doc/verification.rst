@@ -27,7 +27,8 @@ Tests
      - Status
    * - ``test-common``
      - FIFO, skid buffer, round-robin arbiter, clock gate and the memory
-       wrappers, under random valid and ready patterns.
+       wrappers with their sleep handshake and retention, under random
+       valid and ready patterns.
      - in ``make test``
    * - ``test-header``
      - The offsets, sizes, field positions and enumeration values of the C
@@ -35,26 +36,45 @@ Tests
        The header is also compiled as strict C99.
      - in ``make test``
    * - ``test-cmd``
-     - Doorbell and job queue, overflow, validation with each field
-       identifier, scoreboard ordering and releases, the store and load
-       memory-range rule, records and the completion queue, abort timing.
-     - not written yet
+     - The hazard scoreboard against an independent model of its ordering
+       rule, with random regions, out-of-order releases and the store and
+       load memory-range rule. The whole command processor with a simple
+       memory and unit model: a three-descriptor job, illegal descriptors
+       with their field identifiers, legal and rejected channel steps, a
+       failing load, recovery, and a doorbell into a full queue.
+     - in ``make test``
+   * - ``test-regs``
+     - Reset values and access types of every register, SLVERR on unmapped
+       addresses, write-one-to-clear interrupt status, the 64-bit counters
+       with their atomic reads, and an access in the first cycle after
+       reset, under random AXI4-Lite backpressure.
+     - in ``make test``
    * - ``test-dma``
      - Tile loads with padding, stores, weight stream reservation, record
        and semaphore traffic, 4 KB boundaries, out-of-order and interleaved
-       read data, error responses and cancel.
+       read data with up to 300 cycles of latency, error responses, cancel
+       and reset under traffic.
+     - in ``make test``
+   * - ``test-gbuf``
+     - Bank swizzle, per-bank arbitration of 22 ports, read latency, bank
+       sleep and wake.
      - in ``make test``
    * - ``test-noc``
-     - Routers, mesh multicast and layer switch, feeders with zero padding
-       and tags, the weight path parser.
+     - Routers and meshes with random legal multicast trees, back-to-back
+       layers and flush, feeders with zero padding and tags against an
+       independent loop-nest model, the weight path parser.
      - in ``make test``
    * - ``test-pe``
-     - PE products, psum order, INT4 convolution and depthwise lanes, pass
-       parity and weight double-buffering, zero-activation gating.
-     - not written yet
+     - PE products and psum order against an independent 1-D convolution
+       model (random taps, strides, channels, groups, filters, passes, INT8
+       and INT4, convolution and depthwise, zero activations, chained
+       input), and 1x1 layers through a whole cluster, with flush and reset
+       while flits wait.
+     - in ``make test``
    * - ``test-post``
-     - Post-processing arithmetic against the reference steps, parameter
-       cache, packing of whole words, end-of-layer report.
+     - Post-processing arithmetic against an independent model, parameter
+       cache, packing of whole words, end-of-layer report, flush and reset
+       under traffic.
      - in ``make test``
    * - ``test-power``
      - Cluster clock hold, idle hysteresis, wake on doorbell, bank sleep and
@@ -68,57 +88,69 @@ Tests
    * - Test
      - What it checks
      - Status
+   * - ``test-top-model``, ``test-top-mapping``
+     - The reference model against worked values and against ConvInteger,
+       and generated mappings through the mapping interpreter.
+     - in ``make test``
+   * - ``test-top-tiny``, ``test-top-tiny-pair``
+     - One or two small 1x1 layers on one cluster.
+     - in ``make test``
    * - ``test-top-1x1``
-     - One 1x1 layer through all units and clusters, bit-exact to the
-       model.
-     - not written yet
+     - One 8x8, 64 to 64 channel 1x1 layer through all units and all 16
+       clusters, bit-exact to the model, with the record, the interrupt, the
+       flit scoreboard and MAC_ACTIVE.
+     - in ``make test``
    * - ``test-top-random``
-     - Constrained-random descriptor chains: 1x1, 3x3 at stride 1 and 2,
-       depthwise, fully connected and residual layers, INT8 and INT4
-       weights, random legal mappings, under memory backpressure. The
-       outputs are bit-exact and the flit scoreboard shows no flit lost,
-       duplicated or misrouted.
-     - not written yet
+     - Random 1x1 layers (INT8 and INT4, q of 4 or 8, residual, multi-pass
+       mappings, random regions and transfer shapes) under backpressure and
+       up to 300 cycles of read latency. 3x3, strided and depthwise layers
+       are not generated yet.
+     - in ``make test``, fails (known issue)
    * - ``test-top-jobs``
      - Four queued jobs, a refused doorbell, clear and ring again, record
-       count and order, completion queue full, semaphores, a doorbell while
-       every cluster is gated and every bank asleep.
-     - not written yet
+       count and order.
+     - in ``make test``
    * - ``test-top-reset``
-     - Reset in mid-traffic, no port accepting during reset, and an access
-       in the first cycle after reset ends.
-     - not written yet
+     - Reset in mid-traffic, ports closed during reset, and an access in
+       the first cycle after reset ends, then a clean job.
+     - in ``make test``
    * - ``test-top-faults``
-     - SLVERR among 20 outstanding reads with an older descriptor storing,
-       an illegal descriptor for each field identifier, an abort mid-layer.
-       Each writes a fault record, drains, and leaves the next job bit-exact.
-     - not written yet
+     - A read SLVERR among outstanding reads, an illegal descriptor, an
+       unsupported psum destination and an abort mid-layer. Each writes a
+       fault record, drains, and leaves the next job bit-exact.
+     - in ``make test``
    * - ``test-top-pointwise-perf``
-     - MAC-active on the 28x28, 64 to 128 pointwise layer with the tiling
-       of the specification, against the 75% target.
-     - not written yet
+     - MAC-active on the 28x28, 64 to 128 pointwise layer with the input
+       resident and the output in three ping-pong row tiles, against the
+       75% target.
+     - in ``make test``
+
+Every top-level run dumps its layers, and ``dv/scripts/check_accumulators.py``
+recomputes their 32-bit accumulators with onnxruntime's ConvInteger and with
+NumPy before the run counts as passed.
 
 The other performance targets of the specification (depthwise MAC-active,
 buffer accesses per MAC, doorbell to first MAC, cluster clocks after the
-last record) have no test yet.
+last record) have no test yet. Nor have semaphores, write errors, DECERR
+and the completion queue running full.
 
 Cover points
 ============
 
-The top-level tests collect these cover points:
+The top-level testbench samples covergroups on the layer (kind, weight
+width, channels per flit, stride, padding, memory stress) and on the fault
+code. Only 1x1 layers are generated today, so the depthwise, stride-2 and
+padding bins are not yet hit. These cover points are planned and not yet
+written:
 
-* layer kind (convolution, depthwise), filter size (1x1, 3x3), stride (1, 2),
-  fully connected, residual on and off
-* weight width (INT8, INT4), activation (none, ReLU, ReLU6), pooling (none,
-  max, average)
+* fully connected and residual layers, activation mode, pooling
 * delivery mode (high bandwidth, high reuse, grouped multicast, interleaved
   multicast), and a mode change with no idle gap
 * padding at a tile edge, by the DMA and by the feeders
 * stride-2 depthwise on an odd width with padding
 * -8 weights against -128 activations over the longest legal 24-bit run
 * a layer with fewer channels than the array
-* multi-pass mappings with weight double-buffering
-* each fault code and each field identifier
+* each field identifier
 * job queue full, completion queue full, overflow refused and cleared
 * abort in the cycle a job retires
 * doorbell while gated and asleep
@@ -129,6 +161,7 @@ Other checks
 ============
 
 ``make lint`` runs Verilator with ``-Wall`` and slang on both builds, and
-``make elab`` runs the synthesis linter on the whole design. Coverage,
-formal proofs and mutant runs join once all units run at the top level.
-None of them is in place yet.
+``make elab`` runs the synthesis linter on the whole design. ``make
+mutants`` runs the rows of ``mutants/table.tsv`` for the units whose own
+tests pass. Coverage and formal proofs join once the block is feature
+complete, and are not in place yet.
