@@ -101,14 +101,17 @@ define hn_vrun
 	done
 endef
 
+# Tests that fail today stay in the suite; each line names the target and the reason
+KNOWN_FAILING := dv/known_failing.txt
+
 TEST_TARGETS :=
 -include $(wildcard dv/unit/*/unit.mk) dv/top/top.mk
 
-.PHONY: help tools-check lint lint-lib lint-top elab elab-lib elab-top test model format-check clean
+.PHONY: help tools-check lint lint-lib lint-top elab elab-lib elab-top test mutants model format-check clean
 .PHONY: synth pnr equiv gate-sim
 
 help:
-	@echo "Targets: lint test elab model format-check clean"
+	@echo "Targets: lint test elab mutants model format-check clean"
 	@echo "Also: lint-lib lint-top elab-lib elab-top, and one test-* target per test"
 	@echo "Release: synth pnr equiv gate-sim"
 
@@ -171,20 +174,30 @@ elab-top:
 # Tests: every fragment appends its targets to TEST_TARGETS
 test:
 	@test -n "$(strip $(TEST_TARGETS))" || { echo "test: no test targets registered"; exit 1; }
-	@passed=0; failed=0; failures=""; \
+	@$(call need_files,$(KNOWN_FAILING),test)
+	@passed=0; failed=0; known=0; failures=""; \
 	for target in $(TEST_TARGETS); do \
 		echo "test: $$target"; \
+		reason=$$(awk -F'\t' -v target="$$target" '$$1 == target {print $$2}' $(KNOWN_FAILING)); \
 		if $(MAKE) --no-print-directory $$target; then \
 			passed=$$((passed + 1)); \
+			test -z "$$reason" || echo "test: $$target passes but is listed in $(KNOWN_FAILING)"; \
+		elif test -n "$$reason"; then \
+			known=$$((known + 1)); \
+			echo "test: $$target failed, a known issue: $$reason"; \
 		else \
 			failed=$$((failed + 1)); failures="$$failures $$target"; \
 		fi; \
 	done; \
 	test -z "$$failures" || echo "test: failing targets:$$failures"; \
-	echo "test: $$passed passed, $$failed failed"; \
+	echo "test: $$passed passed, $$failed failed, $$known failed as known issues"; \
 	test $$failed -eq 0
 
 # Murphi models, each run under a time limit
+# Mutants of the units whose own tests pass, each in a copy of the tree
+mutants:
+	@bash mutants/run.sh --ci
+
 model:
 	@command -v $(RUMUR) >/dev/null 2>&1 || { echo "model: $(RUMUR) not found on PATH"; exit 1; }
 	@models="$$(ls model/*.m 2>/dev/null || true)"; \
