@@ -48,6 +48,7 @@ module hn_cluster
   hn_pe_ids_t [1:0][PeCount-1:0] slot_ids;
   logic [1:0][CONSUMERS-1:0] slot_pending;
   logic [LAYER_SEQ_W-1:0] publish_count;
+  logic switch_seq_hold;
   logic seq_busy;
   logic out_busy;
 
@@ -89,6 +90,7 @@ module hn_cluster
       .slot_ids      (slot_ids),
       .slot_pending  (slot_pending),
       .publish_count (publish_count),
+      .layer_hold    (switch_seq_hold),
       .busy          (seq_busy)
   );
 
@@ -106,6 +108,7 @@ module hn_cluster
       .slot_ids        (slot_ids),
       .slot_pending    (slot_pending),
       .publish_count   (publish_count),
+      .layer_hold      (switch_seq_hold),
       .pe_active       (pe_active),
       .pe_slot         (consumer_slot[PeCount-1:0]),
       .pe_act_room     (pe_act_room),

@@ -21,6 +21,7 @@ module hn_cluster_seq
     output hn_pe_ids_t       [            1:0][PES_PER_CLUSTER-1:0] slot_ids,
     output logic             [            1:0][      CONSUMERS-1:0] slot_pending,
     output logic             [LAYER_SEQ_W-1:0]                      publish_count,
+    input  logic                                                    layer_hold,
     output logic                                                    busy
 );
 
@@ -65,7 +66,10 @@ module hn_cluster_seq
 
   // Accept a configuration into the raw shadow
   assign cfg_ready = ~raw_valid_q;
-  assign derive_start = (state_q == SEQ_IDLE) & ~fields_valid_q & ~terms_valid_q & raw_valid_q & (pending_q[write_slot_q] == '0);
+
+  // Overwrite the older slot only once every consumer and every switch port has passed its layer
+  assign derive_start = (state_q == SEQ_IDLE) & ~fields_valid_q & ~terms_valid_q & raw_valid_q
+      & (pending_q[write_slot_q] == '0) & ~layer_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -19,6 +19,7 @@ module hn_cluster_switch
     input  hn_pe_ids_t       [                1:0][PES_PER_CLUSTER-1:0] slot_ids,
     input  logic             [                1:0][      CONSUMERS-1:0] slot_pending,
     input  logic             [    LAYER_SEQ_W-1:0]                      publish_count,
+    output logic                                                        layer_hold,
     // PE state
     input  logic             [PES_PER_CLUSTER-1:0]                      pe_active,
     input  logic             [PES_PER_CLUSTER-1:0]                      pe_slot,
@@ -49,6 +50,12 @@ module hn_cluster_switch
   /* verilator lint_on UNUSEDSIGNAL */
   logic [Ports-1:0] head_fire;
   logic [Ports-1:0][PES_PER_CLUSTER-1:0] port_match;
+  logic [Ports-1:0] port_hold;
+  // Port layer state is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Ports-1:0] port_layer_parity;
+  logic [Ports-1:0][LAYER_SEQ_W-1:0] port_distance;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign in_flit = {weight_flit, act_flit};
   assign in_valid = {weight_valid, act_valid};
@@ -79,16 +86,15 @@ module hn_cluster_switch
   for (genvar port = 0; port < Ports; port++) begin : g_port
     localparam logic IsWeight = (port == PortWeight);
     localparam logic PortBit = 1'(port);
-    logic head_parity;
     logic layer_slot;
-    logic slot_ok;
     logic head_load;
     logic head_free;
     logic [LAYER_SEQ_W-1:0] layer_q;
     logic [LAYER_SEQ_W-1:0] layer_distance;
-    logic layer_live;
-    logic layer_stale;
-    logic layer_passed;
+    logic layer_published;
+    logic layer_open;
+    logic layer_skip;
+    logic [PES_PER_CLUSTER-1:0] listener;
     logic blocked;
     logic all_ready;
     logic [PES_PER_CLUSTER-1:0] on_slot;
@@ -161,28 +167,38 @@ module hn_cluster_switch
     assign head_flit[port] = head_flit_q;
 
     // Follow the layers in publish order; the two newest layers sit in the slots
-    assign head_parity = head_flit_q.tag.layer_parity;
     assign layer_distance = publish_count - layer_q;
-    assign layer_live = (layer_distance == LAYER_SEQ_W'(1)) | (layer_distance == LAYER_SEQ_W'(2));
-    assign layer_stale = (layer_distance > LAYER_SEQ_W'(2));
+    assign layer_published = (layer_distance != '0);
     assign layer_slot = layer_q[0];
     assign common = slot_common[layer_slot];
-    assign slot_ok = layer_live & (common.layer_parity == head_parity);
 
-    // A flit of the other parity means the port's layer ended without its own traffic
-    assign layer_passed = layer_live & head_valid_q & (common.layer_parity != head_parity);
+    // Find the PEs of the port's layer that listen on this port
+    for (genvar pe = 0; pe < PES_PER_CLUSTER; pe++) begin : g_listener
+      assign listener[pe] = slot_ids[layer_slot][pe].enabled
+          & (IsWeight | (slot_ids[layer_slot][pe].act_port == PortBit));
+    end
 
+    // Skip a published layer that has no listener on this port, because the routes send it no
+    // flits. A flit that arrives ahead of its layer's publication waits at the head.
+    assign layer_open = layer_published & (listener != '0);
+    assign layer_skip = layer_published & (listener == '0);
+
+    // Close the layer at its last flit or when it is skipped
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         layer_q <= '0;
       end else if (flush) begin
         layer_q <= '0;
-      end else if (layer_stale) begin
-        layer_q <= publish_count - LAYER_SEQ_W'(2);
-      end else if (layer_passed || (head_fire[port] && head_flit_q.tag.last)) begin
+      end else if (layer_skip || (head_fire[port] && head_flit_q.tag.last)) begin
         layer_q <= layer_q + 1'b1;
       end
     end
+
+    // Keep the older slot while this port has not passed its layer, so trailing flits that match
+    // no PE still find their layer after every PE has finished it
+    assign port_hold[port] = (layer_distance == LAYER_SEQ_W'(2));
+    assign port_layer_parity[port] = common.layer_parity;
+    assign port_distance[port] = layer_distance;
 
     // Hold the flit while a PE that still owes this layer has not switched to it
     for (genvar pe = 0; pe < PES_PER_CLUSTER; pe++) begin : g_pe
@@ -197,7 +213,7 @@ module hn_cluster_switch
 
     assign blocked = ((slot_pending[layer_slot][PES_PER_CLUSTER-1:0] & ~on_slot) != '0);
     assign all_ready = ((port_match[port] & ~pe_ready) == '0);
-    assign head_fire[port] = head_valid_q & slot_ok & ~blocked & all_ready;
+    assign head_fire[port] = head_valid_q & layer_open & ~blocked & all_ready;
   end
 
   // Each PE sees the head of the activation port it listens to in its own layer
@@ -210,5 +226,6 @@ module hn_cluster_switch
   end
 
   assign pe_weight_flit = head_flit[PortWeight];
+  assign layer_hold = (port_hold != '0);
 
 endmodule

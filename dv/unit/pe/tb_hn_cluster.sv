@@ -11,6 +11,9 @@ module tb_hn_cluster;
   localparam int FiltersPerPe = 8;
   localparam int PassChannels = PE_DIM * FiltersPerPe;
   localparam int WatchdogCycles = 200000;
+  localparam int MaxLayers = 16;
+  localparam int TrailDelay = 40;
+  localparam logic [7:0] NoMatchRow = 8'h40;
 
   // One pointwise layer
   typedef struct {
@@ -19,6 +22,9 @@ module tb_hn_cluster;
     int outputs;
     int passes;
     int group_log2;
+    bit used;
+    bit one_port;
+    int trailing;
   } layer_t;
 
   typedef struct {
@@ -91,6 +97,13 @@ module tb_hn_cluster;
   hn_cluster_cfg_t cfgs[$];
   hn_flit_t act_stream[2][$];
   hn_flit_t weight_stream[$];
+  int act_gate[2][$];
+  int weight_gate[$];
+  bit layer_ended[MaxLayers];
+  bit [2:0] driver_done;
+  longint early_cycles[3];
+  longint hold_cycles;
+  string case_name;
   expect_t expected[$];
   longint expected_lanes;
   longint seen_lanes;
@@ -143,6 +156,7 @@ module tb_hn_cluster;
     int index;
     int groups_per_pe;
     int in_channels;
+    int act_first[2];
     index = layers.size();
     layers.push_back(layer);
     groups_per_pe = 1 << layer.group_log2;
@@ -171,7 +185,8 @@ module tb_hn_cluster;
     value.mapping.act_row = formula(0, 255, 1, 0, 0, 0, 0);
     value.mapping.act_col = formula(0, 0, 0, 0, 0, 0, 0);
     value.mapping.act_half = formula(0, 0, 0, 0, 0, 0, 0);
-    value.mapping.act_port = formula(1, 1, 1, 0, 0, 0, 0);
+    value.mapping.act_port = layer.one_port ? formula(0, 0, 0, 0, 0, 0, 0) :
+        formula(1, 1, 1, 0, 0, 0, 0);
     value.mapping.w_row = formula(0, 255, 1, 0, 0, 0, 0);
     value.mapping.w_col = formula(0, 0, 0, 0, 255, 1, 0);
     value.mapping.out_ch = formula(0, 0, 0, 0, 255, FiltersPerPe, 0);
@@ -179,7 +194,17 @@ module tb_hn_cluster;
     value.mapping.out_col = formula(0, 0, 0, 0, 0, 0, 100);
     value.mapping.out_ch_pass_step = 16'(PassChannels);
     value.placement.dest = PSUM_DEST_POST;
+
+    // Leave the cluster out as the top level does, by clearing its PE enables
+    if (!layer.used) begin
+      value.mapping.pe_row_enable = '0;
+      value.mapping.pe_col_enable = '0;
+      cfgs.push_back(value);
+      return;
+    end
     cfgs.push_back(value);
+    act_first[0] = act_stream[0].size();
+    act_first[1] = act_stream[1].size();
 
     for (int pass = 0; pass < layer.passes; pass++) begin
       // Weights: PE (pr, pc) holds filters 8pc.. of input channels of its groups
@@ -229,6 +254,7 @@ module tb_hn_cluster;
           flit.tag.col = 8'(pc);
           for (int b = 0; b < 8; b++) flit.data[b*8+:8] = bytes[word*8+b];
           weight_stream.push_back(flit);
+          weight_gate.push_back(-1);
         end
       end
 
@@ -248,8 +274,9 @@ module tb_hn_cluster;
             act_mem[act_key(index, pass, pixel, group*8+b)] = a;
             flit.data[b*8+:8] = a;
           end
-          port = (group / groups_per_pe) / 2;
+          port = layer.one_port ? 0 : (group / groups_per_pe) / 2;
           act_stream[port].push_back(flit);
+          act_gate[port].push_back(-1);
         end
       end
 
@@ -285,10 +312,41 @@ module tb_hn_cluster;
       expected_lanes += longint'(layer.outputs * PES_PER_CLUSTER * 8 * groups_per_pe * FiltersPerPe);
     end
 
-    // Mark the last flit of the layer on every stream
-    act_stream[0][act_stream[0].size()-1].tag.last = 1'b1;
-    act_stream[1][act_stream[1].size()-1].tag.last = 1'b1;
+    // Send flits that match no PE after the layer has ended, ahead of its last flit
+    for (int count = 0; count < layer.trailing; count++) begin
+      hn_flit_t flit;
+      flit = '0;
+      flit.tag.layer_parity = layer.parity;
+      flit.tag.pass_parity = 1'(layer.passes - 1);
+      flit.tag.row = NoMatchRow;
+      flit.tag.col_all = 1'b1;
+      flit.data = {$urandom, $urandom};
+      for (int port = 0; port < 2; port++) begin
+        if (act_stream[port].size() > act_first[port]) begin
+          act_stream[port].push_back(flit);
+          act_gate[port].push_back(index);
+        end
+      end
+      flit.tag.col_all = 1'b0;
+      weight_stream.push_back(flit);
+      weight_gate.push_back(index);
+    end
+
+    // Mark the last flit of the layer on every stream that carries it
+    for (int port = 0; port < 2; port++) begin
+      if (act_stream[port].size() > act_first[port]) begin
+        act_stream[port][act_stream[port].size()-1].tag.last = 1'b1;
+      end
+    end
     weight_stream[weight_stream.size()-1].tag.last = 1'b1;
+  endtask
+
+  // Hold a trailing flit until its layer has ended at the output
+  task automatic wait_gate(int gate);
+    if (gate >= 0) begin
+      while (!layer_ended[gate]) @(negedge clk);
+      repeat (TrailDelay) @(negedge clk);
+    end
   endtask
 
   // Drivers
@@ -315,12 +373,14 @@ module tb_hn_cluster;
         @(negedge clk);
         act_valid[port] = 1'b0;
         if ($urandom_range(0, 99) < gap) repeat ($urandom_range(1, 3)) @(negedge clk);
+        wait_gate(act_gate[port][index]);
         act_valid[port] = 1'b1;
         act_flit[port]  = act_stream[port][index];
         do @(posedge clk); while (!act_ready[port]);
       end
       @(negedge clk);
-      act_valid[port] = 1'b0;
+      act_valid[port]   = 1'b0;
+      driver_done[port] = 1'b1;
     end
   end
 
@@ -332,12 +392,14 @@ module tb_hn_cluster;
       @(negedge clk);
       weight_valid = 1'b0;
       if ($urandom_range(0, 99) < gap) repeat ($urandom_range(1, 3)) @(negedge clk);
+      wait_gate(weight_gate[index]);
       weight_valid = 1'b1;
       weight_flit  = weight_stream[index];
       do @(posedge clk); while (!weight_ready);
     end
     @(negedge clk);
-    weight_valid = 1'b0;
+    weight_valid   = 1'b0;
+    driver_done[2] = 1'b1;
   end
 
   always @(negedge clk) post_ready <= ($urandom_range(0, 99) >= stall);
@@ -366,12 +428,26 @@ module tb_hn_cluster;
           end
         end
         if (item.pair.end_marker) begin
+          layer_ended[item.layer] = 1'b1;
           $display("layer %0d: end marker seen at cycle %0d, %0d errors so far", item.layer, cycle,
                    errors);
         end
       end
     end
     if (rst_n) seen_lanes += longint'(mac_lanes);
+    // Count flits held for an unpublished layer after the first, and publications held by the switch
+    if (rst_n && u_cluster.u_seq.publish_count != '0) begin
+      for (int port = 0; port < 3; port++) begin
+        if (u_cluster.u_switch.head_valid[port] && u_cluster.u_switch.port_distance[port] == '0) begin
+          early_cycles[port]++;
+        end
+      end
+    end
+    if (rst_n && u_cluster.u_switch.layer_hold && u_cluster.u_seq.raw_valid_q
+        && u_cluster.u_seq.state_q == u_cluster.u_seq.SEQ_IDLE
+        && u_cluster.u_seq.pending_q[u_cluster.u_seq.write_slot_q] == '0) begin
+      hold_cycles++;
+    end
     if (rst_n && (chain_out_valid || spill_valid)) begin
       $display("ERROR: pair sent to an unused destination");
       errors++;
@@ -450,11 +526,18 @@ module tb_hn_cluster;
     errors = 0;
     expected_lanes = 0;
     seen_lanes = 0;
+    hold_cycles = 0;
+    driver_done = '0;
+    foreach (early_cycles[port]) early_cycles[port] = 0;
+    foreach (layer_ended[layer]) layer_ended[layer] = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     stall = $urandom_range(0, 40);
     gap   = $urandom_range(0, 30);
     $display("tb_hn_cluster: seed %0d, output stall %0d%%, input gaps %0d%%", seed, stall, gap);
+
+    if (!$value$plusargs("case=%s", case_name)) case_name = "random";
+    $display("tb_hn_cluster: case %s", case_name);
 
     parity = 0;
     for (int index = 0; index < 6; index++) begin
@@ -464,6 +547,24 @@ module tb_hn_cluster;
       layer.outputs = $urandom_range(2, 7);
       layer.passes = $urandom_range(1, 3);
       layer.group_log2 = (index >= 4) ? 1 : 0;
+      layer.used = 1'b1;
+      layer.one_port = 1'b0;
+      layer.trailing = 0;
+      case (case_name)
+        // Used, left out, used: the next layer's flits reach the switch before it is published
+        "skip": layer.used = (index != 1) && (index != 3);
+        // Activation port 1 unused in two layers in a row
+        "port": layer.one_port = (index == 1) || (index == 2) || (index == 4);
+        // Flits that match no PE trail every layer after all PEs have finished it
+        "trailing": layer.trailing = 1 + index % 3;
+        // Layers of the same parity two apart with nothing for the cluster between them
+        "parity": layer.used = (index == 0) || (index == 3) || (index == 5);
+        "random": ;
+        default: begin
+          $display("ERROR: unknown case %s", case_name);
+          failed++;
+        end
+      endcase
       add_layer(layer);
       parity ^= 1;
     end
@@ -492,6 +593,44 @@ module tb_hn_cluster;
     end else begin
       failed++;
       $display("ERROR: mac lanes %0d, expected %0d, busy %b", seen_lanes, expected_lanes, busy);
+    end
+    // Let every stream finish before the flush and reset steps drive the ports
+    while (driver_done != 3'b111 && cycle < longint'(WatchdogCycles)) @(posedge clk);
+    if (driver_done != 3'b111) begin
+      $display("ERROR: streams not finished (%b)", driver_done);
+      failed++;
+    end
+
+    // Check the directed cases met the condition they were written for
+    $display(
+        "flits waiting for their layer: act0 %0d act1 %0d weight %0d cycles; slot held %0d cycles",
+        early_cycles[0], early_cycles[1], early_cycles[2], hold_cycles);
+    if (case_name == "skip" || case_name == "parity") begin
+      if (early_cycles[2] != 0) begin
+        $display("early flits: pass, weight flits waited for their layer");
+        passed++;
+      end else begin
+        $display("ERROR: early flits: no weight flit arrived ahead of its layer");
+        failed++;
+      end
+    end
+    if (case_name == "port") begin
+      if (early_cycles[1] != 0) begin
+        $display("early flits: pass, port 1 flits waited for their layer");
+        passed++;
+      end else begin
+        $display("ERROR: early flits: no port 1 flit arrived ahead of its layer");
+        failed++;
+      end
+    end
+    if (case_name == "trailing") begin
+      if (hold_cycles != 0) begin
+        $display("slot hold: pass, a configuration waited for trailing flits");
+        passed++;
+      end else begin
+        $display("ERROR: slot hold: no configuration waited for trailing flits");
+        failed++;
+      end
     end
     run_clear_steps(1'(parity));
     $display("%0d passed, %0d failed", passed, failed);

@@ -4,6 +4,7 @@ TEST_TARGETS += test-pe
 
 PE_TB_SEEDS := 1 2 3 4 5 6
 CLUSTER_TB_SEEDS := 1 2 3
+CLUSTER_CASE_SEEDS := 1 2
 
 .PHONY: test-pe
 test-pe:
@@ -11,3 +12,7 @@ test-pe:
 	$(call hn_vrun,pe,$(PE_TB_SEEDS),+seed=$$seed)
 	$(call hn_vbuild,pe_cluster,tb_hn_cluster,-f dv/unit/pe/tb_cluster.f)
 	$(call hn_vrun,pe_cluster,$(CLUSTER_TB_SEEDS),+seed=$$seed)
+	$(call hn_vrun,pe_cluster,$(CLUSTER_CASE_SEEDS),+seed=$$seed +case=skip)
+	$(call hn_vrun,pe_cluster,$(CLUSTER_CASE_SEEDS),+seed=$$seed +case=port)
+	$(call hn_vrun,pe_cluster,$(CLUSTER_CASE_SEEDS),+seed=$$seed +case=trailing)
+	$(call hn_vrun,pe_cluster,$(CLUSTER_CASE_SEEDS),+seed=$$seed +case=parity)

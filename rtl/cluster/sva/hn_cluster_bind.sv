@@ -33,24 +33,26 @@ bind hn_pe hn_pe_checker u_checker (
 );
 
 bind hn_cluster_switch hn_cluster_switch_checker u_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .flush           (flush),
-    .slot_common     (slot_common),
-    .slot_ids        (slot_ids),
-    .pe_active       (pe_active),
-    .pe_slot         (pe_slot),
-    .pe_act_room     (pe_act_room),
-    .pe_act_parity   (pe_act_parity),
-    .pe_weight_room  (pe_weight_room),
-    .pe_weight_parity(pe_weight_parity),
-    .pe_act_flit     (pe_act_flit),
-    .pe_act_take     (pe_act_take),
-    .pe_weight_flit  (pe_weight_flit),
-    .pe_weight_take  (pe_weight_take),
-    .head_valid      (head_valid),
-    .head_fire       (head_fire),
-    .head_flit       (head_flit)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .flush            (flush),
+    .slot_common      (slot_common),
+    .slot_ids         (slot_ids),
+    .pe_active        (pe_active),
+    .pe_slot          (pe_slot),
+    .pe_act_room      (pe_act_room),
+    .pe_act_parity    (pe_act_parity),
+    .pe_weight_room   (pe_weight_room),
+    .pe_weight_parity (pe_weight_parity),
+    .pe_act_flit      (pe_act_flit),
+    .pe_act_take      (pe_act_take),
+    .pe_weight_flit   (pe_weight_flit),
+    .pe_weight_take   (pe_weight_take),
+    .head_valid       (head_valid),
+    .head_fire        (head_fire),
+    .head_flit        (head_flit),
+    .port_layer_parity(port_layer_parity),
+    .port_distance    (port_distance)
 );
 
 bind hn_cluster_out hn_cluster_out_checker u_checker (

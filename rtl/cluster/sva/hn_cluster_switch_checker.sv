@@ -23,7 +23,9 @@ module hn_cluster_switch_checker
     input logic             [PES_PER_CLUSTER-1:0]                      pe_weight_take,
     input logic             [                2:0]                      head_valid,
     input logic             [                2:0]                      head_fire,
-    input hn_flit_t         [                2:0]                      head_flit
+    input hn_flit_t         [                2:0]                      head_flit,
+    input logic             [                2:0]                      port_layer_parity,
+    input logic             [                2:0][    LAYER_SEQ_W-1:0] port_distance
 );
 
   default clocking @(posedge clk);
@@ -65,6 +67,15 @@ module hn_cluster_switch_checker
     a_fire_valid :
     assert property (head_fire[port] |-> head_valid[port])
     else $error("hn_cluster_switch: port %0d fired with no flit", port);
+
+    // Check a port never lags more than the two slots and hands a flit only to its own layer
+    a_layer_window :
+    assert property (port_distance[port] <= LAYER_SEQ_W'(2))
+    else $error("hn_cluster_switch: port %0d is %0d layers behind", port, port_distance[port]);
+
+    a_fire_layer :
+    assert property (head_fire[port] |-> head_flit[port].tag.layer_parity == port_layer_parity[port])
+    else $error("hn_cluster_switch: port %0d gave a flit to a layer of the other parity", port);
   end
 
   for (genvar pe = 0; pe < PES_PER_CLUSTER; pe++) begin : g_pe
@@ -118,6 +129,9 @@ module hn_cluster_switch_checker
 
   c_port_wait :
   cover property (head_valid[2] && !head_fire[2]);
+
+  c_early_weight :
+  cover property (head_valid[2] && port_distance[2] == '0);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
