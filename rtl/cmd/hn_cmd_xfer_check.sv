@@ -23,12 +23,20 @@ module hn_cmd_xfer_check
   localparam int StrideBytes = 4;
   localparam int PartialW = 24;
   localparam int HalfW = 32;
+  localparam int HalfShift = 16;
   localparam int TermW = 48;
   localparam int SumW = TermW + 2;
+  // Wide adds are split at bit LowW to meet the clock. A low half and its carry lead the high
+  // half by one stage, so the next add starts on the low halves without waiting.
+  localparam int LowW = 24;
+  localparam int TermHighW = TermW - LowW;
+  localparam int HighTopW = HalfW - (LowW - HalfShift);
+  localparam int SumHighW = SumW - LowW;
+  localparam int EndHighW = SumW + 1 - LowW;
   localparam int CountW = 16;
   localparam int PadCountW = CountW + 2;
   localparam int WordsW = SAT_WORDS_W;
-  localparam int Stages = 8;
+  localparam int Stages = 9;
 
   // Valid and index pipeline
   logic [Stages-1:0] valid_q;
@@ -132,8 +140,10 @@ module hn_cmd_xfer_check
     end
   end
 
-  // Stage 4: whole stride terms, and the two word products
-  logic [Terms-1:0][TermW-1:0] term_q;
+  // Stage 4: low halves of the stride terms, and the two word products
+  logic [Terms-1:0][LowW:0] term_low_q;
+  logic [Terms-1:0][HalfW-LowW-1:0] half_low_top_q;
+  logic [Terms-1:0][HighTopW-1:0] half_high_top_q;
   logic [WordsW:0] words_a_q;
   logic [WordsW:0] words_b_q;
   logic simple_ok4_q;
@@ -144,7 +154,10 @@ module hn_cmd_xfer_check
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       for (int term = 0; term < Terms; term++) begin
-        term_q[term] <= TermW'(half_low_q[term]) + (TermW'(half_high_q[term]) << 16);
+        term_low_q[term] <= (LowW + 1)'(half_low_q[term][LowW-1:0]) +
+            ((LowW + 1)'(half_high_q[term][LowW-HalfShift-1:0]) << HalfShift);
+        half_low_top_q[term] <= half_low_q[term][HalfW-1:LowW];
+        half_high_top_q[term] <= half_high_q[term][HalfW-1:LowW-HalfShift];
       end
       words_a_q <= sat_product(words_a_operands_q);
       words_b_q <= sat_product(words_b_operands_q);
@@ -155,9 +168,10 @@ module hn_cmd_xfer_check
     end
   end
 
-  // Stage 5: partial sums, and the operands of the word count
-  logic [SumW-1:0] sum_a_q;
-  logic [SumW-1:0] sum_b_q;
+  // Stage 5: high halves of the terms, low halves of the partial sums
+  logic [Terms-1:0][TermHighW-1:0] term_high_q;
+  logic [LowW:0] sum_a_low_q;
+  logic [LowW:0] sum_b_low_q;
   hn_cmd_sat_operands_t words_operands_q;
   logic simple_ok5_q;
   logic [AXI_ADDR_W-1:0] address5_q;
@@ -165,8 +179,12 @@ module hn_cmd_xfer_check
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      sum_a_q <= SumW'(term_q[0]) + SumW'(term_q[1]);
-      sum_b_q <= SumW'(term_q[2]) + SumW'(run_bytes4_q);
+      for (int term = 0; term < Terms; term++) begin
+        term_high_q[term] <= TermHighW'(half_low_top_q[term]) +
+            TermHighW'(half_high_top_q[term]) + TermHighW'(term_low_q[term][LowW]);
+      end
+      sum_a_low_q <= (LowW + 1)'(term_low_q[0][LowW-1:0]) + (LowW + 1)'(term_low_q[1][LowW-1:0]);
+      sum_b_low_q <= (LowW + 1)'(term_low_q[2][LowW-1:0]) + (LowW + 1)'(run_bytes4_q);
       words_operands_q <= sat_operands(SAT_OPERAND_W'(words_a_q), SAT_OPERAND_W'(words_b_q));
       simple_ok5_q <= simple_ok4_q;
       address5_q <= address4_q;
@@ -174,8 +192,10 @@ module hn_cmd_xfer_check
     end
   end
 
-  // Stage 6: extent and the word count
-  logic [SumW-1:0] extent_q;
+  // Stage 6: high halves of the partial sums, low half of the extent, and the word count
+  logic [SumHighW-1:0] sum_a_high_q;
+  logic [SumHighW-1:0] sum_b_high_q;
+  logic [LowW:0] extent_low_q;
   logic [WordsW:0] words_q;
   logic simple_ok6_q;
   logic [AXI_ADDR_W-1:0] address6_q;
@@ -183,7 +203,10 @@ module hn_cmd_xfer_check
 
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
-      extent_q <= sum_a_q + sum_b_q;
+      sum_a_high_q <= SumHighW'(term_high_q[0]) + SumHighW'(term_high_q[1]) +
+          SumHighW'(sum_a_low_q[LowW]);
+      sum_b_high_q <= SumHighW'(term_high_q[2]) + SumHighW'(sum_b_low_q[LowW]);
+      extent_low_q <= (LowW + 1)'(sum_a_low_q[LowW-1:0]) + (LowW + 1)'(sum_b_low_q[LowW-1:0]);
       words_q <= sat_product(words_operands_q);
       simple_ok6_q <= simple_ok5_q;
       address6_q <= address5_q;
@@ -191,30 +214,53 @@ module hn_cmd_xfer_check
     end
   end
 
-  // Stage 7: end address, and the capacity rule
-  logic [SumW:0] end_address_q;
+  // Stage 7: high half of the extent, low half of the end address, and the capacity rule
+  logic [SumHighW-1:0] extent_high_q;
+  logic [LowW:0] end_low_q;
   logic fits_q;
   logic simple_ok7_q;
   logic [AXI_ADDR_W-1:0] address7_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
-      end_address_q <= (SumW + 1)'(address6_q) + (SumW + 1)'(extent_q);
+      extent_high_q <= sum_a_high_q + sum_b_high_q + SumHighW'(extent_low_q[LowW]);
+      end_low_q <= (LowW + 1)'(address6_q[LowW-1:0]) + (LowW + 1)'(extent_low_q[LowW-1:0]);
       fits_q <= ((WordsW + 1)'(words_q) <= (WordsW + 1)'(capacity6_q));
       simple_ok7_q <= simple_ok6_q;
       address7_q <= address6_q;
     end
   end
 
-  // Stage 8: end address below the address space
-  logic legal_q;
-  hn_cmd_mem_range_t range_q;
+  // Stage 8: high half of the end address
+  logic [EndHighW-1:0] end_high_q;
+  logic [LowW-1:0] end_low8_q;
+  logic fits8_q;
+  logic simple_ok8_q;
+  logic [AXI_ADDR_W-1:0] address8_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
-      legal_q <= simple_ok7_q && fits_q && (end_address_q <= (SumW + 1)'(1) << AXI_ADDR_W);
-      range_q.first <= MEM_RANGE_W'(address7_q);
-      range_q.last <= MEM_RANGE_W'(end_address_q);
+      end_high_q <= EndHighW'(address7_q[AXI_ADDR_W-1:LowW]) + EndHighW'(extent_high_q) +
+          EndHighW'(end_low_q[LowW]);
+      end_low8_q <= end_low_q[LowW-1:0];
+      fits8_q <= fits_q;
+      simple_ok8_q <= simple_ok7_q;
+      address8_q <= address7_q;
+    end
+  end
+
+  // Stage 9: end address below the address space
+  logic [SumW:0] end_address;
+  logic legal_q;
+  hn_cmd_mem_range_t range_q;
+
+  assign end_address = {end_high_q, end_low8_q};
+
+  always_ff @(posedge clk) begin
+    if (valid_q[7]) begin
+      legal_q <= simple_ok8_q && fits8_q && (end_address <= (SumW + 1)'(1) << AXI_ADDR_W);
+      range_q.first <= MEM_RANGE_W'(address8_q);
+      range_q.last <= MEM_RANGE_W'(end_address);
     end
   end
 
