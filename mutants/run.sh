@@ -34,12 +34,20 @@ run_row() {
   mkdir -p "$copy"
   tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
+  # Follow a line that moved: the old text must stand exactly once in the file
   current=$(sed -n "${line}p" "$copy/$file" 2>/dev/null || true)
   if [ "$current" != "$old" ]; then
-    echo "mutants: row $id: line $file:$line has changed, not run"
-    printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "line-gone" "$target" > "$work/$id.result"
-    rm -rf "$copy"
-    return
+    local places
+    places=$(MUTANT_OLD="$old" awk '$0 == ENVIRON["MUTANT_OLD"] {print NR}' "$copy/$file" 2>/dev/null || true)
+    if [ -n "$places" ] && [ "$(echo "$places" | wc -l)" -eq 1 ]; then
+      echo "mutants: row $id: line $file:$line moved to line $places"
+      line=$places
+    else
+      echo "mutants: row $id: line $file:$line is gone, not run"
+      printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "line-gone" "$target" > "$work/$id.result"
+      rm -rf "$copy"
+      return
+    fi
   fi
   MUTANT_LINE="$line" MUTANT_NEW="$new" awk 'NR == ENVIRON["MUTANT_LINE"] {print ENVIRON["MUTANT_NEW"]; next} {print}' \
     "$copy/$file" > "$copy/$file.mutant"
