@@ -465,13 +465,22 @@ layer, and switches only when the end of its own layer has left it.
   table have passed a flit with ``last`` set. Until then it holds flits whose
   layer parity differs from the active one.
 * A cluster holds at most two layers, the older one in its active
-  configuration and the newer one in its shadow. The cluster switch holds a
-  flit of the newer layer while any PE on that port is still on the older
-  layer. A flit of the older layer goes to the matching PEs that are still on
-  that layer, and PEs that have already finished it are passed over. Holding
-  the flit until every PE reaches its layer would deadlock as soon as one PE
+  configuration and the newer one in its shadow. Each switch port follows
+  the published layers in order. It skips a layer in which no enabled PE
+  listens on it, because the routes send it no flits in that layer, and it
+  leaves a layer when that layer's flit with ``last`` set has passed. A flit
+  of the port's layer goes to the matching PEs that are still on that layer.
+  PEs that have already finished it are passed over, and a flit that
+  matches no PE is consumed, up to and including the flit with ``last``. A
+  flit that arrives when no published layer is open on its port waits until
+  the sequencer publishes the next layer. The sequencer does not reuse a
+  configuration slot until every port has left that slot's layer. Holding a
+  flit until every PE reaches its layer would deadlock as soon as one PE
   finishes its share of a layer early, which the layer-change model in
   ``model/`` shows.
+* Routes must not deliver flits to a cluster port on which no enabled PE
+  listens in that layer, and must deliver the layer's last flit to every
+  port that has a listener. The command processor does not check this rule.
 * A PE switches after its last product of the layer. It marks its last psum
   pair with ``end_marker`` and takes its shadow configuration.
 * The end marker travels down the column links, through the output stage
