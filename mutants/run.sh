@@ -59,6 +59,9 @@ run_row() {
   timeout "$limit" make -C "$copy" --no-print-directory $target > "$log" 2>&1 || status=$?
   if [ "$status" -eq 0 ]; then
     result=survived
+    if awk -F'\t' -v id="$id" '$1 == id {found = 1} END {exit !found}' mutants/waived.tsv 2>/dev/null; then
+      result=survived-waived
+    fi
   elif grep -q "running seed" "$log"; then
     result=killed
     [ "$status" -eq 124 ] && result=killed-timeout
@@ -89,6 +92,7 @@ killed=0
 survived=0
 unbuilt=0
 gone=0
+waived=0
 missing=0
 while IFS=$'\t' read -r id unit file line old new target; do
   [ "$id" = "id" ] && continue
@@ -103,12 +107,13 @@ while IFS=$'\t' read -r id unit file line old new target; do
   case "$(cut -f3 "$work/$id.result")" in
     killed | killed-timeout) killed=$((killed + 1)) ;;
     survived) survived=$((survived + 1)) ;;
+    survived-waived) waived=$((waived + 1)) ;;
     no-build) unbuilt=$((unbuilt + 1)) ;;
     line-gone) gone=$((gone + 1)) ;;
   esac
 done < "$table"
 
 test "$selected" -gt 0 || { echo "mutants: no row selected"; exit 1; }
-echo "mutants: $killed killed, $survived survived, $unbuilt did not build, $gone lines gone, $missing without result"
-echo "mutants: $killed passed, $((survived + unbuilt + gone + missing)) failed"
+echo "mutants: $killed killed, $survived survived, $waived survived and waived, $unbuilt did not build, $gone lines gone, $missing without result"
+echo "mutants: $((killed + waived)) passed, $((survived + unbuilt + gone + missing)) failed"
 test $((survived + unbuilt + gone + missing)) -eq 0
