@@ -284,6 +284,49 @@ module tb_hn_cmd_flow;
     return bits;
   endfunction
 
+  // Build a layer that waits on a semaphore
+  function automatic desc_bits_t sem_wait_desc(longint address, int value);
+    desc_bits_t bits;
+    hn_desc_flags_t flags;
+    bits = compute_desc(0, 1, 64'h2_0000);
+    flags = bits[DESC_OFF_FLAGS*8+:32];
+    flags.sem_wait = 1'b1;
+    bits[DESC_OFF_FLAGS*8+:32] = flags;
+    bits[DESC_OFF_SEM_WAIT_ADDR*8+:64] = 64'(address);
+    bits[DESC_OFF_SEM_WAIT_VALUE*8+:32] = 32'(value);
+    return bits;
+  endfunction
+
+  // Build a layer that signals a semaphore after its store
+  function automatic desc_bits_t sem_signal_desc(longint store_address, longint address, int value);
+    desc_bits_t bits;
+    hn_desc_flags_t flags;
+    bits = compute_desc(1, 1, 64'h2_0000);
+    flags = bits[DESC_OFF_FLAGS*8+:32];
+    flags.sem_signal = 1'b1;
+    bits[DESC_OFF_FLAGS*8+:32] = flags;
+    bits[DESC_OFF_XFER_STORE*8+:DESC_XFER_BYTES*8] =
+        xfer(store_address, region(0, 3, 200, 16), 64, 4, 4);
+    bits[DESC_OFF_SEM_SIGNAL_ADDR*8+:64] = 64'(address);
+    bits[DESC_OFF_SEM_SIGNAL_VALUE*8+:32] = 32'(value);
+    return bits;
+  endfunction
+
+  // Build a layer of one word per pixel in one-bank input regions
+  // The load and the layer size their regions apart, so each capacity rule is hit alone.
+  // Sixteen rows hold the 4x4 tile exactly.
+  function automatic desc_bits_t region_fill_desc(int xfer_rows, int layer_rows);
+    desc_bits_t bits;
+    hn_layer_t  layer;
+    bits = compute_desc(0, 1, 64'h2_0000);
+    bits[DESC_OFF_XFER_INPUT*8+:DESC_XFER_BYTES*8] =
+        xfer(64'h2_4000, region(0, 0, 0, xfer_rows), 8, 4, 4);
+    layer = bits[DESC_OFF_LAYER*8+:$bits(hn_layer_t)];
+    layer.input_region = region(0, 0, 0, layer_rows);
+    bits[DESC_OFF_LAYER*8+:$bits(hn_layer_t)] = layer;
+    return bits;
+  endfunction
+
   task automatic put_desc(int index, desc_bits_t bits);
     for (int beat = 0; beat < DESC_BEATS; beat++) begin
       memory[(RingBase+index*DESC_BYTES+beat*16)>>4] = bits[beat*128+:128];
@@ -312,6 +355,39 @@ module tb_hn_cmd_flow;
   int wpath_discards;
   int irq_overflows;
 
+  // Log commands and responses
+  typedef struct {
+    longint cycle;
+    bit is_read;
+    int kind;
+    hn_seq_t seq;
+    longint address;
+    logic [31:0] value;
+    int ring_index;
+  } event_t;
+
+  event_t issued[$];
+  event_t answered[$];
+
+  // Change a semaphore word after a number of reads
+  longint sem_flip_address;
+  logic [31:0] sem_flip_value;
+  int sem_flip_after;
+  int sem_reads_served;
+
+  function automatic logic [31:0] word_at(longint address);
+    logic [127:0] beat;
+    beat = beat_at(address);
+    return beat[32*(address[3:2])+:32];
+  endfunction
+
+  task automatic set_word(longint address, logic [31:0] value);
+    logic [127:0] beat;
+    beat = beat_at(address);
+    beat[32*(address[3:2])+:32] = value;
+    memory[address>>4] = beat;
+  endtask
+
   assign read_ready = 1'b1;
   assign write_ready = 1'b1;
   assign dma_idle = (pending.size() == 0) && !desc_active;
@@ -320,6 +396,16 @@ module tb_hn_cmd_flow;
     cycle <= cycle + 1;
     if (cycle > CycleLimit) begin
       $display("tb_hn_cmd_flow: watchdog expired");
+      // Show the last commands taken to locate the stall
+      foreach (issued[index]) begin
+        if (index + 8 >= issued.size()) begin
+          $display("tb_hn_cmd_flow: command at %0d: %s kind %0d seq %0h address %0h",
+                   issued[index].cycle, issued[index].is_read ? "read" : "write",
+                   issued[index].kind, issued[index].seq, issued[index].address);
+        end
+      end
+      $display("tb_hn_cmd_flow: status idle %0d head %0d tail %0d cq tail %0d", status.idle,
+               status.ring_head, status.ring_tail, status.cq_tail);
       $display("%0d passed, %0d failed", passed, failed + 1);
       $finish;
     end
@@ -333,6 +419,8 @@ module tb_hn_cmd_flow;
       entry.is_read = 1;
       entry.read = read_cmd;
       pending.push_back(entry);
+      issued.push_back('{cycle: cycle, is_read: 1, kind: int'(read_cmd.kind), seq: read_cmd.seq,
+                       address: longint'(read_cmd.xfer.address), value: '0, ring_index: -1});
     end
     if (rst_n && write_valid && write_ready) begin
       job_t entry;
@@ -340,6 +428,13 @@ module tb_hn_cmd_flow;
       entry.is_read = 0;
       entry.write = write_cmd;
       pending.push_back(entry);
+      begin
+        hn_record_t record;
+        record = write_cmd.payload;
+        issued.push_back('{cycle: cycle, is_read: 0, kind: int'(write_cmd.kind), seq: write_cmd.seq,
+                         address: longint'(write_cmd.xfer.address),
+                         value: write_cmd.payload[31:0], ring_index: int'(record.ring_index)});
+      end
     end
     if (rst_n && cancel_valid) begin
       pending.delete();
@@ -373,6 +468,21 @@ module tb_hn_cmd_flow;
           current = entry;
           desc_active = 1;
           desc_beat_index = 0;
+        end else if ((entry.read.kind == DMA_READ_SEM) && (entry.read.bytes != 32'hdead)) begin
+          // Return the value first and the read's done a cycle later, as one beat lands
+          sem_valid <= 1'b1;
+          sem_value <= word_at(longint'(entry.read.xfer.address));
+          answered.push_back('{cycle: cycle, is_read: 1, kind: int'(DMA_READ_SEM),
+                               seq: entry.read.seq, address: longint'(entry.read.xfer.address),
+                               value: word_at(longint'(entry.read.xfer.address)),
+                               ring_index: -1});
+          sem_reads_served++;
+          if (sem_reads_served == sem_flip_after) begin
+            set_word(sem_flip_address, sem_flip_value);
+          end
+          entry.due = cycle;
+          entry.read.bytes = 32'hdead;
+          pending.push_front(entry);
         end else begin
           read_done_valid <= 1'b1;
           read_done.seq <= entry.read.seq;
@@ -389,6 +499,9 @@ module tb_hn_cmd_flow;
         write_done.error <= 1'b0;
         write_done.resp <= AXI_RESP_OKAY;
         write_done.address <= '0;
+        answered.push_back('{cycle: cycle, is_read: 0, kind: int'(entry.write.kind),
+                             seq: entry.write.seq, address: longint'(entry.write.xfer.address),
+                             value: entry.write.payload[31:0], ring_index: -1});
         if (entry.write.kind == DMA_WRITE_RECORD) begin
           records.push_back(entry.write.payload);
         end
@@ -460,6 +573,8 @@ module tb_hn_cmd_flow;
 
   task automatic ring(int tail);
     @(negedge clk);
+    // Consume every record so far, as software would
+    ring_cfg.cq_head = status.cq_tail;
     doorbell_valid = 1'b1;
     doorbell_tail  = RING_INDEX_W'(tail);
     @(negedge clk);
@@ -490,6 +605,171 @@ module tb_hn_cmd_flow;
     end
   endtask
 
+  function automatic int count_issued(bit is_read, int kind, longint address);
+    int count;
+    count = 0;
+    foreach (issued[index]) begin
+      if ((issued[index].is_read == is_read) && (issued[index].kind == kind) &&
+          (issued[index].address == address)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Check a wait that sees another value three times before the awaited one
+  task automatic sem_wait_case();
+    localparam longint WaitAddress = 64'h5_0004;
+    localparam int WaitValue = 32'h1234_5678;
+    longint polls[$];
+    longint match_cycle;
+    longint first_weights;
+    longint first_load;
+    int loads;
+    issued.delete();
+    answered.delete();
+    set_word(WaitAddress - 4, WaitValue);
+    set_word(WaitAddress, WaitValue ^ 32'h1);
+    sem_flip_address = WaitAddress;
+    sem_flip_value = WaitValue;
+    sem_flip_after = 3;
+    sem_reads_served = 0;
+    put_desc(18 % 16, sem_wait_desc(WaitAddress, WaitValue));
+    ring(19);
+    wait_idle();
+
+    // Collect polls, the first matching value and the reads it guards
+    match_cycle = -1;
+    foreach (answered[index]) begin
+      if (answered[index].is_read && (answered[index].kind == int'(DMA_READ_SEM)) &&
+          (answered[index].value == WaitValue) && (match_cycle < 0)) begin
+        match_cycle = answered[index].cycle;
+      end
+    end
+    first_weights = -1;
+    first_load = -1;
+    loads = 0;
+    foreach (issued[index]) begin
+      if (!issued[index].is_read) continue;
+      if (issued[index].kind == int'(DMA_READ_SEM)) begin
+        polls.push_back(issued[index].cycle);
+        check(issued[index].address == WaitAddress, $sformatf(
+              "semaphore read at %0h, expected %0h", issued[index].address, WaitAddress));
+      end
+      if ((issued[index].kind == int'(DMA_READ_WEIGHTS)) && (first_weights < 0)) begin
+        first_weights = issued[index].cycle;
+      end
+      if (issued[index].kind == int'(DMA_READ_TILE)) begin
+        loads++;
+        if (first_load < 0) first_load = issued[index].cycle;
+      end
+    end
+    $display("tb_hn_cmd_flow: %0d semaphore reads, match at %0d, weights at %0d, first load at %0d",
+             polls.size(), match_cycle, first_weights, first_load);
+    check(polls.size() == 4, $sformatf("%0d semaphore reads, expected 4", polls.size()));
+    check(match_cycle >= 0, "awaited value returned");
+    for (int index = 1; index < polls.size(); index++) begin
+      check((polls[index] - polls[index-1] >= longint'(SEM_POLL_INTERVAL)) &&
+                (polls[index] - polls[index-1] <= longint'(SEM_POLL_INTERVAL) + Latency + 8),
+            $sformatf("poll gap %0d cycles", polls[index] - polls[index-1]));
+    end
+    check(first_weights >= 0, "weight read issued");
+    check(first_weights >= match_cycle, $sformatf(
+          "weight read at %0d, wait succeeded at %0d", first_weights, match_cycle));
+    check(loads == 2, $sformatf("%0d loads issued, expected 2", loads));
+    check(first_load >= match_cycle, $sformatf(
+          "first load at %0d, wait succeeded at %0d", first_load, match_cycle));
+    check(records.size() == 16, $sformatf("%0d records", records.size()));
+    expect_record(15, RECORD_COMPLETION, FAULT_NONE, 14, 18, 0, 1);
+    sem_flip_after = -1;
+  endtask
+
+  // Check two signalling descriptors of one job against their stores and records
+  task automatic sem_signal_case();
+    longint store_address[2];
+    longint signal_address[2];
+    int signal_value[2];
+    longint store_done[2];
+    longint store_first[2];
+    longint signal_issue[2];
+    longint signal_done[2];
+    longint record_issue[2];
+    int signals[2];
+    hn_seq_t store_seq[2];
+    bit store_seen[2];
+    issued.delete();
+    answered.delete();
+    for (int step = 0; step < 2; step++) begin
+      store_address[step] = 64'h7_4000 + step * 64'h1000;
+      signal_address[step] = 64'h5_0100 + step * 64'h8;
+      signal_value[step] = 32'hc0de_0000 + step + 1;
+      put_desc((19 + step) % 16, sem_signal_desc(store_address[step], signal_address[step],
+                                                 signal_value[step]));
+    end
+    ring(21);
+    wait_idle();
+
+    // Find each descriptor's store, signal and record
+    for (int step = 0; step < 2; step++) begin
+      store_done[step] = -1;
+      store_first[step] = -1;
+      signal_issue[step] = -1;
+      signal_done[step] = -1;
+      record_issue[step] = -1;
+      signals[step] = 0;
+      store_seen[step] = 0;
+      store_seq[step] = '0;
+      foreach (issued[index]) begin
+        if (issued[index].is_read) continue;
+        if ((issued[index].kind == int'(DMA_WRITE_TILE)) &&
+            (issued[index].address == store_address[step]) && !store_seen[step]) begin
+          store_seen[step] = 1;
+          store_seq[step] = issued[index].seq;
+          store_first[step] = issued[index].cycle;
+        end
+        if ((issued[index].kind == int'(DMA_WRITE_SEM)) &&
+            (issued[index].address == signal_address[step])) begin
+          signals[step]++;
+          signal_issue[step] = issued[index].cycle;
+          check(issued[index].value == signal_value[step], $sformatf(
+                "signal %0d value %0h, expected %0h", step, issued[index].value,
+                signal_value[step]));
+        end
+        if ((issued[index].kind == int'(DMA_WRITE_RECORD)) &&
+            (issued[index].ring_index == 19 + step) && (record_issue[step] < 0)) begin
+          record_issue[step] = issued[index].cycle;
+        end
+      end
+      foreach (answered[index]) begin
+        if (answered[index].is_read) continue;
+        if ((answered[index].kind == int'(DMA_WRITE_TILE)) && store_seen[step] &&
+            (answered[index].seq == store_seq[step])) begin
+          store_done[step] = answered[index].cycle;
+        end
+        if ((answered[index].kind == int'(DMA_WRITE_SEM)) &&
+            (answered[index].address == signal_address[step])) begin
+          signal_done[step] = answered[index].cycle;
+        end
+      end
+      $display("tb_hn_cmd_flow: step %0d: store done %0d, signal %0d (done %0d), record %0d",
+               step, store_done[step], signal_issue[step], signal_done[step], record_issue[step]);
+      check(store_seen[step] && (store_done[step] >= 0), $sformatf("step %0d store written", step));
+      check(signals[step] == 1, $sformatf("step %0d: %0d signal writes, expected 1", step,
+                                          signals[step]));
+      check(signal_issue[step] >= store_done[step], $sformatf(
+            "step %0d signal at %0d, store's last response at %0d", step, signal_issue[step],
+            store_done[step]));
+      check((signal_done[step] >= 0) && (record_issue[step] >= signal_done[step]), $sformatf(
+            "step %0d record at %0d, signal response at %0d", step, record_issue[step],
+            signal_done[step]));
+    end
+    check(store_first[1] >= signal_done[0], $sformatf(
+          "second store at %0d, first signal response at %0d", store_first[1], signal_done[0]));
+    check(records.size() == 18, $sformatf("%0d records", records.size()));
+    expect_record(16, RECORD_COMPLETION, FAULT_NONE, 15, 19, 0, 1);
+    expect_record(17, RECORD_COMPLETION, FAULT_NONE, 15, 20, 0, 2);
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -502,6 +782,10 @@ module tb_hn_cmd_flow;
     doorbell_cycle = -1;
     handover_cycle = -1;
     weights_cycle = -1;
+    sem_flip_address = -1;
+    sem_flip_value = '0;
+    sem_flip_after = -1;
+    sem_reads_served = 0;
     if ($value$plusargs("latency=%d", Latency)) begin
       $display("tb_hn_cmd_flow: memory latency %0d", Latency);
     end
@@ -623,6 +907,35 @@ module tb_hn_cmd_flow;
     expect_record(12, RECORD_COMPLETION, FAULT_NONE, 11, 15, 0, 1);
     expect_record(13, RECORD_FAULT, FAULT_ILLEGAL_DESC, 12, 16, int'(FIELD_OUTPUT_GROUP), 0);
     expect_record(14, RECORD_FAULT, FAULT_ILLEGAL_DESC, 13, 17, int'(FIELD_CHANNEL_BLOCK), 0);
+
+    $display("tb_hn_cmd_flow: semaphore wait polls until the awaited value");
+    sem_wait_case();
+
+    $display("tb_hn_cmd_flow: semaphore signals after stores, two descriptors in a row");
+    sem_signal_case();
+
+    $display("tb_hn_cmd_flow: input tile that fills its regions exactly");
+    issued.delete();
+    put_desc(21 % 16, region_fill_desc(16, 16));
+    ring(22);
+    wait_idle();
+    check(records.size() == 19, $sformatf("%0d records", records.size()));
+    expect_record(18, RECORD_COMPLETION, FAULT_NONE, 16, 21, 0, 1);
+    check(count_issued(1, int'(DMA_READ_TILE), 64'h2_4000) == 1, "exact-fill input load issued");
+
+    $display("tb_hn_cmd_flow: input load one word past its region");
+    put_desc(22 % 16, region_fill_desc(15, 16));
+    ring(23);
+    wait_idle();
+    expect_record(19, RECORD_FAULT, FAULT_ILLEGAL_DESC, 17, 22, int'(FIELD_XFER_INPUT), 0);
+
+    $display("tb_hn_cmd_flow: input tile one word past the layer's input region");
+    put_desc(23 % 16, region_fill_desc(16, 15));
+    ring(24);
+    wait_idle();
+    expect_record(20, RECORD_FAULT, FAULT_ILLEGAL_DESC, 18, 23, int'(FIELD_REGION), 0);
+    check(records.size() == 21, $sformatf("%0d records", records.size()));
+    check(status.ring_head == 16'd24, $sformatf("ring head %0d", status.ring_head));
 
     $display("tb_hn_cmd_flow: %0d passed, %0d failed", passed, failed);
     $display("%0d passed, %0d failed", passed, failed);
