@@ -36,7 +36,7 @@ These work today and are exercised by `make test`:
 
 - Descriptor ring with doorbell, a four-entry job queue, refusal of every doorbell while the sticky overflow error is set, completion records and the interrupt.
 - Descriptor fetch, validation of every field with a fault record that names the failing field, up to four descriptors in flight, in-order retire, and the buffer hazard scoreboard.
-- Precise faults for AXI read and write errors, illegal descriptors and abort, with a drain and no reset.
+- Precise faults for AXI read errors, illegal descriptors and abort, with a drain and no reset. Write errors are handled too, but tested only in the DMA's own test.
 - AXI4 manager with 32 read and 16 write tags, read data landing by tag in any order, 4-D strided tile loads with edge padding and tile stores.
 - Global buffer of 8 banks with the region bank swizzle, per-bank round-robin arbitration and per-bank sleep.
 - Weight staging ring with early weight reads and the weight packet parser.
