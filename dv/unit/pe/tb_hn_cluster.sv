@@ -20,6 +20,7 @@ module tb_hn_cluster;
     bit int4;
     bit parity;
     int outputs;
+    int stride;
     int passes;
     int group_log2;
     bit used;
@@ -157,17 +158,19 @@ module tb_hn_cluster;
     int groups_per_pe;
     int in_channels;
     int act_first[2];
+    int positions;
     index = layers.size();
     layers.push_back(layer);
     groups_per_pe = 1 << layer.group_log2;
     in_channels = InChannels * groups_per_pe;
+    positions = (layer.outputs - 1) * layer.stride + 1;
 
     value = '0;
     value.layer_parity = layer.parity;
     value.layer.kind = LAYER_CONV;
     value.layer.filter_rows = 8'd1;
     value.layer.filter_cols = 8'd1;
-    value.layer.stride = 8'd1;
+    value.layer.stride = 8'(layer.stride);
     value.layer.int4 = 8'(layer.int4);
     value.layer.in_channels = 16'(in_channels);
     value.layer.out_channels = 16'(PassChannels * layer.passes);
@@ -258,8 +261,8 @@ module tb_hn_cluster;
         end
       end
 
-      // Activations: flit row tag is the channel group of the PE row
-      for (int pixel = 0; pixel < layer.outputs; pixel++) begin
+      // Activations: flit row tag is the channel group of the PE row, every input position sent
+      for (int position = 0; position < positions; position++) begin
         for (int group = 0; group < Groups * groups_per_pe; group++) begin
           hn_flit_t flit;
           int port;
@@ -271,7 +274,7 @@ module tb_hn_cluster;
           for (int b = 0; b < 8; b++) begin
             logic [7:0] a;
             a = ($urandom_range(0, 3) == 0) ? 8'h00 : 8'($urandom);
-            act_mem[act_key(index, pass, pixel, group*8+b)] = a;
+            act_mem[act_key(index, pass, position, group*8+b)] = a;
             flit.data[b*8+:8] = a;
           end
           port = layer.one_port ? 0 : (group / groups_per_pe) / 2;
@@ -301,7 +304,7 @@ module tb_hn_cluster;
               sum = 0;
               for (int c = 0; c < in_channels; c++) begin
                 sum += weight_of(weight_mem, index, pass, m, c) *
-                    int'($signed(act_mem[act_key(index, pass, pixel, c)]));
+                    int'($signed(act_mem[act_key(index, pass, pixel * layer.stride, c)]));
               end
               item.pair.value[lane] = sum;
             end
@@ -545,6 +548,7 @@ module tb_hn_cluster;
       layer.int4 = (index >= 4) ? 1'b1 : 1'(index % 2);
       layer.parity = 1'(parity);
       layer.outputs = $urandom_range(2, 7);
+      layer.stride = 1;
       layer.passes = $urandom_range(1, 3);
       layer.group_log2 = (index >= 4) ? 1 : 0;
       layer.used = 1'b1;
@@ -559,6 +563,8 @@ module tb_hn_cluster;
         "trailing": layer.trailing = 1 + index % 3;
         // Layers of the same parity two apart with nothing for the cluster between them
         "parity": layer.used = (index == 0) || (index == 3) || (index == 5);
+        // Stride 2 and stride 1 in turn, so each layer's input position count differs from the last
+        "stride": layer.stride = (index % 2 == 0) ? 2 : 1;
         "random": ;
         default: begin
           $display("ERROR: unknown case %s", case_name);

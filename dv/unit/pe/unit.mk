@@ -16,3 +16,4 @@ test-pe:
 	$(call hn_vrun,pe_cluster,$(CLUSTER_CASE_SEEDS),+seed=$$seed +case=port)
 	$(call hn_vrun,pe_cluster,$(CLUSTER_CASE_SEEDS),+seed=$$seed +case=trailing)
 	$(call hn_vrun,pe_cluster,$(CLUSTER_CASE_SEEDS),+seed=$$seed +case=parity)
+	$(call hn_vrun,pe_cluster,$(CLUSTER_CASE_SEEDS),+seed=$$seed +case=stride)

@@ -213,7 +213,8 @@ module tb_hn_post;
     end
   endfunction
 
-  task automatic make_layer(int max_pixels, int max_channels, int cluster_percent);
+  task automatic make_layer(int max_pixels, int max_channels, int cluster_percent,
+                            int fixed_channels = 0, logic [NC-1:0] fixed_clusters = '0);
     hn_post_cfg_t cfg;
     int out_height;
     int out_width;
@@ -238,7 +239,7 @@ module tb_hn_post;
     layer_id = next_layer_id++;
     out_height = $urandom_range(1, max_pixels > 4 ? 4 : max_pixels);
     out_width = $urandom_range(1, max_pixels / out_height);
-    out_channels = $urandom_range(1, max_channels);
+    out_channels = (fixed_channels > 0) ? fixed_channels : $urandom_range(1, max_channels);
     cgroups = (out_channels + 7) / 8;
     pixels = out_height * out_width;
     blocks = (cgroups + 1) / 2;
@@ -293,13 +294,18 @@ module tb_hn_post;
     end
 
     // Choose clusters and spread channel blocks over them
-    do begin
-      for (int cluster = 0; cluster < NC; cluster++) begin
-        active[cluster] = ($urandom_range(0, 99) < cluster_percent);
-      end
-    end while (active == '0);
-    to_post = active;
-    if ($urandom_range(0, 3) == 0) to_post[$urandom_range(0, NC-1)] = 1'b1;
+    if (fixed_clusters != '0) begin
+      active  = fixed_clusters;
+      to_post = fixed_clusters;
+    end else begin
+      do begin
+        for (int cluster = 0; cluster < NC; cluster++) begin
+          active[cluster] = ($urandom_range(0, 99) < cluster_percent);
+        end
+      end while (active == '0);
+      to_post = active;
+      if ($urandom_range(0, 3) == 0) to_post[$urandom_range(0, NC-1)] = 1'b1;
+    end
     for (int cluster = 0; cluster < NC; cluster++) begin
       cfg.cluster_to_post[(cluster/MESH_DIM)*MAX_MESH_DIM+cluster%MESH_DIM] = to_post[cluster];
     end
@@ -490,6 +496,17 @@ module tb_hn_post;
     end
   end
 
+  // Count buffer reads per group
+  longint group_reads[GROUPS];
+
+  always @(posedge clk) begin
+    for (int group = 0; group < GROUPS; group++) begin
+      if (rst_n && post_gbuf_read_valid[group] && gbuf_post_read_ready[group]) begin
+        group_reads[group] <= group_reads[group] + 1;
+      end
+    end
+  end
+
   // Check every written word
   always @(posedge clk) begin
     if (rst_n) begin
@@ -577,6 +594,30 @@ module tb_hn_post;
     $display("[%0d] %s: %0d layers retired", cycle, name, layers_done - done_before);
   endtask
 
+  // Run one layer fed by group 0 only; a group with no cluster in the layer has nothing to read
+  task automatic quiet_groups(string name);
+    longint reads_before[GROUPS];
+    int done_before;
+    done_before   = layers_done;
+    valid_percent = 80;
+    ready_percent = 70;
+    $display("[%0d] %s: one 32-channel layer from cluster 0", cycle, name);
+    foreach (group_reads[group]) reads_before[group] = group_reads[group];
+    make_layer(8, 32, 100, 32, NC'(1));
+    wait_idle(20000, name);
+    repeat (40) @(posedge clk);
+    for (int group = 1; group < GROUPS; group++) begin
+      if (group_reads[group] != reads_before[group]) begin
+        fail($sformatf("%s: group %0d made %0d buffer reads with no cluster in the layer", name,
+                       group, group_reads[group] - reads_before[group]));
+      end else begin
+        passed++;
+      end
+    end
+    $display("[%0d] %s: %0d layers retired, group 0 made %0d reads", cycle, name,
+             layers_done - done_before, group_reads[0] - reads_before[0]);
+  endtask
+
   // Drop everything the model holds, as the design does on a flush
   task automatic model_clear();
     for (int cluster = 0; cluster < NC; cluster++) cluster_queue[cluster].delete();
@@ -636,19 +677,23 @@ module tb_hn_post;
     ready_percent = 100;
     cmd_flush = 1'b0;
     rst_n = 1'b0;
+    foreach (group_reads[group]) group_reads[group] = 0;
     for (int word = 0; word < MEM_WORDS; word++) memory[word] = {$urandom, $urandom};
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
+    quiet_groups("quiet groups after reset");
     run_layers("single", 1, 4, 8, 30, 100, 100);
     run_layers("full rate", 6, 24, 48, 100, 100, 100);
     run_layers("backpressure", 8, 20, 40, 60, 60, 40);
     run_layers("sparse", 6, 12, 20, 15, 30, 90);
     run_layers("wide", 3, 16, 128, 100, 90, 80);
     flush_under_traffic();
+    quiet_groups("quiet groups after flush");
     run_layers("after flush", 6, 20, 40, 60, 80, 60);
     reset_under_traffic();
+    quiet_groups("quiet groups after reset under traffic");
     run_layers("after reset", 6, 20, 40, 60, 80, 60);
     run_layers("long", 20, 24, 40, 50, 70, 70);
 
