@@ -88,7 +88,7 @@ The synthesis figure is the synthesis tool's own estimate before placement. The 
 - The 2x2 build is linted and elaborated but not simulated in `make test`.
 - Coverage and formal proofs are not in place. The covergroups are sampled, but only 1x1 layers hit them.
 - The synthesis linter in `make elab` warns that the gated cluster clocks drive flops that read registers of the ungated clock on the same edge. The warning does not fail the step and is left for the layout run to confirm with real clock skew.
-- One mutant survives as waived, because it is equivalent (`mutants/waived.tsv`).
+- Two mutants survive as waived, because they are equivalent (`mutants/waived.tsv`). Neither has been proved equivalent by a tool; the reasons are worked by hand.
 
 ## Repository
 
