@@ -93,7 +93,7 @@ package hn_pkg;
 
   typedef struct packed {
     logic [GB_BANK_W-1:0] bank;
-    logic [GB_ROW_W-1:0] row;
+    logic [GB_ROW_W-1:0]  row;
   } hn_gb_location_t;
 
   // Buffer requester port
@@ -175,10 +175,10 @@ package hn_pkg;
   // Tile transfer, 48 bytes: address, region, 4-D shape, padding
   typedef struct packed {
     logic [95:0] reserved;
-    logic [7:0] pad_after2;
-    logic [7:0] pad_before2;
-    logic [7:0] pad_after1;
-    logic [7:0] pad_before1;
+    logic [7:0]  pad_after2;
+    logic [7:0]  pad_before2;
+    logic [7:0]  pad_after1;
+    logic [7:0]  pad_before1;
     logic [31:0] stride3;
     logic [31:0] stride2;
     logic [31:0] stride1;
@@ -186,7 +186,7 @@ package hn_pkg;
     logic [15:0] count2;
     logic [15:0] count1;
     logic [15:0] run_bytes;
-    hn_region_t region;
+    hn_region_t  region;
     logic [63:0] address;
   } hn_xfer_t;
 
@@ -196,15 +196,15 @@ package hn_pkg;
   } hn_layer_kind_e;
 
   typedef enum logic [7:0] {
-    ACT_NONE = 8'd0,
-    ACT_RELU = 8'd1,
+    ACT_NONE  = 8'd0,
+    ACT_RELU  = 8'd1,
     ACT_RELU6 = 8'd2
   } hn_act_mode_e;
 
   typedef enum logic [7:0] {
     POOL_NONE = 8'd0,
-    POOL_MAX = 8'd1,
-    POOL_AVG = 8'd2
+    POOL_MAX  = 8'd1,
+    POOL_AVG  = 8'd2
   } hn_pool_mode_e;
 
   // Layer section, 64 bytes
@@ -239,53 +239,53 @@ package hn_pkg;
   // id = ((lrow >> row_shift) & row_mask) * row_mult + ((lcol >> col_shift) & col_mask) * col_mult + offset
   typedef struct packed {
     logic [15:0] offset;
-    logic [7:0] col_mult;
-    logic [7:0] col_mask;
-    logic [7:0] col_shift;
-    logic [7:0] row_mult;
-    logic [7:0] row_mask;
-    logic [7:0] row_shift;
+    logic [7:0]  col_mult;
+    logic [7:0]  col_mask;
+    logic [7:0]  col_shift;
+    logic [7:0]  row_mult;
+    logic [7:0]  row_mask;
+    logic [7:0]  row_shift;
   } hn_formula_t;
 
   // Mapping section, 128 bytes
   typedef struct packed {
     logic [223:0] reserved;
-    hn_formula_t act_port;
-    logic [15:0] reserved_5a;
-    logic [15:0] out_col_pass_step;
-    logic [15:0] out_row_pass_step;
-    logic [15:0] out_ch_pass_step;
-    logic [7:0] w_col_match_shift;
-    logic [7:0] w_row_match_shift;
-    logic [7:0] act_col_match_shift;
-    logic [7:0] act_row_match_shift;
-    hn_formula_t out_col;
-    hn_formula_t out_row;
-    hn_formula_t out_ch;
-    hn_formula_t w_col;
-    hn_formula_t w_row;
-    hn_formula_t act_half;
-    hn_formula_t act_col;
-    hn_formula_t act_row;
-    logic [15:0] reserved_0e;
-    logic [7:0] pe_col_enable;
-    logic [7:0] pe_row_enable;
-    logic [15:0] cluster_enable;
-    logic [7:0] chain_end_rows;
-    logic [7:0] chain_start_rows;
-    logic [15:0] passes;
-    logic [15:0] outputs_per_pass;
-    logic [7:0] fmaps;
-    logic [7:0] group_log2;
-    logic [7:0] channels_per_flit;
-    logic [7:0] filters;
+    hn_formula_t  act_port;
+    logic [15:0]  reserved_5a;
+    logic [15:0]  out_col_pass_step;
+    logic [15:0]  out_row_pass_step;
+    logic [15:0]  out_ch_pass_step;
+    logic [7:0]   w_col_match_shift;
+    logic [7:0]   w_row_match_shift;
+    logic [7:0]   act_col_match_shift;
+    logic [7:0]   act_row_match_shift;
+    hn_formula_t  out_col;
+    hn_formula_t  out_row;
+    hn_formula_t  out_ch;
+    hn_formula_t  w_col;
+    hn_formula_t  w_row;
+    hn_formula_t  act_half;
+    hn_formula_t  act_col;
+    hn_formula_t  act_row;
+    logic [15:0]  reserved_0e;
+    logic [7:0]   pe_col_enable;
+    logic [7:0]   pe_row_enable;
+    logic [15:0]  cluster_enable;
+    logic [7:0]   chain_end_rows;
+    logic [7:0]   chain_start_rows;
+    logic [15:0]  passes;
+    logic [15:0]  outputs_per_pass;
+    logic [7:0]   fmaps;
+    logic [7:0]   group_log2;
+    logic [7:0]   channels_per_flit;
+    logic [7:0]   filters;
   } hn_mapping_t;
 
   typedef enum logic [7:0] {
-    PSUM_DEST_POST = 8'd0,
+    PSUM_DEST_POST  = 8'd0,
     PSUM_DEST_CHAIN = 8'd1,
     PSUM_DEST_SPILL = 8'd2,
-    PSUM_DEST_NONE = 8'd3
+    PSUM_DEST_NONE  = 8'd3
   } hn_psum_dest_e;
 
   // Cluster placement, 4 bytes
@@ -349,7 +349,7 @@ package hn_pkg;
 
   // Route table entry, 4 bytes
   typedef struct packed {
-    logic [13:0] reserved;
+    logic [13:0]   reserved;
     hn_route_sel_e local1;
     hn_route_sel_e local0;
     hn_route_sel_e west;
@@ -469,7 +469,7 @@ package hn_pkg;
   } hn_dma_write_kind_e;
 
   typedef struct packed {
-    logic [JOB_SEQ_W-1:0] job;
+    logic [JOB_SEQ_W-1:0]  job;
     logic [DESC_SEQ_W-1:0] desc;
   } hn_seq_t;
 
@@ -648,28 +648,29 @@ package hn_pkg;
   // Map word index to bank and row inside a region
   /* verilator lint_off UNUSEDSIGNAL */
   // Row count and reserved bits play no part in locating a word
-  function automatic hn_gb_location_t region_locate(hn_region_t region, logic [GB_INDEX_W-1:0] index);
+  function automatic hn_gb_location_t region_locate(hn_region_t region,
+                                                    logic [GB_INDEX_W-1:0] index);
     hn_gb_location_t location;
     logic [GB_BANK_W-1:0] low;
     logic [GB_BANK_W-1:0] high;
     logic [GB_BANK_W-1:0] lane;
-    low = '0;
+    low  = '0;
     high = '0;
     case (region.bank_log2)
       2'd0: begin
-        low = '0;
+        low  = '0;
         high = '0;
       end
       2'd1: begin
-        low = {2'b00, index[0]};
+        low  = {2'b00, index[0]};
         high = {2'b00, index[1]};
       end
       2'd2: begin
-        low = {1'b0, index[1:0]};
+        low  = {1'b0, index[1:0]};
         high = {1'b0, index[3:2]};
       end
       default: begin
-        low = index[2:0];
+        low  = index[2:0];
         high = index[5:3];
       end
     endcase
@@ -688,7 +689,8 @@ package hn_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Evaluate an identifier formula for a logical PE position
-  function automatic logic [15:0] formula_eval(hn_formula_t formula, logic [7:0] lrow, logic [7:0] lcol);
+  function automatic logic [15:0] formula_eval(hn_formula_t formula, logic [7:0] lrow,
+                                               logic [7:0] lcol);
     logic [7:0] row_term;
     logic [7:0] col_term;
     row_term = (lrow >> formula.row_shift[2:0]) & formula.row_mask;

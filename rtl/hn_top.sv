@@ -85,156 +85,156 @@ module hn_top
   );
 
   // Registers to command processor
-  hn_ring_cfg_t                         regs_cmd_ring_cfg;
-  logic                                 regs_cmd_doorbell_valid;
-  logic         [     RING_INDEX_W-1:0] regs_cmd_doorbell_tail;
-  logic                                 regs_cmd_abort;
-  logic                                 regs_cmd_clear_overflow;
-  logic                                 regs_cmd_clear_record_error;
-  hn_cmd_status_t                       cmd_regs_status;
-  logic         [       IRQ_CAUSES-1:0] cmd_regs_irq_event;
-  logic                                 cmd_regs_layer_active;
+  hn_ring_cfg_t                                          regs_cmd_ring_cfg;
+  logic                                                  regs_cmd_doorbell_valid;
+  logic              [RING_INDEX_W-1:0]                  regs_cmd_doorbell_tail;
+  logic                                                  regs_cmd_abort;
+  logic                                                  regs_cmd_clear_overflow;
+  logic                                                  regs_cmd_clear_record_error;
+  hn_cmd_status_t                                        cmd_regs_status;
+  logic              [  IRQ_CAUSES-1:0]                  cmd_regs_irq_event;
+  logic                                                  cmd_regs_layer_active;
 
   // Command processor to DMA
-  logic                                 cmd_dma_read_valid;
-  logic                                 dma_cmd_read_ready;
-  hn_dma_read_cmd_t                     cmd_dma_read_cmd;
-  logic                                 cmd_dma_write_valid;
-  logic                                 dma_cmd_write_ready;
-  hn_dma_write_cmd_t                    cmd_dma_write_cmd;
-  logic                                 dma_cmd_read_done_valid;
-  hn_dma_rsp_t                          dma_cmd_read_done;
-  logic                                 dma_cmd_write_done_valid;
-  hn_dma_rsp_t                          dma_cmd_write_done;
-  logic                                 dma_cmd_desc_valid;
-  hn_desc_beat_t                        dma_cmd_desc_beat;
-  logic                                 dma_cmd_sem_valid;
-  logic         [                 31:0] dma_cmd_sem_value;
-  logic                                 cmd_dma_cancel_valid;
-  hn_seq_t                              cmd_dma_cancel_seq;
-  logic                                 dma_cmd_idle;
+  logic                                                  cmd_dma_read_valid;
+  logic                                                  dma_cmd_read_ready;
+  hn_dma_read_cmd_t                                      cmd_dma_read_cmd;
+  logic                                                  cmd_dma_write_valid;
+  logic                                                  dma_cmd_write_ready;
+  hn_dma_write_cmd_t                                     cmd_dma_write_cmd;
+  logic                                                  dma_cmd_read_done_valid;
+  hn_dma_rsp_t                                           dma_cmd_read_done;
+  logic                                                  dma_cmd_write_done_valid;
+  hn_dma_rsp_t                                           dma_cmd_write_done;
+  logic                                                  dma_cmd_desc_valid;
+  hn_desc_beat_t                                         dma_cmd_desc_beat;
+  logic                                                  dma_cmd_sem_valid;
+  logic              [            31:0]                  dma_cmd_sem_value;
+  logic                                                  cmd_dma_cancel_valid;
+  hn_seq_t                                               cmd_dma_cancel_seq;
+  logic                                                  dma_cmd_idle;
 
   // Unit configurations
-  logic         [               NC-1:0] cmd_cluster_cfg_valid;
-  logic         [               NC-1:0] cluster_cmd_cfg_ready;
-  hn_cluster_cfg_t [NC-1:0]             cmd_cluster_cfg;
-  logic                                 cmd_act_mesh_cfg_valid;
-  logic                                 act_mesh_cmd_cfg_ready;
-  hn_mesh_cfg_t                         cmd_act_mesh_cfg;
-  logic                                 cmd_weight_mesh_cfg_valid;
-  logic                                 weight_mesh_cmd_cfg_ready;
-  hn_mesh_cfg_t                         cmd_weight_mesh_cfg;
-  logic                                 cmd_feeder_cfg_valid;
-  logic                                 feeder_cmd_cfg_ready;
-  hn_feeder_cfg_t                       cmd_feeder_cfg;
-  logic                                 cmd_wpath_cfg_valid;
-  logic                                 wpath_cmd_cfg_ready;
-  hn_wpath_cfg_t                        cmd_wpath_cfg;
-  logic                                 cmd_post_cfg_valid;
-  logic                                 post_cmd_cfg_ready;
-  hn_post_cfg_t                         cmd_post_cfg;
+  logic              [          NC-1:0]                  cmd_cluster_cfg_valid;
+  logic              [          NC-1:0]                  cluster_cmd_cfg_ready;
+  hn_cluster_cfg_t   [          NC-1:0]                  cmd_cluster_cfg;
+  logic                                                  cmd_act_mesh_cfg_valid;
+  logic                                                  act_mesh_cmd_cfg_ready;
+  hn_mesh_cfg_t                                          cmd_act_mesh_cfg;
+  logic                                                  cmd_weight_mesh_cfg_valid;
+  logic                                                  weight_mesh_cmd_cfg_ready;
+  hn_mesh_cfg_t                                          cmd_weight_mesh_cfg;
+  logic                                                  cmd_feeder_cfg_valid;
+  logic                                                  feeder_cmd_cfg_ready;
+  hn_feeder_cfg_t                                        cmd_feeder_cfg;
+  logic                                                  cmd_wpath_cfg_valid;
+  logic                                                  wpath_cmd_cfg_ready;
+  hn_wpath_cfg_t                                         cmd_wpath_cfg;
+  logic                                                  cmd_post_cfg_valid;
+  logic                                                  post_cmd_cfg_ready;
+  hn_post_cfg_t                                          cmd_post_cfg;
 
   // Layer progress and control
-  logic                                 feeder_cmd_done;
-  logic                                 wpath_cmd_done;
-  logic                                 post_cmd_done;
-  logic                                 cmd_sources_stop;
-  logic                                 cmd_flush;
-  logic         [               NC-1:0] cmd_power_cluster_hold;
-  logic         [         GB_BANKS-1:0] cmd_power_bank_hold;
-  logic                                 cmd_power_wake;
+  logic                                                  feeder_cmd_done;
+  logic                                                  wpath_cmd_done;
+  logic                                                  post_cmd_done;
+  logic                                                  cmd_sources_stop;
+  logic                                                  cmd_flush;
+  logic              [          NC-1:0]                  cmd_power_cluster_hold;
+  logic              [    GB_BANKS-1:0]                  cmd_power_bank_hold;
+  logic                                                  cmd_power_wake;
 
   // Buffer ports
-  logic         [               NP-1:0] gbuf_port_req_valid;
-  logic         [               NP-1:0] gbuf_port_req_ready;
-  hn_gb_req_t   [               NP-1:0] gbuf_port_req;
-  logic         [               NP-1:0] gbuf_port_rsp_valid;
-  logic         [NP-1:0][   WORD_W-1:0] gbuf_port_rsp_data;
-  logic         [         GB_BANKS-1:0] power_gbuf_sleep_req;
-  logic         [         GB_BANKS-1:0] gbuf_power_awake;
-  logic         [         GB_BANKS-1:0] gbuf_power_bank_demand;
-  logic         [          GB_BANK_W:0] gbuf_regs_access_count;
+  logic              [          NP-1:0]                  gbuf_port_req_valid;
+  logic              [          NP-1:0]                  gbuf_port_req_ready;
+  hn_gb_req_t        [          NP-1:0]                  gbuf_port_req;
+  logic              [          NP-1:0]                  gbuf_port_rsp_valid;
+  logic              [          NP-1:0][     WORD_W-1:0] gbuf_port_rsp_data;
+  logic              [    GB_BANKS-1:0]                  power_gbuf_sleep_req;
+  logic              [    GB_BANKS-1:0]                  gbuf_power_awake;
+  logic              [    GB_BANKS-1:0]                  gbuf_power_bank_demand;
+  logic              [     GB_BANK_W:0]                  gbuf_regs_access_count;
 
   // DMA buffer and weight ring ports
-  logic         [                  1:0] dma_gbuf_write_valid;
-  logic         [                  1:0] gbuf_dma_write_ready;
-  hn_gb_req_t   [                  1:0] dma_gbuf_write_req;
-  logic         [                  1:0] dma_gbuf_read_valid;
-  logic         [                  1:0] gbuf_dma_read_ready;
-  hn_gb_req_t   [                  1:0] dma_gbuf_read_req;
-  logic         [                  1:0] gbuf_dma_read_data_valid;
-  logic         [1:0][       WORD_W-1:0] gbuf_dma_read_data;
-  logic                                 dma_wpath_reserve_valid;
-  logic                                 wpath_dma_reserve_ready;
-  logic         [                  4:0] dma_wpath_reserve_beats;
-  logic         [     WRING_SLOT_W-1:0] wpath_dma_reserve_slot;
-  logic                                 dma_wpath_write_valid;
-  logic         [     WRING_SLOT_W-1:0] dma_wpath_write_slot;
-  logic         [       AXI_DATA_W-1:0] dma_wpath_write_data;
+  logic              [             1:0]                  dma_gbuf_write_valid;
+  logic              [             1:0]                  gbuf_dma_write_ready;
+  hn_gb_req_t        [             1:0]                  dma_gbuf_write_req;
+  logic              [             1:0]                  dma_gbuf_read_valid;
+  logic              [             1:0]                  gbuf_dma_read_ready;
+  hn_gb_req_t        [             1:0]                  dma_gbuf_read_req;
+  logic              [             1:0]                  gbuf_dma_read_data_valid;
+  logic              [             1:0][     WORD_W-1:0] gbuf_dma_read_data;
+  logic                                                  dma_wpath_reserve_valid;
+  logic                                                  wpath_dma_reserve_ready;
+  logic              [             4:0]                  dma_wpath_reserve_beats;
+  logic              [WRING_SLOT_W-1:0]                  wpath_dma_reserve_slot;
+  logic                                                  dma_wpath_write_valid;
+  logic              [WRING_SLOT_W-1:0]                  dma_wpath_write_slot;
+  logic              [  AXI_DATA_W-1:0]                  dma_wpath_write_data;
 
   // Feeders
-  logic         [               NF-1:0] feeder_gbuf_valid;
-  logic         [               NF-1:0] gbuf_feeder_ready;
-  hn_gb_req_t   [               NF-1:0] feeder_gbuf_req;
-  logic         [               NF-1:0] gbuf_feeder_rsp_valid;
-  logic         [NF-1:0][       WORD_W-1:0] gbuf_feeder_rsp_data;
-  logic         [               NF-1:0] feeder_mesh_valid;
-  logic         [               NF-1:0] mesh_feeder_ready;
-  hn_flit_t     [               NF-1:0] feeder_mesh_flit;
+  logic              [          NF-1:0]                  feeder_gbuf_valid;
+  logic              [          NF-1:0]                  gbuf_feeder_ready;
+  hn_gb_req_t        [          NF-1:0]                  feeder_gbuf_req;
+  logic              [          NF-1:0]                  gbuf_feeder_rsp_valid;
+  logic              [          NF-1:0][     WORD_W-1:0] gbuf_feeder_rsp_data;
+  logic              [          NF-1:0]                  feeder_mesh_valid;
+  logic              [          NF-1:0]                  mesh_feeder_ready;
+  hn_flit_t          [          NF-1:0]                  feeder_mesh_flit;
 
   // Weight path into the weight network
-  logic                                 wpath_mesh_valid;
-  logic                                 mesh_wpath_ready;
-  hn_flit_t                             wpath_mesh_flit;
+  logic                                                  wpath_mesh_valid;
+  logic                                                  mesh_wpath_ready;
+  hn_flit_t                                              wpath_mesh_flit;
 
   // Activation network
-  logic         [         MESH_DIM-1:0] act_mesh_west_valid;
-  logic         [         MESH_DIM-1:0] act_mesh_west_ready;
-  hn_flit_t     [         MESH_DIM-1:0] act_mesh_west_flit;
-  logic         [         MESH_DIM-1:0] act_mesh_east_valid;
-  logic         [         MESH_DIM-1:0] act_mesh_east_ready;
-  hn_flit_t     [         MESH_DIM-1:0] act_mesh_east_flit;
-  logic         [NC-1:0][          1:0] act_mesh_local_valid;
-  logic         [NC-1:0][          1:0] act_mesh_local_ready;
-  hn_flit_t     [NC-1:0][          1:0] act_mesh_local_flit;
+  logic              [    MESH_DIM-1:0]                  act_mesh_west_valid;
+  logic              [    MESH_DIM-1:0]                  act_mesh_west_ready;
+  hn_flit_t          [    MESH_DIM-1:0]                  act_mesh_west_flit;
+  logic              [    MESH_DIM-1:0]                  act_mesh_east_valid;
+  logic              [    MESH_DIM-1:0]                  act_mesh_east_ready;
+  hn_flit_t          [    MESH_DIM-1:0]                  act_mesh_east_flit;
+  logic              [          NC-1:0][            1:0] act_mesh_local_valid;
+  logic              [          NC-1:0][            1:0] act_mesh_local_ready;
+  hn_flit_t          [          NC-1:0][            1:0] act_mesh_local_flit;
 
   // Weight network; only the west input of router (0,0) has a source
-  logic         [         MESH_DIM-1:0] weight_mesh_west_valid;
+  logic              [    MESH_DIM-1:0]                  weight_mesh_west_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [         MESH_DIM-1:0] weight_mesh_west_ready;
-  hn_flit_t     [         MESH_DIM-1:0] weight_mesh_west_flit;
-  logic         [         MESH_DIM-1:0] weight_mesh_east_valid;
-  logic         [         MESH_DIM-1:0] weight_mesh_east_ready;
+  logic              [    MESH_DIM-1:0]                  weight_mesh_west_ready;
+  hn_flit_t          [    MESH_DIM-1:0]                  weight_mesh_west_flit;
+  logic              [    MESH_DIM-1:0]                  weight_mesh_east_valid;
+  logic              [    MESH_DIM-1:0]                  weight_mesh_east_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  hn_flit_t     [         MESH_DIM-1:0] weight_mesh_east_flit;
-  logic         [NC-1:0][          0:0] weight_mesh_local_valid;
-  logic         [NC-1:0][          0:0] weight_mesh_local_ready;
-  hn_flit_t     [NC-1:0][          0:0] weight_mesh_local_flit;
+  hn_flit_t          [    MESH_DIM-1:0]                  weight_mesh_east_flit;
+  logic              [          NC-1:0][            0:0] weight_mesh_local_valid;
+  logic              [          NC-1:0][            0:0] weight_mesh_local_ready;
+  hn_flit_t          [          NC-1:0][            0:0] weight_mesh_local_flit;
 
   // Cluster boundary, seen from the ungated side
-  logic         [               NC-1:0] power_cluster_clk;
-  logic         [               NC-1:0] power_cluster_clk_on;
-  logic         [               NC-1:0] cluster_power_busy;
-  logic         [               NC-1:0] port_power_waiting;
-  logic         [NC-1:0][MAC_COUNT_W-1:0] cluster_regs_mac_lanes;
-  logic         [               NC-1:0] cluster_post_valid;
-  logic         [               NC-1:0] post_cluster_ready;
-  hn_psum_pair_t [              NC-1:0] cluster_post_psum;
-  logic         [               NC-1:0] chain_in_valid;
-  logic         [               NC-1:0] chain_in_ready;
-  hn_psum_pair_t [              NC-1:0] chain_in_psum;
-  logic         [     MAX_CLUSTERS-1:0] power_regs_cluster_on;
-  logic         [         GB_BANKS-1:0] power_regs_bank_awake;
+  logic              [          NC-1:0]                  power_cluster_clk;
+  logic              [          NC-1:0]                  power_cluster_clk_on;
+  logic              [          NC-1:0]                  cluster_power_busy;
+  logic              [          NC-1:0]                  port_power_waiting;
+  logic              [          NC-1:0][MAC_COUNT_W-1:0] cluster_regs_mac_lanes;
+  logic              [          NC-1:0]                  cluster_post_valid;
+  logic              [          NC-1:0]                  post_cluster_ready;
+  hn_psum_pair_t     [          NC-1:0]                  cluster_post_psum;
+  logic              [          NC-1:0]                  chain_in_valid;
+  logic              [          NC-1:0]                  chain_in_ready;
+  hn_psum_pair_t     [          NC-1:0]                  chain_in_psum;
+  logic              [MAX_CLUSTERS-1:0]                  power_regs_cluster_on;
+  logic              [    GB_BANKS-1:0]                  power_regs_bank_awake;
 
   // Post-processing buffer ports
-  logic         [         MESH_DIM-1:0] post_gbuf_write_valid;
-  logic         [         MESH_DIM-1:0] gbuf_post_write_ready;
-  hn_gb_req_t   [         MESH_DIM-1:0] post_gbuf_write_req;
-  logic         [         MESH_DIM-1:0] post_gbuf_read_valid;
-  logic         [         MESH_DIM-1:0] gbuf_post_read_ready;
-  hn_gb_req_t   [         MESH_DIM-1:0] post_gbuf_read_req;
-  logic         [         MESH_DIM-1:0] gbuf_post_rsp_valid;
-  logic         [MESH_DIM-1:0][WORD_W-1:0] gbuf_post_rsp_data;
+  logic              [    MESH_DIM-1:0]                  post_gbuf_write_valid;
+  logic              [    MESH_DIM-1:0]                  gbuf_post_write_ready;
+  hn_gb_req_t        [    MESH_DIM-1:0]                  post_gbuf_write_req;
+  logic              [    MESH_DIM-1:0]                  post_gbuf_read_valid;
+  logic              [    MESH_DIM-1:0]                  gbuf_post_read_ready;
+  hn_gb_req_t        [    MESH_DIM-1:0]                  post_gbuf_read_req;
+  logic              [    MESH_DIM-1:0]                  gbuf_post_rsp_valid;
+  logic              [    MESH_DIM-1:0][     WORD_W-1:0] gbuf_post_rsp_data;
 
   // Registers
   hn_regs #(
@@ -524,12 +524,12 @@ module hn_top
   // Feeders at the mesh edges
   always_comb begin
     for (int row = 0; row < MESH_DIM; row++) begin
-      act_mesh_west_valid[row]         = feeder_mesh_valid[row];
-      act_mesh_west_flit[row]          = feeder_mesh_flit[row];
-      act_mesh_east_valid[row]         = feeder_mesh_valid[MESH_DIM+row];
-      act_mesh_east_flit[row]          = feeder_mesh_flit[MESH_DIM+row];
-      mesh_feeder_ready[row]           = act_mesh_west_ready[row];
-      mesh_feeder_ready[MESH_DIM+row]  = act_mesh_east_ready[row];
+      act_mesh_west_valid[row]        = feeder_mesh_valid[row];
+      act_mesh_west_flit[row]         = feeder_mesh_flit[row];
+      act_mesh_east_valid[row]        = feeder_mesh_valid[MESH_DIM+row];
+      act_mesh_east_flit[row]         = feeder_mesh_flit[MESH_DIM+row];
+      mesh_feeder_ready[row]          = act_mesh_west_ready[row];
+      mesh_feeder_ready[MESH_DIM+row] = act_mesh_east_ready[row];
     end
   end
 
@@ -592,24 +592,24 @@ module hn_top
   for (genvar cluster = 0; cluster < NC; cluster++) begin : g_cluster
     localparam int ROW = cluster / MESH_DIM;
 
-    logic                   clk_on;
-    logic                   cfg_ready;
-    logic [            1:0] act_ready;
-    logic                   weight_ready;
-    logic                   chain_ready;
-    logic                   post_valid;
-    logic                   chain_out_valid;
-    logic                   chain_out_ready;
+    logic                            clk_on;
+    logic                            cfg_ready;
+    logic          [            1:0] act_ready;
+    logic                            weight_ready;
+    logic                            chain_ready;
+    logic                            post_valid;
+    logic                            chain_out_valid;
+    logic                            chain_out_ready;
 
     // Spill and reload are not connected yet, and the bottom row has no chain below
     /* verilator lint_off UNUSEDSIGNAL */
-    logic                   reload_ready;
-    hn_psum_pair_t          chain_out;
-    logic                   spill_valid;
-    hn_psum_pair_t          spill;
+    logic                            reload_ready;
+    hn_psum_pair_t                   chain_out;
+    logic                            spill_valid;
+    hn_psum_pair_t                   spill;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [MAC_COUNT_W-1:0] mac_lanes;
-    logic                   busy;
+    logic          [MAC_COUNT_W-1:0] mac_lanes;
+    logic                            busy;
 
     assign clk_on = power_cluster_clk_on[cluster];
 
@@ -659,13 +659,13 @@ module hn_top
     );
 
     // Qualify the boundary with the clock enable
-    assign cluster_cmd_cfg_ready[cluster]          = cfg_ready & clk_on;
-    assign act_mesh_local_ready[cluster]           = act_ready & {2{clk_on}};
-    assign weight_mesh_local_ready[cluster][0]     = weight_ready & clk_on;
-    assign chain_in_ready[cluster]                 = chain_ready & clk_on;
-    assign cluster_post_valid[cluster]             = post_valid & clk_on;
-    assign cluster_regs_mac_lanes[cluster]         = clk_on ? mac_lanes : '0;
-    assign cluster_power_busy[cluster]             = busy & clk_on;
+    assign cluster_cmd_cfg_ready[cluster] = cfg_ready & clk_on;
+    assign act_mesh_local_ready[cluster] = act_ready & {2{clk_on}};
+    assign weight_mesh_local_ready[cluster][0] = weight_ready & clk_on;
+    assign chain_in_ready[cluster] = chain_ready & clk_on;
+    assign cluster_post_valid[cluster] = post_valid & clk_on;
+    assign cluster_regs_mac_lanes[cluster] = clk_on ? mac_lanes : '0;
+    assign cluster_power_busy[cluster] = busy & clk_on;
     assign port_power_waiting[cluster] = cmd_cluster_cfg_valid[cluster]
         | (|act_mesh_local_valid[cluster]) | weight_mesh_local_valid[cluster][0]
         | chain_in_valid[cluster] | post_valid | chain_out_valid;

@@ -48,8 +48,10 @@ module hn_tb_axi_checker
   // simulator applies an asynchronous reset only on an edge of the reset net: a flop that starts
   // from a random value with the reset already low is cleared by its first clock edge.
   a_reset_closed :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_axil_awready && !s_axil_wready && !s_axil_arready
-                   && !s_axil_bvalid && !s_axil_rvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid);
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid &&
+      !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid);
 
   // Keep manager requests until accepted
   a_aw_stable :

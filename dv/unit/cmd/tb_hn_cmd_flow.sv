@@ -431,8 +431,8 @@ module tb_hn_cmd_flow;
       begin
         hn_record_t record;
         record = write_cmd.payload;
-        issued.push_back('{cycle: cycle, is_read: 0, kind: int'(write_cmd.kind), seq: write_cmd.seq,
-                         address: longint'(write_cmd.xfer.address),
+        issued.push_back('{cycle: cycle, is_read: 0, kind: int'(write_cmd.kind),
+                         seq: write_cmd.seq, address: longint'(write_cmd.xfer.address),
                          value: write_cmd.payload[31:0], ring_index: int'(record.ring_index)});
       end
     end
@@ -473,9 +473,8 @@ module tb_hn_cmd_flow;
           sem_valid <= 1'b1;
           sem_value <= word_at(longint'(entry.read.xfer.address));
           answered.push_back('{cycle: cycle, is_read: 1, kind: int'(DMA_READ_SEM),
-                               seq: entry.read.seq, address: longint'(entry.read.xfer.address),
-                               value: word_at(longint'(entry.read.xfer.address)),
-                               ring_index: -1});
+                             seq: entry.read.seq, address: longint'(entry.read.xfer.address),
+                             value: word_at(longint'(entry.read.xfer.address)), ring_index: -1});
           sem_reads_served++;
           if (sem_reads_served == sem_flip_after) begin
             set_word(sem_flip_address, sem_flip_value);
@@ -500,8 +499,8 @@ module tb_hn_cmd_flow;
         write_done.resp <= AXI_RESP_OKAY;
         write_done.address <= '0;
         answered.push_back('{cycle: cycle, is_read: 0, kind: int'(entry.write.kind),
-                             seq: entry.write.seq, address: longint'(entry.write.xfer.address),
-                             value: entry.write.payload[31:0], ring_index: -1});
+                           seq: entry.write.seq, address: longint'(entry.write.xfer.address),
+                           value: entry.write.payload[31:0], ring_index: -1});
         if (entry.write.kind == DMA_WRITE_RECORD) begin
           records.push_back(entry.write.payload);
         end
@@ -576,7 +575,7 @@ module tb_hn_cmd_flow;
     // Consume every record so far, as software would
     ring_cfg.cq_head = status.cq_tail;
     doorbell_valid = 1'b1;
-    doorbell_tail  = RING_INDEX_W'(tail);
+    doorbell_tail = RING_INDEX_W'(tail);
     @(negedge clk);
     doorbell_valid = 1'b0;
   endtask
@@ -631,8 +630,8 @@ module tb_hn_cmd_flow;
     set_word(WaitAddress - 4, WaitValue);
     set_word(WaitAddress, WaitValue ^ 32'h1);
     sem_flip_address = WaitAddress;
-    sem_flip_value = WaitValue;
-    sem_flip_after = 3;
+    sem_flip_value   = WaitValue;
+    sem_flip_after   = 3;
     sem_reads_served = 0;
     put_desc(18 % 16, sem_wait_desc(WaitAddress, WaitValue));
     ring(19);
@@ -669,9 +668,10 @@ module tb_hn_cmd_flow;
     check(polls.size() == 4, $sformatf("%0d semaphore reads, expected 4", polls.size()));
     check(match_cycle >= 0, "awaited value returned");
     for (int index = 1; index < polls.size(); index++) begin
-      check((polls[index] - polls[index-1] >= longint'(SEM_POLL_INTERVAL)) &&
+      check(
+          (polls[index] - polls[index-1] >= longint'(SEM_POLL_INTERVAL)) &&
                 (polls[index] - polls[index-1] <= longint'(SEM_POLL_INTERVAL) + Latency + 8),
-            $sformatf("poll gap %0d cycles", polls[index] - polls[index-1]));
+          $sformatf("poll gap %0d cycles", polls[index] - polls[index-1]));
     end
     check(first_weights >= 0, "weight read issued");
     check(first_weights >= match_cycle, $sformatf(
@@ -700,11 +700,11 @@ module tb_hn_cmd_flow;
     issued.delete();
     answered.delete();
     for (int step = 0; step < 2; step++) begin
-      store_address[step] = 64'h7_4000 + step * 64'h1000;
+      store_address[step]  = 64'h7_4000 + step * 64'h1000;
       signal_address[step] = 64'h5_0100 + step * 64'h8;
-      signal_value[step] = 32'hc0de_0000 + step + 1;
-      put_desc((19 + step) % 16, sem_signal_desc(store_address[step], signal_address[step],
-                                                 signal_value[step]));
+      signal_value[step]   = 32'hc0de_0000 + step + 1;
+      put_desc((19 + step) % 16, sem_signal_desc(
+               store_address[step], signal_address[step], signal_value[step]));
     end
     ring(21);
     wait_idle();
@@ -723,8 +723,8 @@ module tb_hn_cmd_flow;
         if (issued[index].is_read) continue;
         if ((issued[index].kind == int'(DMA_WRITE_TILE)) &&
             (issued[index].address == store_address[step]) && !store_seen[step]) begin
-          store_seen[step] = 1;
-          store_seq[step] = issued[index].seq;
+          store_seen[step]  = 1;
+          store_seq[step]   = issued[index].seq;
           store_first[step] = issued[index].cycle;
         end
         if ((issued[index].kind == int'(DMA_WRITE_SEM)) &&
@@ -732,8 +732,8 @@ module tb_hn_cmd_flow;
           signals[step]++;
           signal_issue[step] = issued[index].cycle;
           check(issued[index].value == signal_value[step], $sformatf(
-                "signal %0d value %0h, expected %0h", step, issued[index].value,
-                signal_value[step]));
+                "signal %0d value %0h, expected %0h", step, issued[index].value, signal_value[step]
+                ));
         end
         if ((issued[index].kind == int'(DMA_WRITE_RECORD)) &&
             (issued[index].ring_index == 19 + step) && (record_issue[step] < 0)) begin
@@ -751,17 +751,23 @@ module tb_hn_cmd_flow;
           signal_done[step] = answered[index].cycle;
         end
       end
-      $display("tb_hn_cmd_flow: step %0d: store done %0d, signal %0d (done %0d), record %0d",
-               step, store_done[step], signal_issue[step], signal_done[step], record_issue[step]);
+      $display("tb_hn_cmd_flow: step %0d: store done %0d, signal %0d (done %0d), record %0d", step,
+               store_done[step], signal_issue[step], signal_done[step], record_issue[step]);
       check(store_seen[step] && (store_done[step] >= 0), $sformatf("step %0d store written", step));
-      check(signals[step] == 1, $sformatf("step %0d: %0d signal writes, expected 1", step,
-                                          signals[step]));
+      check(signals[step] == 1, $sformatf(
+            "step %0d: %0d signal writes, expected 1", step, signals[step]));
       check(signal_issue[step] >= store_done[step], $sformatf(
-            "step %0d signal at %0d, store's last response at %0d", step, signal_issue[step],
-            store_done[step]));
+            "step %0d signal at %0d, store's last response at %0d",
+            step,
+            signal_issue[step],
+            store_done[step]
+            ));
       check((signal_done[step] >= 0) && (record_issue[step] >= signal_done[step]), $sformatf(
-            "step %0d record at %0d, signal response at %0d", step, record_issue[step],
-            signal_done[step]));
+            "step %0d record at %0d, signal response at %0d",
+            step,
+            record_issue[step],
+            signal_done[step]
+            ));
     end
     check(store_first[1] >= signal_done[0], $sformatf(
           "second store at %0d, first signal response at %0d", store_first[1], signal_done[0]));

@@ -304,7 +304,7 @@ module tb_hn_cluster;
               sum = 0;
               for (int c = 0; c < in_channels; c++) begin
                 sum += weight_of(weight_mem, index, pass, m, c) *
-                    int'($signed(act_mem[act_key(index, pass, pixel * layer.stride, c)]));
+                    int'($signed(act_mem[act_key(index, pass, pixel*layer.stride, c)]));
               end
               item.pair.value[lane] = sum;
             end

@@ -608,8 +608,12 @@ module tb_hn_post;
     repeat (40) @(posedge clk);
     for (int group = 1; group < GROUPS; group++) begin
       if (group_reads[group] != reads_before[group]) begin
-        fail($sformatf("%s: group %0d made %0d buffer reads with no cluster in the layer", name,
-                       group, group_reads[group] - reads_before[group]));
+        fail($sformatf(
+             "%s: group %0d made %0d buffer reads with no cluster in the layer",
+             name,
+             group,
+             group_reads[group] - reads_before[group]
+             ));
       end else begin
         passed++;
       end

@@ -265,9 +265,11 @@ module hn_dma_checker
   // Start at the second edge of a reset: the simulator clears a flop on an edge of the reset net, so
   // a flop that starts from a random value with the reset already low is cleared by its first clock.
   a_reset_quiet :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n && $past(!rst_n) |-> !m_axi_arvalid && !m_axi_awvalid
-      && !m_axi_wvalid && !m_axi_rready && !m_axi_bready && !dma_cmd_read_ready && !dma_cmd_write_ready
-      && dma_gbuf_write_valid == '0 && dma_gbuf_read_valid == '0 && !dma_wpath_reserve_valid)
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n && $past(
+      !rst_n
+  ) |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready &&
+      !dma_cmd_read_ready && !dma_cmd_write_ready && dma_gbuf_write_valid == '0 &&
+      dma_gbuf_read_valid == '0 && !dma_wpath_reserve_valid)
   else $error("hn_dma: port active during reset");
 
 endmodule

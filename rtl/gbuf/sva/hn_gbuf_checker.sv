@@ -89,7 +89,9 @@ module hn_gbuf_checker
   // Start at the second edge of a reset: the simulator clears a flop on an edge of the reset net, so
   // a flop that starts from a random value with the reset already low is cleared by its first clock.
   a_reset_quiet :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n && $past(!rst_n) |-> port_req_ready == '0)
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n && $past(
+      !rst_n
+  ) |-> port_req_ready == '0)
   else $error("hn_gbuf: request accepted during reset");
 
   // Check the access count matches the ports accepted a cycle earlier

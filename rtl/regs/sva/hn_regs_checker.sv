@@ -27,7 +27,9 @@ module hn_regs_checker
   // Start at the second edge of a reset: the simulator clears a flop on an edge of the reset net, so
   // a flop that starts from a random value with the reset already low is cleared by its first clock.
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
   else $error("hn_regs: ready during reset");
 
   // Responses hold until taken
