@@ -370,7 +370,7 @@ typedef struct {
     uint16_t cluster_enable;
     uint8_t pe_row_enable;
     uint8_t pe_col_enable;
-    uint16_t reserved0;
+    uint16_t channel_passes;
     hn_formula_t act_row;
     hn_formula_t act_col;
     hn_formula_t act_half;
@@ -386,9 +386,10 @@ typedef struct {
     uint16_t out_ch_pass_step;
     uint16_t out_row_pass_step;
     uint16_t out_col_pass_step;
-    uint16_t reserved1;
+    uint16_t spill_words;
     hn_formula_t act_port;
-    uint8_t reserved2[28];
+    uint16_t fmap_out_row_step;
+    uint8_t reserved0[26];
 } hn_mapping_t;
 
 /* Cluster placement, 4 bytes */

@@ -249,9 +249,10 @@ package hn_pkg;
 
   // Mapping section, 128 bytes
   typedef struct packed {
-    logic [223:0] reserved;
+    logic [207:0] reserved;
+    logic [15:0]  fmap_out_row_step;
     hn_formula_t  act_port;
-    logic [15:0]  reserved_5a;
+    logic [15:0]  spill_words;
     logic [15:0]  out_col_pass_step;
     logic [15:0]  out_row_pass_step;
     logic [15:0]  out_ch_pass_step;
@@ -267,7 +268,7 @@ package hn_pkg;
     hn_formula_t  act_half;
     hn_formula_t  act_col;
     hn_formula_t  act_row;
-    logic [15:0]  reserved_0e;
+    logic [15:0]  channel_passes;
     logic [7:0]   pe_col_enable;
     logic [7:0]   pe_row_enable;
     logic [15:0]  cluster_enable;
@@ -450,6 +451,18 @@ package hn_pkg;
     hn_layer_t layer;
     logic [MAX_CLUSTERS-1:0] cluster_to_post;
   } hn_post_cfg_t;
+
+  // Spill writers and reload readers, one pair per cluster row
+  typedef struct packed {
+    logic layer_parity;
+    hn_region_t spill_region;
+    logic [15:0] spill_words;
+    logic [15:0] channel_passes;
+    logic [15:0] passes;
+    logic [MAX_CLUSTERS-1:0] spill_enable;
+    logic [MAX_CLUSTERS-1:0] reload_enable;
+    logic [MAX_CLUSTERS-1:0][$clog2(MAX_CLUSTERS)-1:0] reload_source;
+  } hn_psum_cfg_t;
 
   // ---------------------------------------------------------------------------
   // DMA commands

@@ -366,7 +366,7 @@ static void build_fields(void)
     MEMBER("mapping", hn_mapping_t, cluster_enable);
     MEMBER("mapping", hn_mapping_t, pe_row_enable);
     MEMBER("mapping", hn_mapping_t, pe_col_enable);
-    MEMBER("mapping", hn_mapping_t, reserved0);
+    MEMBER("mapping", hn_mapping_t, channel_passes);
     MEMBER("mapping", hn_mapping_t, act_row);
     MEMBER("mapping", hn_mapping_t, act_col);
     MEMBER("mapping", hn_mapping_t, act_half);
@@ -382,9 +382,10 @@ static void build_fields(void)
     MEMBER("mapping", hn_mapping_t, out_ch_pass_step);
     MEMBER("mapping", hn_mapping_t, out_row_pass_step);
     MEMBER("mapping", hn_mapping_t, out_col_pass_step);
-    MEMBER("mapping", hn_mapping_t, reserved1);
+    MEMBER("mapping", hn_mapping_t, spill_words);
     MEMBER("mapping", hn_mapping_t, act_port);
-    MEMBER("mapping", hn_mapping_t, reserved2);
+    MEMBER("mapping", hn_mapping_t, fmap_out_row_step);
+    MEMBER("mapping", hn_mapping_t, reserved0);
 
     /* Placement */
     MEMBER("placement", hn_placement_t, lrow);

@@ -353,7 +353,7 @@ module tb_hn_header;
     `HN_CHECK_FIELD("mapping.cluster_enable", hn_mapping_t, cluster_enable)
     `HN_CHECK_FIELD("mapping.pe_row_enable", hn_mapping_t, pe_row_enable)
     `HN_CHECK_FIELD("mapping.pe_col_enable", hn_mapping_t, pe_col_enable)
-    `HN_CHECK_FIELD("mapping.reserved0", hn_mapping_t, reserved_0e)
+    `HN_CHECK_FIELD("mapping.channel_passes", hn_mapping_t, channel_passes)
     `HN_CHECK_FIELD("mapping.act_row", hn_mapping_t, act_row)
     `HN_CHECK_FIELD("mapping.act_col", hn_mapping_t, act_col)
     `HN_CHECK_FIELD("mapping.act_half", hn_mapping_t, act_half)
@@ -369,9 +369,10 @@ module tb_hn_header;
     `HN_CHECK_FIELD("mapping.out_ch_pass_step", hn_mapping_t, out_ch_pass_step)
     `HN_CHECK_FIELD("mapping.out_row_pass_step", hn_mapping_t, out_row_pass_step)
     `HN_CHECK_FIELD("mapping.out_col_pass_step", hn_mapping_t, out_col_pass_step)
-    `HN_CHECK_FIELD("mapping.reserved1", hn_mapping_t, reserved_5a)
+    `HN_CHECK_FIELD("mapping.spill_words", hn_mapping_t, spill_words)
     `HN_CHECK_FIELD("mapping.act_port", hn_mapping_t, act_port)
-    `HN_CHECK_FIELD("mapping.reserved2", hn_mapping_t, reserved)
+    `HN_CHECK_FIELD("mapping.fmap_out_row_step", hn_mapping_t, fmap_out_row_step)
+    `HN_CHECK_FIELD("mapping.reserved0", hn_mapping_t, reserved)
 
     // Check the placement
     `HN_CHECK_FIELD("placement.lrow", hn_placement_t, lrow)
