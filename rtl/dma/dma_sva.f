@@ -1,2 +1,4 @@
 rtl/dma/sva/hn_dma_checker.sv
+rtl/dma/sva/hn_dma_slots_checker.sv
 rtl/dma/sva/hn_dma_bind.sv
+rtl/dma/sva/hn_dma_slots_bind.sv

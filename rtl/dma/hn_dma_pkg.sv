@@ -101,6 +101,18 @@ package hn_dma_pkg;
     logic [GB_INDEX_W-1:0] index;
   } hn_dma_wburst_t;
 
+  // What a slot keeps of its command
+  typedef struct packed {
+    hn_dma_read_kind_e kind;
+    hn_region_t region;
+  } hn_dma_read_slot_t;
+
+  typedef struct packed {
+    hn_dma_write_kind_e kind;
+    hn_region_t region;
+    logic [255:0] payload;
+  } hn_dma_write_slot_t;
+
   // Cancel covers the cancelled descriptor, younger ones in its job, and every other job
   function automatic logic seq_cancelled(hn_seq_t seq, hn_seq_t cancel);
     logic [DESC_SEQ_W-1:0] distance;

@@ -69,254 +69,133 @@ module hn_dma_read
   // Command slots
   // ---------------------------------------------------------------------------
 
-  logic              [       Slots-1:0]                    slot_busy_q;
-  hn_dma_read_kind_e [       Slots-1:0]                    slot_kind_q;
-  hn_seq_t           [       Slots-1:0]                    slot_seq_q;
-  hn_region_t        [       Slots-1:0]                    slot_region_q;
-  logic              [       Slots-1:0]                    slot_cancelled_q;
-  logic              [       Slots-1:0]                    slot_issued_q;
-  logic              [       Slots-1:0][DMA_PENDING_W-1:0] slot_pending_q;
-  logic              [       Slots-1:0]                    slot_error_q;
-  axi_resp_e         [       Slots-1:0]                    slot_resp_q;
-  logic              [       Slots-1:0][   AXI_ADDR_W-1:0] slot_address_q;
-
-  logic                                                    active_q;
-  logic              [       Slots-1:0]                    slot_free;
-  logic              [       Slots-1:0]                    slot_alloc_onehot;
-  logic              [       SlotW-1:0]                    slot_alloc;
-  logic                                                    cmd_take;
-  logic                                                    command_valid_q;
-  logic                                                    command_cancelled_q;
-  logic                                                    command_drop;
-  hn_dma_read_cmd_t                                        command_q;
-
-  logic              [       Slots-1:0]                    slot_closing;
-  logic              [       Slots-1:0]                    slot_close_onehot;
-  logic              [       SlotW-1:0]                    slot_close;
-  logic                                                    close_valid;
+  hn_dma_read_slot_t [       Slots-1:0]                 slot_info;
+  hn_seq_t           [       Slots-1:0]                 slot_seq;
+  logic                                                 engine_active;
+  logic                                                 cmd_take;
+  logic              [       SlotW-1:0]                 slot_alloc;
+  // The slot table reads the sequence number
+  /* verilator lint_off UNUSEDSIGNAL */
+  hn_dma_read_cmd_t                                     command_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hn_dma_read_slot_t                                    take_info;
 
   // Events from the pipeline
-  logic                                                    count_valid;
-  logic              [       SlotW-1:0]                    count_slot;
-  logic                                                    direct_retire_valid;
-  logic              [       SlotW-1:0]                    direct_retire_slot;
-  logic                                                    issued_valid;
-  logic              [       SlotW-1:0]                    issued_slot;
-  logic                                                    error_valid;
-  logic              [       SlotW-1:0]                    error_slot;
-  axi_resp_e                                               error_resp;
-  logic              [  AXI_ADDR_W-1:0]                    error_address;
+  logic                                                 count_valid;
+  logic              [       SlotW-1:0]                 count_slot;
+  logic                                                 direct_retire_valid;
+  logic              [       SlotW-1:0]                 direct_retire_slot;
+  logic                                                 issued_valid;
+  logic              [       SlotW-1:0]                 issued_slot;
+  logic                                                 error_valid;
+  logic              [       SlotW-1:0]                 error_slot;
+  axi_resp_e                                            error_resp;
+  logic              [  AXI_ADDR_W-1:0]                 error_address;
 
   // Walker and splitter
-  logic                                                    walk_job_ready;
-  hn_dma_walk_job_t                                        walk_job;
-  logic              [       SlotW-1:0]                    walk_slot;
-  logic                                                    run_valid;
-  logic                                                    run_ready;
-  logic              [       SlotW-1:0]                    run_slot;
-  hn_dma_run_t                                             run;
-  logic                                                    split_run_valid;
-  logic                                                    split_run_ready;
-  logic              [        RunW-1:0]                    split_run_data;
-  logic              [       SlotW-1:0]                    split_slot;
-  logic                                                    item_valid;
-  logic                                                    item_ready;
-  logic              [       SlotW-1:0]                    item_slot;
+  logic                                                 walk_job_ready;
+  hn_dma_walk_job_t                                     walk_job;
+  logic              [       SlotW-1:0]                 walk_slot;
+  logic                                                 run_valid;
+  logic                                                 run_ready;
+  logic              [       SlotW-1:0]                 run_slot;
+  hn_dma_run_t                                          run;
+  logic                                                 split_run_valid;
+  logic                                                 split_run_ready;
+  logic              [        RunW-1:0]                 split_run_data;
+  logic              [       SlotW-1:0]                 split_slot;
+  logic                                                 item_valid;
+  logic                                                 item_ready;
+  logic              [       SlotW-1:0]                 item_slot;
   // The splitter reports the last item itself
   /* verilator lint_off UNUSEDSIGNAL */
-  hn_dma_item_t                                            item;
+  hn_dma_item_t                                         item;
   /* verilator lint_on UNUSEDSIGNAL */
-  hn_dma_dest_e                                            item_dest;
+  hn_dma_dest_e                                         item_dest;
 
   // Tags
-  logic              [        Tags-1:0]                    tag_busy_q;
-  hn_dma_read_tag_t  [        Tags-1:0]                    tag_entry_q;
-  logic              [        Tags-1:0][   AXI_ADDR_W-1:4] tag_address_q;
-  logic              [        Tags-1:0][              3:0] tag_beat_q;
-  logic              [        Tags-1:0]                    tag_free_onehot;
-  logic              [        TagW-1:0]                    tag_alloc;
-  logic                                                    tag_available;
-  hn_dma_read_tag_t                                        tag_new;
+  logic              [        Tags-1:0]                 tag_busy_q;
+  hn_dma_read_tag_t  [        Tags-1:0]                 tag_entry_q;
+  logic              [        Tags-1:0][AXI_ADDR_W-1:4] tag_address_q;
+  logic              [        Tags-1:0][           3:0] tag_beat_q;
+  logic              [        Tags-1:0]                 tag_free_onehot;
+  logic              [        TagW-1:0]                 tag_alloc;
+  logic                                                 tag_available;
+  hn_dma_read_tag_t                                     tag_new;
 
   // Read address
-  logic                                                    ar_in_valid;
-  logic                                                    ar_in_ready;
-  logic              [         ArW-1:0]                    ar_in_data;
-  logic              [         ArW-1:0]                    ar_out_data;
-  logic                                                    burst_ready;
-  logic                                                    burst_issue;
-  logic                                                    reserved_q;
-  logic              [WRING_SLOT_W-1:0]                    reserved_slot_q;
+  logic                                                 ar_in_valid;
+  logic                                                 ar_in_ready;
+  logic              [         ArW-1:0]                 ar_in_data;
+  logic              [         ArW-1:0]                 ar_out_data;
+  logic                                                 burst_ready;
+  logic                                                 burst_issue;
+  logic                                                 reserved_q;
+  logic              [WRING_SLOT_W-1:0]                 reserved_slot_q;
 
   // Read data
-  logic                                                    r_valid_q;
-  logic              [        TagW-1:0]                    r_tag_q;
-  logic              [  AXI_DATA_W-1:0]                    r_data_q;
-  axi_resp_e                                               r_resp_q;
-  logic                                                    r_last_q;
-  logic                                                    r_take;
-  logic                                                    r_advance;
-  hn_dma_read_tag_t                                        r_entry;
-  logic              [             3:0]                    r_beat;
-  logic                                                    r_cancelled;
-  logic                                                    r_error;
-  logic              [             5:0]                    r_half;
-  logic                                                    r_low_valid;
-  logic                                                    r_high_valid;
+  logic                                                 r_valid_q;
+  logic              [        TagW-1:0]                 r_tag_q;
+  logic              [  AXI_DATA_W-1:0]                 r_data_q;
+  axi_resp_e                                            r_resp_q;
+  logic                                                 r_last_q;
+  logic                                                 r_take;
+  logic                                                 r_advance;
+  hn_dma_read_tag_t                                     r_entry;
+  logic              [             3:0]                 r_beat;
+  logic                                                 r_cancelled;
+  logic                                                 r_error;
+  logic              [             5:0]                 r_half;
+  logic                                                 r_low_valid;
+  logic                                                 r_high_valid;
 
-  // Take a command when a slot is free and the walker is idle
-  assign slot_free = ~slot_busy_q;
-  assign slot_alloc_onehot = slot_free & (~slot_free + 1'b1);
+  // Command intake and slot table
+  assign take_info.kind   = command_q.kind;
+  assign take_info.region = command_q.xfer.region;
 
-  always_comb begin
-    slot_alloc = '0;
-    for (int slot = 0; slot < Slots; slot++) begin
-      if (slot_alloc_onehot[slot]) begin
-        slot_alloc = SlotW'(slot);
-      end
-    end
-  end
-
-  // Accept nothing until the first cycle after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
-
-  // Hold each command one cycle so its walk shape is computed from a register
-  assign command_drop = command_valid_q & command_cancelled_q;
-  assign cmd_take = command_valid_q & ~command_cancelled_q & walk_job_ready & (slot_free != '0);
-  assign dma_cmd_read_ready = active_q & (~command_valid_q | cmd_take | command_drop);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      command_valid_q     <= 1'b0;
-      command_cancelled_q <= 1'b0;
-    end else if (dma_cmd_read_ready) begin
-      command_valid_q <= cmd_dma_read_valid;
-      command_cancelled_q <= cmd_dma_cancel_valid && seq_cancelled(
-          cmd_dma_read_cmd.seq, cmd_dma_cancel_seq
-      );
-    end else if (cmd_dma_cancel_valid && seq_cancelled(command_q.seq, cmd_dma_cancel_seq)) begin
-      command_cancelled_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dma_cmd_read_ready && cmd_dma_read_valid) begin
-      command_q <= cmd_dma_read_cmd;
-    end
-  end
-
-  // Close a slot once its last item is issued and every item has retired
-  always_comb begin
-    for (int slot = 0; slot < Slots; slot++) begin
-      slot_closing[slot] = slot_busy_q[slot] && slot_issued_q[slot] && (slot_pending_q[slot] == '0);
-    end
-  end
-
-  assign slot_close_onehot = slot_closing & (~slot_closing + 1'b1);
-  assign close_valid = slot_closing != '0;
+  hn_dma_slots #(
+      .CMD_T    (hn_dma_read_cmd_t),
+      .INFO_T   (hn_dma_read_slot_t),
+      .SLOTS    (Slots),
+      .SLOT_W   (SlotW),
+      .PENDING_W(DMA_PENDING_W)
+  ) u_slots (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cmd_valid     (cmd_dma_read_valid),
+      .cmd_ready     (dma_cmd_read_ready),
+      .cmd           (cmd_dma_read_cmd),
+      .cancel_valid  (cmd_dma_cancel_valid),
+      .cancel_seq    (cmd_dma_cancel_seq),
+      .command       (command_q),
+      .take_ready    (walk_job_ready),
+      .take          (cmd_take),
+      .take_slot     (slot_alloc),
+      .take_info     (take_info),
+      .count_valid   (count_valid),
+      .count_slot    (count_slot),
+      .retire_valid  ({direct_retire_valid, land_retire_valid}),
+      .retire_slot   ({direct_retire_slot, land_retire_slot}),
+      .issued_valid  (issued_valid),
+      .issued_slot   (issued_slot),
+      .error_valid   (error_valid),
+      .error_slot    (error_slot),
+      .error_resp    (error_resp),
+      .error_address (error_address),
+      .slot_info     (slot_info),
+      .slot_seq      (slot_seq),
+      .slot_cancelled(slot_cancelled),
+      .done_valid    (dma_cmd_read_done_valid),
+      .done          (dma_cmd_read_done),
+      .active        (engine_active),
+      .idle          (read_idle)
+  );
 
   always_comb begin
-    slot_close = '0;
     for (int slot = 0; slot < Slots; slot++) begin
-      if (slot_close_onehot[slot]) begin
-        slot_close = SlotW'(slot);
-      end
+      slot_region[slot] = slot_info[slot].region;
     end
   end
-
-  // Update slot state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_busy_q      <= '0;
-      slot_cancelled_q <= '0;
-      slot_issued_q    <= '0;
-      slot_pending_q   <= '0;
-      slot_error_q     <= '0;
-    end else begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        logic [DMA_PENDING_W-1:0] pending;
-        pending = slot_pending_q[slot];
-        if (count_valid && count_slot == SlotW'(slot)) begin
-          pending = pending + 1'b1;
-        end
-        if (land_retire_valid && land_retire_slot == SlotW'(slot)) begin
-          pending = pending - 1'b1;
-        end
-        if (direct_retire_valid && direct_retire_slot == SlotW'(slot)) begin
-          pending = pending - 1'b1;
-        end
-        slot_pending_q[slot] <= pending;
-
-        if (cmd_take && slot_alloc == SlotW'(slot)) begin
-          slot_busy_q[slot] <= 1'b1;
-          slot_cancelled_q[slot] <= cmd_dma_cancel_valid && seq_cancelled(
-              command_q.seq, cmd_dma_cancel_seq
-          );
-          slot_issued_q[slot] <= 1'b0;
-          slot_error_q[slot] <= 1'b0;
-        end else begin
-          if (close_valid && slot_close == SlotW'(slot)) begin
-            slot_busy_q[slot] <= 1'b0;
-          end
-          if (cmd_dma_cancel_valid && slot_busy_q[slot] && seq_cancelled(
-                  slot_seq_q[slot], cmd_dma_cancel_seq
-              )) begin
-            slot_cancelled_q[slot] <= 1'b1;
-          end
-          if (issued_valid && issued_slot == SlotW'(slot)) begin
-            slot_issued_q[slot] <= 1'b1;
-          end
-          if (error_valid && error_slot == SlotW'(slot) && !slot_error_q[slot]) begin
-            slot_error_q[slot] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
-    always_ff @(posedge clk) begin
-      if (cmd_take && slot_alloc == SlotW'(slot)) begin
-        slot_kind_q[slot]   <= command_q.kind;
-        slot_seq_q[slot]    <= command_q.seq;
-        slot_region_q[slot] <= command_q.xfer.region;
-        slot_resp_q[slot]   <= AXI_RESP_OKAY;
-        slot_address_q[slot] <= '0;
-      end else if (error_valid && error_slot == SlotW'(slot) && !slot_error_q[slot]) begin
-        slot_resp_q[slot] <= error_resp;
-        slot_address_q[slot] <= error_address;
-      end
-    end
-  end
-
-  assign slot_region = slot_region_q;
-  assign slot_cancelled = slot_cancelled_q;
-
-  // Send one response per closed slot that was not cancelled
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dma_cmd_read_done_valid <= 1'b0;
-    end else begin
-      dma_cmd_read_done_valid <= close_valid && !slot_cancelled_q[slot_close];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (close_valid) begin
-      dma_cmd_read_done.error <= slot_error_q[slot_close];
-      dma_cmd_read_done.resp <= slot_resp_q[slot_close];
-      dma_cmd_read_done.seq <= slot_seq_q[slot_close];
-      dma_cmd_read_done.address <= slot_address_q[slot_close];
-    end
-  end
-
-  assign read_idle = (slot_busy_q == '0) && !command_valid_q;
 
   // ---------------------------------------------------------------------------
   // Address generation
@@ -353,7 +232,7 @@ module hn_dma_read
       .job_slot   (slot_alloc),
       .job        (walk_job),
       .walk_slot  (walk_slot),
-      .walk_cancel(slot_cancelled_q[walk_slot]),
+      .walk_cancel(slot_cancelled[walk_slot]),
       .run_valid  (run_valid),
       .run_ready  (run_ready),
       .run_slot   (run_slot),
@@ -390,12 +269,12 @@ module hn_dma_read
       .run_slot    (split_run_data[RunW-1-:SlotW]),
       .run         (split_run_data[$bits(hn_dma_run_t)-1:0]),
       .split_slot  (split_slot),
-      .split_cancel(slot_cancelled_q[split_slot]),
+      .split_cancel(slot_cancelled[split_slot]),
       .item_valid  (item_valid),
       .item_ready  (item_ready),
       .item_slot   (item_slot),
       .item        (item),
-      .item_cancel (slot_cancelled_q[item_slot]),
+      .item_cancel (slot_cancelled[item_slot]),
       .issued_valid(issued_valid),
       .issued_slot (issued_slot)
   );
@@ -405,7 +284,7 @@ module hn_dma_read
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    case (slot_kind_q[item_slot])
+    case (slot_info[item_slot].kind)
       DMA_READ_DESC: item_dest = DMA_DEST_DESC;
       DMA_READ_WEIGHTS: item_dest = DMA_DEST_WEIGHTS;
       DMA_READ_SEM: item_dest = DMA_DEST_SEM;
@@ -537,7 +416,7 @@ module hn_dma_read
   // ---------------------------------------------------------------------------
 
   // Register each beat before the tag lookup
-  assign m_axi_rready = active_q & (~r_valid_q | r_advance);
+  assign m_axi_rready = engine_active & (~r_valid_q | r_advance);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -559,7 +438,7 @@ module hn_dma_read
   // Look up the destination
   assign r_entry = tag_entry_q[r_tag_q];
   assign r_beat = tag_beat_q[r_tag_q];
-  assign r_cancelled = slot_cancelled_q[r_entry.slot];
+  assign r_cancelled = slot_cancelled[r_entry.slot];
   assign r_error = (r_resp_q != AXI_RESP_OKAY);
   assign r_advance = (r_entry.dest != DMA_DEST_TILE) | land_beat_ready;
   assign r_take = r_valid_q & r_advance;
@@ -603,7 +482,7 @@ module hn_dma_read
 
   always_ff @(posedge clk) begin
     if (r_take) begin
-      dma_cmd_desc_beat.seq  <= slot_seq_q[r_entry.slot];
+      dma_cmd_desc_beat.seq  <= slot_seq[r_entry.slot];
       dma_cmd_desc_beat.beat <= r_entry.base[DESC_BEAT_W-1:0] + DESC_BEAT_W'(r_beat);
       dma_cmd_desc_beat.data <= r_data_q;
       dma_cmd_sem_value      <= r_data_q[32*r_entry.base[1:0]+:32];

@@ -51,34 +51,19 @@ module hn_dma_write
   localparam int AwW = AXI_ID_W + AXI_ADDR_W + 8;
 
   // Command slots
-  logic               [Slots-1:0]                 slot_busy_q;
-  hn_dma_write_kind_e [Slots-1:0]                 slot_kind_q;
-  hn_seq_t            [Slots-1:0]                 slot_seq_q;
-  hn_region_t         [Slots-1:0]                 slot_region_q;
-  logic               [Slots-1:0][         255:0] slot_payload_q;
-  logic               [Slots-1:0]                 slot_cancelled_q;
-  logic               [Slots-1:0]                 slot_issued_q;
-  logic               [Slots-1:0][  PendingW-1:0] slot_pending_q;
-  logic               [Slots-1:0]                 slot_error_q;
-  axi_resp_e          [Slots-1:0]                 slot_resp_q;
-  logic               [Slots-1:0][AXI_ADDR_W-1:0] slot_address_q;
-
-  logic                                           active_q;
-  logic               [Slots-1:0]                 slot_free;
-  logic               [Slots-1:0]                 slot_alloc_onehot;
-  logic               [SlotW-1:0]                 slot_alloc;
+  hn_dma_write_slot_t [Slots-1:0]                 slot_info;
+  // The slot table reports sequence numbers for the read engine's descriptor beats only
+  /* verilator lint_off UNUSEDSIGNAL */
+  hn_seq_t            [Slots-1:0]                 slot_seq_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           engine_active;
   logic                                           cmd_take;
-  logic                                           command_valid_q;
-  logic                                           command_cancelled_q;
-  logic                                           command_drop;
+  logic               [SlotW-1:0]                 slot_alloc;
   // The payload size follows from the kind
   /* verilator lint_off UNUSEDSIGNAL */
   hn_dma_write_cmd_t                              command_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic               [Slots-1:0]                 slot_closing;
-  logic               [Slots-1:0]                 slot_close_onehot;
-  logic               [SlotW-1:0]                 slot_close;
-  logic                                           close_valid;
+  hn_dma_write_slot_t                             take_info;
 
   // Walker and splitter
   logic                                           walk_job_ready;
@@ -120,159 +105,56 @@ module hn_dma_write
   logic               [SlotW-1:0]                 b_slot;
   logic                                           b_error;
 
-  // Take a command when a slot is free and the walker is idle
-  assign slot_free = ~slot_busy_q;
-  assign slot_alloc_onehot = slot_free & (~slot_free + 1'b1);
+  // Command intake and slot table
+  assign take_info.kind    = command_q.kind;
+  assign take_info.region  = command_q.xfer.region;
+  assign take_info.payload = command_q.payload;
+
+  hn_dma_slots #(
+      .CMD_T    (hn_dma_write_cmd_t),
+      .INFO_T   (hn_dma_write_slot_t),
+      .SLOTS    (Slots),
+      .SLOT_W   (SlotW),
+      .PENDING_W(PendingW)
+  ) u_slots (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cmd_valid     (cmd_dma_write_valid),
+      .cmd_ready     (dma_cmd_write_ready),
+      .cmd           (cmd_dma_write_cmd),
+      .cancel_valid  (cmd_dma_cancel_valid),
+      .cancel_seq    (cmd_dma_cancel_seq),
+      .command       (command_q),
+      .take_ready    (walk_job_ready),
+      .take          (cmd_take),
+      .take_slot     (slot_alloc),
+      .take_info     (take_info),
+      .count_valid   (burst_issue),
+      .count_slot    (item_slot),
+      .retire_valid  ({1'b0, b_valid_q}),
+      .retire_slot   ({SlotW'(0), b_slot}),
+      .issued_valid  (issued_valid),
+      .issued_slot   (issued_slot),
+      .error_valid   (b_error),
+      .error_slot    (b_slot),
+      .error_resp    (b_resp_q),
+      .error_address ({tag_address_q[b_tag_q], 4'b0000}),
+      .slot_info     (slot_info),
+      .slot_seq      (slot_seq_unused),
+      .slot_cancelled(slot_cancelled),
+      .done_valid    (dma_cmd_write_done_valid),
+      .done          (dma_cmd_write_done),
+      .active        (engine_active),
+      .idle          (write_idle)
+  );
 
   always_comb begin
-    slot_alloc = '0;
     for (int slot = 0; slot < Slots; slot++) begin
-      if (slot_alloc_onehot[slot]) begin
-        slot_alloc = SlotW'(slot);
-      end
+      slot_kind[slot]    = slot_info[slot].kind;
+      slot_region[slot]  = slot_info[slot].region;
+      slot_payload[slot] = slot_info[slot].payload;
     end
   end
-
-  // Accept nothing until the first cycle after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
-
-  // Hold each command one cycle so its walk shape is computed from a register
-  assign command_drop = command_valid_q & command_cancelled_q;
-  assign cmd_take = command_valid_q & ~command_cancelled_q & walk_job_ready & (slot_free != '0);
-  assign dma_cmd_write_ready = active_q & (~command_valid_q | cmd_take | command_drop);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      command_valid_q     <= 1'b0;
-      command_cancelled_q <= 1'b0;
-    end else if (dma_cmd_write_ready) begin
-      command_valid_q <= cmd_dma_write_valid;
-      command_cancelled_q <= cmd_dma_cancel_valid && seq_cancelled(
-          cmd_dma_write_cmd.seq, cmd_dma_cancel_seq
-      );
-    end else if (cmd_dma_cancel_valid && seq_cancelled(command_q.seq, cmd_dma_cancel_seq)) begin
-      command_cancelled_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dma_cmd_write_ready && cmd_dma_write_valid) begin
-      command_q <= cmd_dma_write_cmd;
-    end
-  end
-
-  // Close a slot once its last burst is issued and every response is back
-  always_comb begin
-    for (int slot = 0; slot < Slots; slot++) begin
-      slot_closing[slot] = slot_busy_q[slot] && slot_issued_q[slot] && (slot_pending_q[slot] == '0);
-    end
-  end
-
-  assign slot_close_onehot = slot_closing & (~slot_closing + 1'b1);
-  assign close_valid = slot_closing != '0;
-
-  always_comb begin
-    slot_close = '0;
-    for (int slot = 0; slot < Slots; slot++) begin
-      if (slot_close_onehot[slot]) begin
-        slot_close = SlotW'(slot);
-      end
-    end
-  end
-
-  // Update slot state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_busy_q      <= '0;
-      slot_cancelled_q <= '0;
-      slot_issued_q    <= '0;
-      slot_pending_q   <= '0;
-      slot_error_q     <= '0;
-    end else begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        logic [PendingW-1:0] pending;
-        pending = slot_pending_q[slot];
-        if (burst_issue && item_slot == SlotW'(slot)) begin
-          pending = pending + 1'b1;
-        end
-        if (b_valid_q && b_slot == SlotW'(slot)) begin
-          pending = pending - 1'b1;
-        end
-        slot_pending_q[slot] <= pending;
-
-        if (cmd_take && slot_alloc == SlotW'(slot)) begin
-          slot_busy_q[slot] <= 1'b1;
-          slot_cancelled_q[slot] <= cmd_dma_cancel_valid && seq_cancelled(
-              command_q.seq, cmd_dma_cancel_seq
-          );
-          slot_issued_q[slot] <= 1'b0;
-          slot_error_q[slot] <= 1'b0;
-        end else begin
-          if (close_valid && slot_close == SlotW'(slot)) begin
-            slot_busy_q[slot] <= 1'b0;
-          end
-          if (cmd_dma_cancel_valid && slot_busy_q[slot] && seq_cancelled(
-                  slot_seq_q[slot], cmd_dma_cancel_seq
-              )) begin
-            slot_cancelled_q[slot] <= 1'b1;
-          end
-          if (issued_valid && issued_slot == SlotW'(slot)) begin
-            slot_issued_q[slot] <= 1'b1;
-          end
-          if (b_error && b_slot == SlotW'(slot) && !slot_error_q[slot]) begin
-            slot_error_q[slot] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
-    always_ff @(posedge clk) begin
-      if (cmd_take && slot_alloc == SlotW'(slot)) begin
-        slot_kind_q[slot]    <= command_q.kind;
-        slot_seq_q[slot]     <= command_q.seq;
-        slot_region_q[slot]  <= command_q.xfer.region;
-        slot_payload_q[slot] <= command_q.payload;
-        slot_resp_q[slot]    <= AXI_RESP_OKAY;
-        slot_address_q[slot] <= '0;
-      end else if (b_error && b_slot == SlotW'(slot) && !slot_error_q[slot]) begin
-        slot_resp_q[slot]    <= b_resp_q;
-        slot_address_q[slot] <= {tag_address_q[b_tag_q], 4'b0000};
-      end
-    end
-  end
-
-  assign slot_kind = slot_kind_q;
-  assign slot_region = slot_region_q;
-  assign slot_payload = slot_payload_q;
-  assign slot_cancelled = slot_cancelled_q;
-
-  // Send one response per closed slot that was not cancelled
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dma_cmd_write_done_valid <= 1'b0;
-    end else begin
-      dma_cmd_write_done_valid <= close_valid && !slot_cancelled_q[slot_close];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (close_valid) begin
-      dma_cmd_write_done.error <= slot_error_q[slot_close];
-      dma_cmd_write_done.resp <= slot_resp_q[slot_close];
-      dma_cmd_write_done.seq <= slot_seq_q[slot_close];
-      dma_cmd_write_done.address <= slot_address_q[slot_close];
-    end
-  end
-
-  assign write_idle = (slot_busy_q == '0) && !command_valid_q;
 
   // Shape the walk from the command; stores have no padding
   always_comb begin
@@ -300,7 +182,7 @@ module hn_dma_write
       .job_slot   (slot_alloc),
       .job        (walk_job),
       .walk_slot  (walk_slot),
-      .walk_cancel(slot_cancelled_q[walk_slot]),
+      .walk_cancel(slot_cancelled[walk_slot]),
       .run_valid  (run_valid),
       .run_ready  (run_ready),
       .run_slot   (run_slot),
@@ -336,12 +218,12 @@ module hn_dma_write
       .run_slot    (split_run_data[RunW-1-:SlotW]),
       .run         (split_run_data[$bits(hn_dma_run_t)-1:0]),
       .split_slot  (split_slot),
-      .split_cancel(slot_cancelled_q[split_slot]),
+      .split_cancel(slot_cancelled[split_slot]),
       .item_valid  (item_valid),
       .item_ready  (item_ready),
       .item_slot   (item_slot),
       .item        (item),
-      .item_cancel (slot_cancelled_q[item_slot]),
+      .item_cancel (slot_cancelled[item_slot]),
       .issued_valid(issued_valid),
       .issued_slot (issued_slot)
   );
@@ -415,7 +297,7 @@ module hn_dma_write
   assign {m_axi_awid, m_axi_awaddr, m_axi_awlen} = aw_out_data;
 
   // Register every write response; the engine always has room for it once out of reset
-  assign m_axi_bready = active_q;
+  assign m_axi_bready = engine_active;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

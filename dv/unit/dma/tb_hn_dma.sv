@@ -1147,17 +1147,17 @@ module tb_hn_dma;
 
   // Whether a command from an index on waits in the DMA input register
   function automatic bit held_cancellable(int first);
-    if (u_dma.u_read.command_valid_q && seq_map.exists(
-            seq_key(u_dma.u_read.command_q.seq)
+    if (u_dma.u_read.u_slots.command_valid_q && seq_map.exists(
+            seq_key(u_dma.u_read.u_slots.command_q.seq)
         ) && seq_map[seq_key(
-            u_dma.u_read.command_q.seq
+            u_dma.u_read.u_slots.command_q.seq
         )] >= first) begin
       return 1;
     end
-    if (u_dma.u_write.command_valid_q && seq_map.exists(
-            seq_key(u_dma.u_write.command_q.seq)
+    if (u_dma.u_write.u_slots.command_valid_q && seq_map.exists(
+            seq_key(u_dma.u_write.u_slots.command_q.seq)
         ) && seq_map[seq_key(
-            u_dma.u_write.command_q.seq
+            u_dma.u_write.u_slots.command_q.seq
         )] >= first) begin
       return 1;
     end
