@@ -227,6 +227,76 @@ module tb_hn_power;
       check(power_gbuf_sleep_req[bank], $sformatf("bank %0d awake after idle", bank));
     end
 
+    // Doorbell into a sleeping block, a layer on some clusters with a long memory stall, then the record
+    $display("[%0d] power: layer with a memory stall after a doorbell into sleep", cycle);
+    for (int trial = 0; trial < 3; trial++) begin
+      logic [NC-1:0] used;
+      int stray_on;
+      int stall_gated;
+      int settle;
+      int record_wait;
+      used = NC'($urandom_range(1, (1 << NC) - 2));
+      wait_all_gated(IDLE_CYCLES + 3, "layer start");
+      repeat (IDLE_CYCLES + 4) @(posedge clk);
+      check(gbuf_power_awake == '0 && power_gbuf_sleep_req == '1, $sformatf(
+            "layer %0d: banks %b not asleep before the doorbell", trial, gbuf_power_awake));
+
+      // Ring the doorbell: every cluster and bank wakes
+      cmd_power_wake <= 1'b1;
+      @(posedge clk);
+      cmd_power_wake <= 1'b0;
+      @(posedge clk);
+      check(power_cluster_clk_on == '1, $sformatf(
+            "layer %0d: doorbell woke only %h", trial, power_cluster_clk_on));
+      check(power_gbuf_sleep_req == '0, $sformatf("layer %0d: doorbell left a bank asleep", trial));
+      repeat (3) @(posedge clk);
+      check(gbuf_power_awake == '1, $sformatf(
+            "layer %0d: banks %b awake after the doorbell", trial, gbuf_power_awake));
+
+      // Wait out the descriptor round trip, then hold the layer's clusters
+      repeat (64) @(posedge clk);
+      cmd_power_cluster_hold <= used;
+      cmd_power_bank_hold <= GB_BANKS'($urandom_range(1, (1 << GB_BANKS) - 1));
+      repeat (2) @(posedge clk);
+      check((power_cluster_clk_on & used) == used, $sformatf(
+            "layer %0d: held clusters %h not all woken", trial, used));
+      stray_on = 0;
+      stall_gated = 0;
+
+      // Compute, then a 300-cycle memory stall with no busy cluster and no flit, then compute again
+      for (int step = 0; step < 700; step++) begin
+        bit stalled;
+        stalled = (step >= 200) && (step < 500);
+        for (int cluster = 0; cluster < NC; cluster++) begin
+          port_power_waiting[cluster] <= used[cluster] && !stalled && ($urandom_range(0, 3) == 0);
+          cluster_power_busy[cluster] <= used[cluster] && !stalled && power_cluster_clk_on[cluster];
+        end
+        @(posedge clk);
+        if ((power_cluster_clk_on & ~used) != '0) stray_on++;
+        if ((~power_cluster_clk_on & used) != '0) stall_gated++;
+      end
+      check(stray_on == 0, $sformatf(
+            "layer %0d: a cluster outside %h ran in %0d layer cycles", trial, used, stray_on));
+      check(stall_gated == 0, $sformatf(
+            "layer %0d: a held cluster was gated in %0d cycles of the layer", trial, stall_gated));
+
+      // Drain and retire, then the record's write response arrives
+      port_power_waiting <= '0;
+      cluster_power_busy <= '0;
+      settle = $urandom_range(1, 40);
+      repeat (settle) @(posedge clk);
+      cmd_power_cluster_hold <= '0;
+      cmd_power_bank_hold <= '0;
+      repeat ($urandom_range(4, 40)) @(posedge clk);
+      record_wait = 0;
+      while (power_cluster_clk_on != '0 && record_wait < 200) begin
+        @(posedge clk);
+        record_wait++;
+      end
+      check(record_wait <= 64, $sformatf(
+            "layer %0d: clusters on %0d cycles after the record response", trial, record_wait));
+    end
+
     // Random traffic: the bound checker watches wake latency and hysteresis
     $display("[%0d] power: random", cycle);
     repeat (3000) begin

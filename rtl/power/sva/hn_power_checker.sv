@@ -57,6 +57,11 @@ module hn_power_checker
     assert property ($fell(power_cluster_clk_on[cluster]) |-> idle_run_q >= 5'd16)
     else $error("hn_power: cluster %0d gated after %0d idle cycles", cluster, idle_run_q);
 
+    // Check a cluster with no reason to run for 16 cycles is gated and stays gated
+    a_gated_when_idle :
+    assert property (idle_run_q >= 5'd16 |-> !power_cluster_clk_on[cluster])
+    else $error("hn_power: cluster %0d running after %0d idle cycles", cluster, idle_run_q);
+
     c_gate :
     cover property ($fell(power_cluster_clk_on[cluster]));
   end
