@@ -361,8 +361,11 @@ last::
 
 Coordinates and strides are signed 16-bit. When ``0 <= x < in_width`` and
 ``0 <= y < in_height``, the feeder reads input-region word ``base +
-l0*stride0 + l1*stride1 + l2*stride2 + l3*stride3``. Otherwise it sends a
-zero word without a buffer read. Padding is thus applied in two places. The
+l0*stride0 + l1*stride1 + l2*stride2 + l3*stride3``, summed modulo 2^16.
+Otherwise it sends a zero word without a buffer read. Because the index
+wraps, a program that reads a padded tensor from word 0 can start at a
+negative ``base`` written in two's complement (for example ``-(pad_top *
+in_width + pad_left) * in_groups``). Padding is thus applied in two places. The
 DMA pads tile loads, and the feeders pad inputs that are already resident in
 the buffer.
 
@@ -818,6 +821,22 @@ A gated cluster neither accepts nor offers anything, because each
 handshake that crosses its boundary is gated by its clock enable. A doorbell
 wakes all clusters and banks, because what the first descriptor needs is
 not known until it arrives. The idle rule gates the unused ones again.
+
+The idle rule is exact. If none of the conditions above has held for 16
+consecutive cycles, the cluster clock enable is low in the next cycle and
+in every later cycle until a condition holds again. The clock enable
+therefore falls in the 17th cycle after the last cycle with a condition. A
+cluster that the mapping leaves out is never held by its layer, is never
+busy and is sent no flit, so its clock enable is low from the 17th cycle
+after the doorbell wake, a flush or a configuration offered to it, until the
+next of these. Because the command processor offers every layer's
+configuration to all clusters, a left-out cluster still runs for those 17
+cycles when the next layer's configuration arrives.
+
+Memory stalls cannot gate a cluster in mid-layer. Its layer holds it from
+validation until the layer has drained there, however long the feeders or
+the weight path wait for memory. A doorbell that arrives while every cluster
+is gated and every bank asleep wakes them in the next cycle.
 
 A bank sleeps after 16 idle cycles in which no in-flight region uses it and
 no request targets it. The buffer does not let an access reach a sleeping
