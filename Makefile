@@ -171,27 +171,57 @@ elab-top:
 		$(SYNTH_LINT) --top $(HN_TOP) -G MESH_DIM=$$dim -f $(HN_FILES) -f $(MACRO_STUBS); \
 	done
 
-# Tests: every fragment appends its targets to TEST_TARGETS
+# Tests: every fragment appends its targets to TEST_TARGETS. The targets run side by side, each
+# into its own log, and a test that is listed in the known-failing file does not fail the step.
+TEST_JOBS ?= $(NPROC)
+TEST_RESULTS := $(BUILD_DIR)/results
+
 test:
 	@test -n "$(strip $(TEST_TARGETS))" || { echo "test: no test targets registered"; exit 1; }
 	@$(call need_files,$(KNOWN_FAILING),test)
+	@rm -rf $(TEST_RESULTS) && mkdir -p $(TEST_RESULTS)
+	@echo "test: running $(words $(TEST_TARGETS)) targets, $(TEST_JOBS) at a time"
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix result-,$(TEST_TARGETS)) || true
 	@passed=0; failed=0; known=0; failures=""; \
 	for target in $(TEST_TARGETS); do \
-		echo "test: $$target"; \
-		reason=$$(awk -F'\t' -v target="$$target" '$$1 == target {print $$2}' $(KNOWN_FAILING)); \
-		if $(MAKE) --no-print-directory $$target; then \
-			passed=$$((passed + 1)); \
-			test -z "$$reason" || echo "test: $$target passes but is listed in $(KNOWN_FAILING)"; \
-		elif test -n "$$reason"; then \
-			known=$$((known + 1)); \
-			echo "test: $$target failed, a known issue: $$reason"; \
-		else \
-			failed=$$((failed + 1)); failures="$$failures $$target"; \
-		fi; \
+		result=$$(cat $(TEST_RESULTS)/$$target.result 2>/dev/null || echo missing); \
+		case "$$result" in \
+			passed) passed=$$((passed + 1)) ;; \
+			known) known=$$((known + 1)) ;; \
+			*) failed=$$((failed + 1)); failures="$$failures $$target" ;; \
+		esac; \
 	done; \
 	test -z "$$failures" || echo "test: failing targets:$$failures"; \
 	echo "test: $$passed passed, $$failed failed, $$known failed as known issues"; \
 	test $$failed -eq 0
+
+# Run one test target into its log and record passed, known or failed
+define hn_result
+	@reason=$$(awk -F'\t' -v target="$(1)" '$$1 == target {print $$2}' $(KNOWN_FAILING)); \
+	log=$(TEST_RESULTS)/$(1).log; start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $(1) > $$log 2>&1; then \
+		echo passed > $(TEST_RESULTS)/$(1).result; \
+		echo "test: $(1) passed in $$(( $$(date +%s) - start )) s"; \
+		test -z "$$reason" || echo "test: $(1) passes but is listed in $(KNOWN_FAILING)"; \
+	elif test -n "$$reason"; then \
+		echo known > $(TEST_RESULTS)/$(1).result; \
+		echo "test: $(1) failed, a known issue: $$reason"; \
+	else \
+		echo failed > $(TEST_RESULTS)/$(1).result; \
+		tail -n 30 $$log; \
+		echo "test: $(1) FAILED after $$(( $$(date +%s) - start )) s, log in $$log"; \
+	fi
+endef
+
+# Top-level tests share one simulator build per mesh size, made once before they start
+result-test-top-2x2-%: $(SIM_DIR)/top2x2/sim_top2x2
+	$(call hn_result,test-top-2x2-$*)
+
+result-test-top-%: $(TOP_DIR)/sim_top
+	$(call hn_result,test-top-$*)
+
+result-%:
+	$(call hn_result,$*)
 
 # Murphi models, each run under a time limit
 # Mutants of the units whose own tests pass, each in a copy of the tree

@@ -44,5 +44,4 @@ $(addprefix test-top-,$(TOP_TESTS)): test-top-%: $(TOP_DIR)/sim_top
 $(addprefix test-top-2x2-,$(TOP_TESTS_2X2)): test-top-2x2-%: $(SIM_DIR)/top2x2/sim_top2x2
 	$(call top_run,$(SIM_DIR)/top2x2/sim_top2x2,$*,$(SIM_DIR)/top2x2/$*)
 
-# The 2x2 build doubles the simulator build time, so it stays out of make test
-TEST_TARGETS += $(addprefix test-top-,$(TOP_TESTS))
+TEST_TARGETS += $(addprefix test-top-,$(TOP_TESTS)) $(addprefix test-top-2x2-,$(TOP_TESTS_2X2))
