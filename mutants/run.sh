@@ -3,7 +3,7 @@
 #
 # Usage: mutants/run.sh [--ci] [ID ...]
 # --ci keeps only rows whose unit is listed in mutants/ci_units.txt.
-# MUTANT_JOBS rows run at once (default 4), each in its own copy of the tree.
+# MUTANT_JOBS rows run at once (default: the core count), each in its own copy of the tree.
 # A row is killed when its test target fails after the design built; a build
 # failure is reported as no-build, never as a kill.
 set -euo pipefail
@@ -13,7 +13,7 @@ cd "$root"
 table=mutants/table.tsv
 work=${MUTANT_WORK:-build/mutants}
 limit=${MUTANT_TIMEOUT:-1800}
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-$(nproc)}
 ci=0
 ids=()
 for argument in "$@"; do
@@ -62,9 +62,11 @@ run_row() {
     if awk -F'\t' -v id="$id" '$1 == id {found = 1} END {exit !found}' mutants/waived.tsv 2>/dev/null; then
       result=survived-waived
     fi
+  elif [ "$status" -eq 124 ]; then
+    # A wall-clock time-out is no kill; only the testbench's own cycle watchdog counts
+    result=timed-out
   elif grep -q "running seed" "$log"; then
     result=killed
-    [ "$status" -eq 124 ] && result=killed-timeout
   else
     result=no-build
   fi
@@ -94,6 +96,7 @@ unbuilt=0
 gone=0
 waived=0
 missing=0
+timedout=0
 while IFS=$'\t' read -r id unit file line old new target; do
   [ "$id" = "id" ] && continue
   if [ ${#ids[@]} -gt 0 ] && [[ ! " ${ids[*]} " == *" $id "* ]]; then continue; fi
@@ -105,7 +108,8 @@ while IFS=$'\t' read -r id unit file line old new target; do
   fi
   cat "$work/$id.result" >> "$results"
   case "$(cut -f3 "$work/$id.result")" in
-    killed | killed-timeout) killed=$((killed + 1)) ;;
+    killed) killed=$((killed + 1)) ;;
+    timed-out) timedout=$((timedout + 1)) ;;
     survived) survived=$((survived + 1)) ;;
     survived-waived) waived=$((waived + 1)) ;;
     no-build) unbuilt=$((unbuilt + 1)) ;;
@@ -114,6 +118,6 @@ while IFS=$'\t' read -r id unit file line old new target; do
 done < "$table"
 
 test "$selected" -gt 0 || { echo "mutants: no row selected"; exit 1; }
-echo "mutants: $killed killed, $survived survived, $waived survived and waived, $unbuilt did not build, $gone lines gone, $missing without result"
-echo "mutants: $((killed + waived)) passed, $((survived + unbuilt + gone + missing)) failed"
-test $((survived + unbuilt + gone + missing)) -eq 0
+echo "mutants: $killed killed, $survived survived, $waived survived and waived, $timedout timed out, $unbuilt did not build, $gone lines gone, $missing without result"
+echo "mutants: $((killed + waived)) passed, $((survived + timedout + unbuilt + gone + missing)) failed"
+test $((survived + timedout + unbuilt + gone + missing)) -eq 0
