@@ -909,10 +909,64 @@ memory. The ``MAC_ACTIVE`` counter gives the sum.
      - within 64 cycles
      - From the write response of the job's last record to the cycle in which
        all cluster clock enables are low.
-     - not yet measured, no test yet
+     - ``make test-power`` checks the power manager alone (the enables fall
+       17 cycles after the last hold ends). Not yet measured at the top
+       level.
    * - Clock
      - 425 MHz
      - Setup and hold at the slow and fast ASAP7 corners after synthesis and
        layout.
      - ``make synth`` (full array, slow corner; the README gives the
        result) and ``make pnr`` (2x2 build, not yet run to the end)
+
+Where the pointwise cycles go
+-----------------------------
+
+The measured pointwise run takes 17,694 cycles from the doorbell to the
+interrupt, 70.9% MAC-active, so it misses the target by 969 cycles. The
+mapping uses every PE with eight input channels per flit, two channel groups
+and two filters, so each PE spends 16 cycles on a pixel and runs 784
+pixel-passes (three row tiles of 10, 10 and 8 rows, four passes each). The
+routers, feeders and weight path move one flit a cycle and are not the
+limit. The table splits the 5,150 cycles above the ideal 12,544. The figures
+are computed from the mapping and the pipeline rules of this specification,
+and the per-pixel share is the remainder of the measured total.
+
+.. list-table:: Pointwise cycles above the ideal
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Cause
+     - Cycles
+     - Basis
+   * - Store of the last tile
+     - 1,810
+     - 28,672 bytes (1,792 write beats at one a cycle) start only after
+       post-processing has written the tile's last word, then the record.
+       Nothing overlaps them.
+   * - Weights at each tile start
+     - 840
+     - Each tile is a layer. A PE takes weights only for its current layer,
+       so the 256 pass-0 weight flits (64 PE positions of four flits each, on
+       one weight link) load after the previous tile has finished, three
+       times at about 280 cycles.
+   * - Descriptor fetch and weight read
+     - 100
+     - Doorbell to the first descriptor beat, the weight read it starts, and
+       the ring and parser.
+   * - Pass changes and final drain
+     - 120
+     - Nine pass changes, each a window refill and a psum bank drain, and
+       the last tile's drain through the lanes. Next-pass weights preload
+       into the free half (32 of 48 bytes).
+   * - Per-pixel window refill
+     - 2,280
+     - A PE starts a pixel only when every channel group of it has landed,
+       and the last group can be written only after the previous pixel's
+       last read, so each 16-cycle pixel waits about 3 cycles.
+
+Two changes in the processing element would meet the target. Starting a
+pixel when the group about to be read has landed, rather than the whole
+position, removes the per-pixel wait. Accepting the next layer's pass-0
+weights into the free weight half before the layer switch hides the weight
+load at each tile start.
