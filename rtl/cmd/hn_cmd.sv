@@ -57,11 +57,15 @@ module hn_cmd
     output logic                                    cmd_post_cfg_valid,
     input  logic                                    post_cmd_cfg_ready,
     output hn_post_cfg_t                            cmd_post_cfg,
+    output logic                                    cmd_psum_cfg_valid,
+    input  logic                                    psum_cmd_cfg_ready,
+    output hn_psum_cfg_t                            cmd_psum_cfg,
 
     // Layer progress
     input logic feeder_cmd_done,
     input logic wpath_cmd_done,
     input logic post_cmd_done,
+    input logic psum_cmd_done,
 
     // Data sources stop, flush
     output logic cmd_sources_stop,
@@ -380,6 +384,7 @@ module hn_cmd
       .feeder_handover         (feeder_handover),
       .feeder_cmd_done         (feeder_cmd_done),
       .post_cmd_done           (post_cmd_done),
+      .psum_cmd_done           (psum_cmd_done),
       .record_valid            (phase_record_valid),
       .record_ready            (phase_record_ready),
       .record                  (phase_record),
@@ -457,7 +462,10 @@ module hn_cmd
       .cmd_wpath_cfg            (cmd_wpath_cfg),
       .cmd_post_cfg_valid       (cmd_post_cfg_valid),
       .post_cmd_cfg_ready       (post_cmd_cfg_ready),
-      .cmd_post_cfg             (cmd_post_cfg)
+      .cmd_post_cfg             (cmd_post_cfg),
+      .cmd_psum_cfg_valid       (cmd_psum_cfg_valid),
+      .psum_cmd_cfg_ready       (psum_cmd_cfg_ready),
+      .cmd_psum_cfg             (cmd_psum_cfg)
   );
 
   // Records

@@ -46,7 +46,10 @@ module hn_cmd_config
     output hn_wpath_cfg_t                           cmd_wpath_cfg,
     output logic                                    cmd_post_cfg_valid,
     input  logic                                    post_cmd_cfg_ready,
-    output hn_post_cfg_t                            cmd_post_cfg
+    output hn_post_cfg_t                            cmd_post_cfg,
+    output logic                                    cmd_psum_cfg_valid,
+    input  logic                                    psum_cmd_cfg_ready,
+    output hn_psum_cfg_t                            cmd_psum_cfg
 );
 
   localparam int Clusters = MESH_DIM * MESH_DIM;
@@ -123,6 +126,7 @@ module hn_cmd_config
   logic act_pending_q;
   logic weight_pending_q;
   logic post_pending_q;
+  logic psum_pending_q;
   logic wpath_pending_q;
   logic feeder_loaded_q;
   logic feeder_pending_q;
@@ -146,18 +150,22 @@ module hn_cmd_config
       act_pending_q <= 1'b0;
       weight_pending_q <= 1'b0;
       post_pending_q <= 1'b0;
+      psum_pending_q <= 1'b0;
     end else if (flush) begin
       act_pending_q <= 1'b0;
       weight_pending_q <= 1'b0;
       post_pending_q <= 1'b0;
+      psum_pending_q <= 1'b0;
     end else if (commit) begin
       act_pending_q <= 1'b1;
       weight_pending_q <= 1'b1;
       post_pending_q <= 1'b1;
+      psum_pending_q <= 1'b1;
     end else begin
       act_pending_q <= act_pending_q & ~act_mesh_cmd_cfg_ready;
       weight_pending_q <= weight_pending_q & ~weight_mesh_cmd_cfg_ready;
       post_pending_q <= post_pending_q & ~post_cmd_cfg_ready;
+      psum_pending_q <= psum_pending_q & ~psum_cmd_cfg_ready;
     end
   end
 
@@ -205,7 +213,7 @@ module hn_cmd_config
   end
 
   assign config_free = (cluster_pending_q == '0) && !act_pending_q && !weight_pending_q &&
-      !post_pending_q && !wpath_pending_q && !feeder_loaded_q && !feeder_pending_q;
+      !post_pending_q && !psum_pending_q && !wpath_pending_q && !feeder_loaded_q && !feeder_pending_q;
 
   // Drive the unit ports
   logic [MAX_CLUSTERS-1:0] cluster_to_post;
@@ -216,6 +224,35 @@ module hn_cmd_config
       for (int col = 0; col < MESH_DIM; col++) begin
         cluster_to_post[row*MESH_DIM+col] = mapping.cluster_enable[row*MAX_MESH_DIM+col] &&
             (placements[row*MAX_MESH_DIM+col].dest == PSUM_DEST_POST);
+      end
+    end
+  end
+
+  // Spill and reload streams, each reload reading the first spilling cluster at or below it
+  logic [MAX_CLUSTERS-1:0] spill_enable;
+  logic [MAX_CLUSTERS-1:0] reload_enable;
+  logic [MAX_CLUSTERS-1:0][$clog2(MAX_CLUSTERS)-1:0] reload_source;
+
+  always_comb begin
+    spill_enable  = '0;
+    reload_enable = '0;
+    reload_source = '0;
+    for (int cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+      spill_enable[cluster] = mapping.cluster_enable[cluster] &&
+          (placements[cluster].dest == PSUM_DEST_SPILL);
+    end
+    for (int col = 0; col < MAX_MESH_DIM; col++) begin
+      for (int row = MAX_MESH_DIM - 1; row >= 0; row--) begin
+        logic found;
+        found = 1'b0;
+        for (int below = MAX_MESH_DIM - 1; below >= row; below--) begin
+          if (spill_enable[below*MAX_MESH_DIM+col]) begin
+            reload_source[row*MAX_MESH_DIM+col] = $clog2(MAX_CLUSTERS)'(below * MAX_MESH_DIM + col);
+            found = 1'b1;
+          end
+        end
+        reload_enable[row*MAX_MESH_DIM+col] = found &&
+            mapping.cluster_enable[row*MAX_MESH_DIM+col] && placements[row*MAX_MESH_DIM+col].reload_in;
       end
     end
   end
@@ -241,6 +278,17 @@ module hn_cmd_config
           layer_parity: layer_parity_q,
           layer: layer,
           cluster_to_post: cluster_to_post
+      };
+  assign cmd_psum_cfg_valid = psum_pending_q;
+  assign cmd_psum_cfg = '{
+          layer_parity: layer_parity_q,
+          spill_region: layer.spill_region,
+          spill_words: mapping.spill_words,
+          channel_passes: mapping.channel_passes,
+          passes: mapping.passes,
+          spill_enable: spill_enable,
+          reload_enable: reload_enable,
+          reload_source: reload_source
       };
   assign cmd_feeder_cfg_valid = feeder_pending_q;
   assign cmd_feeder_cfg = '{

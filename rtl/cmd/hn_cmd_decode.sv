@@ -596,6 +596,19 @@ module hn_cmd_decode
     end
   end
 
+  // Clusters that spill or reload use the spill region
+  logic spill_used;
+
+  always_comb begin
+    spill_used = 1'b0;
+    for (int cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+      if (mapping.cluster_enable[cluster] && BuildClusters[cluster] &&
+          ((placements[cluster].dest == PSUM_DEST_SPILL) || placements[cluster].reload_in)) begin
+        spill_used = 1'b1;
+      end
+    end
+  end
+
   // Summary of a validated descriptor
   always_comb begin
     verdict_summary = '0;
@@ -609,6 +622,7 @@ module hn_cmd_decode
     verdict_summary.regions[SB_COMPUTE_RESIDUAL] = layer.residual_region;
     verdict_summary.regions[SB_COMPUTE_PARAM] = layer.param_region;
     verdict_summary.regions[SB_COMPUTE_OUTPUT] = layer.output_region;
+    verdict_summary.regions[SB_COMPUTE_SPILL] = layer.spill_region;
     verdict_summary.regions[SB_STORE] = xfer_region_q[XFER_STORE];
     verdict_summary.ranges = xfer_range_q;
     verdict_summary.sem_wait_address = sem_wait_address_q;
@@ -623,6 +637,7 @@ module hn_cmd_decode
     verdict_used[SB_COMPUTE_RESIDUAL] = compute && layer.residual_enable[0];
     verdict_used[SB_COMPUTE_PARAM] = compute;
     verdict_used[SB_COMPUTE_OUTPUT] = compute;
+    verdict_used[SB_COMPUTE_SPILL] = compute && spill_used;
     verdict_used[SB_STORE] = flags_q.store;
   end
 

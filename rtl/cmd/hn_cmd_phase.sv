@@ -108,6 +108,7 @@ module hn_cmd_phase
     // Layer progress
     input logic feeder_cmd_done,
     input logic post_cmd_done,
+    input logic psum_cmd_done,
 
     // Records and faults
     output logic               record_valid,
@@ -141,6 +142,7 @@ module hn_cmd_phase
   logic [SLOTS-1:0] handed_q;
   logic [SLOTS-1:0] feeder_done_q;
   logic [SLOTS-1:0] post_done_q;
+  logic [SLOTS-1:0] psum_done_q;
   logic [SLOTS-1:0] store_issued_q;
   logic [SLOTS-1:0] signal_issued_q;
   logic [SLOTS-1:0] fault_q;
@@ -430,6 +432,22 @@ module hn_cmd_phase
   assign feeder_event = feeder_cmd_done && feeder_target[SLOT_W] && !fault_active;
   assign post_event = post_cmd_done && post_target[SLOT_W] && !fault_active;
 
+  // The psum unit reports every configuration it took, in order, so its reports follow the
+  // committed layers rather than the started ones
+  logic [SLOTS-1:0] spilling;
+  logic [SLOT_W:0] psum_target;
+  logic psum_event;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      spilling[slot] = slot_used[slot] && legal_q[slot] && flags_q[slot].compute &&
+          !psum_done_q[slot];
+    end
+  end
+
+  assign psum_target = oldest(spilling, head_q);
+  assign psum_event  = psum_cmd_done && psum_target[SLOT_W] && !fault_active;
+
   // Stores and semaphore writes of the oldest slot only
   logic head_storing;
   logic store_requested_q;
@@ -569,6 +587,9 @@ module hn_cmd_phase
       sb_release[post_target[SLOT_W-1:0]][SB_COMPUTE_PARAM] = 1'b1;
       sb_release[post_target[SLOT_W-1:0]][SB_COMPUTE_OUTPUT] = 1'b1;
     end
+    if (psum_event) begin
+      sb_release[psum_target[SLOT_W-1:0]][SB_COMPUTE_SPILL] = 1'b1;
+    end
     if (store_done_event) begin
       sb_release[write_slot][SB_STORE] = 1'b1;
     end
@@ -614,6 +635,8 @@ module hn_cmd_phase
       .feeder_slot       (feeder_target[SLOT_W-1:0]),
       .post_event        (post_event),
       .post_slot         (post_target[SLOT_W-1:0]),
+      .psum_event        (psum_event),
+      .psum_slot         (psum_target[SLOT_W-1:0]),
       .store_grant       (store_grant),
       .signal_grant      (signal_grant),
       .retire            (retire),
@@ -644,6 +667,7 @@ module hn_cmd_phase
       .handed_q          (handed_q),
       .feeder_done_q     (feeder_done_q),
       .post_done_q       (post_done_q),
+      .psum_done_q       (psum_done_q),
       .store_issued_q    (store_issued_q),
       .signal_issued_q   (signal_issued_q),
       .fault_q           (fault_q),

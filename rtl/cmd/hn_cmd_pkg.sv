@@ -36,7 +36,7 @@ package hn_cmd_pkg;
   localparam int XFER_FIRST_BEAT = DESC_OFF_XFER_INPUT / AXI_BEAT_BYTES;
 
   // Scoreboard regions of one descriptor
-  localparam int SB_REGIONS = 8;
+  localparam int SB_REGIONS = 9;
   localparam int SB_LOAD_INPUT = 0;
   localparam int SB_LOAD_RESIDUAL = 1;
   localparam int SB_LOAD_PARAM = 2;
@@ -44,7 +44,11 @@ package hn_cmd_pkg;
   localparam int SB_COMPUTE_RESIDUAL = 4;
   localparam int SB_COMPUTE_PARAM = 5;
   localparam int SB_COMPUTE_OUTPUT = 6;
-  localparam int SB_STORE = 7;
+  localparam int SB_COMPUTE_SPILL = 7;
+  localparam int SB_STORE = 8;
+  localparam int SB_COMPUTE_FIRST = SB_COMPUTE_INPUT;
+  localparam int SB_COMPUTE_LAST = SB_COMPUTE_SPILL;
+  localparam int SB_COMPUTE_REGIONS = SB_COMPUTE_LAST - SB_COMPUTE_FIRST + 1;
 
   typedef enum logic [1:0] {
     PHASE_LOAD = 2'd0,
@@ -56,14 +60,16 @@ package hn_cmd_pkg;
   function automatic hn_cmd_phase_e sb_region_phase(int region);
     if (region <= SB_LOAD_PARAM) begin
       return PHASE_LOAD;
-    end else if (region <= SB_COMPUTE_OUTPUT) begin
+    end else if (region <= SB_COMPUTE_LAST) begin
       return PHASE_COMPUTE;
     end
     return PHASE_STORE;
   endfunction
 
+  // The spill region is both written and read back by the compute phase
   function automatic logic sb_region_writes(int region);
-    return (region <= SB_LOAD_PARAM) || (region == SB_COMPUTE_OUTPUT);
+    return (region <= SB_LOAD_PARAM) || (region == SB_COMPUTE_OUTPUT) ||
+        (region == SB_COMPUTE_SPILL);
   endfunction
 
   // Per-slot descriptor state

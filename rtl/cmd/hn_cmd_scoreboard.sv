@@ -94,8 +94,8 @@ module hn_cmd_scoreboard
 
   logic compute_query_q;
   logic [SLOT_W-1:0] compute_slot_q;
-  hn_cmd_sb_region_t [SB_COMPUTE_OUTPUT-SB_COMPUTE_INPUT:0] compute_region_q;
-  logic [SB_COMPUTE_OUTPUT-SB_COMPUTE_INPUT:0] compute_used_q;
+  hn_cmd_sb_region_t [SB_COMPUTE_REGIONS-1:0] compute_region_q;
+  logic [SB_COMPUTE_REGIONS-1:0] compute_used_q;
 
   logic store_query_q;
   logic [SLOT_W-1:0] store_slot_q;
@@ -125,9 +125,9 @@ module hn_cmd_scoreboard
   always_ff @(posedge clk) begin
     if (compute_query_valid) begin
       compute_slot_q <= compute_query_slot;
-      for (int region = SB_COMPUTE_INPUT; region <= SB_COMPUTE_OUTPUT; region++) begin
-        compute_region_q[region-SB_COMPUTE_INPUT] <= region_q[compute_query_slot][region];
-        compute_used_q[region-SB_COMPUTE_INPUT]   <= pending_q[compute_query_slot][region];
+      for (int region = SB_COMPUTE_FIRST; region <= SB_COMPUTE_LAST; region++) begin
+        compute_region_q[region-SB_COMPUTE_FIRST] <= region_q[compute_query_slot][region];
+        compute_used_q[region-SB_COMPUTE_FIRST]   <= pending_q[compute_query_slot][region];
       end
     end
   end
@@ -174,13 +174,14 @@ module hn_cmd_scoreboard
           load_conflict = 1'b1;
         end
 
-        // Compute reads input, residual and parameters, and writes the output
+        // Compute reads input, residual and parameters, writes the output, and both writes
+        // and reads the spill region
         if (pending_q[slot][region] && compute_earlier) begin
-          for (int own = SB_COMPUTE_INPUT; own <= SB_COMPUTE_OUTPUT; own++) begin
-            if (compute_used_q[own-SB_COMPUTE_INPUT] &&
-                (entry_writes || (own == SB_COMPUTE_OUTPUT)) &&
-                sb_overlap(
-                    compute_region_q[own-SB_COMPUTE_INPUT], region_q[slot][region]
+          for (int own = SB_COMPUTE_FIRST; own <= SB_COMPUTE_LAST; own++) begin
+            if (compute_used_q[own-SB_COMPUTE_FIRST] && (entry_writes || sb_region_writes(
+                    own
+                )) && sb_overlap(
+                    compute_region_q[own-SB_COMPUTE_FIRST], region_q[slot][region]
                 )) begin
               compute_conflict = 1'b1;
             end

@@ -53,6 +53,8 @@ module hn_cmd_slots
     input logic [       SLOT_W-1:0] feeder_slot,
     input logic                     post_event,
     input logic [       SLOT_W-1:0] post_slot,
+    input logic                     psum_event,
+    input logic [       SLOT_W-1:0] psum_slot,
     input logic                     store_grant,
     input logic                     signal_grant,
     input logic                     retire,
@@ -87,6 +89,7 @@ module hn_cmd_slots
     output logic               [SLOTS-1:0]                   handed_q,
     output logic               [SLOTS-1:0]                   feeder_done_q,
     output logic               [SLOTS-1:0]                   post_done_q,
+    output logic               [SLOTS-1:0]                   psum_done_q,
     output logic               [SLOTS-1:0]                   store_issued_q,
     output logic               [SLOTS-1:0]                   signal_issued_q,
     output logic               [SLOTS-1:0]                   fault_q,
@@ -200,7 +203,7 @@ module hn_cmd_slots
             end
           end
           SLOT_DRAIN: begin
-            if (post_done_q[slot]) begin
+            if (post_done_q[slot] && psum_done_q[slot]) begin
               state_q[slot] <= after_compute;
             end
           end
@@ -258,6 +261,7 @@ module hn_cmd_slots
         handed_q[slot] <= 1'b0;
         feeder_done_q[slot] <= 1'b0;
         post_done_q[slot] <= 1'b0;
+        psum_done_q[slot] <= 1'b0;
         store_issued_q[slot] <= 1'b0;
         signal_issued_q[slot] <= 1'b0;
       end else if (clear || allocate) begin
@@ -271,6 +275,7 @@ module hn_cmd_slots
         handed_q[slot] <= 1'b0;
         feeder_done_q[slot] <= 1'b0;
         post_done_q[slot] <= 1'b0;
+        psum_done_q[slot] <= 1'b0;
         store_issued_q[slot] <= 1'b0;
         signal_issued_q[slot] <= 1'b0;
       end else begin
@@ -311,6 +316,9 @@ module hn_cmd_slots
         end
         if (post_event && (post_slot == Slot)) begin
           post_done_q[slot] <= 1'b1;
+        end
+        if (psum_event && (psum_slot == Slot)) begin
+          psum_done_q[slot] <= 1'b1;
         end
         if (store_grant && (head_q == Slot)) begin
           store_issued_q[slot] <= 1'b1;

@@ -61,6 +61,10 @@ module tb_hn_cmd_flow;
   logic post_cfg_valid;
   logic post_cfg_ready;
   hn_post_cfg_t post_cfg;
+  logic psum_cfg_valid;
+  logic psum_cfg_ready;
+  hn_psum_cfg_t psum_cfg;
+  logic psum_done;
   logic feeder_done;
   logic wpath_done;
   logic post_done;
@@ -119,9 +123,13 @@ module tb_hn_cmd_flow;
       .cmd_post_cfg_valid         (post_cfg_valid),
       .post_cmd_cfg_ready         (post_cfg_ready),
       .cmd_post_cfg               (post_cfg),
+      .cmd_psum_cfg_valid         (psum_cfg_valid),
+      .psum_cmd_cfg_ready         (psum_cfg_ready),
+      .cmd_psum_cfg               (psum_cfg),
       .feeder_cmd_done            (feeder_done),
       .wpath_cmd_done             (wpath_done),
       .post_cmd_done              (post_done),
+      .psum_cmd_done              (psum_done),
       .cmd_sources_stop           (sources_stop),
       .cmd_flush                  (flush),
       .cmd_power_cluster_hold     (cluster_hold),
@@ -520,6 +528,33 @@ module tb_hn_cmd_flow;
   assign post_cfg_ready = 1'b1;
   assign wpath_done = 1'b0;
 
+  // Psum unit: takes each configuration at once and reports it after psum_delay cycles
+  longint psum_due[$];
+  hn_psum_cfg_t psum_taken[$];
+  longint psum_done_cycles[$];
+  longint psum_delay;
+
+  assign psum_cfg_ready = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n && psum_cfg_valid && psum_cfg_ready && !flush) begin
+      psum_taken.push_back(psum_cfg);
+      psum_due.push_back(cycle + psum_delay);
+    end
+    if (flush) begin
+      psum_due.delete();
+    end
+  end
+
+  always @(negedge clk) begin
+    psum_done <= 1'b0;
+    if ((psum_due.size() > 0) && (psum_due[0] <= cycle)) begin
+      void'(psum_due.pop_front());
+      psum_done <= 1'b1;
+      psum_done_cycles.push_back(cycle);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && read_valid && (read_cmd.kind == DMA_READ_WEIGHTS) && (weights_cycle < 0)) begin
       weights_cycle = cycle;
@@ -792,6 +827,7 @@ module tb_hn_cmd_flow;
     sem_flip_value = '0;
     sem_flip_after = -1;
     sem_reads_served = 0;
+    psum_delay = 1;
     if ($value$plusargs("latency=%d", Latency)) begin
       $display("tb_hn_cmd_flow: memory latency %0d", Latency);
     end
@@ -834,6 +870,16 @@ module tb_hn_cmd_flow;
              weights_cycle - doorbell_cycle, handover_cycle - doorbell_cycle);
     expect_record(0, RECORD_COMPLETION, FAULT_NONE, 0, 1, 0, 2);
     expect_record(1, RECORD_COMPLETION, FAULT_NONE, 0, 2, 0, 3);
+    check(psum_taken.size() == 2, $sformatf("%0d psum configurations, expected 2", psum_taken.size()
+          ));
+    if (psum_taken.size() == 2) begin
+      check((psum_taken[0].layer_parity == 1'b0) && (psum_taken[1].layer_parity == 1'b1),
+            "psum configurations alternate layer parity");
+      check(
+          (psum_taken[0].spill_enable == '0) && (psum_taken[0].reload_enable == '0) &&
+                (psum_taken[0].passes == 16'd1),
+          "psum configuration of a layer without spill");
+    end
 
     $display("tb_hn_cmd_flow: illegal descriptor behind a good one");
     ring(5);

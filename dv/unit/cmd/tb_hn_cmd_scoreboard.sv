@@ -103,12 +103,14 @@ module tb_hn_cmd_scoreboard;
 
   function automatic int phase_of(int region);
     if (region <= SB_LOAD_PARAM) return 0;
-    if (region <= SB_COMPUTE_OUTPUT) return 1;
+    if (region <= SB_COMPUTE_SPILL) return 1;
     return 2;
   endfunction
 
+  // The compute phase writes its output and both writes and reads its spill region
   function automatic bit writes(int region);
-    return (region <= SB_LOAD_PARAM) || (region == SB_COMPUTE_OUTPUT);
+    return (region <= SB_LOAD_PARAM) || (region == SB_COMPUTE_OUTPUT) ||
+        (region == SB_COMPUTE_SPILL);
   endfunction
 
   // Is entry (slot, region) an older phase than phase `phase` of `own`?
@@ -166,12 +168,19 @@ module tb_hn_cmd_scoreboard;
   function automatic bit expect_compute(int slot);
     int regions[$];
     bit used[$];
-    regions = '{SB_COMPUTE_INPUT, SB_COMPUTE_RESIDUAL, SB_COMPUTE_PARAM, SB_COMPUTE_OUTPUT};
+    regions = '{
+        SB_COMPUTE_INPUT,
+        SB_COMPUTE_RESIDUAL,
+        SB_COMPUTE_PARAM,
+        SB_COMPUTE_OUTPUT,
+        SB_COMPUTE_SPILL
+    };
     used = '{
         model_before[slot].pending[SB_COMPUTE_INPUT],
         model_before[slot].pending[SB_COMPUTE_RESIDUAL],
         model_before[slot].pending[SB_COMPUTE_PARAM],
-        model_before[slot].pending[SB_COMPUTE_OUTPUT]
+        model_before[slot].pending[SB_COMPUTE_OUTPUT],
+        model_before[slot].pending[SB_COMPUTE_SPILL]
     };
     return phase_clear(slot, regions, used, 1, 0, 0);
   endfunction

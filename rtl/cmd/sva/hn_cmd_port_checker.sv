@@ -24,6 +24,9 @@ module hn_cmd_port_checker
     input hn_wpath_cfg_t                             cmd_wpath_cfg,
     input logic                                      cmd_post_cfg_valid,
     input logic                                      post_cmd_cfg_ready,
+    input logic                                      cmd_psum_cfg_valid,
+    input logic                                      psum_cmd_cfg_ready,
+    input hn_psum_cfg_t                              cmd_psum_cfg,
     input logic                                      cmd_flush,
     input logic                                      cmd_sources_stop
 );
@@ -64,6 +67,13 @@ module hn_cmd_port_checker
   a_post_hold :
   assert property (cmd_post_cfg_valid && !post_cmd_cfg_ready && !cmd_flush |=> cmd_post_cfg_valid)
   else $error("hn_cmd: post configuration dropped before it was taken");
+
+  a_psum_hold :
+  assert property (cmd_psum_cfg_valid && !psum_cmd_cfg_ready && !cmd_flush |=>
+                   cmd_psum_cfg_valid && $stable(
+      cmd_psum_cfg
+  ))
+  else $error("hn_cmd: psum configuration changed before it was taken");
 
   a_cluster_hold :
   assert property ((cmd_cluster_cfg_valid & ~cluster_cmd_cfg_ready) != '0 && !cmd_flush |=>
