@@ -405,6 +405,157 @@ A route table is legal only when all selections obey these rules:
 These rules make each route a tree in which a flit moves away from its
 source, so no route can form a cycle.
 
+A route table is also checked against the PEs that listen in the layer. A
+PE listens on activation port ``local0`` or ``local1`` as bit 0 of its
+``act_port`` identifier selects, and on weight port ``local0``. Only enabled
+PEs of enabled clusters listen. A route table must deliver to a local port
+exactly when at least one PE of that cluster listens on it, so no stream
+reaches a port that no PE would drain, and no listening PE waits for a
+stream that never comes.
+
+Delivery modes
+==============
+
+The networks deliver data in the four modes of a hierarchical mesh (high
+bandwidth, high reuse, grouped multicast and interleaved multicast). A mode is
+not a descriptor field. The route tables decide which clusters a stream
+reaches, and the flit tags and identifier formulas decide which PEs inside
+each cluster take a flit. The all-to-all switch of a cluster unicasts a flit
+when its tag matches one PE and multicasts it when the tag matches several,
+and it consumes a flit that matches no PE. One route table can therefore
+carry several modes, one per stream.
+
+.. list-table:: Delivery modes
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Mode
+     - Clusters that take a flit
+     - How it is built
+   * - High bandwidth
+     - One
+     - Short routes from each source to few clusters, and a tag that names
+       one cluster.
+   * - High reuse
+     - Every enabled cluster
+     - A route tree that reaches every enabled cluster, and a tag that every
+       PE matches.
+   * - Grouped multicast
+     - A block of neighbouring clusters
+     - A route per group, or one tree and a tag that names the group.
+   * - Interleaved multicast
+     - Every second (or fourth) cluster of a row or column
+     - One tree, and identifiers that keep only the low bits of the cluster
+       position.
+
+In the formulas below a cluster at mesh position (r, c) is placed with
+``lrow = 4*r`` and ``lcol = 4*c``, so bits 1:0 of ``LR`` and ``LC`` give the
+PE inside the cluster and the bits above give the cluster. A formula with
+``col_shift = 2`` and ``col_mask = 3`` thus yields the cluster column c,
+and one with ``col_shift = 2`` and ``col_mask = 1`` yields the parity of c.
+
+Activation network
+------------------
+
+Each mesh row r has two sources, feeder program r at the west edge and
+program 4+r at the east edge. A stream runs along its row through the east or
+west outputs and can turn north or south at any router.
+
+High bandwidth
+   The west feeder of row r serves clusters (r, 0) and (r, 1), and the east
+   feeder serves (r, 3) and (r, 2). Router (r, 0) selects ``ROUTE_FROM_WEST``
+   for ``local0`` and ``east``, router (r, 1) for ``local0``, and routers
+   (r, 3) and (r, 2) mirror this with ``ROUTE_FROM_EAST`` and ``west``. The
+   ``act_col`` formula yields the cluster column, and each feeder sets the
+   tag column to the cluster a flit is meant for, through
+   ``tag_col_base`` and a loop index in ``tag_col_select``. All eight
+   feeders run at once, so the array takes eight flits a cycle, each used by
+   one cluster.
+High reuse
+   Feeder program 0 drives a tree: routers (0, c) select ``ROUTE_FROM_WEST``
+   for ``local0``, ``east`` (c < 3) and ``south``, and routers (r, c) with
+   r > 0 select ``ROUTE_FROM_NORTH`` for ``local0`` and ``south`` (r < 3).
+   The activation formulas leave out the cluster position (masks of 3 or
+   less on ``LR`` and ``LC``), or the feeder sets ``row_all`` and
+   ``col_all``, so every cluster takes every flit.
+Grouped multicast
+   Each mesh row is a group. The west feeder of row r selects
+   ``ROUTE_FROM_WEST`` for ``local0`` at every router of the row and for
+   ``east`` at columns 0 to 2. A group of two columns uses the west feeder for
+   columns 0 and 1 and the east feeder for columns 2 and 3, as in high
+   bandwidth, with tags that every cluster of the group matches. A group of a
+   mesh column turns the stream south at column c and selects
+   ``ROUTE_FROM_NORTH`` below it.
+Interleaved multicast
+   The west feeder of row r reaches every cluster of the row on ``local0``
+   and the east feeder reaches every cluster on ``local1``. An ``act_port``
+   formula with ``col_shift = 2``, ``col_mask = 1`` and ``col_mult = 1``
+   makes the PEs of clusters 0 and 2 listen on ``local0`` and those of
+   clusters 1 and 3 on ``local1``, so each feeder feeds every second cluster.
+   The same result can be had on one port with an ``act_col`` formula that
+   yields the parity of c and a tag column of 0 or 1.
+
+The diagonal reuse of the row-stationary dataflow rides on top of each mode.
+Inside a cluster the ``act_row`` identifier of a PE is normally
+``LR + LC`` (scaled by the stride), so one flit reaches every PE on a
+diagonal of the cluster, which is a multicast of its own.
+
+Weight network
+--------------
+
+The weight network has one source, the weight path, at the west input of
+router (0, 0), so it carries one flit a cycle whatever the mode. Its route
+table is the high-reuse tree above, restricted to the enabled clusters. A
+weight flit goes to ``local0`` only. The modes differ in the packet tags
+of the weight stream:
+
+* A unicast packet names one cluster, or one PE group of it. The ``w_row``
+  and ``w_col`` formulas include the cluster position, so only PEs of that
+  cluster match. This is the high-bandwidth mode of the weight network, in
+  which every cluster receives its own filters.
+* A broadcast packet sets ``row_all`` and ``col_all``, and every listening
+  PE of every enabled cluster takes its payload once. This is the
+  high-reuse mode.
+* A packet with ``row_all`` set and a column tag, against a ``w_col``
+  formula that yields the cluster column c, reaches the clusters of one mesh
+  column (grouped multicast). A ``w_col`` formula that yields the parity of
+  c instead reaches every second column (interleaved multicast).
+
+Weight reuse inside a cluster follows the same scheme. A ``w_row``
+identifier equal to the PE row sends one filter row to all PEs of that row.
+
+Choosing a mode
+---------------
+
+.. list-table:: Usual modes by layer kind
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Layer
+     - Activations
+     - Weights
+   * - Convolution with many output channels
+     - Grouped multicast by mesh row, the clusters of a row splitting the
+       filters
+     - Unicast
+   * - Convolution with few output channels and a large image (first layer)
+     - High bandwidth, each cluster taking its own output rows
+     - Broadcast
+   * - 1x1 convolution and fully connected
+     - High reuse
+     - Unicast
+   * - Depthwise
+     - High bandwidth, each cluster taking its own channels
+     - Unicast
+   * - Layers split by output row parity (stride 2, pooled)
+     - Interleaved multicast
+     - Broadcast or unicast
+
+A mode that sends more flits than its clusters use costs cycles, because a
+switch consumes a flit that matches no PE at the rate of one a cycle. High
+reuse of activations with unicast weights keeps both networks busy with
+useful flits, and high-bandwidth activations need the most feeder reads.
+
 Networks, flits and psums
 =========================
 
