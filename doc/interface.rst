@@ -781,7 +781,7 @@ block reads it as 64 beats, and beat b holds bytes 16b to 16b+15.
      - ``group_log2``
    * - 0x03
      - 1
-     - ``fmaps`` n, must be 1
+     - ``fmaps`` n, 1, 2 or 4
    * - 0x04
      - 2
      - ``outputs_per_pass`` F
@@ -805,7 +805,7 @@ block reads it as 64 beats, and beat b holds bytes 16b to 16b+15.
      - ``pe_col_enable``
    * - 0x0E
      - 2
-     - Reserved
+     - ``channel_passes`` C, 0 counts as 1
    * - 0x10
      - 8
      - ``act_row`` formula
@@ -853,12 +853,15 @@ block reads it as 64 beats, and beat b holds bytes 16b to 16b+15.
      - ``out_col_pass_step``
    * - 0x5A
      - 2
-     - Reserved
+     - ``spill_words``, words per spilling cluster and channel pass
    * - 0x5C
      - 8
      - ``act_port`` formula
    * - 0x64
-     - 28
+     - 2
+     - ``fmap_out_row_step``
+   * - 0x66
+     - 26
      - Reserved
 
 .. list-table:: Identifier formula (8 bytes)

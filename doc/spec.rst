@@ -300,6 +300,9 @@ The mapping section folds the layer onto the physical PEs. It gives:
 * ``cluster_enable`` (bit ``r*4 + c``), ``pe_row_enable`` and
   ``pe_col_enable``. A disabled PE does nothing and switches layers at
   once.
+* ``channel_passes`` C, the channel passes of each output pass (0 counts
+  as 1), and ``spill_words``, the 64-bit words that one spilling cluster
+  writes per channel pass (see `Psum spill and reload`_).
 * Nine identifier formulas, the match shifts and the per-pass steps.
 
 Identifier formulas
@@ -343,9 +346,16 @@ and two input flags. The destination is ``PSUM_DEST_POST`` (its own pair of
 post-processing lanes), ``PSUM_DEST_CHAIN`` (the cluster below),
 ``PSUM_DEST_SPILL`` (the spill writer) or ``PSUM_DEST_NONE``. With
 ``chain_in`` set, the output stage adds the 32-bit psum stream from the
-cluster above, and with ``reload_in`` set it adds the reload stream. In this
-version chaining, spill and reload are not built, and a placement that uses
-any of them is rejected with ``FIELD_UNSUPPORTED``.
+cluster above, and with ``reload_in`` set it adds the reload stream.
+
+A chain runs down one mesh column. A cluster whose destination is
+``PSUM_DEST_CHAIN`` must have an enabled cluster directly below it with
+``chain_in`` set, and a cluster with ``chain_in`` set must have an enabled
+cluster directly above it whose destination is ``PSUM_DEST_CHAIN``. The
+reload stream of a cluster with ``reload_in`` set comes from the end of its
+own chain, the first cluster at or below it in its mesh column whose
+destination is not ``PSUM_DEST_CHAIN``, and that cluster must be enabled and
+spill. Spill and reload need at least two channel passes.
 
 Feeder programs
 ===============
@@ -631,7 +641,8 @@ layer, and switches only when the end of its own layer has left it.
   ``model/`` shows.
 * Routes must not deliver flits to a cluster port on which no enabled PE
   listens in that layer, and must deliver the layer's last flit to every
-  port that has a listener. The command processor does not check this rule.
+  port that has a listener. The command processor checks the route tables
+  against this rule (see `Route tables`_).
 * A PE switches after its last product of the layer. It marks its last psum
   pair with ``end_marker`` and takes its shadow configuration.
 * The end marker travels down the column links, through the output stage
@@ -803,29 +814,38 @@ word. When a descriptor breaks several rules, the record names one of them.
      - Each region the layer uses is legal and holds its tile: the input
        region ``in_height * in_width * in_cgroups`` words, the output
        region the output tile, the residual region the output tile before
-       pooling, and the parameter region 16 words per output group.
+       pooling, and the parameter region 16 words per output group. When a
+       cluster spills or reloads, ``spill_words`` equals the pairs one
+       cluster emits per channel pass (F times the chain-end PEs times
+       ``n * ceil(P/2)``), and the spill region holds ``(i + 1) *
+       spill_words`` words, where i is the highest index of a spilling
+       cluster.
    * - ``FIELD_SCRATCHPAD``
      - 10
-     - The activation window (S positions of ``q*G`` bytes) fits in 16
-       bytes, the weights of one pass fit in 96 bytes, and the psums of one
-       pixel (P) fit in 16 entries.
+     - q is 4 or 8, n is 1, 2 or 4, the activation window (S positions of
+       ``n*q*G`` bytes) fits in 16 bytes, the weights of one pass fit in 96
+       bytes, and the psums of one pixel (``n*P``) fit in 16 entries.
    * - ``FIELD_RUN_LIMIT``
      - 11
      - No psum sums more than 511 products with INT8 weights or 8,191 with
        INT4 weights before it leaves the cluster. The count is the products
        per psum per PE (``q*G*S`` in a convolution, S in a depthwise layer)
-       times the PE rows of its chain.
+       times the enabled PE rows of its chain, from a row in
+       ``chain_start_rows`` to the next row in ``chain_end_rows``.
    * - ``FIELD_ROUTE``
      - 12
-     - Both route tables obey the route rules above.
+     - Both route tables obey the route rules and the listener rule above.
+       The placements obey the chain, spill and reload rules of
+       `Placement`_, and ``passes`` is a multiple of C.
    * - ``FIELD_CHANNEL_BLOCK``
      - 13
-     - In each pass, the output channels of each cluster lie in one aligned
-       block of 16 channels.
+     - In each output pass, the output channels of each cluster that sends
+       to post-processing lie in one aligned block of 16 channels.
    * - ``FIELD_OUTPUT_GROUP``
      - 14
-     - Each cluster that sends to post-processing produces complete aligned
-       groups of 8 channels for each pixel.
+     - In each output pass, each cluster that sends to post-processing
+       produces, for each pixel, every channel below ``out_channels`` of
+       each aligned group of 8 channels it touches.
    * - ``FIELD_POOL_WINDOW``
      - 15
      - In a pooled layer both rows of each 2x2 window come from one cluster.
@@ -835,8 +855,8 @@ word. When a descriptor breaks several rules, the record names one of them.
        reads only words inside the input region.
    * - ``FIELD_UNSUPPORTED``
      - 17
-     - ``fmaps`` is 1, q is 4 or 8, and no placement uses chaining, spill or
-       reload.
+     - No enabled cluster lies outside the build, ``fmaps`` is 1, the layer
+       is not pooled, and no placement uses chaining, spill or reload.
 
 The 24-bit run limits follow from the largest product magnitude:
 511 x 128 x 128 and 8,191 x 8 x 128 both stay below 2^23.
@@ -860,6 +880,9 @@ its own last access:
      - The last beat of the load has landed in the buffer.
    * - Compute output writes, residual and parameter reads
      - Post-processing reports the end of the layer.
+   * - Compute spill region, written and read
+     - The psum spill and reload unit reports the layer, after its last
+       reload read.
    * - Compute input reads
      - The feeders have read their last word.
    * - Store reads

@@ -4,6 +4,8 @@ rtl/cmd/hn_cmd_fetch.sv
 rtl/cmd/hn_cmd_xfer_check.sv
 rtl/cmd/hn_cmd_layer_check.sv
 rtl/cmd/hn_cmd_map_check.sv
+rtl/cmd/hn_cmd_fold_check.sv
+rtl/cmd/hn_cmd_route_check.sv
 rtl/cmd/hn_cmd_decode.sv
 rtl/cmd/hn_cmd_config.sv
 rtl/cmd/hn_cmd_scoreboard.sv

@@ -215,7 +215,7 @@ module hn_cmd_config
   assign config_free = (cluster_pending_q == '0) && !act_pending_q && !weight_pending_q &&
       !post_pending_q && !psum_pending_q && !wpath_pending_q && !feeder_loaded_q && !feeder_pending_q;
 
-  // Drive the unit ports
+  // Drive the unit ports. A spilling cluster sends its last channel pass to post-processing.
   logic [MAX_CLUSTERS-1:0] cluster_to_post;
 
   always_comb begin
@@ -223,7 +223,8 @@ module hn_cmd_config
     for (int row = 0; row < MESH_DIM; row++) begin
       for (int col = 0; col < MESH_DIM; col++) begin
         cluster_to_post[row*MESH_DIM+col] = mapping.cluster_enable[row*MAX_MESH_DIM+col] &&
-            (placements[row*MAX_MESH_DIM+col].dest == PSUM_DEST_POST);
+            ((placements[row*MAX_MESH_DIM+col].dest == PSUM_DEST_POST) ||
+             (placements[row*MAX_MESH_DIM+col].dest == PSUM_DEST_SPILL));
       end
     end
   end

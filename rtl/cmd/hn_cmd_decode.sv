@@ -51,11 +51,8 @@ module hn_cmd_decode
   localparam int PlacementLastBeat = DESC_OFF_FEEDERS / AXI_BEAT_BYTES - 1;
   localparam int FeederFirstBeat = DESC_OFF_FEEDERS / AXI_BEAT_BYTES;
   localparam int FeederLastBeat = DESC_OFF_ACT_ROUTES / AXI_BEAT_BYTES - 1;
-  localparam int RouteFirstBeat = DESC_OFF_ACT_ROUTES / AXI_BEAT_BYTES;
-  localparam int WeightRouteBeat = DESC_OFF_WEIGHT_ROUTES / AXI_BEAT_BYTES;
   localparam int XferLastBeat = XFER_FIRST_BEAT + XFERS * XFER_BEATS - 1;
   localparam int FeederBeats = DESC_FEEDER_BYTES / AXI_BEAT_BYTES;
-  localparam int RoutesPerBeat = AXI_BEAT_BYTES / DESC_ROUTE_BYTES;
   localparam int Fields = 18;
   localparam int XferIndexW = $clog2(XFERS);
 
@@ -102,60 +99,6 @@ module hn_cmd_decode
 
   localparam logic [MAX_CLUSTERS-1:0] BuildClusters = build_clusters();
 
-  // Check one router's table entry
-  function automatic logic route_bad(hn_route_t route, int row, int col, logic weight_network);
-    logic bad;
-    logic [ROUTER_INPUTS-1:0] has_source;
-    hn_route_sel_e [ROUTER_OUTPUTS-1:0] select;
-    bad = (route.reserved != '0);
-    if (!in_build(row, col)) begin
-      return (route != '0);
-    end
-    has_source[ROUTER_IN_NORTH] = (row > 0);
-    has_source[ROUTER_IN_SOUTH] = (row < MESH_DIM - 1);
-    if (weight_network) begin
-      has_source[ROUTER_IN_WEST] = (col > 0) || (row == 0);
-      has_source[ROUTER_IN_EAST] = (col < MESH_DIM - 1);
-    end else begin
-      has_source[ROUTER_IN_WEST] = 1'b1;
-      has_source[ROUTER_IN_EAST] = 1'b1;
-    end
-    select[ROUTER_OUT_NORTH]  = route.north;
-    select[ROUTER_OUT_SOUTH]  = route.south;
-    select[ROUTER_OUT_EAST]   = route.east;
-    select[ROUTER_OUT_WEST]   = route.west;
-    select[ROUTER_OUT_LOCAL0] = route.local0;
-    select[ROUTER_OUT_LOCAL1] = route.local1;
-    for (int out = 0; out < ROUTER_OUTPUTS; out++) begin
-      case (select[out])
-        ROUTE_NONE: ;
-        ROUTE_FROM_WEST: bad |= !has_source[ROUTER_IN_WEST];
-        ROUTE_FROM_EAST: bad |= !has_source[ROUTER_IN_EAST];
-        ROUTE_FROM_NORTH: bad |= !has_source[ROUTER_IN_NORTH];
-        ROUTE_FROM_SOUTH: bad |= !has_source[ROUTER_IN_SOUTH];
-        default: bad = 1'b1;
-      endcase
-    end
-
-    // Outputs take only the inputs that keep every route a tree
-    if (route.east != ROUTE_NONE) begin
-      bad |= (route.east != ROUTE_FROM_WEST) || (col == MESH_DIM - 1);
-    end
-    if (route.west != ROUTE_NONE) begin
-      bad |= (route.west != ROUTE_FROM_EAST) || (col == 0);
-    end
-    if (route.north != ROUTE_NONE) begin
-      bad |= (route.north == ROUTE_FROM_NORTH) || (row == 0);
-    end
-    if (route.south != ROUTE_NONE) begin
-      bad |= (route.south == ROUTE_FROM_SOUTH) || (row == MESH_DIM - 1);
-    end
-    if (weight_network) begin
-      bad |= (route.local1 != ROUTE_NONE);
-    end
-    return bad;
-  endfunction
-
   // Check one feeder program; only the enable and the loop counts are checked
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic feeder_bad(logic [AXI_DATA_W-1:0] low_half, int index);
@@ -169,7 +112,6 @@ module hn_cmd_decode
     return (row >= MESH_DIM) || (feeder_program.count0 == '0) || (feeder_program.count1 == '0) ||
         (feeder_program.count2 == '0) || (feeder_program.count3 == '0);
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDSIGNAL */
 
   decode_state_e state_q;
@@ -412,6 +354,10 @@ module hn_cmd_decode
   logic fail_unsupported;
   logic fail_channel_block;
   logic fail_output_group;
+  logic fold_done;
+  logic fold_done_q;
+  logic fail_psum_route;
+  logic fail_spill_region;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -454,19 +400,39 @@ module hn_cmd_decode
       .fail_output_group (fail_output_group)
   );
 
+  hn_cmd_fold_check #(
+      .MESH_DIM(MESH_DIM)
+  ) u_fold_check (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .start            (late_start_q),
+      .layer            (layer),
+      .mapping          (mapping),
+      .placements       (placements),
+      .done             (fold_done),
+      .fail_psum_route  (fail_psum_route),
+      .fail_spill_region(fail_spill_region)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       layer_done_q <= 1'b0;
       map_done_q   <= 1'b0;
+      fold_done_q  <= 1'b0;
     end else if (clear || start_decode) begin
       layer_done_q <= 1'b0;
       map_done_q   <= 1'b0;
+      fold_done_q  <= 1'b0;
     end else begin
       if (layer_done) begin
         layer_done_q <= 1'b1;
       end
       if (map_done) begin
         map_done_q <= 1'b1;
+      end
+      if (fold_done) begin
+        fold_done_q <= 1'b1;
       end
     end
   end
@@ -490,6 +456,24 @@ module hn_cmd_decode
       weight_end_q <= data_weight_end;
     end
   end
+
+  // Route tables against the tree and listener rules
+  logic route_beat_fail;
+
+  hn_cmd_route_check #(
+      .MESH_DIM(MESH_DIM)
+  ) u_route_check (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .start     (late_start_q),
+      .mapping   (mapping),
+      .placements(placements),
+      .beat_valid(data_valid),
+      .beat_index(data_beat),
+      .beat_data (beat_data_q),
+      .beat_fail (route_beat_fail)
+  );
 
   // Rules checked on the beats as they pass
   logic [Fields-1:0] beat_fail;
@@ -522,16 +506,7 @@ module hn_cmd_decode
         beat_fail[FailFeeder] =
             feeder_bad(beat_data_q, (int'(data_beat) - FeederFirstBeat) / FeederBeats);
       end
-      if ((data_beat >= DESC_BEAT_W'(RouteFirstBeat)) && (data_beat <= DESC_BEAT_W'(LastBeat))) begin
-        for (int part = 0; part < RoutesPerBeat; part++) begin
-          beat_fail[FailRoute] |= route_bad(
-              beat_data_q[part*DESC_ROUTE_BYTES*8+:DESC_ROUTE_BYTES*8],
-              32'(data_beat[1:0]),
-              part,
-              data_beat >= DESC_BEAT_W'(WeightRouteBeat)
-          );
-        end
-      end
+      beat_fail[FailRoute] = route_beat_fail;
     end
     if (weight_end_check_q && flags_q.weights) begin
       beat_fail[FailWeightStream] = beat_fail[FailWeightStream] ||
@@ -556,7 +531,7 @@ module hn_cmd_decode
 
   assign compute = flags_q.compute;
   assign xfer_used = {flags_q.store, flags_q.load_param, flags_q.load_residual, flags_q.load_input};
-  assign checks_done = (pipe_valid_q == '0) && !weight_end_check_q && (xfer_done_q == '1) && layer_done_q && map_done_q;
+  assign checks_done = (pipe_valid_q == '0) && !weight_end_check_q && (xfer_done_q == '1) && layer_done_q && map_done_q && fold_done_q;
 
   always_comb begin
     fail_all = fail_q;
@@ -569,7 +544,8 @@ module hn_cmd_decode
     fail_all[FailXferParam] = xfer_used[XFER_PARAM] && !xfer_legal_q[XFER_PARAM];
     fail_all[FailXferStore] = xfer_used[XFER_STORE] && !xfer_legal_q[XFER_STORE];
     fail_all[FailLayerShape] = compute && fail_shape;
-    fail_all[FailRegion] = compute && fail_region;
+    fail_all[FailRoute] = compute && (fail_q[FailRoute] || fail_psum_route);
+    fail_all[FailRegion] = compute && (fail_region || fail_spill_region);
     fail_all[FailScratchpad] = compute && fail_scratchpad;
     fail_all[FailRunLimit] = compute && fail_run_limit;
     fail_all[FailChannelBlock] = compute && fail_channel_block;

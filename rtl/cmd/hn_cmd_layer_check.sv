@@ -64,41 +64,75 @@ module hn_cmd_layer_check
 
   // Stage 1: simple field rules and the first products
   logic shape_bad_q;
-  logic unsupported_q;
+  logic unsupported_build_q;
+  logic unsupported_chain_q;
+  logic unsupported_spill_q;
+  logic unsupported_reload_q;
+  logic unsupported_fmaps_q;
+  logic unsupported_pool_q;
   logic scratch_simple_bad_q;
   hn_cmd_sat_operands_t in_pixels_operands_q;
   hn_cmd_sat_operands_t out_pixels_operands_q;
   logic [12:0] in_groups_q;
   logic [12:0] out_groups_q;
   logic [7:0] window_q;
+  logic [2:0] fmaps_q;
   logic [4:0] psum_filters_q;
   logic [4:0] weight_filters_q;
-  logic [2:0] rows_enabled_q;
+  logic [7:0] products_q;
+  logic [2:0] chain_rows_q;
   logic int4_q;
   logic region_legal_q;
 
   logic depthwise;
   logic [7:0] channels_per_flit;
   logic [7:0] groups;
-  logic placement_bad;
-  logic [2:0] rows_enabled;
+  logic fmaps_legal;
+  logic [MAX_CLUSTERS-1:0] enabled;
+  logic uses_chain;
+  logic uses_spill;
+  logic uses_reload;
+  logic [2:0] chain_rows;
 
   assign depthwise = (layer.kind == LAYER_DEPTHWISE);
   assign channels_per_flit = mapping.channels_per_flit;
   assign groups = (mapping.group_log2 <= 8'd3) ? (8'd1 << mapping.group_log2[1:0]) : 8'd0;
+  assign fmaps_legal = (mapping.fmaps == 8'd1) || (mapping.fmaps == 8'd2) || (mapping.fmaps == 8'd4);
+  assign enabled = mapping.cluster_enable & BuildClusters;
 
+  // Find the psum features the placements use
   always_comb begin
-    placement_bad = 1'b0;
+    uses_chain  = 1'b0;
+    uses_spill  = 1'b0;
+    uses_reload = 1'b0;
     for (int cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
-      if (mapping.cluster_enable[cluster] && BuildClusters[cluster] &&
-          (!((placements[cluster].dest == PSUM_DEST_POST) ||
-             (placements[cluster].dest == PSUM_DEST_NONE)) ||
-           placements[cluster].chain_in || placements[cluster].reload_in)) begin
-        placement_bad = 1'b1;
+      if (enabled[cluster]) begin
+        uses_chain |= (placements[cluster].dest == PSUM_DEST_CHAIN) || placements[cluster].chain_in;
+        uses_spill |= (placements[cluster].dest == PSUM_DEST_SPILL);
+        uses_reload |= placements[cluster].reload_in;
       end
     end
-    rows_enabled = 3'(mapping.pe_row_enable[0]) + 3'(mapping.pe_row_enable[1]) +
-        3'(mapping.pe_row_enable[2]) + 3'(mapping.pe_row_enable[3]);
+  end
+
+  // Count the enabled PE rows of the longest vertical chain, from its start row to its end row
+  always_comb begin
+    logic [2:0] length;
+    length = '0;
+    chain_rows = '0;
+    for (int row = 0; row < PE_DIM; row++) begin
+      if (mapping.chain_start_rows[row]) begin
+        length = '0;
+      end
+      if (mapping.pe_row_enable[row]) begin
+        length = length + 1'b1;
+      end
+      if (mapping.chain_end_rows[row] && (length > chain_rows)) begin
+        chain_rows = length;
+      end
+      if (mapping.chain_end_rows[row]) begin
+        length = '0;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -113,10 +147,18 @@ module hn_cmd_layer_check
           (depthwise && (layer.out_channels != layer.in_channels)) ||
           (layer.int4 > 8'd1) || (layer.act_mode > ACT_RELU6) || (layer.pool_mode > POOL_AVG) ||
           (layer.residual_enable > 8'd1);
-      unsupported_q <= (mapping.fmaps != 8'd1) || (layer.pool_mode != POOL_NONE) ||
-          ((mapping.cluster_enable & ~BuildClusters) != '0) || placement_bad;
+
+      // Features this build does not run, each a term of its own
+      unsupported_build_q <= ((mapping.cluster_enable & ~BuildClusters) != '0);
+      unsupported_chain_q <= uses_chain;
+      unsupported_spill_q <= uses_spill;
+      unsupported_reload_q <= uses_reload;
+      unsupported_fmaps_q <= (mapping.fmaps != 8'd1);
+      unsupported_pool_q <= (layer.pool_mode != POOL_NONE);
+
       scratch_simple_bad_q <= !((channels_per_flit == 8'd4) || (channels_per_flit == 8'd8)) ||
-          (groups == '0) || (mapping.outputs_per_pass == '0) || (mapping.passes == '0) ||
+          (groups == '0) || !fmaps_legal || (mapping.outputs_per_pass == '0) ||
+          (mapping.passes == '0) ||
           (!depthwise && ((mapping.filters == '0) || (mapping.filters > 8'd16))) ||
           (mapping.pe_row_enable[7:4] != '0) || (mapping.pe_col_enable[7:4] != '0) ||
           (mapping.chain_start_rows[7:4] != '0) || (mapping.chain_end_rows[7:4] != '0);
@@ -129,12 +171,15 @@ module hn_cmd_layer_check
       in_groups_q <= 13'((17'(layer.in_channels) + 17'd7) >> 3);
       out_groups_q <= 13'((17'(layer.out_channels) + 17'd7) >> 3);
       window_q <= layer.filter_cols[1:0] * channels_per_flit[3:0] * groups[3:0];
+      fmaps_q <= mapping.fmaps[2:0];
       psum_filters_q <= depthwise ? 5'(channels_per_flit[3:0] * groups[3:0]) :
           5'(mapping.filters[4:0]);
       weight_filters_q <= depthwise ? 5'd1 :
           (layer.int4[0] ? 5'((mapping.filters[4:0] + 5'd3) & 5'h1c) :
                            5'((mapping.filters[4:0] + 5'd1) & 5'h1e));
-      rows_enabled_q <= rows_enabled;
+      products_q <= depthwise ? 8'(layer.filter_cols[1:0]) :
+          8'(layer.filter_cols[1:0] * channels_per_flit[3:0] * groups[3:0]);
+      chain_rows_q <= chain_rows;
       int4_q <= layer.int4[0];
       region_legal_q <= region_legal(
           layer.input_region
@@ -162,9 +207,10 @@ module hn_cmd_layer_check
       out_pixels_q <= sat_product(out_pixels_operands_q);
       param_words_q <= saturate(64'(out_groups_q) << 4);
       weight_units_q <= 13'(window_q) * 13'(weight_filters_q);
-      run_q <= 14'(window_q) * 14'(rows_enabled_q);
-      scratch_bad2_q <= scratch_simple_bad_q || (window_q > 8'(PE_ACT_BYTES)) ||
-          (psum_filters_q > 5'(PE_PSUM_ENTRIES)) || (psum_filters_q == '0);
+      run_q <= 14'(products_q) * 14'(chain_rows_q);
+      scratch_bad2_q <= scratch_simple_bad_q ||
+          (11'(window_q) * 11'(fmaps_q) > 11'(PE_ACT_BYTES)) ||
+          (8'(psum_filters_q) * 8'(fmaps_q) > 8'(PE_PSUM_ENTRIES)) || (psum_filters_q == '0);
     end
   end
 
@@ -227,7 +273,8 @@ module hn_cmd_layer_check
       fail_region <= region_bad_q;
       fail_scratchpad <= scratch_bad3_q;
       fail_run_limit <= run_bad_q;
-      fail_unsupported <= unsupported_q;
+      fail_unsupported <= unsupported_build_q || unsupported_chain_q || unsupported_spill_q ||
+          unsupported_reload_q || unsupported_fmaps_q || unsupported_pool_q;
     end
   end
 

@@ -36,7 +36,7 @@ module hn_cmd_map_check
   localparam int FormulaCol = 2;
   localparam int Quads = Pes / 4;
 
-  // Per-cluster stages after the walk: terms, products, identifiers, pairs, span and coverage,
+  // Per-cluster stages after the walk: terms, products, identifiers, pairs, coverage and span,
   // span and group verdicts, cluster verdict
   localparam int Stages = 7;
   localparam int StageTerms = 0;
@@ -46,90 +46,41 @@ module hn_cmd_map_check
   localparam int StageQuads = 4;
   localparam int StageSpan = 5;
   localparam int StageVerdict = 6;
+  localparam int Residues = BlockChannels;
+  localparam int ResidueW = $clog2(BlockChannels);
 
   typedef enum logic {
     CHECK_IDLE,
     CHECK_WALK
   } check_state_e;
 
-  localparam int PassW = $clog2(BlockChannels);
-
   check_state_e state_q;
   logic [ClusterW-1:0] cluster_q;
-  logic [PassW-1:0] pass_q;
-  logic [PassW-1:0] pass_last_q;
-  logic [ValueW-1:0] shift_q;
-  logic walk_used;
-  logic cluster_done;
   logic walk_last;
 
-  // Count the passes to check: the pass shift repeats modulo the block size, and a later pass
-  // with the same residue has a larger shift, so only the first period of passes can fail
-  logic [PassW:0] period;
-  logic [PassW:0] pass_count;
-  logic [3:0] step_residue;
+  assign walk_last = (cluster_q == ClusterW'(Clusters - 1));
 
-  assign step_residue = mapping.out_ch_pass_step[3:0];
-
-  always_comb begin
-    if (step_residue == '0) begin
-      period = (PassW + 1)'(1);
-    end else if (step_residue[0]) begin
-      period = (PassW + 1)'(16);
-    end else if (step_residue[1]) begin
-      period = (PassW + 1)'(8);
-    end else if (step_residue[2]) begin
-      period = (PassW + 1)'(4);
-    end else begin
-      period = (PassW + 1)'(2);
-    end
-    if (mapping.passes == '0) begin
-      pass_count = (PassW + 1)'(1);
-    end else if (mapping.passes < 16'(period)) begin
-      pass_count = (PassW + 1)'(mapping.passes);
-    end else begin
-      pass_count = period;
-    end
-  end
-
-  assign cluster_done = !walk_used || (pass_q == pass_last_q);
-  assign walk_last = (cluster_q == ClusterW'(Clusters - 1)) && cluster_done;
-
-  // Walk the clusters one pass a cycle; an unused cluster takes one cycle
+  // Walk the clusters one a cycle; every pass of a cluster is judged at once from pass 0
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= CHECK_IDLE;
-      cluster_q   <= '0;
-      pass_q      <= '0;
-      pass_last_q <= '0;
-      shift_q     <= '0;
+      state_q   <= CHECK_IDLE;
+      cluster_q <= '0;
     end else if (clear) begin
-      state_q     <= CHECK_IDLE;
-      cluster_q   <= '0;
-      pass_q      <= '0;
-      pass_last_q <= '0;
-      shift_q     <= '0;
+      state_q   <= CHECK_IDLE;
+      cluster_q <= '0;
     end else begin
       case (state_q)
         CHECK_IDLE: begin
           if (start) begin
-            state_q     <= CHECK_WALK;
-            cluster_q   <= '0;
-            pass_q      <= '0;
-            pass_last_q <= PassW'(pass_count - 1'b1);
-            shift_q     <= '0;
+            state_q   <= CHECK_WALK;
+            cluster_q <= '0;
           end
         end
         CHECK_WALK: begin
           if (walk_last) begin
             state_q <= CHECK_IDLE;
-          end else if (cluster_done) begin
-            cluster_q <= cluster_q + 1'b1;
-            pass_q    <= '0;
-            shift_q   <= '0;
           end else begin
-            pass_q  <= pass_q + 1'b1;
-            shift_q <= shift_q + mapping.out_ch_pass_step;
+            cluster_q <= cluster_q + 1'b1;
           end
         end
         default: state_q <= CHECK_IDLE;
@@ -137,20 +88,35 @@ module hn_cmd_map_check
     end
   end
 
+  // Output passes present: a later residue of the channel step is checked only when the layer
+  // has that many output passes, which is the passes over the channel passes
+  logic [ValueW-1:0] channel_passes;
+  logic [Residues-1:0] residue_used_q;
+  logic [SpanW-1:0] group_ceiling_q;
+
+  assign channel_passes = (mapping.channel_passes == '0) ? ValueW'(1) : mapping.channel_passes;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      for (int residue = 0; residue < Residues; residue++) begin
+        residue_used_q[residue] <= (21'(mapping.passes) >= 21'(channel_passes) * 21'(residue + 1));
+      end
+      group_ceiling_q <= (SpanW'(layer.out_channels) + SpanW'(GroupChannels - 1)) &
+          ~SpanW'(GroupChannels - 1);
+    end
+  end
+
   // Channels each chain-end PE produces per pixel
   logic depthwise;
   logic [7:0] produced;
   logic [3:0] groups;
-  logic whole_words;
-  logic small_width;
-  logic [GroupChannels-1:0] produced_mask;
+  logic [BlockChannels-1:0] produced_mask;
 
   assign depthwise = (layer.kind == LAYER_DEPTHWISE);
   assign groups = 4'd1 << mapping.group_log2[1:0];
   assign produced = depthwise ? 8'(mapping.channels_per_flit[3:0] * groups) : mapping.filters;
-  assign whole_words = (produced == 8'd8) || (produced == 8'd16);
-  assign small_width = (produced == 8'd1) || (produced == 8'd2) || (produced == 8'd4);
-  assign produced_mask = GroupChannels'((16'(1) << produced) - 1'b1);
+  assign produced_mask = (produced >= 8'(BlockChannels)) ? '1 :
+      BlockChannels'((32'(1) << produced) - 1);
 
   // Formulas in stage order
   hn_formula_t [Formulas-1:0] formulas;
@@ -184,13 +150,11 @@ module hn_cmd_map_check
     end
   end
 
-  // Walk stage: pick the cluster and the pass
+  // Walk stage: pick the cluster
+  logic walk_used;
   logic [7:0] lrow_q;
   logic [7:0] lcol_q;
   logic cluster_used_q;
-  logic [ValueW-1:0] walk_shift_q;
-  logic [ValueW-1:0] terms_shift_q;
-  logic [ValueW-1:0] channel_offset_q;
   logic [$clog2(MAX_CLUSTERS)-1:0] cluster_index;
 
   localparam int DimW = (MESH_DIM > 1) ? $clog2(MESH_DIM) : 1;
@@ -201,15 +165,16 @@ module hn_cmd_map_check
       MAX_MESH_DIM
   )) | 32'(cluster_q & ClusterW'(MESH_DIM - 1)));
 
+  // A spilling cluster sends its last channel pass to post-processing
   assign walk_used = mapping.cluster_enable[cluster_index] &&
-      (placements[cluster_index].dest == PSUM_DEST_POST);
+      ((placements[cluster_index].dest == PSUM_DEST_POST) ||
+       (placements[cluster_index].dest == PSUM_DEST_SPILL));
 
   always_ff @(posedge clk) begin
     if (state_q == CHECK_WALK) begin
       lrow_q <= placements[cluster_index].lrow;
       lcol_q <= placements[cluster_index].lcol;
       cluster_used_q <= walk_used;
-      walk_shift_q <= shift_q;
     end
   end
 
@@ -230,7 +195,6 @@ module hn_cmd_map_check
               formulas[formula].col_mask;
         end
       end
-      terms_shift_q <= walk_shift_q;
       for (int pe = 0; pe < Pes; pe++) begin
         active_terms_q[pe] <= cluster_used_q && mapping.pe_row_enable[pe/PE_DIM] &&
             mapping.pe_col_enable[pe%PE_DIM] && mapping.chain_end_rows[pe/PE_DIM];
@@ -254,11 +218,10 @@ module hn_cmd_map_check
         end
       end
       active_products_q <= active_terms_q;
-      channel_offset_q  <= formulas[FormulaChannel].offset + terms_shift_q;
     end
   end
 
-  // Identifiers stage: output channel, row and column of every chain-end PE
+  // Identifiers stage: pass-0 output channel, row and column of every chain-end PE
   logic [Pes-1:0] active_q;
   logic [Pes-1:0][ValueW-1:0] channel_q;
   logic [Pes-1:0][ValueW-1:0] row_q;
@@ -275,7 +238,7 @@ module hn_cmd_map_check
         channel_q[pe] <= formula_sum(
             row_product_q[FormulaChannel][pe/PE_DIM],
             col_product_q[FormulaChannel][pe%PE_DIM],
-            channel_offset_q
+            formulas[FormulaChannel].offset
         );
         row_q[pe] <= formula_sum(
             row_product_q[FormulaRow][pe/PE_DIM],
@@ -292,13 +255,13 @@ module hn_cmd_map_check
     end
   end
 
-  // Pairs stage: channel span ends, same-word matches, lane masks and alignment per PE
+  // Pairs stage: span ends, same-pixel matches, and lanes within the aligned block per PE.
+  // Lanes pushed past the block are dropped here, because the block rule refuses them.
   logic [Pes-1:0][SpanW-1:0] first_q;
   logic [Pes-1:0][SpanW-1:0] last_channel_q;
   logic [Pes-1:0][Pes-1:0] match_q;
-  logic [Pes-1:0][GroupChannels-1:0] lanes_q;
-  logic [Pes-1:0][GroupChannels-1:0] beyond_q;
-  logic [Pes-1:0] align_bad_q;
+  logic [Pes-1:0][BlockChannels-1:0] lanes_q;
+  logic [Pes-1:0][BlockChannels-1:0] beyond_q;
   logic [Pes-1:0] active_pairs_q;
 
   always_ff @(posedge clk) begin
@@ -309,19 +272,12 @@ module hn_cmd_map_check
         for (int other = 0; other < Pes; other++) begin
           match_q[pe][other] <= active_q[other] && (row_q[other] == row_q[pe]) &&
               (col_q[other] == col_q[pe]) &&
-              (channel_q[other][ValueW-1:3] == channel_q[pe][ValueW-1:3]);
+              (channel_q[other][ValueW-1:4] == channel_q[pe][ValueW-1:4]);
         end
-        lanes_q[pe] <= produced_mask << channel_q[pe][2:0];
-        for (int lane = 0; lane < GroupChannels; lane++) begin
+        lanes_q[pe] <= produced_mask << channel_q[pe][3:0];
+        for (int lane = 0; lane < BlockChannels; lane++) begin
           beyond_q[pe][lane] <=
-              (32'({channel_q[pe][ValueW-1:3], 3'(lane)}) >= 32'(layer.out_channels));
-        end
-        if (whole_words) begin
-          align_bad_q[pe] <= (channel_q[pe][2:0] != '0);
-        end else if (small_width) begin
-          align_bad_q[pe] <= ((channel_q[pe][2:0] & 3'(produced - 1'b1)) != '0);
-        end else begin
-          align_bad_q[pe] <= 1'b1;
+              (32'({channel_q[pe][ValueW-1:4], 4'(lane)}) >= 32'(layer.out_channels));
         end
       end
       active_pairs_q <= active_q;
@@ -337,7 +293,7 @@ module hn_cmd_map_check
     return (right > left) ? right : left;
   endfunction
 
-  // Quads stage: span of each group of four PEs, and word coverage per PE
+  // Quads stage: span of each group of four PEs, and group coverage of each PE's pixel
   logic [Quads-1:0][SpanW-1:0] quad_lowest_q;
   logic [Quads-1:0][SpanW-1:0] quad_highest_q;
   logic [Pes-1:0] pe_group_bad_q;
@@ -363,20 +319,29 @@ module hn_cmd_map_check
         );
       end
       for (int pe = 0; pe < Pes; pe++) begin
-        logic [GroupChannels-1:0] covered;
+        logic [BlockChannels-1:0] covered;
+        logic [BlockChannels-1:0] complete;
+        logic bad;
         covered = '0;
         for (int other = 0; other < Pes; other++) begin
           if (match_q[pe][other]) begin
             covered |= lanes_q[other];
           end
         end
-        pe_group_bad_q[pe] <= active_pairs_q[pe] && (align_bad_q[pe] ||
-            (small_width && ((covered | beyond_q[pe]) != '1)));
+        complete = covered | beyond_q[pe];
+        bad = 1'b0;
+        for (int group = 0; group < BlockChannels / GroupChannels; group++) begin
+          if ((covered[group*GroupChannels+:GroupChannels] != '0) &&
+              (complete[group*GroupChannels+:GroupChannels] != '1)) begin
+            bad = 1'b1;
+          end
+        end
+        pe_group_bad_q[pe] <= active_pairs_q[pe] && bad;
       end
     end
   end
 
-  // Span stage: span of the cluster, and its group verdict
+  // Span stage: span of the cluster, and its pass-0 group verdict
   logic [SpanW-1:0] lowest_q;
   logic [SpanW-1:0] highest_q;
   logic span_group_bad_q;
@@ -399,18 +364,41 @@ module hn_cmd_map_check
     end
   end
 
-  // Verdict stage: the cluster's block and group verdicts
+  // Verdict stage: the block rule for every residue of the channel step the passes reach, and
+  // the group rule for later passes. A pass that shifts the channels by a multiple of 8 keeps
+  // the pass-0 coverage. Any other shift leaves the lowest group short, which is legal only
+  // when that group and all above it lie past out_channels, and pass 1 is the lowest such pass.
   logic block_bad_q;
   logic group_bad_q;
+  logic [SpanW-1:0] width;
+  logic [ResidueW-1:0] step_residue;
+  logic residue_bad;
 
-  always_ff @(posedge clk) begin
-    if (valid_q[StageSpan]) begin
-      block_bad_q <= span_active_q && ((lowest_q >> 4) != (highest_q >> 4));
-      group_bad_q <= span_group_bad_q;
+  assign width = highest_q - lowest_q;
+  assign step_residue = mapping.out_ch_pass_step[ResidueW-1:0];
+
+  always_comb begin
+    residue_bad = 1'b0;
+    for (int residue = 0; residue < Residues; residue++) begin
+      logic [ResidueW-1:0] start_lane;
+      start_lane = lowest_q[ResidueW-1:0] + ResidueW'(residue) * step_residue;
+      if (residue_used_q[residue] && ((SpanW'(start_lane) + width) >= SpanW'(BlockChannels))) begin
+        residue_bad = 1'b1;
+      end
     end
   end
 
-  // Gather the verdicts of every cluster and pass
+  always_ff @(posedge clk) begin
+    if (valid_q[StageSpan]) begin
+      block_bad_q <= span_active_q && ((width >= SpanW'(BlockChannels)) || residue_bad);
+      group_bad_q <= span_group_bad_q || (span_active_q && residue_used_q[1] &&
+          (mapping.out_ch_pass_step[2:0] != '0) &&
+          ((SpanW + 1)'(lowest_q) + (SpanW + 1)'(mapping.out_ch_pass_step) <
+           (SpanW + 1)'(group_ceiling_q)));
+    end
+  end
+
+  // Gather the verdicts of every cluster
   logic done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -52,8 +52,16 @@ module hn_cmd_xfer_check
     end
   end
 
+  // Move each index with its valid
   always_ff @(posedge clk) begin
-    index_q <= {index_q[Stages-2:0], in_index};
+    if (in_valid) begin
+      index_q[0] <= in_index;
+    end
+    for (int stage = 1; stage < Stages; stage++) begin
+      if (valid_q[stage-1]) begin
+        index_q[stage] <= index_q[stage-1];
+      end
+    end
   end
 
   // Stage 1: register the fields and the simple rules

@@ -9,6 +9,7 @@ module tb_hn_cmd_flow;
   localparam longint CycleLimit = 60000;
   localparam longint RingBase = 64'h1_0000;
   localparam longint CqBase = 64'h8_0000;
+  localparam bit SpillAccepted = 0;
   longint Latency = 20;
   longint doorbell_cycle;
   longint handover_cycle;
@@ -332,6 +333,41 @@ module tb_hn_cmd_flow;
     layer = bits[DESC_OFF_LAYER*8+:$bits(hn_layer_t)];
     layer.input_region = region(0, 0, 0, layer_rows);
     bits[DESC_OFF_LAYER*8+:$bits(hn_layer_t)] = layer;
+    return bits;
+  endfunction
+
+  // Layer whose cluster spills over two channel passes into rows 300 to 307 of every bank
+  function automatic desc_bits_t spill_layer_desc();
+    desc_bits_t bits;
+    hn_layer_t layer;
+    hn_mapping_t mapping;
+    hn_placement_t placement;
+    bits = compute_desc(0, 1, 64'h2_0000);
+    layer = bits[DESC_OFF_LAYER*8+:$bits(hn_layer_t)];
+    mapping = bits[DESC_OFF_MAPPING*8+:$bits(hn_mapping_t)];
+    layer.spill_region = region(0, 3, 300, 8);
+    mapping.channel_passes = 16'd2;
+    mapping.passes = 16'd2;
+    mapping.spill_words = 16'd16;
+    placement = '0;
+    placement.dest = PSUM_DEST_SPILL;
+    bits[DESC_OFF_LAYER*8+:$bits(hn_layer_t)] = layer;
+    bits[DESC_OFF_MAPPING*8+:$bits(hn_mapping_t)] = mapping;
+    bits[DESC_OFF_PLACEMENT*8+:32] = placement;
+    return bits;
+  endfunction
+
+  // Transfer-only step that loads 16 words into the spill rows
+  function automatic desc_bits_t spill_overwrite_desc();
+    desc_bits_t bits;
+    hn_desc_flags_t flags;
+    bits = '0;
+    flags = '0;
+    flags.magic = DESC_MAGIC;
+    flags.load_input = 1'b1;
+    bits[DESC_OFF_FLAGS*8+:32] = flags;
+    bits[DESC_OFF_XFER_INPUT*8+:DESC_XFER_BYTES*8] =
+        xfer(64'h2_8000, region(0, 3, 300, 8), 8, 4, 4);
     return bits;
   endfunction
 
@@ -988,6 +1024,48 @@ module tb_hn_cmd_flow;
     expect_record(20, RECORD_FAULT, FAULT_ILLEGAL_DESC, 18, 23, int'(FIELD_REGION), 0);
     check(records.size() == 21, $sformatf("%0d records", records.size()));
     check(status.ring_head == 16'd24, $sformatf("ring head %0d", status.ring_head));
+
+    $display("tb_hn_cmd_flow: spilling layer, then a load into its spill rows");
+    issued.delete();
+    psum_taken.delete();
+    psum_done_cycles.delete();
+    psum_delay = 300;
+    put_desc(24 % 16, spill_layer_desc());
+    put_desc(25 % 16, spill_overwrite_desc());
+    ring(26);
+    wait_idle();
+    psum_delay = 1;
+    if (SpillAccepted) begin
+      longint load_cycle;
+      load_cycle = -1;
+      foreach (issued[index]) begin
+        if (issued[index].is_read && (issued[index].kind == int'(DMA_READ_TILE)) &&
+            (issued[index].address == 64'h2_8000) && (load_cycle < 0)) begin
+          load_cycle = issued[index].cycle;
+        end
+      end
+      check(psum_taken.size() == 1, $sformatf("%0d psum configurations", psum_taken.size()));
+      if (psum_taken.size() == 1) begin
+        check(
+            (psum_taken[0].spill_enable == 16'h0001) && (psum_taken[0].channel_passes == 2) &&
+                  (psum_taken[0].spill_words == 16) && (psum_taken[0].spill_region.base_row == 300),
+            "psum configuration of the spilling layer");
+      end
+      check(psum_done_cycles.size() == 1, "psum unit reported the spilling layer");
+      if (psum_done_cycles.size() == 1) begin
+        $display("tb_hn_cmd_flow: psum report at %0d, load into the spill rows at %0d",
+                 psum_done_cycles[0], load_cycle);
+        check(load_cycle > psum_done_cycles[0], $sformatf(
+              "load at %0d waits for the spill region's release at %0d",
+              load_cycle,
+              psum_done_cycles[0]
+              ));
+      end
+      check(records.size() == 22, $sformatf("%0d records", records.size()));
+      expect_record(21, RECORD_COMPLETION, FAULT_NONE, 19, 25, 0, 2);
+    end else begin
+      expect_record(21, RECORD_FAULT, FAULT_ILLEGAL_DESC, 19, 24, int'(FIELD_UNSUPPORTED), 0);
+    end
 
     $display("tb_hn_cmd_flow: %0d passed, %0d failed", passed, failed);
     $display("%0d passed, %0d failed", passed, failed);

@@ -4,8 +4,8 @@ TEST_TARGETS += test-cmd
 
 CMD_TB_SEEDS := 1 2 3
 
-.PHONY: test-cmd test-cmd-scoreboard test-cmd-flow
-test-cmd: test-cmd-scoreboard test-cmd-flow
+.PHONY: test-cmd test-cmd-scoreboard test-cmd-flow test-cmd-rules
+test-cmd: test-cmd-scoreboard test-cmd-flow test-cmd-rules
 
 # Hazard scoreboard against its own reference model
 test-cmd-scoreboard:
@@ -16,6 +16,11 @@ test-cmd-scoreboard:
 test-cmd-flow:
 	$(call hn_vbuild,cmd_flow,tb_hn_cmd_flow,-f dv/unit/cmd/tb_flow.f)
 	$(call hn_vrun,cmd_flow,$(CMD_TB_SEEDS))
+
+# Validation rules of the decoder against a model of the legality rules
+test-cmd-rules:
+	$(call hn_vbuild,cmd_rules,tb_hn_cmd_rules,-f dv/unit/cmd/tb_rules.f)
+	$(call hn_vrun,cmd_rules,$(CMD_TB_SEEDS))
 
 # Register block against the register map
 TEST_TARGETS += test-regs

@@ -1,0 +1,1038 @@
+// Command processor validation rules testbench
+
+module tb_hn_cmd_rules;
+
+  import hn_pkg::*;
+  import hn_cmd_pkg::*;
+
+  localparam int MeshDim = 4;
+  localparam int Clusters = MeshDim * MeshDim;
+  localparam int RandomCases = 400;
+  localparam int VerdictLimit = 400;
+
+  // Features this build still refuses with FIELD_UNSUPPORTED
+  localparam bit RefuseChain = 1;
+  localparam bit RefuseSpill = 1;
+  localparam bit RefuseReload = 1;
+  localparam bit RefuseFmaps = 1;
+  localparam bit RefusePool = 1;
+
+  typedef logic [DESC_BYTES*8-1:0] desc_bits_t;
+
+  logic clk;
+  logic rst_n;
+
+  // Decoder ports
+  logic [SLOTS-1:0] slot_fetching;
+  hn_desc_flags_t [SLOTS-1:0] head_flags;
+  logic [SLOTS-1:0][DESC_BEATS-1:0] beat_arrived;
+  logic config_free;
+  logic read_valid;
+  logic [DESC_RAM_ADDR_W-1:0] read_addr;
+  logic [AXI_DATA_W-1:0] ram_data;
+  logic capture_valid;
+  logic [DESC_BEAT_W-1:0] capture_beat;
+  logic [AXI_DATA_W-1:0] capture_data;
+  hn_layer_t layer;
+  hn_mapping_t mapping;
+  hn_placement_t [MAX_CLUSTERS-1:0] placements;
+  logic verdict_valid;
+  logic [SLOT_W-1:0] verdict_slot;
+  logic verdict_legal;
+  hn_fault_field_e verdict_field;
+  hn_cmd_summary_t verdict_summary;
+  logic [SB_REGIONS-1:0] verdict_used;
+  logic decode_busy;
+
+  // Configuration outputs, unused here
+  logic [Clusters-1:0] cluster_cfg_valid;
+  hn_cluster_cfg_t [Clusters-1:0] cluster_cfg;
+  logic act_cfg_valid;
+  hn_mesh_cfg_t act_cfg;
+  logic weight_cfg_valid;
+  hn_mesh_cfg_t weight_cfg;
+  logic feeder_cfg_valid;
+  hn_feeder_cfg_t feeder_cfg;
+  logic wpath_cfg_valid;
+  hn_wpath_cfg_t wpath_cfg;
+  logic post_cfg_valid;
+  hn_post_cfg_t post_cfg;
+  logic psum_cfg_valid;
+  hn_psum_cfg_t psum_cfg;
+
+  hn_cmd_decode #(
+      .MESH_DIM(MeshDim)
+  ) u_decode (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (1'b0),
+      .restart_slot      ('0),
+      .slot_fetching     (slot_fetching),
+      .slot_blocked      ('0),
+      .head_arrived      ('1),
+      .head_flags        (head_flags),
+      .beat_arrived      (beat_arrived),
+      .config_free       (config_free),
+      .read_valid        (read_valid),
+      .read_addr         (read_addr),
+      .read_grant        (read_valid),
+      .ram_data_valid    (1'b0),
+      .ram_data_for_issue(1'b0),
+      .ram_data          (ram_data),
+      .capture_valid     (capture_valid),
+      .capture_beat      (capture_beat),
+      .capture_data      (capture_data),
+      .layer             (layer),
+      .mapping           (mapping),
+      .placements        (placements),
+      .verdict_valid     (verdict_valid),
+      .verdict_slot      (verdict_slot),
+      .verdict_legal     (verdict_legal),
+      .verdict_field     (verdict_field),
+      .verdict_summary   (verdict_summary),
+      .verdict_used      (verdict_used),
+      .busy              (decode_busy)
+  );
+
+  hn_cmd_config #(
+      .MESH_DIM(MeshDim)
+  ) u_config (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .flush                    (1'b0),
+      .capture_valid            (capture_valid),
+      .capture_beat             (capture_beat),
+      .capture_data             (capture_data),
+      .commit                   (1'b0),
+      .commit_weight_bytes      ('0),
+      .discard                  (1'b0),
+      .discard_weight_bytes     ('0),
+      .feeder_handover          (1'b0),
+      .config_free              (config_free),
+      .layer                    (layer),
+      .mapping                  (mapping),
+      .placements               (placements),
+      .cmd_cluster_cfg_valid    (cluster_cfg_valid),
+      .cluster_cmd_cfg_ready    ('1),
+      .cmd_cluster_cfg          (cluster_cfg),
+      .cmd_act_mesh_cfg_valid   (act_cfg_valid),
+      .act_mesh_cmd_cfg_ready   (1'b1),
+      .cmd_act_mesh_cfg         (act_cfg),
+      .cmd_weight_mesh_cfg_valid(weight_cfg_valid),
+      .weight_mesh_cmd_cfg_ready(1'b1),
+      .cmd_weight_mesh_cfg      (weight_cfg),
+      .cmd_feeder_cfg_valid     (feeder_cfg_valid),
+      .feeder_cmd_cfg_ready     (1'b1),
+      .cmd_feeder_cfg           (feeder_cfg),
+      .cmd_wpath_cfg_valid      (wpath_cfg_valid),
+      .wpath_cmd_cfg_ready      (1'b1),
+      .cmd_wpath_cfg            (wpath_cfg),
+      .cmd_post_cfg_valid       (post_cfg_valid),
+      .post_cmd_cfg_ready       (1'b1),
+      .cmd_post_cfg             (post_cfg),
+      .cmd_psum_cfg_valid       (psum_cfg_valid),
+      .psum_cmd_cfg_ready       (1'b1),
+      .cmd_psum_cfg             (psum_cfg)
+  );
+
+  // Descriptor store with the two-cycle read of the real one
+  logic [AXI_DATA_W-1:0] store[DESC_RAM_ROWS];
+  logic [DESC_RAM_ADDR_W-1:0] read_addr_q1;
+  logic [DESC_RAM_ADDR_W-1:0] read_addr_q2;
+
+  always_ff @(posedge clk) begin
+    read_addr_q1 <= read_addr;
+    read_addr_q2 <= read_addr_q1;
+  end
+
+  assign ram_data = store[read_addr_q2];
+  assign beat_arrived = '1;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  int passed;
+  int failed;
+  int case_number;
+  int longest_verdict;
+
+  task automatic check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("tb_hn_cmd_rules: FAIL %s", what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Descriptor pieces
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    hn_desc_flags_t flags;
+    hn_layer_t layer;
+    hn_mapping_t mapping;
+    hn_placement_t placements[MAX_CLUSTERS];
+    hn_route_t act_routes[MAX_CLUSTERS];
+    hn_route_t weight_routes[MAX_CLUSTERS];
+  } desc_t;
+
+  function automatic hn_region_t region(int first_bank, int bank_log2, int base_row, int rows);
+    /* verilator no_inline_task */
+    hn_region_t result;
+    result = '0;
+    result.first_bank = 3'(first_bank);
+    result.bank_log2 = 2'(bank_log2);
+    result.base_row = 11'(base_row);
+    result.row_count = 12'(rows);
+    return result;
+  endfunction
+
+  function automatic hn_xfer_t xfer(longint address, hn_region_t target, int run_bytes, int count1,
+                                    int count2);
+    /* verilator no_inline_task */
+    hn_xfer_t result;
+    result = '0;
+    result.address = 64'(address);
+    result.region = target;
+    result.run_bytes = 16'(run_bytes);
+    result.count1 = 16'(count1);
+    result.count2 = 16'(count2);
+    result.count3 = 16'd1;
+    result.stride1 = 32'(run_bytes);
+    result.stride2 = 32'(run_bytes * count1);
+    return result;
+  endfunction
+
+  // One 1x1 layer of 4x4 pixels and 64 channels in cluster 0
+  function automatic desc_t base_desc();
+    /* verilator no_inline_task */
+    desc_t desc;
+    desc.flags = '0;
+    desc.flags.magic = DESC_MAGIC;
+    desc.flags.compute = 1'b1;
+    desc.flags.weights = 1'b1;
+    desc.layer = '0;
+    desc.layer.in_height = 16'd4;
+    desc.layer.in_width = 16'd4;
+    desc.layer.in_channels = 16'd8;
+    desc.layer.out_channels = 16'd64;
+    desc.layer.out_height = 16'd4;
+    desc.layer.out_width = 16'd4;
+    desc.layer.kind = LAYER_CONV;
+    desc.layer.filter_rows = 8'd1;
+    desc.layer.filter_cols = 8'd1;
+    desc.layer.stride = 8'd1;
+    desc.layer.input_region = region(0, 3, 0, 16);
+    desc.layer.output_region = region(0, 3, 200, 64);
+    desc.layer.param_region = region(0, 3, 100, 16);
+    desc.layer.spill_region = region(0, 3, 400, 256);
+    desc.mapping = '0;
+    desc.mapping.filters = 8'd8;
+    desc.mapping.channels_per_flit = 8'd8;
+    desc.mapping.fmaps = 8'd1;
+    desc.mapping.outputs_per_pass = 16'd4;
+    desc.mapping.passes = 16'd1;
+    desc.mapping.chain_start_rows = 8'd1;
+    desc.mapping.chain_end_rows = 8'd1;
+    desc.mapping.cluster_enable = 16'h0001;
+    desc.mapping.pe_row_enable = 8'd1;
+    desc.mapping.pe_col_enable = 8'd1;
+    for (int cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+      desc.placements[cluster] = '0;
+      desc.act_routes[cluster] = '0;
+      desc.weight_routes[cluster] = '0;
+    end
+    return desc;
+  endfunction
+
+  function automatic desc_bits_t pack(desc_t desc);
+    /* verilator no_inline_task */
+    desc_bits_t bits;
+    hn_feeder_prog_t feeder;
+    bits = '0;
+    bits[DESC_OFF_WEIGHT_ADDR*8+:64] = 64'h4_0000;
+    bits[DESC_OFF_WEIGHT_BYTES*8+:32] = 32'd256;
+    bits[DESC_OFF_FLAGS*8+:32] = desc.flags;
+    bits[DESC_OFF_LAYER*8+:$bits(hn_layer_t)] = desc.layer;
+    bits[DESC_OFF_MAPPING*8+:$bits(hn_mapping_t)] = desc.mapping;
+    for (int cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+      bits[(DESC_OFF_PLACEMENT+cluster*DESC_PLACEMENT_BYTES)*8+:32] = desc.placements[cluster];
+      bits[(DESC_OFF_ACT_ROUTES+cluster*DESC_ROUTE_BYTES)*8+:32] = desc.act_routes[cluster];
+      bits[(DESC_OFF_WEIGHT_ROUTES+cluster*DESC_ROUTE_BYTES)*8+:32] = desc.weight_routes[cluster];
+    end
+    feeder = '0;
+    feeder.enable = 1'b1;
+    feeder.count0 = 16'd1;
+    feeder.count1 = 16'd4;
+    feeder.count2 = 16'd4;
+    feeder.count3 = 16'd1;
+    bits[DESC_OFF_FEEDERS*8+:$bits(hn_feeder_prog_t)] = feeder;
+    return bits;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model, from the legality rules of the specification
+  // ---------------------------------------------------------------------------
+
+  function automatic int formula_value(hn_formula_t formula, int lrow, int lcol);
+    /* verilator no_inline_task */
+    int row_term;
+    int col_term;
+    row_term = ((lrow % 256) >> (formula.row_shift % 8)) & int'(formula.row_mask);
+    col_term = ((lcol % 256) >> (formula.col_shift % 8)) & int'(formula.col_mask);
+    return (row_term * int'(formula.row_mult) + col_term * int'(formula.col_mult) +
+            int'(formula.offset)) % 65536;
+  endfunction
+
+  function automatic bit enabled(desc_t desc, int cluster);
+    /* verilator no_inline_task */
+    return desc.mapping.cluster_enable[cluster] && (cluster / 4 < MeshDim) &&
+        (cluster % 4 < MeshDim);
+  endfunction
+
+  function automatic bit pe_enabled(desc_t desc, int pr, int pc);
+    /* verilator no_inline_task */
+    return desc.mapping.pe_row_enable[pr] && desc.mapping.pe_col_enable[pc];
+  endfunction
+
+  function automatic int psums_per_pixel(desc_t desc);
+    /* verilator no_inline_task */
+    int groups;
+    groups = 1 << desc.mapping.group_log2;
+    if (desc.layer.kind == LAYER_DEPTHWISE) return int'(desc.mapping.channels_per_flit) * groups;
+    return int'(desc.mapping.filters);
+  endfunction
+
+  function automatic int output_passes(desc_t desc);
+    /* verilator no_inline_task */
+    int channel_passes;
+    channel_passes = (desc.mapping.channel_passes == 0) ? 1 : int'(desc.mapping.channel_passes);
+    return int'(desc.mapping.passes) / channel_passes;
+  endfunction
+
+  // Ports of a cluster on which an enabled PE listens: activation local0, local1, weight local0
+  function automatic bit [2:0] listeners(desc_t desc, int cluster);
+    /* verilator no_inline_task */
+    bit [2:0] ports;
+    ports = '0;
+    if (!enabled(desc, cluster)) return ports;
+    for (int pr = 0; pr < 4; pr++) begin
+      for (int pc = 0; pc < 4; pc++) begin
+        int port;
+        if (!pe_enabled(desc, pr, pc)) continue;
+        port = formula_value(
+            desc.mapping.act_port,
+            int'(desc.placements[cluster].lrow) + pr,
+            int'(desc.placements[cluster].lcol) + pc
+        ) % 2;
+        ports[port] = 1;
+        ports[2] = 1;
+      end
+    end
+    return ports;
+  endfunction
+
+  // Longest vertical PE chain, in enabled rows
+  function automatic int chain_rows(desc_t desc);
+    /* verilator no_inline_task */
+    int length;
+    int longest;
+    length  = 0;
+    longest = 0;
+    for (int row = 0; row < 4; row++) begin
+      if (desc.mapping.chain_start_rows[row]) length = 0;
+      if (desc.mapping.pe_row_enable[row]) length++;
+      if (desc.mapping.chain_end_rows[row]) begin
+        if (length > longest) longest = length;
+        length = 0;
+      end
+    end
+    return longest;
+  endfunction
+
+  function automatic bit dest_is(desc_t desc, int row, int col, hn_psum_dest_e dest);
+    /* verilator no_inline_task */
+    if ((row >= 4) || (col >= 4)) return 0;
+    return enabled(desc, row * 4 + col) && (desc.placements[row*4+col].dest == dest);
+  endfunction
+
+  function automatic bit psum_routes_bad(desc_t desc);
+    /* verilator no_inline_task */
+    int channel_passes;
+    bit spills;
+    channel_passes = (desc.mapping.channel_passes == 0) ? 1 : int'(desc.mapping.channel_passes);
+    spills = 0;
+    if ((int'(desc.mapping.passes) % channel_passes) != 0) return 1;
+    for (int row = 0; row < 4; row++) begin
+      for (int col = 0; col < 4; col++) begin
+        int cluster;
+        cluster = row * 4 + col;
+        if (!enabled(desc, cluster)) continue;
+        if (dest_is(desc, row, col, PSUM_DEST_CHAIN)) begin
+          if ((row + 1 >= MeshDim) || !enabled(
+                  desc, cluster + 4
+              ) || !desc.placements[cluster+4].chain_in)
+            return 1;
+        end
+        if (desc.placements[cluster].chain_in) begin
+          if ((row == 0) || !dest_is(desc, row - 1, col, PSUM_DEST_CHAIN)) return 1;
+        end
+        if (dest_is(desc, row, col, PSUM_DEST_SPILL)) spills = 1;
+        if (desc.placements[cluster].reload_in) begin
+          int below;
+          if (channel_passes < 2) return 1;
+          below = row;
+          while ((below < 4) && dest_is(desc, below, col, PSUM_DEST_CHAIN)) below++;
+          if (!dest_is(desc, below, col, PSUM_DEST_SPILL)) return 1;
+        end
+      end
+    end
+    return spills && (channel_passes < 2);
+  endfunction
+
+  function automatic bit spill_region_bad(desc_t desc);
+    /* verilator no_inline_task */
+    int last_spiller;
+    bit used;
+    int ends;
+    int half;
+    longint pass_pairs;
+    hn_region_t spill;
+    used = 0;
+    last_spiller = -1;
+    for (int cluster = 0; cluster < 16; cluster++) begin
+      if (!enabled(desc, cluster)) continue;
+      if (desc.placements[cluster].dest == PSUM_DEST_SPILL) begin
+        used = 1;
+        last_spiller = cluster;
+      end
+      if (desc.placements[cluster].reload_in) used = 1;
+    end
+    if (!used) return 0;
+    spill = desc.layer.spill_region;
+    if ((spill.first_bank % (1 << spill.bank_log2)) != 0) return 1;
+    if ((spill.row_count == 0) || (int'(spill.base_row) + int'(spill.row_count) > GB_ROWS) ||
+        (spill.reserved != 0))
+      return 1;
+    ends = 0;
+    for (int pr = 0; pr < 4; pr++) begin
+      for (int pc = 0; pc < 4; pc++) begin
+        if (pe_enabled(desc, pr, pc) && desc.mapping.chain_end_rows[pr]) ends++;
+      end
+    end
+    half = (psums_per_pixel(desc) + 1) / 2;
+    pass_pairs = longint'(desc.mapping.outputs_per_pass) * longint'(ends) *
+        longint'(desc.mapping.fmaps) * longint'(half);
+    if (pass_pairs != longint'(desc.mapping.spill_words)) return 1;
+    return longint'(last_spiller) * longint'(desc.mapping.spill_words) +
+        longint'(desc.mapping.spill_words) >
+        (longint'(spill.row_count) << spill.bank_log2);
+  endfunction
+
+  function automatic bit scratchpad_bad(desc_t desc);
+    /* verilator no_inline_task */
+    int groups;
+    int q;
+    int fmaps;
+    int filters;
+    int window;
+    int weight_units;
+    int padded;
+    q = int'(desc.mapping.channels_per_flit);
+    fmaps = int'(desc.mapping.fmaps);
+    if ((q != 4) && (q != 8)) return 1;
+    if (desc.mapping.group_log2 > 3) return 1;
+    if ((fmaps != 1) && (fmaps != 2) && (fmaps != 4)) return 1;
+    if ((desc.mapping.outputs_per_pass == 0) || (desc.mapping.passes == 0)) return 1;
+    groups  = 1 << desc.mapping.group_log2;
+    filters = psums_per_pixel(desc);
+    if ((filters == 0) || (filters > 16)) return 1;
+    window = int'(desc.layer.filter_cols) * q * groups;
+    if (fmaps * window > PE_ACT_BYTES) return 1;
+    if (fmaps * filters > PE_PSUM_ENTRIES) return 1;
+    if (desc.layer.kind == LAYER_DEPTHWISE) begin
+      weight_units = window;
+    end else if (desc.layer.int4[0]) begin
+      padded = (filters + 3) / 4 * 4;
+      weight_units = window * padded;
+    end else begin
+      padded = (filters + 1) / 2 * 2;
+      weight_units = window * padded;
+    end
+    return weight_units > (desc.layer.int4[0] ? 2 * PE_WEIGHT_BYTES : PE_WEIGHT_BYTES);
+  endfunction
+
+  function automatic bit run_limit_bad(desc_t desc);
+    /* verilator no_inline_task */
+    int products;
+    if (desc.layer.kind == LAYER_DEPTHWISE) begin
+      products = int'(desc.layer.filter_cols);
+    end else begin
+      products = int'(desc.layer.filter_cols) * int'(desc.mapping.channels_per_flit) *
+          (1 << desc.mapping.group_log2);
+    end
+    return products * chain_rows(desc) > (desc.layer.int4[0] ? RUN_LIMIT_INT4 : RUN_LIMIT_INT8);
+  endfunction
+
+  function automatic bit route_bad(desc_t desc);
+    /* verilator no_inline_task */
+    for (int cluster = 0; cluster < 16; cluster++) begin
+      bit [2:0] ports;
+      ports = listeners(desc, cluster);
+      if ((desc.act_routes[cluster].local0 != ROUTE_NONE) != ports[0]) return 1;
+      if ((desc.act_routes[cluster].local1 != ROUTE_NONE) != ports[1]) return 1;
+      if ((desc.weight_routes[cluster].local0 != ROUTE_NONE) != ports[2]) return 1;
+    end
+    return psum_routes_bad(desc);
+  endfunction
+
+  // Every pass of every cluster that reaches post-processing, pixel by pixel
+  function automatic bit [1:0] channel_rules_bad(desc_t desc);
+    /* verilator no_inline_task */
+    bit block_bad;
+    bit group_bad;
+    int filters;
+    block_bad = 0;
+    group_bad = 0;
+    filters   = psums_per_pixel(desc);
+    for (int pass = 0; pass < output_passes(desc); pass++) begin
+      for (int cluster = 0; cluster < 16; cluster++) begin
+        int lowest;
+        int highest;
+        bit [7:0] lanes[string];
+        if (!enabled(desc, cluster)) continue;
+        if ((desc.placements[cluster].dest != PSUM_DEST_POST) &&
+            (desc.placements[cluster].dest != PSUM_DEST_SPILL))
+          continue;
+        lowest  = -1;
+        highest = -1;
+        for (int pr = 0; pr < 4; pr++) begin
+          for (int pc = 0; pc < 4; pc++) begin
+            int lrow;
+            int lcol;
+            int first;
+            int row;
+            int col;
+            if (!pe_enabled(desc, pr, pc) || !desc.mapping.chain_end_rows[pr]) continue;
+            lrow = int'(desc.placements[cluster].lrow) + pr;
+            lcol = int'(desc.placements[cluster].lcol) + pc;
+            first = formula_value(desc.mapping.out_ch, lrow, lcol) +
+                pass * int'(desc.mapping.out_ch_pass_step);
+            row = formula_value(desc.mapping.out_row, lrow, lcol);
+            col = formula_value(desc.mapping.out_col, lrow, lcol);
+            for (int channel = first; channel < first + filters; channel++) begin
+              string key;
+              key = $sformatf("%0d.%0d.%0d", row, col, channel / 8);
+              if (!lanes.exists(key)) lanes[key] = '0;
+              lanes[key][channel%8] = 1;
+              if ((lowest < 0) || (channel < lowest)) lowest = channel;
+              if (channel > highest) highest = channel;
+            end
+          end
+        end
+        if ((lowest >= 0) && ((lowest / 16) != (highest / 16))) block_bad = 1;
+        foreach (lanes[key]) begin
+          int row;
+          int col;
+          int group;
+          void'($sscanf(key, "%d.%d.%d", row, col, group));
+          for (int lane = 0; lane < 8; lane++) begin
+            if (!lanes[key][lane] && (group * 8 + lane < int'(desc.layer.out_channels))) begin
+              group_bad = 1;
+            end
+          end
+        end
+      end
+    end
+    return {group_bad, block_bad};
+  endfunction
+
+  function automatic bit unsupported(desc_t desc);
+    /* verilator no_inline_task */
+    bit refuse;
+    refuse = (RefuseFmaps && (desc.mapping.fmaps != 1)) ||
+        (RefusePool && (desc.layer.pool_mode != POOL_NONE));
+    for (int cluster = 0; cluster < 16; cluster++) begin
+      if (!enabled(desc, cluster)) continue;
+      refuse |= RefuseChain && ((desc.placements[cluster].dest == PSUM_DEST_CHAIN) ||
+                                desc.placements[cluster].chain_in);
+      refuse |= RefuseSpill && (desc.placements[cluster].dest == PSUM_DEST_SPILL);
+      refuse |= RefuseReload && desc.placements[cluster].reload_in;
+    end
+    return refuse;
+  endfunction
+
+  // Lowest failing field, or 0 when legal
+  function automatic int expected_field(desc_t desc);
+    /* verilator no_inline_task */
+    bit [1:0] channel_bad;
+    if (spill_region_bad(desc)) return int'(FIELD_REGION);
+    if (scratchpad_bad(desc)) return int'(FIELD_SCRATCHPAD);
+    if (run_limit_bad(desc)) return int'(FIELD_RUN_LIMIT);
+    if (route_bad(desc)) return int'(FIELD_ROUTE);
+    channel_bad = channel_rules_bad(desc);
+    if (channel_bad[0]) return int'(FIELD_CHANNEL_BLOCK);
+    if (channel_bad[1]) return int'(FIELD_OUTPUT_GROUP);
+    if (unsupported(desc)) return int'(FIELD_UNSUPPORTED);
+    return 0;
+  endfunction
+
+  // Set the local ports of both networks to the listeners, from inputs that have a source
+  function automatic desc_t route_to_listeners(desc_t desc);
+    /* verilator no_inline_task */
+    for (int cluster = 0; cluster < 16; cluster++) begin
+      bit [2:0] ports;
+      ports = listeners(desc, cluster);
+      desc.act_routes[cluster].local0 = ports[0] ? ROUTE_FROM_WEST : ROUTE_NONE;
+      desc.act_routes[cluster].local1 = ports[1] ? ROUTE_FROM_EAST : ROUTE_NONE;
+      desc.weight_routes[cluster].local0 = !ports[2] ? ROUTE_NONE :
+          ((cluster < 4) ? ROUTE_FROM_WEST : ROUTE_FROM_NORTH);
+    end
+    return desc;
+  endfunction
+
+  // Spill words of a cluster per channel pass, as the model counts them
+  function automatic int pass_pairs(desc_t desc);
+    /* verilator no_inline_task */
+    int ends;
+    ends = 0;
+    for (int pr = 0; pr < 4; pr++) begin
+      for (int pc = 0; pc < 4; pc++) begin
+        if (pe_enabled(desc, pr, pc) && desc.mapping.chain_end_rows[pr]) ends++;
+      end
+    end
+    return int'(desc.mapping.outputs_per_pass) * ends * int'(desc.mapping.fmaps) *
+        ((psums_per_pixel(
+        desc
+    ) + 1) / 2);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Run one descriptor through the decoder
+  // ---------------------------------------------------------------------------
+
+  task automatic run_case(string name, desc_t desc, int expected = -1);
+    desc_bits_t bits;
+    int slot;
+    int waited;
+    int model;
+    model = expected_field(desc);
+    if ((expected >= 0) && (expected != model)) begin
+      $display("tb_hn_cmd_rules: case %0d %s: model gives field %0d, the case expects %0d",
+               case_number, name, model, expected);
+      failed++;
+    end
+    bits = pack(desc);
+    slot = case_number % SLOTS;
+    for (int beat = 0; beat < DESC_BEATS; beat++) begin
+      store[slot*DESC_BEATS+beat] = bits[beat*AXI_DATA_W+:AXI_DATA_W];
+    end
+    @(negedge clk);
+    head_flags[slot] = desc.flags;
+    slot_fetching[slot] = 1'b1;
+    waited = 0;
+    while (!verdict_valid && (waited < VerdictLimit)) begin
+      @(negedge clk);
+      waited++;
+    end
+    slot_fetching[slot] = 1'b0;
+    if (waited > longest_verdict) longest_verdict = waited;
+    check(verdict_valid && (int'(verdict_slot) == slot), $sformatf(
+          "case %0d %s: verdict after %0d cycles", case_number, name, waited));
+    if (verdict_valid) begin
+      int field;
+      field = verdict_legal ? 0 : int'(verdict_field);
+      check(field == model, $sformatf(
+            "case %0d %s: field %0d, expected %0d", case_number, name, field, model));
+    end
+    @(negedge clk);
+    case_number++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed cases, each rule at its limit and one step past it
+  // ---------------------------------------------------------------------------
+
+  // Column of clusters 0, 4, 8 in a chain ending at cluster 8
+  function automatic desc_t chain_desc(int length);
+    /* verilator no_inline_task */
+    desc_t desc;
+    desc = base_desc();
+    desc.mapping.cluster_enable = '0;
+    for (int step = 0; step < length; step++) begin
+      int cluster;
+      cluster = step * 4;
+      desc.mapping.cluster_enable[cluster] = 1'b1;
+      desc.placements[cluster].dest = (step == length - 1) ? PSUM_DEST_POST : PSUM_DEST_CHAIN;
+      desc.placements[cluster].chain_in = (step > 0);
+    end
+    return route_to_listeners(desc);
+  endfunction
+
+  // Channel passes with cluster 4 spilling and cluster 0 chained above it with reload
+  function automatic desc_t spill_desc(int channel_passes);
+    /* verilator no_inline_task */
+    desc_t desc;
+    desc = base_desc();
+    desc.mapping.cluster_enable = 16'h0011;
+    desc.mapping.channel_passes = 16'(channel_passes);
+    desc.mapping.passes = 16'(channel_passes * 2);
+    desc.placements[0].dest = PSUM_DEST_CHAIN;
+    desc.placements[0].reload_in = 1'b1;
+    desc.placements[4].dest = PSUM_DEST_SPILL;
+    desc.placements[4].chain_in = 1'b1;
+    desc = route_to_listeners(desc);
+    desc.mapping.spill_words = 16'(pass_pairs(desc));
+    return desc;
+  endfunction
+
+  // Field of a legal case that uses a feature, refused or not
+  function automatic int feature(bit refused);
+    return refused ? int'(FIELD_UNSUPPORTED) : 0;
+  endfunction
+
+  task automatic directed_cases();
+    desc_t desc;
+
+    $display("tb_hn_cmd_rules: base layer");
+    run_case("base", route_to_listeners(base_desc()), 0);
+
+    $display("tb_hn_cmd_rules: listener rule");
+    desc = route_to_listeners(base_desc());
+    desc.act_routes[1].local0 = ROUTE_FROM_WEST;
+    run_case("activation route to a cluster that is off", desc, int'(FIELD_ROUTE));
+    desc = route_to_listeners(base_desc());
+    desc.act_routes[0].local0 = ROUTE_NONE;
+    run_case("activation listener without a route", desc, int'(FIELD_ROUTE));
+    desc = route_to_listeners(base_desc());
+    desc.act_routes[0].local1 = ROUTE_FROM_EAST;
+    run_case("activation route to a port nobody listens on", desc, int'(FIELD_ROUTE));
+    desc = route_to_listeners(base_desc());
+    desc.weight_routes[0].local0 = ROUTE_NONE;
+    run_case("weight listener without a route", desc, int'(FIELD_ROUTE));
+    desc = route_to_listeners(base_desc());
+    desc.weight_routes[5].local0 = ROUTE_FROM_NORTH;
+    run_case("weight route to a cluster that is off", desc, int'(FIELD_ROUTE));
+    desc = base_desc();
+    desc.mapping.pe_col_enable = 8'h3;
+    desc.mapping.filters = 8'd4;
+    desc.mapping.out_ch.col_mask = 8'hff;
+    desc.mapping.out_ch.col_mult = 8'd4;
+    desc.mapping.act_port.col_mask = 8'hff;
+    desc.mapping.act_port.col_mult = 8'd1;
+    desc = route_to_listeners(desc);
+    run_case("two PE columns on both activation ports", desc, 0);
+    desc.act_routes[0].local1 = ROUTE_NONE;
+    run_case("second activation port left without a route", desc, int'(FIELD_ROUTE));
+    desc = base_desc();
+    desc.mapping.cluster_enable = 16'h0003;
+    desc.placements[1].lcol = 8'd1;
+    desc.mapping.act_port.col_mask = 8'hff;
+    desc.mapping.act_port.col_mult = 8'd1;
+    desc.mapping.out_ch.col_mask = 8'hff;
+    desc.mapping.out_ch.col_mult = 8'd8;
+    desc = route_to_listeners(desc);
+    run_case("interleaved clusters on the two activation ports", desc, 0);
+    desc.act_routes[1].local0 = ROUTE_FROM_WEST;
+    run_case("interleaved cluster given the other port too", desc, int'(FIELD_ROUTE));
+
+    $display("tb_hn_cmd_rules: chains");
+    run_case("chain of two", chain_desc(2), feature(RefuseChain));
+    run_case("chain of three", chain_desc(3), feature(RefuseChain));
+    desc = chain_desc(2);
+    desc.placements[4].chain_in = 1'b0;
+    run_case("chain without chain_in below", desc, int'(FIELD_ROUTE));
+    desc = chain_desc(1);
+    desc.placements[0].chain_in = 1'b1;
+    run_case("chain_in on the top row", desc, int'(FIELD_ROUTE));
+    desc = chain_desc(2);
+    desc.mapping.cluster_enable[4] = 1'b0;
+    desc = route_to_listeners(desc);
+    run_case("chain into a cluster that is off", desc, int'(FIELD_ROUTE));
+    desc = chain_desc(1);
+    desc.mapping.cluster_enable = 16'h8000;
+    desc.placements[15].dest = PSUM_DEST_CHAIN;
+    desc = route_to_listeners(desc);
+    run_case("chain off the bottom row", desc, int'(FIELD_ROUTE));
+    desc = chain_desc(2);
+    desc.mapping.cluster_enable = 16'h0021;
+    desc.placements[5] = desc.placements[4];
+    desc.placements[4] = '0;
+    desc = route_to_listeners(desc);
+    run_case("chain that changes column", desc, int'(FIELD_ROUTE));
+
+    $display("tb_hn_cmd_rules: spill and reload");
+    run_case("spill over two channel passes", spill_desc(2), feature(RefuseSpill));
+    run_case("spill over one channel pass", spill_desc(1), int'(FIELD_ROUTE));
+    desc = spill_desc(2);
+    desc.mapping.passes = 16'd5;
+    run_case("passes not a multiple of the channel passes", desc, int'(FIELD_ROUTE));
+    desc = spill_desc(3);
+    desc.mapping.passes = 16'd9;
+    run_case("passes three times the channel passes", desc, feature(RefuseSpill));
+    desc = spill_desc(2);
+    desc.placements[4].dest = PSUM_DEST_POST;
+    run_case("reload with no spilling cluster at its chain end", desc, int'(FIELD_ROUTE));
+    desc = spill_desc(2);
+    desc.mapping.spill_words = desc.mapping.spill_words + 16'd1;
+    run_case("spill words one above the pairs of a pass", desc, int'(FIELD_REGION));
+    desc = spill_desc(2);
+    desc.mapping.spill_words = desc.mapping.spill_words - 16'd1;
+    run_case("spill words one below the pairs of a pass", desc, int'(FIELD_REGION));
+    desc = spill_desc(2);
+    desc.layer.spill_region = region(0, 0, 0, 5 * int'(desc.mapping.spill_words));
+    run_case("spill region exactly full", desc, feature(RefuseSpill));
+    desc.layer.spill_region = region(0, 0, 0, 5 * int'(desc.mapping.spill_words) - 1);
+    run_case("spill region one word short", desc, int'(FIELD_REGION));
+    desc = spill_desc(2);
+    desc.layer.spill_region = region(1, 1, 0, 64);
+    run_case("spill region misaligned", desc, int'(FIELD_REGION));
+    desc = spill_desc(2);
+    desc.mapping.pe_col_enable = 8'h3;
+    desc.mapping.filters = 8'd3;
+    desc.mapping.chain_start_rows = 8'h1;
+    desc.mapping.chain_end_rows = 8'h2;
+    desc.mapping.pe_row_enable = 8'h3;
+    desc.mapping.out_ch.col_mask = 8'hff;
+    desc.mapping.out_ch.col_mult = 8'd3;
+    desc.layer.out_channels = 16'd6;
+    desc = route_to_listeners(desc);
+    desc.mapping.spill_words = 16'(pass_pairs(desc));
+    run_case("spill words of odd filters on two columns", desc, feature(RefuseSpill));
+
+    $display("tb_hn_cmd_rules: fmaps and scratchpad");
+    desc = route_to_listeners(base_desc());
+    desc.mapping.fmaps = 8'd2;
+    run_case("two fmaps of 8 filters", desc, feature(RefuseFmaps));
+    desc.mapping.fmaps = 8'd3;
+    run_case("three fmaps", desc, int'(FIELD_SCRATCHPAD));
+    desc.mapping.fmaps = 8'd4;
+    desc.mapping.filters = 8'd4;
+    desc.mapping.channels_per_flit = 8'd4;
+    desc.layer.out_channels = 16'd4;
+    run_case("four fmaps at the psum and window limits", desc, feature(RefuseFmaps));
+    desc.mapping.filters = 8'd5;
+    run_case("four fmaps, one psum too many", desc, int'(FIELD_SCRATCHPAD));
+    desc.mapping.filters = 8'd4;
+    desc.mapping.channels_per_flit = 8'd8;
+    run_case("four fmaps, window of 32 bytes", desc, int'(FIELD_SCRATCHPAD));
+    desc = route_to_listeners(base_desc());
+    desc.mapping.fmaps = 8'd2;
+    desc.layer.filter_cols = 8'd2;
+    desc.layer.in_width = 16'd5;
+    desc.mapping.channels_per_flit = 8'd4;
+    run_case("two fmaps of two positions of 4 bytes", desc, feature(RefuseFmaps));
+    desc.layer.filter_cols = 8'd3;
+    desc.layer.in_width = 16'd6;
+    run_case("two fmaps of three positions of 4 bytes", desc, int'(FIELD_SCRATCHPAD));
+
+    // The scratchpad bounds keep a chain at or below 64 products, so the run limit is checked
+    // for agreement with the model on the largest windows only
+    $display("tb_hn_cmd_rules: run limit");
+    desc = base_desc();
+    desc.mapping.channels_per_flit = 8'd8;
+    desc.mapping.group_log2 = 8'd1;
+    desc.mapping.filters = 8'd4;
+    desc.layer.in_channels = 16'd16;
+    desc.layer.out_channels = 16'd4;
+    desc.mapping.pe_row_enable = 8'hf;
+    desc.mapping.chain_start_rows = 8'h1;
+    desc.mapping.chain_end_rows = 8'h8;
+    desc = route_to_listeners(desc);
+    run_case("16 products in one chain of four rows", desc, 0);
+    desc.mapping.chain_start_rows = 8'h5;
+    desc.mapping.chain_end_rows   = 8'ha;
+    run_case("16 products in two chains of two rows", desc, 0);
+    desc.mapping.group_log2 = 8'd2;
+    desc.layer.in_channels  = 16'd32;
+    run_case("32 products, one past the window", desc, int'(FIELD_SCRATCHPAD));
+    desc = base_desc();
+    desc.layer.kind = LAYER_DEPTHWISE;
+    desc.layer.filter_cols = 8'd2;
+    desc.layer.in_width = 16'd5;
+    desc.mapping.channels_per_flit = 8'd8;
+    desc.layer.in_channels = 16'd8;
+    desc.layer.out_channels = 16'd8;
+    desc.mapping.pe_row_enable = 8'hf;
+    desc.mapping.chain_end_rows = 8'h8;
+    desc = route_to_listeners(desc);
+    run_case("depthwise window of two positions over four rows", desc, 0);
+
+    $display("tb_hn_cmd_rules: output widths");
+    for (int filters = 1; filters <= 12; filters++) begin
+      desc = base_desc();
+      desc.mapping.filters = 8'(filters);
+      desc.layer.out_channels = 16'(filters);
+      desc = route_to_listeners(desc);
+      run_case($sformatf("%0d filters, all the layer's channels", filters), desc, 0);
+      desc.layer.out_channels = 16'(filters + 1);
+      run_case($sformatf("%0d filters, one channel short", filters), desc, -1);
+    end
+    desc = base_desc();
+    desc.mapping.filters = 8'd6;
+    desc.mapping.passes = 16'd16;
+    desc.mapping.out_ch_pass_step = 16'd1;
+    desc.layer.out_channels = 16'd6;
+    desc = route_to_listeners(desc);
+    run_case("odd step over sixteen passes", desc, -1);
+    desc.mapping.passes = 16'd1;
+    run_case("odd step in one pass", desc, 0);
+    desc = base_desc();
+    desc.mapping.filters = 8'd4;
+    desc.mapping.pe_col_enable = 8'h3;
+    desc.mapping.out_ch.col_mask = 8'hff;
+    desc.mapping.out_ch.col_mult = 8'd4;
+    desc.mapping.passes = 16'd3;
+    desc.mapping.out_ch_pass_step = 16'd8;
+    desc.layer.out_channels = 16'd20;
+    desc = route_to_listeners(desc);
+    run_case("third pass past out_channels by half a group", desc, 0);
+    desc.layer.out_channels = 16'd21;
+    run_case("third pass with one more channel", desc, 0);
+    desc.mapping.filters = 8'd3;
+    desc.layer.out_channels = 16'd23;
+    run_case("three filters a column, last group short of one channel", desc,
+             int'(FIELD_OUTPUT_GROUP));
+    desc.layer.out_channels = 16'd3;
+    run_case("three filters a column, gaps past out_channels", desc, 0);
+    desc.mapping.filters = 8'd4;
+    desc.layer.out_channels = 16'd8;
+    desc.mapping.out_ch_pass_step = 16'd12;
+    desc.mapping.passes = 16'd2;
+    run_case("pass shifted into a group past out_channels", desc, int'(FIELD_CHANNEL_BLOCK));
+    desc.mapping.out_ch_pass_step = 16'd20;
+    run_case("unaligned pass wholly past out_channels", desc, 0);
+    desc.layer.out_channels = 16'd21;
+    run_case("unaligned pass inside out_channels", desc, int'(FIELD_OUTPUT_GROUP));
+    desc = route_to_listeners(base_desc());
+    desc.mapping.channel_passes = 16'd2;
+    desc.mapping.passes = 16'd2;
+    desc.mapping.out_ch_pass_step = 16'd4;
+    run_case("one output pass of two channel passes", desc, 0);
+    desc.mapping.passes = 16'd4;
+    run_case("two output passes of two channel passes", desc, int'(FIELD_OUTPUT_GROUP));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random mappings around the channel, listener and fold rules
+  // ---------------------------------------------------------------------------
+
+  function automatic desc_t random_desc();
+    /* verilator no_inline_task */
+    desc_t desc;
+    int filters;
+    desc = base_desc();
+    filters = $urandom_range(1, 12);
+    desc.mapping.filters = 8'(filters);
+    desc.mapping.channels_per_flit = ($urandom_range(0, 1) == 0) ? 8'd4 : 8'd8;
+    desc.mapping.pe_col_enable = 8'($urandom_range(1, 15));
+    desc.mapping.pe_row_enable = 8'($urandom_range(1, 15));
+    desc.mapping.chain_start_rows = 8'($urandom_range(0, 15));
+    desc.mapping.chain_end_rows = 8'($urandom_range(1, 15));
+    desc.mapping.out_ch.col_mask = 8'hff;
+    desc.mapping.out_ch.col_mult = 8'($urandom_range(0, 8));
+    desc.mapping.out_ch.row_mask = 8'($urandom_range(0, 3));
+    desc.mapping.out_ch.row_mult = 8'($urandom_range(0, 16));
+    desc.mapping.out_ch.offset =
+        16'($urandom_range(0, 3) * 8 + (($urandom_range(0, 3) == 0) ? $urandom_range(0, 7) : 0));
+    desc.mapping.out_row.row_mask = 8'($urandom_range(0, 3));
+    desc.mapping.out_row.row_mult = 8'($urandom_range(0, 1));
+    desc.mapping.out_col.col_mask = 8'($urandom_range(0, 3));
+    desc.mapping.out_col.col_mult = 8'($urandom_range(0, 1));
+    desc.mapping.channel_passes = 16'($urandom_range(0, 2));
+    desc.mapping.passes = 16'($urandom_range(1, 6) * ((desc.mapping.channel_passes == 0) ? 1 :
+                                                      int'(desc.mapping.channel_passes)));
+    if ($urandom_range(0, 7) == 0) desc.mapping.passes = 16'($urandom_range(1, 40));
+    desc.mapping.out_ch_pass_step =
+        16'(($urandom_range(0, 3) == 0) ? $urandom_range(0, 40) : $urandom_range(0, 4) * 8);
+    desc.mapping.act_port.col_mask = 8'($urandom_range(0, 1));
+    desc.mapping.act_port.col_mult = 8'($urandom_range(0, 1));
+    desc.mapping.act_port.row_shift = 8'($urandom_range(0, 3));
+    desc.mapping.act_port.row_mask = 8'($urandom_range(0, 1));
+    desc.mapping.act_port.row_mult = 8'($urandom_range(0, 1));
+    desc.mapping.act_port.offset = 16'($urandom_range(0, 1));
+    desc.layer.out_channels = 16'($urandom_range(1, 64));
+    desc.mapping.cluster_enable = 16'($urandom_range(1, 65535));
+    for (int cluster = 0; cluster < 16; cluster++) begin
+      desc.placements[cluster].lrow = 8'($urandom_range(0, 15));
+      desc.placements[cluster].lcol = 8'($urandom_range(0, 15));
+      desc.placements[cluster].dest = ($urandom_range(0, 9) == 0) ? PSUM_DEST_NONE : PSUM_DEST_POST;
+    end
+    if ($urandom_range(0, 3) == 0) desc.layer.kind = LAYER_DEPTHWISE;
+    if (desc.layer.kind == LAYER_DEPTHWISE) begin
+      desc.mapping.channels_per_flit = 8'd4;
+      desc.layer.in_channels = desc.layer.out_channels;
+      desc.layer.input_region = region(0, 3, 0, 128);
+    end
+    desc = route_to_listeners(desc);
+    if ($urandom_range(0, 5) == 0) begin
+      int cluster;
+      cluster = $urandom_range(0, 15);
+      case ($urandom_range(
+          0, 2
+      ))
+        0:
+        desc.act_routes[cluster].local0 = (desc.act_routes[cluster].local0 == ROUTE_NONE) ?
+            ROUTE_FROM_WEST : ROUTE_NONE;
+        1:
+        desc.act_routes[cluster].local1 = (desc.act_routes[cluster].local1 == ROUTE_NONE) ?
+            ROUTE_FROM_WEST : ROUTE_NONE;
+        default:
+        desc.weight_routes[cluster].local0 = (desc.weight_routes[cluster].local0 == ROUTE_NONE) ?
+            ((cluster < 4) ? ROUTE_FROM_WEST : ROUTE_FROM_NORTH) : ROUTE_NONE;
+      endcase
+    end
+    return desc;
+  endfunction
+
+  int field_counts[int];
+
+  initial begin
+    int unsigned seed;
+    passed = 0;
+    failed = 0;
+    case_number = 0;
+    longest_verdict = 0;
+    slot_fetching = '0;
+    head_flags = '0;
+    if (!$value$plusargs("verilator+seed+%d", seed)) begin
+      seed = 1;
+    end
+    $display("tb_hn_cmd_rules: seed %0d", seed);
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    directed_cases();
+
+    $display("tb_hn_cmd_rules: %0d random mappings", RandomCases);
+    for (int index = 0; index < RandomCases; index++) begin
+      desc_t desc;
+      desc = random_desc();
+      field_counts[expected_field(desc)]++;
+      run_case("random", desc);
+      if ((index % 100) == 99) begin
+        $display("tb_hn_cmd_rules: %0d random mappings, %0d checks passed", index + 1, passed);
+      end
+    end
+    foreach (field_counts[field]) begin
+      $display("tb_hn_cmd_rules: expected field %0d in %0d random mappings", field,
+               field_counts[field]);
+    end
+    check(field_counts.exists(0) && field_counts.exists(int'(FIELD_ROUTE)) && field_counts.exists(
+          int'(FIELD_CHANNEL_BLOCK)) && field_counts.exists(int'(FIELD_OUTPUT_GROUP)),
+          "random mappings reach legal, route, block and group verdicts");
+    $display("tb_hn_cmd_rules: longest verdict %0d cycles after the slot was offered",
+             longest_verdict);
+    $display("tb_hn_cmd_rules: %0d passed, %0d failed", passed, failed);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,286 @@
+// Chain, spill and reload rules
+
+module hn_cmd_fold_check
+  import hn_pkg::*;
+  import hn_cmd_pkg::*;
+#(
+    parameter int MESH_DIM = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input logic                             start,
+    // Each check reads only some fields of the sections
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hn_layer_t                        layer,
+    input hn_mapping_t                      mapping,
+    input hn_placement_t [MAX_CLUSTERS-1:0] placements,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic done,
+    output logic fail_psum_route,
+    output logic fail_spill_region
+);
+
+  localparam int PassW = 16;
+  localparam int ClusterW = $clog2(MAX_CLUSTERS);
+  localparam int EndsW = $clog2(PES_PER_CLUSTER + 1);
+  localparam int PairsW = 13;
+  localparam int CapacityW = SAT_WORDS_W + ClusterW + 1;
+
+  // Clusters that exist in this build
+  function automatic logic [MAX_CLUSTERS-1:0] build_clusters();
+    logic [MAX_CLUSTERS-1:0] mask;
+    mask = '0;
+    for (int row = 0; row < MESH_DIM; row++) begin
+      for (int col = 0; col < MESH_DIM; col++) begin
+        mask[row*MAX_MESH_DIM+col] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  localparam logic [MAX_CLUSTERS-1:0] BuildClusters = build_clusters();
+
+  function automatic int index_of(int row, int col);
+    return row * MAX_MESH_DIM + col;
+  endfunction
+
+  // Placement terms of every cluster
+  logic [MAX_CLUSTERS-1:0] enabled;
+  logic [MAX_CLUSTERS-1:0] to_chain;
+  logic [MAX_CLUSTERS-1:0] to_spill;
+  logic [MAX_CLUSTERS-1:0] chain_in;
+  logic [MAX_CLUSTERS-1:0] reload_in;
+  logic [PassW-1:0] channel_passes;
+
+  assign channel_passes = (mapping.channel_passes == '0) ? PassW'(1) : mapping.channel_passes;
+
+  always_comb begin
+    for (int cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+      enabled[cluster]   = mapping.cluster_enable[cluster] && BuildClusters[cluster];
+      to_chain[cluster]  = enabled[cluster] && (placements[cluster].dest == PSUM_DEST_CHAIN);
+      to_spill[cluster]  = enabled[cluster] && (placements[cluster].dest == PSUM_DEST_SPILL);
+      chain_in[cluster]  = enabled[cluster] && placements[cluster].chain_in;
+      reload_in[cluster] = enabled[cluster] && placements[cluster].reload_in;
+    end
+  end
+
+  // Chains run down one mesh column, each link matched at both ends
+  logic chain_bad;
+
+  always_comb begin
+    chain_bad = 1'b0;
+    for (int row = 0; row < MAX_MESH_DIM; row++) begin
+      for (int col = 0; col < MAX_MESH_DIM; col++) begin
+        if (to_chain[index_of(row, col)]) begin
+          chain_bad |= (row == MAX_MESH_DIM - 1) || !chain_in[index_of((row+1)%MAX_MESH_DIM, col)];
+        end
+        if (chain_in[index_of(row, col)]) begin
+          chain_bad |= (row == 0) || !to_chain[index_of((row+MAX_MESH_DIM-1)%MAX_MESH_DIM, col)];
+        end
+      end
+    end
+  end
+
+  // A reload reads the spill stream at the end of its own chain
+  logic reload_bad;
+  logic [ClusterW:0] spill_clusters;
+
+  always_comb begin
+    reload_bad = 1'b0;
+    for (int row = 0; row < MAX_MESH_DIM; row++) begin
+      for (int col = 0; col < MAX_MESH_DIM; col++) begin
+        logic open;
+        logic spill_end;
+        open = 1'b1;
+        spill_end = 1'b0;
+        for (int below = row; below < MAX_MESH_DIM; below++) begin
+          if (open && !to_chain[index_of(below, col)]) begin
+            spill_end = to_spill[index_of(below, col)];
+            open = 1'b0;
+          end
+        end
+        if (reload_in[index_of(row, col)] && !spill_end) begin
+          reload_bad = 1'b1;
+        end
+      end
+    end
+    spill_clusters = '0;
+    for (int cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+      if (to_spill[cluster]) begin
+        spill_clusters = (ClusterW + 1)'(cluster + 1);
+      end
+    end
+  end
+
+  // Pairs one cluster's output stage emits per output pixel
+  logic [EndsW-1:0] end_columns;
+  logic [EndsW-1:0] end_rows;
+  logic [7:0] filters;
+  logic [7:0] pair_count;
+
+  always_comb begin
+    end_columns = '0;
+    end_rows = '0;
+    for (int position = 0; position < PE_DIM; position++) begin
+      end_columns += EndsW'(mapping.pe_col_enable[position]);
+      end_rows += EndsW'(mapping.pe_row_enable[position] && mapping.chain_end_rows[position]);
+    end
+    filters = (layer.kind == LAYER_DEPTHWISE) ?
+        8'(mapping.channels_per_flit[3:0] << mapping.group_log2[1:0]) : mapping.filters;
+    pair_count = 8'((9'(filters) + 9'd1) >> 1);
+  end
+
+  // Stage 1: placement verdicts and the factors of the pair count
+  logic valid1_q;
+  logic uses_spill_q;
+  logic psum_route_bad_q;
+  logic region_legal_q;
+  logic [ClusterW:0] spill_clusters_q;
+  logic [EndsW*2-1:0] ends_q;
+  logic [7:0] pair_count_q;
+  logic [7:0] fmaps_q;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      uses_spill_q <= (to_spill != '0) || (reload_in != '0);
+      psum_route_bad_q <= chain_bad || reload_bad ||
+          (((to_spill | reload_in) != '0) && (channel_passes < PassW'(2)));
+      region_legal_q <= region_legal(layer.spill_region);
+      spill_clusters_q <= spill_clusters;
+      ends_q <= end_columns * end_rows;
+      pair_count_q <= pair_count;
+      fmaps_q <= mapping.fmaps;
+    end
+  end
+
+  // Stage 2: pairs per output pixel
+  logic [PairsW+8-1:0] pixel_pairs_q;
+
+  always_ff @(posedge clk) begin
+    if (valid1_q) begin
+      pixel_pairs_q <= (PairsW + 8)'(ends_q) * (PairsW + 8)'(pair_count_q) * (PairsW + 8)'(fmaps_q);
+    end
+  end
+
+  // Stage 3: operands of the pass total and of the region need
+  logic valid2_q;
+  logic valid3_q;
+  hn_cmd_sat_operands_t pass_pairs_operands_q;
+  logic [CapacityW-1:0] spill_need_q;
+
+  always_ff @(posedge clk) begin
+    if (valid2_q) begin
+      pass_pairs_operands_q <= sat_operands(
+          (pixel_pairs_q >= (PairsW + 8)'(1 << SAT_OPERAND_W)) ? '1 : SAT_OPERAND_W'(pixel_pairs_q),
+          SAT_OPERAND_W'(mapping.outputs_per_pass)
+      );
+      spill_need_q <= CapacityW'(spill_clusters_q) * CapacityW'(mapping.spill_words);
+    end
+  end
+
+  // Stage 4: spill words against the pass total and the region
+  logic spill_region_bad_q;
+
+  always_ff @(posedge clk) begin
+    if (valid3_q) begin
+      spill_region_bad_q <= uses_spill_q &&
+          (!region_legal_q ||
+           (sat_product(pass_pairs_operands_q) != (SAT_WORDS_W + 1)'(mapping.spill_words)) ||
+           (spill_need_q > CapacityW'(region_words(layer.spill_region))));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid1_q <= 1'b0;
+      valid2_q <= 1'b0;
+      valid3_q <= 1'b0;
+    end else if (clear) begin
+      valid1_q <= 1'b0;
+      valid2_q <= 1'b0;
+      valid3_q <= 1'b0;
+    end else begin
+      valid1_q <= start;
+      valid2_q <= valid1_q;
+      valid3_q <= valid2_q;
+    end
+  end
+
+  // Passes must be a multiple of the channel passes. The remainder is found by restoring
+  // division, one quotient bit a cycle, to keep a divider off the path.
+  localparam int StepW = $clog2(PassW + 1);
+
+  logic dividing_q;
+  logic finish_q;
+  logic [StepW-1:0] step_q;
+  logic [PassW-1:0] dividend_q;
+  logic [PassW:0] remainder_q;
+  logic [PassW:0] remainder_shifted;
+
+  assign remainder_shifted = {remainder_q[PassW-1:0], dividend_q[PassW-1]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dividing_q <= 1'b0;
+      finish_q <= 1'b0;
+      step_q <= '0;
+    end else if (clear) begin
+      dividing_q <= 1'b0;
+      finish_q <= 1'b0;
+      step_q <= '0;
+    end else if (start) begin
+      dividing_q <= 1'b1;
+      finish_q <= 1'b0;
+      step_q <= '0;
+    end else begin
+      finish_q <= dividing_q && (step_q == StepW'(PassW - 1));
+      if (dividing_q) begin
+        step_q <= step_q + 1'b1;
+        if (step_q == StepW'(PassW - 1)) begin
+          dividing_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      dividend_q  <= mapping.passes;
+      remainder_q <= '0;
+    end else if (dividing_q) begin
+      dividend_q <= dividend_q << 1;
+      if (remainder_shifted >= (PassW + 1)'(channel_passes)) begin
+        remainder_q <= remainder_shifted - (PassW + 1)'(channel_passes);
+      end else begin
+        remainder_q <= remainder_shifted;
+      end
+    end
+  end
+
+  // Report when the division ends, well after the pipeline
+  logic done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+      fail_psum_route <= 1'b0;
+      fail_spill_region <= 1'b0;
+    end else if (clear || start) begin
+      done_q <= 1'b0;
+      fail_psum_route <= 1'b0;
+      fail_spill_region <= 1'b0;
+    end else begin
+      done_q <= finish_q;
+      if (finish_q) begin
+        fail_psum_route   <= psum_route_bad_q || (remainder_q != '0);
+        fail_spill_region <= spill_region_bad_q;
+      end
+    end
+  end
+
+  assign done = done_q;
+
+endmodule
