@@ -855,8 +855,8 @@ word. When a descriptor breaks several rules, the record names one of them.
        reads only words inside the input region.
    * - ``FIELD_UNSUPPORTED``
      - 17
-     - No enabled cluster lies outside the build, ``fmaps`` is 1, the layer
-       is not pooled, and no placement uses chaining, spill or reload.
+     - No enabled cluster lies outside the build, and the layer is not
+       pooled.
 
 The 24-bit run limits follow from the largest product magnitude:
 511 x 128 x 128 and 8,191 x 8 x 128 both stay below 2^23.

@@ -65,10 +65,6 @@ module hn_cmd_layer_check
   // Stage 1: simple field rules and the first products
   logic shape_bad_q;
   logic unsupported_build_q;
-  logic unsupported_chain_q;
-  logic unsupported_spill_q;
-  logic unsupported_reload_q;
-  logic unsupported_fmaps_q;
   logic unsupported_pool_q;
   logic scratch_simple_bad_q;
   hn_cmd_sat_operands_t in_pixels_operands_q;
@@ -88,31 +84,12 @@ module hn_cmd_layer_check
   logic [7:0] channels_per_flit;
   logic [7:0] groups;
   logic fmaps_legal;
-  logic [MAX_CLUSTERS-1:0] enabled;
-  logic uses_chain;
-  logic uses_spill;
-  logic uses_reload;
   logic [2:0] chain_rows;
 
   assign depthwise = (layer.kind == LAYER_DEPTHWISE);
   assign channels_per_flit = mapping.channels_per_flit;
   assign groups = (mapping.group_log2 <= 8'd3) ? (8'd1 << mapping.group_log2[1:0]) : 8'd0;
   assign fmaps_legal = (mapping.fmaps == 8'd1) || (mapping.fmaps == 8'd2) || (mapping.fmaps == 8'd4);
-  assign enabled = mapping.cluster_enable & BuildClusters;
-
-  // Find the psum features the placements use
-  always_comb begin
-    uses_chain  = 1'b0;
-    uses_spill  = 1'b0;
-    uses_reload = 1'b0;
-    for (int cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
-      if (enabled[cluster]) begin
-        uses_chain |= (placements[cluster].dest == PSUM_DEST_CHAIN) || placements[cluster].chain_in;
-        uses_spill |= (placements[cluster].dest == PSUM_DEST_SPILL);
-        uses_reload |= placements[cluster].reload_in;
-      end
-    end
-  end
 
   // Count the enabled PE rows of the longest vertical chain, from its start row to its end row
   always_comb begin
@@ -150,10 +127,6 @@ module hn_cmd_layer_check
 
       // Features this build does not run, each a term of its own
       unsupported_build_q <= ((mapping.cluster_enable & ~BuildClusters) != '0);
-      unsupported_chain_q <= uses_chain;
-      unsupported_spill_q <= uses_spill;
-      unsupported_reload_q <= uses_reload;
-      unsupported_fmaps_q <= (mapping.fmaps != 8'd1);
       unsupported_pool_q <= (layer.pool_mode != POOL_NONE);
 
       scratch_simple_bad_q <= !((channels_per_flit == 8'd4) || (channels_per_flit == 8'd8)) ||
@@ -273,8 +246,7 @@ module hn_cmd_layer_check
       fail_region <= region_bad_q;
       fail_scratchpad <= scratch_bad3_q;
       fail_run_limit <= run_bad_q;
-      fail_unsupported <= unsupported_build_q || unsupported_chain_q || unsupported_spill_q ||
-          unsupported_reload_q || unsupported_fmaps_q || unsupported_pool_q;
+      fail_unsupported <= unsupported_build_q || unsupported_pool_q;
     end
   end
 

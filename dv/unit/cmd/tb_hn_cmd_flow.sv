@@ -9,7 +9,7 @@ module tb_hn_cmd_flow;
   localparam longint CycleLimit = 60000;
   localparam longint RingBase = 64'h1_0000;
   localparam longint CqBase = 64'h8_0000;
-  localparam bit SpillAccepted = 0;
+  localparam bit SpillAccepted = 1;
   longint Latency = 20;
   longint doorbell_cycle;
   longint handover_cycle;

@@ -11,10 +11,10 @@ module tb_hn_cmd_rules;
   localparam int VerdictLimit = 400;
 
   // Features this build still refuses with FIELD_UNSUPPORTED
-  localparam bit RefuseChain = 1;
-  localparam bit RefuseSpill = 1;
-  localparam bit RefuseReload = 1;
-  localparam bit RefuseFmaps = 1;
+  localparam bit RefuseChain = 0;
+  localparam bit RefuseSpill = 0;
+  localparam bit RefuseReload = 0;
+  localparam bit RefuseFmaps = 0;
   localparam bit RefusePool = 1;
 
   typedef logic [DESC_BYTES*8-1:0] desc_bits_t;
