@@ -9,6 +9,7 @@ module tb_hn_cmd_flow;
   localparam longint CycleLimit = 60000;
   localparam longint RingBase = 64'h1_0000;
   localparam longint CqBase = 64'h8_0000;
+  localparam bit SpillAccepted = 1;
   longint Latency = 20;
   longint doorbell_cycle;
   longint handover_cycle;
@@ -61,6 +62,10 @@ module tb_hn_cmd_flow;
   logic post_cfg_valid;
   logic post_cfg_ready;
   hn_post_cfg_t post_cfg;
+  logic psum_cfg_valid;
+  logic psum_cfg_ready;
+  hn_psum_cfg_t psum_cfg;
+  logic psum_done;
   logic feeder_done;
   logic wpath_done;
   logic post_done;
@@ -119,9 +124,13 @@ module tb_hn_cmd_flow;
       .cmd_post_cfg_valid         (post_cfg_valid),
       .post_cmd_cfg_ready         (post_cfg_ready),
       .cmd_post_cfg               (post_cfg),
+      .cmd_psum_cfg_valid         (psum_cfg_valid),
+      .psum_cmd_cfg_ready         (psum_cfg_ready),
+      .cmd_psum_cfg               (psum_cfg),
       .feeder_cmd_done            (feeder_done),
       .wpath_cmd_done             (wpath_done),
       .post_cmd_done              (post_done),
+      .psum_cmd_done              (psum_done),
       .cmd_sources_stop           (sources_stop),
       .cmd_flush                  (flush),
       .cmd_power_cluster_hold     (cluster_hold),
@@ -327,6 +336,41 @@ module tb_hn_cmd_flow;
     return bits;
   endfunction
 
+  // Layer whose cluster spills over two channel passes into rows 300 to 307 of every bank
+  function automatic desc_bits_t spill_layer_desc();
+    desc_bits_t bits;
+    hn_layer_t layer;
+    hn_mapping_t mapping;
+    hn_placement_t placement;
+    bits = compute_desc(0, 1, 64'h2_0000);
+    layer = bits[DESC_OFF_LAYER*8+:$bits(hn_layer_t)];
+    mapping = bits[DESC_OFF_MAPPING*8+:$bits(hn_mapping_t)];
+    layer.spill_region = region(0, 3, 300, 8);
+    mapping.channel_passes = 16'd2;
+    mapping.passes = 16'd2;
+    mapping.spill_words = 16'd16;
+    placement = '0;
+    placement.dest = PSUM_DEST_SPILL;
+    bits[DESC_OFF_LAYER*8+:$bits(hn_layer_t)] = layer;
+    bits[DESC_OFF_MAPPING*8+:$bits(hn_mapping_t)] = mapping;
+    bits[DESC_OFF_PLACEMENT*8+:32] = placement;
+    return bits;
+  endfunction
+
+  // Transfer-only step that loads 16 words into the spill rows
+  function automatic desc_bits_t spill_overwrite_desc();
+    desc_bits_t bits;
+    hn_desc_flags_t flags;
+    bits = '0;
+    flags = '0;
+    flags.magic = DESC_MAGIC;
+    flags.load_input = 1'b1;
+    bits[DESC_OFF_FLAGS*8+:32] = flags;
+    bits[DESC_OFF_XFER_INPUT*8+:DESC_XFER_BYTES*8] =
+        xfer(64'h2_8000, region(0, 3, 300, 8), 8, 4, 4);
+    return bits;
+  endfunction
+
   task automatic put_desc(int index, desc_bits_t bits);
     for (int beat = 0; beat < DESC_BEATS; beat++) begin
       memory[(RingBase+index*DESC_BYTES+beat*16)>>4] = bits[beat*128+:128];
@@ -519,6 +563,33 @@ module tb_hn_cmd_flow;
   assign wpath_cfg_ready = 1'b1;
   assign post_cfg_ready = 1'b1;
   assign wpath_done = 1'b0;
+
+  // Psum unit: takes each configuration at once and reports it after psum_delay cycles
+  longint psum_due[$];
+  hn_psum_cfg_t psum_taken[$];
+  longint psum_done_cycles[$];
+  longint psum_delay;
+
+  assign psum_cfg_ready = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n && psum_cfg_valid && psum_cfg_ready && !flush) begin
+      psum_taken.push_back(psum_cfg);
+      psum_due.push_back(cycle + psum_delay);
+    end
+    if (flush) begin
+      psum_due.delete();
+    end
+  end
+
+  always @(negedge clk) begin
+    psum_done <= 1'b0;
+    if ((psum_due.size() > 0) && (psum_due[0] <= cycle)) begin
+      void'(psum_due.pop_front());
+      psum_done <= 1'b1;
+      psum_done_cycles.push_back(cycle);
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && read_valid && (read_cmd.kind == DMA_READ_WEIGHTS) && (weights_cycle < 0)) begin
@@ -792,6 +863,7 @@ module tb_hn_cmd_flow;
     sem_flip_value = '0;
     sem_flip_after = -1;
     sem_reads_served = 0;
+    psum_delay = 1;
     if ($value$plusargs("latency=%d", Latency)) begin
       $display("tb_hn_cmd_flow: memory latency %0d", Latency);
     end
@@ -834,6 +906,16 @@ module tb_hn_cmd_flow;
              weights_cycle - doorbell_cycle, handover_cycle - doorbell_cycle);
     expect_record(0, RECORD_COMPLETION, FAULT_NONE, 0, 1, 0, 2);
     expect_record(1, RECORD_COMPLETION, FAULT_NONE, 0, 2, 0, 3);
+    check(psum_taken.size() == 2, $sformatf("%0d psum configurations, expected 2", psum_taken.size()
+          ));
+    if (psum_taken.size() == 2) begin
+      check((psum_taken[0].layer_parity == 1'b0) && (psum_taken[1].layer_parity == 1'b1),
+            "psum configurations alternate layer parity");
+      check(
+          (psum_taken[0].spill_enable == '0) && (psum_taken[0].reload_enable == '0) &&
+                (psum_taken[0].passes == 16'd1),
+          "psum configuration of a layer without spill");
+    end
 
     $display("tb_hn_cmd_flow: illegal descriptor behind a good one");
     ring(5);
@@ -942,6 +1024,48 @@ module tb_hn_cmd_flow;
     expect_record(20, RECORD_FAULT, FAULT_ILLEGAL_DESC, 18, 23, int'(FIELD_REGION), 0);
     check(records.size() == 21, $sformatf("%0d records", records.size()));
     check(status.ring_head == 16'd24, $sformatf("ring head %0d", status.ring_head));
+
+    $display("tb_hn_cmd_flow: spilling layer, then a load into its spill rows");
+    issued.delete();
+    psum_taken.delete();
+    psum_done_cycles.delete();
+    psum_delay = 300;
+    put_desc(24 % 16, spill_layer_desc());
+    put_desc(25 % 16, spill_overwrite_desc());
+    ring(26);
+    wait_idle();
+    psum_delay = 1;
+    if (SpillAccepted) begin
+      longint load_cycle;
+      load_cycle = -1;
+      foreach (issued[index]) begin
+        if (issued[index].is_read && (issued[index].kind == int'(DMA_READ_TILE)) &&
+            (issued[index].address == 64'h2_8000) && (load_cycle < 0)) begin
+          load_cycle = issued[index].cycle;
+        end
+      end
+      check(psum_taken.size() == 1, $sformatf("%0d psum configurations", psum_taken.size()));
+      if (psum_taken.size() == 1) begin
+        check(
+            (psum_taken[0].spill_enable == 16'h0001) && (psum_taken[0].channel_passes == 2) &&
+                  (psum_taken[0].spill_words == 16) && (psum_taken[0].spill_region.base_row == 300),
+            "psum configuration of the spilling layer");
+      end
+      check(psum_done_cycles.size() == 1, "psum unit reported the spilling layer");
+      if (psum_done_cycles.size() == 1) begin
+        $display("tb_hn_cmd_flow: psum report at %0d, load into the spill rows at %0d",
+                 psum_done_cycles[0], load_cycle);
+        check(load_cycle > psum_done_cycles[0], $sformatf(
+              "load at %0d waits for the spill region's release at %0d",
+              load_cycle,
+              psum_done_cycles[0]
+              ));
+      end
+      check(records.size() == 22, $sformatf("%0d records", records.size()));
+      expect_record(21, RECORD_COMPLETION, FAULT_NONE, 19, 25, 0, 2);
+    end else begin
+      expect_record(21, RECORD_FAULT, FAULT_ILLEGAL_DESC, 19, 24, int'(FIELD_UNSUPPORTED), 0);
+    end
 
     $display("tb_hn_cmd_flow: %0d passed, %0d failed", passed, failed);
     $display("%0d passed, %0d failed", passed, failed);
