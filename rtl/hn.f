@@ -8,6 +8,7 @@ rtl/hn_pkg.sv
 -f rtl/wpath/wpath.f
 -f rtl/noc/noc.f
 -f rtl/cluster/cluster.f
+-f rtl/psum/psum.f
 -f rtl/post/post.f
 -f rtl/power/power.f
 rtl/hn_top.sv

@@ -109,20 +109,30 @@ package hn_pkg;
   localparam int GB_PORT_DMA_WRITE1 = 1;
   localparam int GB_PORT_DMA_READ0 = 2;
   localparam int GB_PORT_DMA_READ1 = 3;
-  localparam int GB_PORT_SPILL = 4;
-  localparam int GB_PORT_RELOAD = 5;
-  localparam int GB_PORT_FEEDER0 = 6;
+  localparam int GB_PORT_SPILL0 = 4;
+
+  function automatic int gb_port_spill(int row);
+    return GB_PORT_SPILL0 + row;
+  endfunction
+
+  function automatic int gb_port_reload(int mesh_dim, int row);
+    return GB_PORT_SPILL0 + mesh_dim + row;
+  endfunction
+
+  function automatic int gb_port_feeder(int mesh_dim, int feeder);
+    return GB_PORT_SPILL0 + 2 * mesh_dim + feeder;
+  endfunction
 
   function automatic int gb_port_post_write(int mesh_dim, int group);
-    return GB_PORT_FEEDER0 + 2 * mesh_dim + group;
+    return GB_PORT_SPILL0 + 4 * mesh_dim + group;
   endfunction
 
   function automatic int gb_port_post_read(int mesh_dim, int group);
-    return GB_PORT_FEEDER0 + 3 * mesh_dim + group;
+    return GB_PORT_SPILL0 + 5 * mesh_dim + group;
   endfunction
 
   function automatic int gb_port_count(int mesh_dim);
-    return GB_PORT_FEEDER0 + 4 * mesh_dim;
+    return GB_PORT_SPILL0 + 6 * mesh_dim;
   endfunction
 
   // ---------------------------------------------------------------------------

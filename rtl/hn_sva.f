@@ -7,5 +7,6 @@
 -f rtl/wpath/wpath_sva.f
 -f rtl/noc/noc_sva.f
 -f rtl/cluster/cluster_sva.f
+-f rtl/psum/psum_sva.f
 -f rtl/post/post_sva.f
 -f rtl/power/power_sva.f

@@ -133,11 +133,15 @@ module hn_top
   logic                                                  cmd_post_cfg_valid;
   logic                                                  post_cmd_cfg_ready;
   hn_post_cfg_t                                          cmd_post_cfg;
+  logic                                                  cmd_psum_cfg_valid;
+  logic                                                  psum_cmd_cfg_ready;
+  hn_psum_cfg_t                                          cmd_psum_cfg;
 
   // Layer progress and control
   logic                                                  feeder_cmd_done;
   logic                                                  wpath_cmd_done;
   logic                                                  post_cmd_done;
+  logic                                                  psum_cmd_done;
   logic                                                  cmd_sources_stop;
   logic                                                  cmd_flush;
   logic              [          NC-1:0]                  cmd_power_cluster_hold;
@@ -223,8 +227,24 @@ module hn_top
   logic              [          NC-1:0]                  chain_in_valid;
   logic              [          NC-1:0]                  chain_in_ready;
   hn_psum_pair_t     [          NC-1:0]                  chain_in_psum;
+  logic              [          NC-1:0]                  cluster_psum_spill_valid;
+  logic              [          NC-1:0]                  psum_cluster_spill_ready;
+  hn_psum_pair_t     [          NC-1:0]                  cluster_psum_spill;
+  logic              [          NC-1:0]                  psum_cluster_reload_valid;
+  logic              [          NC-1:0]                  cluster_psum_reload_ready;
+  hn_psum_pair_t     [          NC-1:0]                  psum_cluster_reload;
   logic              [MAX_CLUSTERS-1:0]                  power_regs_cluster_on;
   logic              [    GB_BANKS-1:0]                  power_regs_bank_awake;
+
+  // Psum spill and reload buffer ports
+  logic              [    MESH_DIM-1:0]                  spill_gbuf_valid;
+  logic              [    MESH_DIM-1:0]                  gbuf_spill_ready;
+  hn_gb_req_t        [    MESH_DIM-1:0]                  spill_gbuf_req;
+  logic              [    MESH_DIM-1:0]                  reload_gbuf_valid;
+  logic              [    MESH_DIM-1:0]                  gbuf_reload_ready;
+  hn_gb_req_t        [    MESH_DIM-1:0]                  reload_gbuf_req;
+  logic              [    MESH_DIM-1:0]                  gbuf_reload_rsp_valid;
+  logic              [    MESH_DIM-1:0][     WORD_W-1:0] gbuf_reload_rsp_data;
 
   // Post-processing buffer ports
   logic              [    MESH_DIM-1:0]                  post_gbuf_write_valid;
@@ -327,9 +347,13 @@ module hn_top
       .cmd_post_cfg_valid         (cmd_post_cfg_valid),
       .post_cmd_cfg_ready         (post_cmd_cfg_ready),
       .cmd_post_cfg               (cmd_post_cfg),
+      .cmd_psum_cfg_valid         (cmd_psum_cfg_valid),
+      .psum_cmd_cfg_ready         (psum_cmd_cfg_ready),
+      .cmd_psum_cfg               (cmd_psum_cfg),
       .feeder_cmd_done            (feeder_cmd_done),
       .wpath_cmd_done             (wpath_cmd_done),
       .post_cmd_done              (post_cmd_done),
+      .psum_cmd_done              (psum_cmd_done),
       .cmd_sources_stop           (cmd_sources_stop),
       .cmd_flush                  (cmd_flush),
       .cmd_power_cluster_hold     (cmd_power_cluster_hold),
@@ -427,8 +451,16 @@ module hn_top
 
     // Feeders
     for (int feeder = 0; feeder < NF; feeder++) begin
-      gbuf_port_req_valid[GB_PORT_FEEDER0+feeder] = feeder_gbuf_valid[feeder];
-      gbuf_port_req[GB_PORT_FEEDER0+feeder]       = feeder_gbuf_req[feeder];
+      gbuf_port_req_valid[gb_port_feeder(MESH_DIM, feeder)] = feeder_gbuf_valid[feeder];
+      gbuf_port_req[gb_port_feeder(MESH_DIM, feeder)]       = feeder_gbuf_req[feeder];
+    end
+
+    // Psum spill writers and reload readers
+    for (int row = 0; row < MESH_DIM; row++) begin
+      gbuf_port_req_valid[gb_port_spill(row)]            = spill_gbuf_valid[row];
+      gbuf_port_req[gb_port_spill(row)]                  = spill_gbuf_req[row];
+      gbuf_port_req_valid[gb_port_reload(MESH_DIM, row)] = reload_gbuf_valid[row];
+      gbuf_port_req[gb_port_reload(MESH_DIM, row)]       = reload_gbuf_req[row];
     end
 
     // Post-processing groups
@@ -448,9 +480,15 @@ module hn_top
       gbuf_dma_read_data[lane]       = gbuf_port_rsp_data[GB_PORT_DMA_READ0+lane];
     end
     for (int feeder = 0; feeder < NF; feeder++) begin
-      gbuf_feeder_ready[feeder]     = gbuf_port_req_ready[GB_PORT_FEEDER0+feeder];
-      gbuf_feeder_rsp_valid[feeder] = gbuf_port_rsp_valid[GB_PORT_FEEDER0+feeder];
-      gbuf_feeder_rsp_data[feeder]  = gbuf_port_rsp_data[GB_PORT_FEEDER0+feeder];
+      gbuf_feeder_ready[feeder]     = gbuf_port_req_ready[gb_port_feeder(MESH_DIM, feeder)];
+      gbuf_feeder_rsp_valid[feeder] = gbuf_port_rsp_valid[gb_port_feeder(MESH_DIM, feeder)];
+      gbuf_feeder_rsp_data[feeder]  = gbuf_port_rsp_data[gb_port_feeder(MESH_DIM, feeder)];
+    end
+    for (int row = 0; row < MESH_DIM; row++) begin
+      gbuf_spill_ready[row]      = gbuf_port_req_ready[gb_port_spill(row)];
+      gbuf_reload_ready[row]     = gbuf_port_req_ready[gb_port_reload(MESH_DIM, row)];
+      gbuf_reload_rsp_valid[row] = gbuf_port_rsp_valid[gb_port_reload(MESH_DIM, row)];
+      gbuf_reload_rsp_data[row]  = gbuf_port_rsp_data[gb_port_reload(MESH_DIM, row)];
     end
     for (int group = 0; group < MESH_DIM; group++) begin
       gbuf_post_write_ready[group] = gbuf_port_req_ready[gb_port_post_write(MESH_DIM, group)];
@@ -601,12 +639,12 @@ module hn_top
     logic                            chain_out_valid;
     logic                            chain_out_ready;
 
-    // Spill and reload are not connected yet, and the bottom row has no chain below
-    /* verilator lint_off UNUSEDSIGNAL */
     logic                            reload_ready;
-    hn_psum_pair_t                   chain_out;
     logic                            spill_valid;
-    hn_psum_pair_t                   spill;
+
+    // The bottom row has no chain below
+    /* verilator lint_off UNUSEDSIGNAL */
+    hn_psum_pair_t                   chain_out;
     /* verilator lint_on UNUSEDSIGNAL */
     logic          [MAC_COUNT_W-1:0] mac_lanes;
     logic                            busy;
@@ -641,9 +679,9 @@ module hn_top
         .chain_in_valid (chain_in_valid[cluster] & clk_on),
         .chain_in_ready (chain_ready),
         .chain_in       (chain_in_psum[cluster]),
-        .reload_valid   (1'b0),
+        .reload_valid   (psum_cluster_reload_valid[cluster] & clk_on),
         .reload_ready   (reload_ready),
-        .reload         ('0),
+        .reload         (psum_cluster_reload[cluster]),
         .post_valid     (post_valid),
         .post_ready     (post_cluster_ready[cluster] & clk_on),
         .post           (cluster_post_psum[cluster]),
@@ -651,8 +689,8 @@ module hn_top
         .chain_out_ready(chain_out_ready & clk_on),
         .chain_out      (chain_out),
         .spill_valid    (spill_valid),
-        .spill_ready    (1'b0),
-        .spill          (spill),
+        .spill_ready    (psum_cluster_spill_ready[cluster] & clk_on),
+        .spill          (cluster_psum_spill[cluster]),
         .mac_lanes      (mac_lanes),
         .busy           (busy),
         .flush          (cmd_flush)
@@ -664,11 +702,14 @@ module hn_top
     assign weight_mesh_local_ready[cluster][0] = weight_ready & clk_on;
     assign chain_in_ready[cluster] = chain_ready & clk_on;
     assign cluster_post_valid[cluster] = post_valid & clk_on;
+    assign cluster_psum_spill_valid[cluster] = spill_valid & clk_on;
+    assign cluster_psum_reload_ready[cluster] = reload_ready & clk_on;
     assign cluster_regs_mac_lanes[cluster] = clk_on ? mac_lanes : '0;
     assign cluster_power_busy[cluster] = busy & clk_on;
     assign port_power_waiting[cluster] = cmd_cluster_cfg_valid[cluster]
         | (|act_mesh_local_valid[cluster]) | weight_mesh_local_valid[cluster][0]
-        | chain_in_valid[cluster] | post_valid | chain_out_valid;
+        | chain_in_valid[cluster] | psum_cluster_reload_valid[cluster] | post_valid
+        | chain_out_valid | spill_valid;
 
     // Chain to the cluster below
     if (ROW + 1 < MESH_DIM) begin : g_chain_down
@@ -707,6 +748,33 @@ module hn_top
       .gbuf_post_rsp_data   (gbuf_post_rsp_data),
       .post_cmd_done        (post_cmd_done),
       .cmd_flush            (cmd_flush)
+  );
+
+  // Psum spill and reload
+  hn_psum #(
+      .MESH_DIM(MESH_DIM)
+  ) u_psum (
+      .clk                      (clk),
+      .rst_n                    (rst_n_sync),
+      .cmd_flush                (cmd_flush),
+      .cmd_psum_cfg_valid       (cmd_psum_cfg_valid),
+      .psum_cmd_cfg_ready       (psum_cmd_cfg_ready),
+      .cmd_psum_cfg             (cmd_psum_cfg),
+      .psum_cmd_done            (psum_cmd_done),
+      .cluster_psum_spill_valid (cluster_psum_spill_valid),
+      .psum_cluster_spill_ready (psum_cluster_spill_ready),
+      .cluster_psum_spill       (cluster_psum_spill),
+      .psum_cluster_reload_valid(psum_cluster_reload_valid),
+      .cluster_psum_reload_ready(cluster_psum_reload_ready),
+      .psum_cluster_reload      (psum_cluster_reload),
+      .spill_gbuf_valid         (spill_gbuf_valid),
+      .gbuf_spill_ready         (gbuf_spill_ready),
+      .spill_gbuf_req           (spill_gbuf_req),
+      .reload_gbuf_valid        (reload_gbuf_valid),
+      .gbuf_reload_ready        (gbuf_reload_ready),
+      .reload_gbuf_req          (reload_gbuf_req),
+      .gbuf_reload_rsp_valid    (gbuf_reload_rsp_valid),
+      .gbuf_reload_rsp_data     (gbuf_reload_rsp_data)
   );
 
   // Power manager

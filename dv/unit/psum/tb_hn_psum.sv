@@ -1,0 +1,675 @@
+// Psum spill and reload unit testbench
+
+module tb_hn_psum
+  import hn_pkg::*;
+#(
+    parameter int MeshDim = 2
+);
+
+  localparam int Clusters = MeshDim * MeshDim;
+  localparam int Ports = gb_port_count(MeshDim);
+  localparam int Layers = 16;
+  localparam int FlushLayer = 10;
+  localparam int TimedLayer = 1;
+  localparam int FlushCycles = 4;
+  localparam int StallLimit = 20_000;
+  localparam int QueueDepth = 2;
+
+  typedef enum int {
+    ROLE_IDLE,
+    ROLE_CHAIN,
+    ROLE_SPILL
+  } role_e;
+
+  typedef struct {
+    int channel_passes;
+    int blocks;
+    int words;
+    bit parity;
+    hn_region_t region;
+    int go_pct;
+    int ready_pct;
+    int noise_pct;
+    role_e role[Clusters];
+    bit chain_in[Clusters];
+    bit reload_in[Clusters];
+    int source[Clusters];
+  } layer_t;
+
+  typedef struct {
+    logic [63:0] data;
+    bit parity;
+    bit end_marker;
+  } reload_t;
+
+  typedef struct {
+    hn_region_t region;
+    int index;
+    logic [63:0] data;
+  } write_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // Unit and buffer
+  logic                               cmd_flush;
+  logic                               cmd_psum_cfg_valid;
+  logic                               psum_cmd_cfg_ready;
+  hn_psum_cfg_t                       cmd_psum_cfg;
+  logic                               psum_cmd_done;
+  logic          [Clusters-1:0]       spill_valid;
+  logic          [Clusters-1:0]       spill_ready;
+  hn_psum_pair_t [Clusters-1:0]       spill_pair;
+  logic          [Clusters-1:0]       reload_valid;
+  logic          [Clusters-1:0]       reload_ready;
+  hn_psum_pair_t [Clusters-1:0]       reload_pair;
+  logic          [ MeshDim-1:0]       spill_gbuf_valid;
+  logic          [ MeshDim-1:0]       gbuf_spill_ready;
+  hn_gb_req_t    [ MeshDim-1:0]       spill_gbuf_req;
+  logic          [ MeshDim-1:0]       reload_gbuf_valid;
+  logic          [ MeshDim-1:0]       gbuf_reload_ready;
+  hn_gb_req_t    [ MeshDim-1:0]       reload_gbuf_req;
+  logic          [ MeshDim-1:0]       gbuf_reload_rsp_valid;
+  logic          [ MeshDim-1:0][63:0] gbuf_reload_rsp_data;
+
+  logic          [   Ports-1:0]       port_req_valid;
+  logic          [   Ports-1:0]       port_req_ready;
+  hn_gb_req_t    [   Ports-1:0]       port_req;
+  logic          [   Ports-1:0]       port_rsp_valid;
+  logic          [   Ports-1:0][63:0] port_rsp_data;
+  logic          [GB_BANKS-1:0]       gbuf_power_awake;
+  logic          [GB_BANKS-1:0]       gbuf_power_bank_demand;
+  logic          [ GB_BANK_W:0]       gbuf_regs_access_count;
+  logic          [   Ports-1:0]       noise_valid;
+  hn_gb_req_t    [   Ports-1:0]       noise_req;
+
+  hn_psum #(
+      .MESH_DIM(MeshDim)
+  ) u_psum (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .cmd_flush                (cmd_flush),
+      .cmd_psum_cfg_valid       (cmd_psum_cfg_valid),
+      .psum_cmd_cfg_ready       (psum_cmd_cfg_ready),
+      .cmd_psum_cfg             (cmd_psum_cfg),
+      .psum_cmd_done            (psum_cmd_done),
+      .cluster_psum_spill_valid (spill_valid),
+      .psum_cluster_spill_ready (spill_ready),
+      .cluster_psum_spill       (spill_pair),
+      .psum_cluster_reload_valid(reload_valid),
+      .cluster_psum_reload_ready(reload_ready),
+      .psum_cluster_reload      (reload_pair),
+      .spill_gbuf_valid         (spill_gbuf_valid),
+      .gbuf_spill_ready         (gbuf_spill_ready),
+      .spill_gbuf_req           (spill_gbuf_req),
+      .reload_gbuf_valid        (reload_gbuf_valid),
+      .gbuf_reload_ready        (gbuf_reload_ready),
+      .reload_gbuf_req          (reload_gbuf_req),
+      .gbuf_reload_rsp_valid    (gbuf_reload_rsp_valid),
+      .gbuf_reload_rsp_data     (gbuf_reload_rsp_data)
+  );
+
+  hn_gbuf #(
+      .PORTS(Ports)
+  ) u_gbuf (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .port_req_valid        (port_req_valid),
+      .port_req_ready        (port_req_ready),
+      .port_req              (port_req),
+      .port_rsp_valid        (port_rsp_valid),
+      .port_rsp_data         (port_rsp_data),
+      .power_gbuf_sleep_req  ('0),
+      .gbuf_power_awake      (gbuf_power_awake),
+      .gbuf_power_bank_demand(gbuf_power_bank_demand),
+      .gbuf_regs_access_count(gbuf_regs_access_count)
+  );
+
+  // Connect the unit's rows and the noise requesters to the buffer ports
+  always_comb begin
+    port_req_valid = noise_valid;
+    port_req = noise_req;
+    for (int row = 0; row < MeshDim; row++) begin
+      port_req_valid[gb_port_spill(row)] = spill_gbuf_valid[row];
+      port_req[gb_port_spill(row)] = spill_gbuf_req[row];
+      port_req_valid[gb_port_reload(MeshDim, row)] = reload_gbuf_valid[row];
+      port_req[gb_port_reload(MeshDim, row)] = reload_gbuf_req[row];
+      gbuf_spill_ready[row] = port_req_ready[gb_port_spill(row)];
+      gbuf_reload_ready[row] = port_req_ready[gb_port_reload(MeshDim, row)];
+      gbuf_reload_rsp_valid[row] = port_rsp_valid[gb_port_reload(MeshDim, row)];
+      gbuf_reload_rsp_data[row] = port_rsp_data[gb_port_reload(MeshDim, row)];
+    end
+  end
+
+  function automatic bit unit_port(int port);
+    for (int row = 0; row < MeshDim; row++) begin
+      if (port == gb_port_spill(row) || port == gb_port_reload(MeshDim, row)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Scoreboard state
+  int passed = 0;
+  int failed = 0;
+  longint unsigned cycle = 0;
+  int seed = 1;
+  layer_t layers[Layers];
+
+  int cfg_next = 0;
+  int cfg_taken = 0;
+  int done_next = 0;
+  bit flushing = 1'b0;
+  int flush_count = 0;
+  bit flush_done = 1'b0;
+  int flush_steps = 0;
+
+  int current[Clusters];
+  int block[Clusters];
+  int pass[Clusters];
+  int word[Clusters];
+  bit spill_busy[Clusters];
+  logic [63:0] spill_data[Clusters];
+  bit spill_parity[Clusters];
+  reload_t reload_queue[Clusters][$];
+  logic [63:0] chain_queue[Clusters][$];
+  int reload_layer[Clusters];
+  int reload_count[Clusters];
+  write_t expected_writes[Clusters][$];
+
+  int reads_seen = 0;
+  int read_base = 0;
+  longint unsigned last_progress = 0;
+  longint unsigned timed_first = 0;
+  longint unsigned timed_last = 0;
+  int noise_pct = 0;
+
+  function automatic void check(bit condition, string message);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 20) $display("FAIL [%0d]: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic int map_index(int cluster);
+    return (cluster / MeshDim) * MAX_MESH_DIM + cluster % MeshDim;
+  endfunction
+
+  // Local pair of a cluster, a pseudo-random function of its position
+  function automatic logic [63:0] local_value(int layer, int cluster, int block_index,
+                                              int pass_index, int word_index);
+    logic [63:0] x;
+    int position;
+    position = block_index * 64 + pass_index + 7;
+    x = 64'(layer + 1) * 64'h9E37_79B9_7F4A_7C15;
+    x ^= 64'(cluster + 3) * 64'hC2B2_AE3D_27D4_EB4F;
+    x ^= 64'(position) * 64'h1656_67B1_9E37_79F9;
+    x ^= 64'(word_index + 11) * 64'h27D4_EB2F_1656_67C5;
+    x ^= 64'(seed);
+    x ^= x >> 29;
+    x *= 64'hBF58_476D_1CE4_E5B9;
+    x ^= x >> 32;
+    return x;
+  endfunction
+
+  // Add two pairs lane by lane, each lane wrapping at 32 bits
+  function automatic logic [63:0] add_pair(logic [63:0] a, logic [63:0] b);
+    logic [31:0] low;
+    logic [31:0] high;
+    low  = a[31:0] + b[31:0];
+    high = a[63:32] + b[63:32];
+    return {high, low};
+  endfunction
+
+  // Sum over every channel pass and every cluster of the chain ending at the cluster
+  function automatic logic [63:0] expected_output(int layer, int cluster, int block_index,
+                                                  int word_index);
+    logic [63:0] sum;
+    int member;
+    sum = '0;
+    member = cluster;
+    forever begin
+      for (int pass_index = 0; pass_index < layers[layer].channel_passes; pass_index++) begin
+        sum = add_pair(sum, local_value(layer, member, block_index, pass_index, word_index));
+      end
+      if (!layers[layer].chain_in[member]) break;
+      member -= MeshDim;
+    end
+    return sum;
+  endfunction
+
+  function automatic int reload_words(int layer);
+    return (layers[layer].channel_passes - 1) * layers[layer].blocks * layers[layer].words;
+  endfunction
+
+  function automatic int layer_reads(int layer);
+    int total;
+    total = 0;
+    for (int cluster = 0; cluster < Clusters; cluster++) begin
+      if (layers[layer].reload_in[cluster]) total += reload_words(layer);
+    end
+    return total;
+  endfunction
+
+  function automatic int layer_steps(int layer);
+    int total;
+    total = 0;
+    for (int cluster = 0; cluster < Clusters; cluster++) begin
+      if (layers[layer].role[cluster] != ROLE_IDLE) begin
+        total += layers[layer].channel_passes * layers[layer].blocks * layers[layer].words;
+      end
+    end
+    return total;
+  endfunction
+
+  // Choose a random spill region that holds every cluster's words
+  function automatic hn_region_t spill_region(int words);
+    hn_region_t region;
+    int banks_log2;
+    int rows;
+    banks_log2 = $urandom_range(3);
+    rows = (MAX_CLUSTERS * words + (1 << banks_log2) - 1) >> banks_log2;
+    region = '0;
+    region.bank_log2 = 2'(banks_log2);
+    region.first_bank = GB_BANK_W'($urandom_range((GB_BANKS >> banks_log2) - 1) << banks_log2);
+    region.row_count = 12'(rows);
+    region.base_row = GB_ROW_W'($urandom_range(1024 - rows));
+    return region;
+  endfunction
+
+  // Build one layer: each mesh column is idle, reloads its own spill, or chains down to a spill
+  function automatic void make_layer(int layer, int words, int channel_passes, int blocks,
+                                     int go_pct, int ready_pct, int load_pct, int shape);
+    layer_t item;
+    item.channel_passes = channel_passes;
+    item.blocks = blocks;
+    item.words = words;
+    item.parity = layer[0];
+    item.region = spill_region(words);
+    item.go_pct = go_pct;
+    item.ready_pct = ready_pct;
+    item.noise_pct = load_pct;
+    for (int cluster = 0; cluster < Clusters; cluster++) begin
+      item.role[cluster] = ROLE_IDLE;
+      item.chain_in[cluster] = 1'b0;
+      item.reload_in[cluster] = 1'b0;
+      item.source[cluster] = 0;
+    end
+    for (int col = 0; col < MeshDim; col++) begin
+      int kind;
+      kind = (shape >= 0) ? shape : $urandom_range(2);
+      if (channel_passes < 2) kind = 0;
+      for (int row = 0; row < MeshDim; row++) begin
+        int cluster;
+        cluster = row * MeshDim + col;
+        if (kind == 1) begin
+          item.role[cluster] = ROLE_SPILL;
+          item.reload_in[cluster] = 1'b1;
+          item.source[cluster] = cluster;
+        end else if (kind == 2) begin
+          item.role[cluster] = (row == MeshDim - 1) ? ROLE_SPILL : ROLE_CHAIN;
+          item.chain_in[cluster] = (row != 0);
+          item.reload_in[cluster] = (row == 0);
+          item.source[cluster] = (MeshDim - 1) * MeshDim + col;
+        end else if (kind == 3 && row == 0 && col == 0) begin
+          item.role[cluster] = ROLE_SPILL;
+          item.reload_in[cluster] = 1'b1;
+          item.source[cluster] = cluster;
+        end
+      end
+    end
+    layers[layer] = item;
+  endfunction
+
+  function automatic hn_psum_cfg_t layer_cfg(int layer);
+    hn_psum_cfg_t cfg;
+    cfg = '0;
+    cfg.layer_parity = layers[layer].parity;
+    cfg.spill_region = layers[layer].region;
+    cfg.spill_words = 16'(layers[layer].words);
+    cfg.channel_passes = 16'(layers[layer].channel_passes);
+    cfg.passes = 16'(layers[layer].channel_passes * layers[layer].blocks);
+    for (int cluster = 0; cluster < Clusters; cluster++) begin
+      cfg.spill_enable[map_index(cluster)]  = (layers[layer].role[cluster] == ROLE_SPILL);
+      cfg.reload_enable[map_index(cluster)] = layers[layer].reload_in[cluster];
+      cfg.reload_source[map_index(cluster)] = 4'(map_index(layers[layer].source[cluster]));
+    end
+    return cfg;
+  endfunction
+
+  // Forget every layer up to the flushed one, as the command processor does
+  function automatic void flush_models(int restart);
+    for (int cluster = 0; cluster < Clusters; cluster++) begin
+      current[cluster] = restart;
+      block[cluster] = 0;
+      pass[cluster] = 0;
+      word[cluster] = 0;
+      spill_busy[cluster] = 1'b0;
+      reload_queue[cluster].delete();
+      chain_queue[cluster].delete();
+      reload_layer[cluster] = restart;
+      reload_count[cluster] = 0;
+      expected_writes[cluster].delete();
+    end
+    cfg_next   = restart;
+    cfg_taken  = restart;
+    done_next  = restart;
+    reads_seen = 0;
+    read_base  = restart;
+  endfunction
+
+  // Check a reload pair against the next word the cluster expects
+  function automatic void take_reload(int cluster, reload_t item);
+    int layer;
+    layer = reload_layer[cluster];
+    while (layer < Layers && !layers[layer].reload_in[cluster]) layer++;
+    reload_layer[cluster] = layer;
+    if (layer >= Layers) begin
+      check(0, $sformatf("cluster %0d reload pair with no reloading layer", cluster));
+      return;
+    end
+    check(item.parity == layers[layer].parity, $sformatf(
+          "cluster %0d reload parity %0d in layer %0d", cluster, item.parity, layer));
+    check(item.end_marker == (reload_count[cluster] == reload_words(layer) - 1), $sformatf(
+          "cluster %0d reload end marker %0d on word %0d of layer %0d",
+          cluster,
+          item.end_marker,
+          reload_count[cluster],
+          layer
+          ));
+    reload_queue[cluster].push_back(item);
+    reload_count[cluster]++;
+    if (reload_count[cluster] == reload_words(layer)) begin
+      reload_count[cluster] = 0;
+      reload_layer[cluster] = layer + 1;
+    end
+  endfunction
+
+  // Step one cluster by at most one pair
+  function automatic void step_cluster(int cluster);
+    int layer;
+    bit need_reload;
+    bit need_chain;
+    bit to_spill;
+    bit to_chain;
+    logic [63:0] sum;
+    layer = current[cluster];
+    if (layer >= Layers || cfg_taken <= layer) return;
+    if (layers[layer].role[cluster] == ROLE_IDLE) begin
+      current[cluster]++;
+      return;
+    end
+    if (layer == TimedLayer && done_next < TimedLayer) return;
+    if ($urandom_range(99) >= layers[layer].go_pct) return;
+    need_reload = layers[layer].reload_in[cluster] && pass[cluster] > 0;
+    need_chain = layers[layer].chain_in[cluster];
+    to_chain = (layers[layer].role[cluster] == ROLE_CHAIN);
+    to_spill = (layers[layer].role[cluster] == ROLE_SPILL)
+        && (pass[cluster] < layers[layer].channel_passes - 1);
+    if (need_reload && reload_queue[cluster].size() == 0) return;
+    if (need_chain && chain_queue[cluster].size() == 0) return;
+    if (to_spill && spill_busy[cluster]) return;
+    if (to_chain && chain_queue[cluster+MeshDim].size() >= QueueDepth) return;
+
+    // Form the pair and add what arrives from above and from the buffer
+    sum = local_value(layer, cluster, block[cluster], pass[cluster], word[cluster]);
+    if (need_reload) begin
+      reload_t item;
+      item = reload_queue[cluster].pop_front();
+      sum  = add_pair(sum, item.data);
+    end
+    if (need_chain) sum = add_pair(sum, chain_queue[cluster].pop_front());
+
+    // Send it to the spill writer, down the chain, or out
+    if (to_spill) begin
+      write_t item;
+      spill_busy[cluster] = 1'b1;
+      spill_data[cluster] = sum;
+      spill_parity[cluster] = layers[layer].parity;
+      item.region = layers[layer].region;
+      item.index = map_index(cluster) * layers[layer].words + word[cluster];
+      item.data = sum;
+      expected_writes[cluster].push_back(item);
+    end else if (to_chain) begin
+      chain_queue[cluster+MeshDim].push_back(sum);
+    end else begin
+      check(sum == expected_output(layer, cluster, block[cluster], word[cluster]), $sformatf(
+            "layer %0d cluster %0d block %0d word %0d sum %h, expected %h",
+            layer,
+            cluster,
+            block[cluster],
+            word[cluster],
+            sum,
+            expected_output(
+                layer, cluster, block[cluster], word[cluster]
+            )
+            ));
+    end
+    last_progress = cycle;
+    if (layer == FlushLayer) flush_steps++;
+    if (layer == TimedLayer) begin
+      if (timed_first == 0) timed_first = cycle;
+      timed_last = cycle;
+    end
+
+    // Advance word, channel pass and output pass
+    word[cluster]++;
+    if (word[cluster] == layers[layer].words) begin
+      word[cluster] = 0;
+      pass[cluster]++;
+      if (pass[cluster] == layers[layer].channel_passes) begin
+        pass[cluster] = 0;
+        block[cluster]++;
+        if (block[cluster] == layers[layer].blocks) begin
+          block[cluster] = 0;
+          current[cluster]++;
+        end
+      end
+    end
+  endfunction
+
+  // Match a spill write to the oldest expected write of one of the row's clusters
+  function automatic void take_write(int row, hn_gb_req_t request);
+    bit matched;
+    matched = 1'b0;
+    for (int col = 0; col < MeshDim && !matched; col++) begin
+      int cluster;
+      cluster = row * MeshDim + col;
+      if (expected_writes[cluster].size() > 0 && expected_writes[cluster][0].region == request.region
+          && expected_writes[cluster][0].index == int'(request.index)
+          && expected_writes[cluster][0].data == request.wdata) begin
+        void'(expected_writes[cluster].pop_front());
+        matched = 1'b1;
+      end
+    end
+    check(request.write && matched, $sformatf(
+          "row %0d unexpected spill write of word %0d data %h", row, request.index, request.wdata));
+  endfunction
+
+  // Drive the configuration, the cluster models and the noise requesters
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      // Finish the flush and restart after the flushed layer
+      if (flushing) begin
+        flush_count++;
+        if (flush_count == FlushCycles) begin
+          flushing  <= 1'b0;
+          cmd_flush <= 1'b0;
+        end
+      end else begin
+        // Observe handshakes of this edge
+        if (cmd_psum_cfg_valid && psum_cmd_cfg_ready) begin
+          cfg_taken++;
+          cfg_next++;
+        end
+        if (psum_cmd_done) begin
+          int need;
+          need = 0;
+          for (int layer = read_base; layer <= done_next && layer < Layers; layer++) begin
+            need += layer_reads(layer);
+          end
+          check(done_next < cfg_taken, $sformatf(
+                "done for layer %0d before its configuration", done_next));
+          check(reads_seen >= need, $sformatf(
+                "done for layer %0d after %0d of %0d reads", done_next, reads_seen, need));
+          done_next++;
+        end
+        for (int row = 0; row < MeshDim; row++) begin
+          if (spill_gbuf_valid[row] && gbuf_spill_ready[row]) take_write(row, spill_gbuf_req[row]);
+          if (reload_gbuf_valid[row] && gbuf_reload_ready[row]) reads_seen++;
+        end
+        for (int cluster = 0; cluster < Clusters; cluster++) begin
+          if (spill_valid[cluster] && spill_ready[cluster]) spill_busy[cluster] = 1'b0;
+          if (reload_valid[cluster] && reload_ready[cluster]) begin
+            reload_t item;
+            item.data = {reload_pair[cluster].value[1], reload_pair[cluster].value[0]};
+            item.parity = reload_pair[cluster].layer_parity;
+            item.end_marker = reload_pair[cluster].end_marker;
+            take_reload(cluster, item);
+          end
+        end
+
+        // Step the clusters, bottom row first, so a chained pair waits a cycle
+        for (int cluster = Clusters - 1; cluster >= 0; cluster--) step_cluster(cluster);
+
+        // Flush in mid-stream once the flushed layer is half done
+        if (!flush_done && flush_steps >= layer_steps(FlushLayer) / 2) begin
+          $display("[%0d] flush in layer %0d after %0d pairs", cycle, FlushLayer, flush_steps);
+          flush_done <= 1'b1;
+          flushing   <= 1'b1;
+          flush_count = 0;
+          cmd_flush <= 1'b1;
+          flush_models(FlushLayer + 1);
+        end
+      end
+
+      // Drive the cluster ports
+      for (int cluster = 0; cluster < Clusters; cluster++) begin
+        int layer;
+        layer = (current[cluster] < Layers) ? current[cluster] : Layers - 1;
+        spill_valid[cluster] <= spill_busy[cluster];
+        spill_pair[cluster].value[0] <= spill_data[cluster][31:0];
+        spill_pair[cluster].value[1] <= spill_data[cluster][63:32];
+        spill_pair[cluster].layer_parity <= spill_parity[cluster];
+        spill_pair[cluster].channel <= OUT_CH_W'($urandom());
+        spill_pair[cluster].row <= OUT_ROW_W'($urandom());
+        spill_pair[cluster].col <= OUT_COL_W'($urandom());
+        spill_pair[cluster].lane_valid <= 2'($urandom());
+        spill_pair[cluster].end_marker <= 1'($urandom());
+        reload_ready[cluster] <= (reload_queue[cluster].size() < QueueDepth) && ($urandom_range(
+            99
+        ) < layers[layer].ready_pct);
+      end
+
+      // Offer the next configuration
+      if (!flushing && (!cmd_psum_cfg_valid || psum_cmd_cfg_ready)) begin
+        if (cfg_next < Layers && $urandom_range(3) != 0) begin
+          cmd_psum_cfg_valid <= 1'b1;
+          cmd_psum_cfg <= layer_cfg(cfg_next);
+        end else begin
+          cmd_psum_cfg_valid <= 1'b0;
+        end
+      end else if (flushing) begin
+        cmd_psum_cfg_valid <= 1'b0;
+      end
+
+      // Load other ports with traffic to rows the spill regions never use
+      noise_pct = layers[(current[0]<Layers)?current[0] : Layers-1].noise_pct;
+      for (int port = 0; port < Ports; port++) begin
+        if (!unit_port(port) && (!noise_valid[port] || port_req_ready[port])) begin
+          hn_gb_req_t request;
+          request = '0;
+          request.write = 1'($urandom_range(1));
+          request.region.bank_log2 = 2'd3;
+          request.region.base_row = GB_ROW_W'(1024);
+          request.region.row_count = 12'd1024;
+          request.index = GB_INDEX_W'($urandom_range(8191));
+          request.wdata = {$urandom(), $urandom()};
+          noise_valid[port] <= ($urandom_range(99) < noise_pct);
+          noise_req[port]   <= request;
+        end
+      end
+    end
+  end
+
+  // Reset, run every layer, and check the summary counts
+  initial begin
+    bit finished;
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cmd_flush = 1'b0;
+    cmd_psum_cfg_valid = 1'b0;
+    cmd_psum_cfg = '0;
+    spill_valid = '0;
+    spill_pair = '0;
+    reload_ready = '0;
+    noise_valid = '0;
+    noise_req = '0;
+
+    // Layers: a race of eight-psum passes, a timed run, then random shapes and loads
+    make_layer(0, 4, 2, 2, 100, 100, 70, 1);
+    make_layer(TimedLayer, 64, 2, 1, 100, 100, 0, 3);
+    make_layer(2, 4, 3, 2, 100, 100, 90, 2);
+    make_layer(3, 6, 1, 2, 100, 100, 20, 0);
+    for (int layer = 4; layer < Layers - 1; layer++) begin
+      make_layer(layer, $urandom_range(1, 24), $urandom_range(2, 4), $urandom_range(1, 2),
+                 $urandom_range(30, 100), $urandom_range(20, 100), $urandom_range(0, 80), -1);
+    end
+    make_layer(Layers - 1, 4, 4, 2, 100, 100, 90, 2);
+    flush_models(0);
+
+    $display("tb_hn_psum: %0d layers, %0dx%0d clusters, seed %0d", Layers, MeshDim, MeshDim, seed);
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    // Run until every layer is done or progress stops
+    finished = 1'b0;
+    while (!finished) begin
+      int lowest;
+      @(posedge clk);
+      lowest = Layers;
+      for (int cluster = 0; cluster < Clusters; cluster++) begin
+        if (current[cluster] < lowest) lowest = current[cluster];
+      end
+      if (cycle % 2000 == 0) begin
+        $display("[%0d] clusters at layer %0d, %0d done pulses, %0d reads", cycle, lowest,
+                 done_next, reads_seen);
+      end
+      if (lowest == Layers && done_next == Layers) finished = 1'b1;
+      if (cycle - last_progress > longint'(StallLimit)) begin
+        check(0, $sformatf(
+              "no progress for %0d cycles, clusters at layer %0d, done %0d",
+              StallLimit,
+              lowest,
+              done_next
+              ));
+        finished = 1'b1;
+      end
+    end
+
+    // Check nothing is left over and the timed layer ran at one word a cycle
+    repeat (20) @(posedge clk);
+    for (int cluster = 0; cluster < Clusters; cluster++) begin
+      check(expected_writes[cluster].size() == 0, $sformatf(
+            "cluster %0d has %0d spill writes missing", cluster, expected_writes[cluster].size()));
+      check(reload_queue[cluster].size() == 0, $sformatf(
+            "cluster %0d has %0d reload pairs left", cluster, reload_queue[cluster].size()));
+    end
+    check(!psum_cmd_done && psum_cmd_cfg_ready, "unit not idle at the end");
+    $display("timed layer: %0d pairs in %0d cycles", 2 * layers[TimedLayer].words,
+             timed_last - timed_first + 1);
+    check(timed_last - timed_first + 1 <= longint'(2 * layers[TimedLayer].words + 24), $sformatf(
+          "timed layer took %0d cycles for %0d pairs",
+          timed_last - timed_first + 1,
+          2 * layers[TimedLayer].words
+          ));
+    $display("tb_hn_psum: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/psum/hn_psum_pkg.sv
+rtl/psum/hn_psum_walk.sv
+rtl/psum/hn_psum_spill.sv
+rtl/psum/hn_psum_reload.sv
+rtl/psum/hn_psum.sv

@@ -1,0 +1,99 @@
+// Psum spill and reload checker
+
+module hn_psum_checker
+  import hn_pkg::*;
+#(
+    parameter int MESH_DIM = 4
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  cmd_flush,
+    input logic                                  cmd_psum_cfg_valid,
+    input logic                                  psum_cmd_cfg_ready,
+    input logic                                  psum_cmd_done,
+    input logic          [MESH_DIM*MESH_DIM-1:0] psum_cluster_reload_valid,
+    input logic          [MESH_DIM*MESH_DIM-1:0] cluster_psum_reload_ready,
+    input hn_psum_pair_t [MESH_DIM*MESH_DIM-1:0] psum_cluster_reload,
+    input logic          [         MESH_DIM-1:0] spill_gbuf_valid,
+    input logic          [         MESH_DIM-1:0] gbuf_spill_ready,
+    input hn_gb_req_t    [         MESH_DIM-1:0] spill_gbuf_req,
+    input logic          [         MESH_DIM-1:0] reload_gbuf_valid,
+    input logic          [         MESH_DIM-1:0] gbuf_reload_ready,
+    input hn_gb_req_t    [         MESH_DIM-1:0] reload_gbuf_req
+);
+
+  // Count configurations taken and not yet released
+  logic [3:0] open_layers_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_layers_q <= '0;
+    end else if (cmd_flush) begin
+      open_layers_q <= '0;
+    end else begin
+      open_layers_q <= open_layers_q + 4'(cmd_psum_cfg_valid && psum_cmd_cfg_ready)
+          - 4'(psum_cmd_done);
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Check every done pulse releases a configuration that was taken
+  a_done_taken :
+  assert property (psum_cmd_done |-> open_layers_q != '0)
+  else $error("hn_psum: done with no configuration open");
+
+  a_flush_closed :
+  assert property (cmd_flush |-> !psum_cmd_cfg_ready)
+  else $error("hn_psum: configuration taken during a flush");
+
+  a_open_bound :
+  assert property (open_layers_q <= 4'd2)
+  else $error("hn_psum: %0d configurations open", open_layers_q);
+
+  for (genvar row = 0; row < MESH_DIM; row++) begin : gen_row
+    // Check buffer requests hold until taken
+    a_spill_hold :
+    assert property (spill_gbuf_valid[row] && !gbuf_spill_ready[row] && !cmd_flush
+                     |=> cmd_flush || (spill_gbuf_valid[row] && $stable(
+        spill_gbuf_req[row]
+    )))
+    else $error("hn_psum: row %0d spill write changed while stalled", row);
+
+    a_reload_hold :
+    assert property (reload_gbuf_valid[row] && !gbuf_reload_ready[row] && !cmd_flush
+                     |=> cmd_flush || (reload_gbuf_valid[row] && $stable(
+        reload_gbuf_req[row]
+    )))
+    else $error("hn_psum: row %0d reload read changed while stalled", row);
+
+    // Check direction and range of every request
+    a_spill_kind :
+    assert property (spill_gbuf_valid[row] |-> spill_gbuf_req[row].write
+                     && ({1'b0, spill_gbuf_req[row].index} < region_words(
+        spill_gbuf_req[row].region
+    )))
+    else $error("hn_psum: row %0d spill write outside the spill region", row);
+
+    a_reload_kind :
+    assert property (reload_gbuf_valid[row] |-> !reload_gbuf_req[row].write
+                     && ({1'b0, reload_gbuf_req[row].index} < region_words(
+        reload_gbuf_req[row].region
+    )))
+    else $error("hn_psum: row %0d reload read outside the spill region", row);
+  end
+
+  for (genvar cluster = 0; cluster < MESH_DIM * MESH_DIM; cluster++) begin : gen_cluster
+    // Check an offered reload pair holds until the cluster takes it
+    a_reload_offer_hold :
+    assert property (psum_cluster_reload_valid[cluster] && !cluster_psum_reload_ready[cluster]
+                     && !cmd_flush |=> cmd_flush || (psum_cluster_reload_valid[cluster] && $stable(
+        psum_cluster_reload[cluster]
+    )))
+    else $error("hn_psum: cluster %0d reload pair dropped or changed while stalled", cluster);
+  end
+
+endmodule

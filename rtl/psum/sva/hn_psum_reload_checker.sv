@@ -1,0 +1,69 @@
+// Psum reload reader checker
+
+module hn_psum_reload_checker
+  import hn_pkg::*;
+  import hn_psum_pkg::*;
+#(
+    parameter int MESH_DIM = 4
+) (
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         flush,
+    input logic [ PSUM_COUNT_W-1:0]                     words,
+    input logic [     MESH_DIM-1:0]                     walk_active,
+    input logic [     MESH_DIM-1:0]                     step,
+    input logic [     MESH_DIM-1:0][RELOAD_LEVEL_W-1:0] credit_level,
+    input logic [     MESH_DIM-1:0][RELOAD_LEVEL_W-1:0] stored_level,
+    input logic [     MESH_DIM-1:0][  PSUM_COUNT_W-1:0] requested_count,
+    input logic [     MESH_DIM-1:0][  PSUM_COUNT_W-1:0] source_count,
+    input logic                                         gbuf_rsp_valid,
+    input logic [GB_READ_LATENCY:1]                     tag_valid_q
+);
+
+  // Follow a flush through the read latency, because reads it cancels still return data
+  logic [GB_READ_LATENCY:1] flushed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_q <= '0;
+    end else begin
+      flushed_q <= {flushed_q[GB_READ_LATENCY-1:1], flush};
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || flush);
+
+  // Check returned data matches a read in flight
+  a_rsp_tagged :
+  assert property (gbuf_rsp_valid && (flushed_q == '0) |-> tag_valid_q[GB_READ_LATENCY])
+  else $error("hn_psum_reload: data returned with no read in flight");
+
+  a_tag_answered :
+  assert property (tag_valid_q[GB_READ_LATENCY] |-> gbuf_rsp_valid)
+  else $error("hn_psum_reload: read in flight returned no data");
+
+  for (genvar stream = 0; stream < MESH_DIM; stream++) begin : gen_stream
+    // Check stored words never exceed the reserved slots
+    a_stored_reserved :
+    assert property (stored_level[stream] <= credit_level[stream])
+    else $error("hn_psum_reload: stream %0d holds more words than it reserved", stream);
+
+    a_credit_bound :
+    assert property (credit_level[stream] <= RELOAD_LEVEL_W'(RELOAD_DEPTH))
+    else $error("hn_psum_reload: stream %0d over-reserved", stream);
+
+    // Check the spill writer runs at most one pass of words ahead of the reads
+    a_writer_ahead :
+    assert property (walk_active[stream] |-> PSUM_COUNT_W'(source_count[stream]
+        - requested_count[stream]) <= words)
+    else $error("hn_psum_reload: stream %0d writer ahead by more than a pass", stream);
+
+    a_step_written :
+    assert property (step[stream] |-> source_count[stream] != requested_count[stream])
+    else $error("hn_psum_reload: stream %0d read a word before its write was counted", stream);
+  end
+
+endmodule
