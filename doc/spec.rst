@@ -134,17 +134,17 @@ order. A request to a bank that is not awake waits until the bank is awake.
      - DMA tile load writes (a 128-bit beat carries two words)
    * - 2, 3
      - DMA tile store reads
-   * - 4
-     - Psum spill writer (tied off in this version)
-   * - 5
-     - Psum reload reader (tied off in this version)
-   * - 6 + f
+   * - 4 + g
+     - Psum spill writer of cluster row g
+   * - 4 + MESH_DIM + g
+     - Psum reload reader of cluster row g
+   * - 4 + 2*MESH_DIM + f
      - West feeder of mesh row f
-   * - 6 + MESH_DIM + f
+   * - 4 + 3*MESH_DIM + f
      - East feeder of mesh row f
-   * - 6 + 2*MESH_DIM + g
+   * - 4 + 4*MESH_DIM + g
      - Post-processing write port of cluster row g
-   * - 6 + 3*MESH_DIM + g
+   * - 4 + 5*MESH_DIM + g
      - Post-processing read port of cluster row g (parameters, residual)
 
 Descriptors and jobs
@@ -720,12 +720,88 @@ end markers and all words of the layer are written.
 Psum spill and reload
 ---------------------
 
-Spill and reload carry 32-bit psums through the buffer across channel passes.
-They are not built in this version, but the ordering rule is fixed. The
-spill writer counts, per spill stream and pass, the words the buffer has
-accepted. The reload reader requests a word only after the previous pass's
-write of that word has been counted. Without the count a reload could read a
-word whose spill write is still waiting at another bank port.
+Spill and reload carry 32-bit psums through the buffer from one channel pass
+to the next. Each cluster row has one spill writer and one reload reader,
+and each of them has its own buffer port. A writer or reader moves at most
+one 64-bit word (two psums) a cycle, and it reaches that rate when its port
+meets no contention. The buffer serves at most 8 words a cycle, so the 16
+clusters of the full build cannot all spill at two psums a cycle.
+
+With ``C = channel_passes`` and ``W = spill_words``, the layer's passes run
+as C channel passes for each output pass. A cluster whose destination is
+``PSUM_DEST_SPILL`` sends its pairs to its row's spill writer in channel
+passes kc < C-1. The writer puts the j-th pair of a pass from cluster i (in
+the 4x4 indexing) into word ``i*W + j`` of the layer's spill region, with
+``value[0]`` in bits 31:0 and ``value[1]`` in bits 63:32. Pairs whose
+``lane_valid[1]`` is 0 take a word like any other. The writer queues up to
+two pairs per cluster and takes the clusters of its row in round-robin
+order.
+
+The reload reader of a row serves every cluster of that row that has
+``reload_in`` set. For channel passes kc = 1 to C-1 of every output pass it
+reads words ``s*W`` to ``s*W + W - 1`` in order, where s is the cluster's
+``reload_source``, and sends them to the cluster's reload input. The reader
+keeps eight word slots per cluster and issues a read only when a slot is
+free for its data, so returning data never waits. The reload pair carries
+these fields:
+
+.. list-table:: Reload pair fields
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - ``value[0]``, ``value[1]``
+     - Bits 31:0 and 63:32 of the word
+   * - ``layer_parity``
+     - Parity of the layer
+   * - ``end_marker``
+     - 1 on the cluster's last reload pair of the layer
+   * - ``lane_valid``
+     - 2'b11
+   * - ``channel``, ``row``, ``col``
+     - 0, because a spill word holds only values
+
+The output stage therefore adds only the values of a reload pair and keeps
+its own coordinates and lane valid bits.
+
+Ordering
+~~~~~~~~
+
+The spill writer counts, per spilling cluster, the words of the layer that
+the buffer has accepted. The reload reader counts, per reloading cluster,
+the reads it has issued. It issues read n of a cluster only when the count
+of the cluster's source has passed n, so a reload never reads a word whose
+spill write still waits at a bank port. Both counts are 16 bits wide and
+are compared for equality only. This is exact because the writer is never
+more than W words ahead of the reader: the pair that pass kc writes into
+word j already contains the pass kc reload of word j. For the same reason
+the write of word j in pass kc can reach the buffer only after the read of
+word j in pass kc has returned, so a reload never sees a value that is one
+pass too new. Both arguments need the reloading cluster to lie in the chain
+that ends at its source, which the command processor checks.
+
+Layers and completion
+~~~~~~~~~~~~~~~~~~~~~
+
+The unit takes its configuration through a shadow, like the other units,
+and works on one layer at a time. A layer ends when every spilling cluster
+has written ``(C-1) * W * passes / C`` words, every reloading cluster has
+read as many, and the buffer has accepted them. Pairs that a cluster sends
+for the next layer wait in its queue until then. A layer with
+``channel_passes`` below 2, ``spill_words`` of 0 or fewer passes than
+channel passes neither spills nor reloads.
+
+The unit pulses ``psum_cmd_done`` exactly once for every configuration it
+takes, in order. For a layer with at least one reloading cluster the pulse
+follows the buffer's acceptance of the last reload read of the layer. For
+any other layer it comes when the layer becomes active, which is two
+cycles after the configuration is taken when the unit is idle. The command
+processor releases the spill region at the pulse.
+
+A flush empties the shadow, the active layer, every queue and slot, and
+discards the data of reads that are still in flight. A reload pair waiting
+at a cluster keeps that cluster's clock running.
 
 Command processor
 =================
