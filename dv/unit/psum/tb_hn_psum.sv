@@ -10,6 +10,7 @@ module tb_hn_psum
   localparam int Ports = gb_port_count(MeshDim);
   localparam int Layers = 16;
   localparam int FlushLayer = 10;
+  localparam int ResetLayer = 13;
   localparam int TimedLayer = 1;
   localparam int FlushCycles = 4;
   localparam int StallLimit = 20_000;
@@ -49,7 +50,7 @@ module tb_hn_psum
   } write_t;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #1 clk = ~clk;
 
@@ -164,6 +165,8 @@ module tb_hn_psum
   int flush_count = 0;
   bit flush_done = 1'b0;
   int flush_steps = 0;
+  int reset_steps = 0;
+  bit reset_done = 1'b0;
 
   int current[Clusters];
   int block[Clusters];
@@ -450,6 +453,7 @@ module tb_hn_psum
     end
     last_progress = cycle;
     if (layer == FlushLayer) flush_steps++;
+    if (layer == ResetLayer) reset_steps++;
     if (layer == TimedLayer) begin
       if (timed_first == 0) timed_first = cycle;
       timed_last = cycle;
@@ -538,7 +542,7 @@ module tb_hn_psum
         for (int cluster = Clusters - 1; cluster >= 0; cluster--) step_cluster(cluster);
 
         // Flush in mid-stream once the flushed layer is half done
-        if (!flush_done && flush_steps >= layer_steps(FlushLayer) / 2) begin
+        if (!flush_done && flush_steps > 0 && flush_steps >= layer_steps(FlushLayer) / 2) begin
           $display("[%0d] flush in layer %0d after %0d pairs", cycle, FlushLayer, flush_steps);
           flush_done <= 1'b1;
           flushing   <= 1'b1;
@@ -600,6 +604,7 @@ module tb_hn_psum
   // Reset, run every layer, and check the summary counts
   initial begin
     bit finished;
+    rst_n = 1'b0;
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     void'($urandom(seed));
     cmd_flush = 1'b0;
@@ -620,11 +625,14 @@ module tb_hn_psum
       make_layer(layer, $urandom_range(1, 24), $urandom_range(2, 4), $urandom_range(1, 2),
                  $urandom_range(30, 100), $urandom_range(20, 100), $urandom_range(0, 80), -1);
     end
+    make_layer(FlushLayer, $urandom_range(4, 24), 3, 2, 80, 80, 50, 2);
+    make_layer(ResetLayer, $urandom_range(4, 24), 3, 2, 80, 80, 50, 1);
     make_layer(Layers - 1, 4, 4, 2, 100, 100, 90, 2);
     flush_models(0);
 
     $display("tb_hn_psum: %0d layers, %0dx%0d clusters, seed %0d", Layers, MeshDim, MeshDim, seed);
     repeat (4) @(posedge clk);
+    @(negedge clk);
     rst_n = 1'b1;
 
     // Run until every layer is done or progress stops
@@ -641,6 +649,22 @@ module tb_hn_psum
                  done_next, reads_seen);
       end
       if (lowest == Layers && done_next == Layers) finished = 1'b1;
+
+      // Reset in mid-traffic once the reset layer is half done, and offer work at once after it
+      if (!reset_done && reset_steps > 0 && reset_steps >= layer_steps(ResetLayer) / 2) begin
+        @(negedge clk);
+        $display("[%0d] reset in layer %0d after %0d pairs", cycle, ResetLayer, reset_steps);
+        reset_done = 1'b1;
+        rst_n = 1'b0;
+        cmd_psum_cfg_valid = 1'b0;
+        spill_valid = '0;
+        reload_ready = '0;
+        noise_valid = '0;
+        flush_models(ResetLayer + 1);
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        last_progress = cycle;
+      end
       if (cycle - last_progress > longint'(StallLimit)) begin
         check(0, $sformatf(
               "no progress for %0d cycles, clusters at layer %0d, done %0d",
