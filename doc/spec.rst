@@ -293,7 +293,8 @@ The mapping section folds the layer onto the physical PEs. It gives:
   flit selected by its ``act_half`` identifier.
 * ``group_log2``, with G = 2^group_log2 channel groups accumulated locally
   per tap.
-* ``fmaps`` n, which must be 1.
+* ``fmaps`` n, 1, 2 or 4, the fmap rows that each PE convolves with its
+  filter row (see `Processing element`_).
 * ``outputs_per_pass`` F and ``passes``.
 * ``chain_start_rows`` and ``chain_end_rows``, 4-bit masks of the PE rows
   at which a vertical psum chain starts and ends.
@@ -329,11 +330,19 @@ Weight flits match the same way with the ``w_`` identifiers and shifts. A
 weight flit of the next pass is also accepted, into the other weight half,
 when the PE double-buffers its weights and that half is free.
 
-The chain-end PE at (pr, pc) produces, in pass k and for output pixel x::
+The pass index k of a layer runs from 0 to ``passes - 1`` and splits into
+``k = ko * C + kc``, where C is ``channel_passes`` (0 counts as 1) and the
+channel pass kc runs from 0 to C-1. Weights, activation reads and the pass
+parity follow k, while the output coordinates follow ko alone, so every
+channel pass of one ko produces the same outputs. The chain-end PE at
+(pr, pc) produces, for output pixel x, fmap f and filter m::
 
-    channel = out_ch  + k * out_ch_pass_step + f
-    row     = out_row + k * out_row_pass_step
-    col     = out_col + k * out_col_pass_step + x
+    channel = out_ch  + ko * out_ch_pass_step + m
+    row     = out_row + ko * out_row_pass_step + f * fmap_out_row_step
+    col     = out_col + ko * out_col_pass_step + x
+
+``passes`` must be a multiple of C. The cluster keeps ko and kc as
+counters and never divides.
 
 Placement
 ---------
@@ -516,44 +525,111 @@ filter f, tap s, channel c of local group gi is at:
 Processing element
 ==================
 
-Each PE holds, in flops, 16 activation bytes (a sliding window of S
-positions of ``q*G`` bytes), 96 weight bytes (two 48-byte halves when the
-weights of one pass fit in 48 bytes) and 16 psums of 24 bits.
+Each PE holds, in flops, 16 activation bytes, 96 weight bytes (two 48-byte
+halves when the weights of one pass fit in 48 bytes) and 16 psums of 24
+bits.
 
-For each input position, starting at x = 0, a PE takes G flits (channel
-groups gi = 0 to G-1). Output pixel x uses positions ``x*U`` to
-``x*U + S - 1``. Per output pixel a PE performs ``P*q*G*S`` products in a
-convolution and ``q*G*S`` in a depthwise layer. In a convolution with INT8
-weights the two multipliers take filters f and f+1 against one shared
-activation, and with INT4 weights four lanes take filters f to f+3. In a
+A PE convolves one filter row with n fmap rows (``fmaps``, 1, 2 or 4), as
+in the row-stationary dataflow. The n fmap rows share the weights of the
+filter row. Each has its own sliding window in the activation scratchpad and
+its own psums, so one weight read serves every fmap in turn.
+
+Activation order
+----------------
+
+For each input position, starting at position 0, a PE takes n*G flits: for
+fmap f = 0 to n-1, the channel groups gi = 0 to G-1 of that fmap. The PE
+tells the fmap and the channel group of a flit from its place in this order
+alone, so the flits that a PE accepts must arrive in exactly this order. A
+feeder program produces it for G = 1 by walking the fmap rows in ``l0``
+(``count0 = n`` and ``stride0`` the word distance between two fmap rows).
+The feeder pads by the row of ``l2`` only, so every fmap row reached through
+``l0`` must lie inside the input tile.
+
+The activation scratchpad holds S positions of ``n*q*G`` bytes, so
+``n*S*q*G`` must be at most 16. Output pixel x uses positions ``x*U`` to
+``x*U + S - 1`` of every fmap.
+
+Products and psums
+------------------
+
+For each output pixel a PE runs its fmaps in order, and for each fmap it
+performs ``P*q*G*S`` products in a convolution and ``q*G*S`` in a
+depthwise layer, so a pixel takes n times as many. In a convolution with
+INT8 weights the two multipliers take filters m and m+1 against one shared
+activation, and with INT4 weights four lanes take filters m to m+3. In a
 depthwise layer the two multipliers take channels c and c+1 with their own
 activations. With INT4 weights in a depthwise layer each multiplier uses its
 own channel's nibble and the other half idles, so depthwise runs at the INT8
 rate.
 
+Fmap f owns the psum entries from ``f*Pp`` to ``f*Pp + P - 1``, where Pp is
+P rounded up to 2 with INT8 weights and to 4 with INT4 weights (in a
+depthwise layer P is ``q*G`` and already even). ``n*P`` must be at most 16.
+When ``n*Pp`` is at most 8 the psums are double-buffered, so the drain of
+one pixel overlaps the accumulation of the next.
+
 A zero activation holds the multiplier operand registers and skips the psum
 write, and the slot still counts as MAC-active. The PE reports the lanes
 issued a product each cycle (0 to 4). The pipeline is operand read,
 multiply and accumulate, with forwarding for back-to-back writes to one
-psum. When P is at most 8 the psums are double-buffered, so the drain of
-one pixel overlaps the accumulation of the next. After F outputs the pass
-ends, and after ``passes`` passes the layer ends.
+psum. After F outputs the pass ends, and after ``passes`` passes the layer
+ends.
 
-Each PE emits, for each output pixel, pairs (f, f+1) for f = 0, 2, up to
-P-1, with ``lane_valid[1] = 0`` when f+1 = P. A PE row that is not a chain
-start adds the pair arriving from the PE above, lane by lane, before passing
-it on.
+Psum order
+----------
+
+Each PE emits, for each output pixel x and for each fmap f = 0 to n-1, the
+pairs (m, m+1) for m = 0, 2, up to P-1, with ``lane_valid[1] = 0`` when
+m+1 = P. A pixel therefore gives ``n * ceil(P/2)`` pairs. A PE row that is
+not a chain start adds the pair arriving from the PE above, lane by lane,
+before passing it on, so every PE of a chain must use the same n and P.
+
+The psum of one output stays exact in 24 bits up to the run limits below,
+including a run of 511 products of -128 by -128 with INT8 weights and of
+8,191 products of -8 by -128 with INT4 weights.
 
 Psum network and post-processing
 ================================
 
 The cluster output stage takes chain-end pairs in a fixed order: for each
-output pixel x, for each chain-end PE in ascending (pr, pc) order, its
-pairs. It widens them to 32 bits, adds the chain or reload pair when
-enabled (their coordinates must agree), tags them with layer parity, end
-marker, lane valid bits and output coordinates, and sends at most one pair a
-cycle to its active destination. The end marker rides on the last pair of
-the layer.
+output pixel x, for each chain-end PE in ascending (pr, pc) order, and for
+each fmap f, the pairs of that PE and fmap. It widens each pair to 32 bits
+and tags it with its output coordinates (see `Identifier formulas`_), its
+lane valid bits and the layer parity. With ``chain_in`` set it adds the
+next pair from the cluster above in every pass. With ``reload_in`` set it
+adds the next reload pair in every channel pass kc > 0, and nothing from
+the reload stream in kc = 0. Both can be added to one pair. An added pair
+must carry the same channel, row, column, lane valid bits and layer parity
+as the local pair, so the cluster above and the reload stream must produce
+their pairs in the same order.
+
+The stage sends at most one pair a cycle, fully pipelined and with
+ready/valid flow control on every port. The destination follows the
+placement and the channel pass:
+
+.. list-table:: Output stage destinations
+   :header-rows: 1
+   :widths: 30 70
+
+   * - ``dest``
+     - Destination of the pairs
+   * - ``PSUM_DEST_POST``
+     - The cluster's own post-processing lanes, in every pass.
+   * - ``PSUM_DEST_CHAIN``
+     - The cluster below (``chain_out``), in every pass.
+   * - ``PSUM_DEST_SPILL``
+     - The spill writer in channel passes kc < C-1, and the cluster's own
+       post-processing lanes in kc = C-1.
+   * - ``PSUM_DEST_NONE``
+     - None. The pairs are dropped.
+
+The j-th pair that the stage sends to the spill writer in a channel pass is
+the j-th pair of that pass in the order above. The end marker rides on the
+last pair of the layer. A pair of the next layer is never added to a pair
+of the current one, because the stage takes an added pair only for a local
+pair of its own layer, and the cluster above and the reload stream deliver
+their pairs in layer order.
 
 Post-processing lanes 2k and 2k+1 take cluster k's pairs. Each lane performs
 the bias add, the scale multiply (three stages of 16x16 partial products),
