@@ -38,6 +38,8 @@ module hn_cluster_out
     output logic                                                        busy
 );
 
+  localparam int DestW = 2;
+
   typedef enum logic {
     OUT_WAIT,
     OUT_RUN
@@ -45,20 +47,23 @@ module hn_cluster_out
 
   // Pair in the output pipeline with its destination
   typedef struct packed {
-    logic [1:0] dest;
-    logic chain_in;
-    logic reload_in;
+    logic [DestW-1:0] dest;
+    logic add_chain;
+    logic add_reload;
     hn_psum_pair_t pair;
   } out_entry_t;
 
   out_state_e state_q;
   logic [PE_INDEX_W-1:0] sel_q;
   logic [PAIR_W-1:0] pair_q;
+  logic [FMAP_W-1:0] fmap_q;
   logic [COUNT_W-1:0] pixel_q;
   logic [COUNT_W-1:0] pass_q;
+  logic [COUNT_W-1:0] channel_pass_q;
   logic [15:0] ch_offset_q;
   logic [15:0] row_offset_q;
   logic [15:0] col_offset_q;
+  logic [15:0] fmap_row_q;
 
   // The output stage reads only its own fields of the layer
   /* verilator lint_off UNUSEDSIGNAL */
@@ -73,8 +78,11 @@ module hn_cluster_out
   logic [PE_INDEX_W-1:0] later_chain_end;
   logic sel_last;
   logic pair_last;
+  logic fmap_last;
   logic pixel_last;
   logic pass_last;
+  logic channel_pass_last;
+  logic layer_last;
   logic layer_idle;
   logic take;
   logic stage_valid_q;
@@ -116,14 +124,17 @@ module hn_cluster_out
   assign later_chain_end = lowest(later_chain_ends);
   assign sel_last = (later_chain_ends == '0);
   assign pair_last = (pair_q == common.pairs - 1'b1);
+  assign fmap_last = (fmap_q == common.fmap_last);
   assign pixel_last = (pixel_q == common.outputs - 1'b1);
   assign pass_last = (pass_q == common.passes - 1'b1);
+  assign channel_pass_last = (channel_pass_q == common.channel_passes - 1'b1);
+  assign layer_last = pair_last & fmap_last & sel_last & pixel_last & pass_last;
   assign layer_idle = (chain_ends == '0) | (common.outputs == '0) | (common.passes == '0);
 
-  // Take pairs in pixel order, chain ends ascending, pairs ascending
+  // Take pairs in pixel order, chain ends ascending, fmaps ascending, pairs ascending
   assign cfg_take = (state_q == OUT_WAIT) & cfg_offer;
   assign take = (state_q == OUT_RUN) & ~layer_idle & stage_free & pe_valid[sel_q];
-  assign layer_done = (state_q == OUT_RUN) & (layer_idle | (take & pair_last & sel_last & pixel_last & pass_last));
+  assign layer_done = (state_q == OUT_RUN) & (layer_idle | (take & layer_last));
 
   for (genvar pe = 0; pe < PES_PER_CLUSTER; pe++) begin : g_ready
     assign pe_ready[pe] = (state_q == OUT_RUN) & ~layer_idle & stage_free & (sel_q == PE_INDEX_W'(pe));
@@ -141,50 +152,72 @@ module hn_cluster_out
     end
   end
 
-  // Step the pair, chain end, pixel and pass
+  // Step the pair, fmap and chain end
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sel_q <= '0;
       pair_q <= '0;
-      pixel_q <= '0;
-      pass_q <= '0;
-      ch_offset_q <= '0;
-      row_offset_q <= '0;
-      col_offset_q <= '0;
+      fmap_q <= '0;
+      fmap_row_q <= '0;
     end else if (flush) begin
       sel_q <= '0;
       pair_q <= '0;
-      pixel_q <= '0;
-      pass_q <= '0;
-      ch_offset_q <= '0;
-      row_offset_q <= '0;
-      col_offset_q <= '0;
+      fmap_q <= '0;
+      fmap_row_q <= '0;
     end else if (cfg_take) begin
       sel_q <= next_first_chain_end;
       pair_q <= '0;
-      pixel_q <= '0;
-      pass_q <= '0;
-      ch_offset_q <= '0;
-      row_offset_q <= '0;
-      col_offset_q <= '0;
+      fmap_q <= '0;
+      fmap_row_q <= '0;
     end else if (take) begin
       if (!pair_last) begin
         pair_q <= pair_q + 1'b1;
       end else begin
         pair_q <= '0;
-        if (!sel_last) begin
-          sel_q <= later_chain_end;
+        if (!fmap_last) begin
+          fmap_q <= fmap_q + 1'b1;
+          fmap_row_q <= fmap_row_q + common.fmap_out_row_step;
         end else begin
-          sel_q <= first_chain_end;
-          if (!pixel_last) begin
-            pixel_q <= pixel_q + 1'b1;
-          end else begin
-            pixel_q <= '0;
-            pass_q <= pass_q + 1'b1;
-            ch_offset_q <= ch_offset_q + common.out_ch_pass_step;
-            row_offset_q <= row_offset_q + common.out_row_pass_step;
-            col_offset_q <= col_offset_q + common.out_col_pass_step;
-          end
+          fmap_q <= '0;
+          fmap_row_q <= '0;
+          sel_q <= sel_last ? first_chain_end : later_chain_end;
+        end
+      end
+    end
+  end
+
+  // Step the pixel and the pass, splitting the pass into output and channel passes
+  logic pixel_step;
+  assign pixel_step = take & pair_last & fmap_last & sel_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pixel_q <= '0;
+      pass_q <= '0;
+      channel_pass_q <= '0;
+      ch_offset_q <= '0;
+      row_offset_q <= '0;
+      col_offset_q <= '0;
+    end else if (flush || cfg_take) begin
+      pixel_q <= '0;
+      pass_q <= '0;
+      channel_pass_q <= '0;
+      ch_offset_q <= '0;
+      row_offset_q <= '0;
+      col_offset_q <= '0;
+    end else if (pixel_step) begin
+      if (!pixel_last) begin
+        pixel_q <= pixel_q + 1'b1;
+      end else begin
+        pixel_q <= '0;
+        pass_q  <= pass_q + 1'b1;
+        if (!channel_pass_last) begin
+          channel_pass_q <= channel_pass_q + 1'b1;
+        end else begin
+          channel_pass_q <= '0;
+          ch_offset_q <= ch_offset_q + common.out_ch_pass_step;
+          row_offset_q <= row_offset_q + common.out_row_pass_step;
+          col_offset_q <= col_offset_q + common.out_col_pass_step;
         end
       end
     end
@@ -192,20 +225,29 @@ module hn_cluster_out
 
   // Tag the pair with its output coordinates
   hn_psum_pair_t tagged_pair;
-  hn_pe_psum_t   selected;
+  hn_pe_psum_t selected;
+  logic [DestW-1:0] pass_dest;
 
   assign selected = pe_psum[sel_q];
 
   always_comb begin
     tagged_pair = '0;
     tagged_pair.layer_parity = common.layer_parity;
-    tagged_pair.end_marker = pair_last & sel_last & pixel_last & pass_last;
+    tagged_pair.end_marker = layer_last;
     tagged_pair.lane_valid = selected.lane_valid;
     tagged_pair.channel = ids[sel_q].out_ch + OUT_CH_W'(ch_offset_q) + OUT_CH_W'({pair_q, 1'b0});
-    tagged_pair.row = ids[sel_q].out_row + OUT_ROW_W'(row_offset_q);
+    tagged_pair.row = ids[sel_q].out_row + OUT_ROW_W'(row_offset_q) + OUT_ROW_W'(fmap_row_q);
     tagged_pair.col = ids[sel_q].out_col + OUT_COL_W'(col_offset_q) + OUT_COL_W'(pixel_q);
     for (int lane = 0; lane < 2; lane++) begin
       tagged_pair.value[lane] = PSUM_W'($signed(selected.value[lane]));
+    end
+  end
+
+  // A spilling cluster sends its last channel pass to its own lanes
+  always_comb begin
+    pass_dest = common.dest[DestW-1:0];
+    if (common.dest == PSUM_DEST_SPILL && channel_pass_last) begin
+      pass_dest = PSUM_DEST_POST[DestW-1:0];
     end
   end
 
@@ -221,9 +263,9 @@ module hn_cluster_out
 
   always_ff @(posedge clk) begin
     if (take) begin
-      stage_q.dest <= common.dest[1:0];
-      stage_q.chain_in <= common.chain_in;
-      stage_q.reload_in <= common.reload_in;
+      stage_q.dest <= pass_dest;
+      stage_q.add_chain <= common.chain_in;
+      stage_q.add_reload <= common.reload_in & (channel_pass_q != '0);
       stage_q.pair <= tagged_pair;
     end
   end
@@ -236,7 +278,7 @@ module hn_cluster_out
   logic reload_head_ready;
   hn_psum_pair_t reload_head;
 
-  hn_cluster_skid #(
+  hn_skid #(
       .WIDTH($bits(hn_psum_pair_t))
   ) u_chain_skid (
       .clk      (clk),
@@ -250,7 +292,7 @@ module hn_cluster_out
       .out_data (chain_head)
   );
 
-  hn_cluster_skid #(
+  hn_skid #(
       .WIDTH($bits(hn_psum_pair_t))
   ) u_reload_skid (
       .clk      (clk),
@@ -264,25 +306,27 @@ module hn_cluster_out
       .out_data (reload_head)
   );
 
-  // Add the chained and reloaded pairs, which must arrive in the same order
-  assign stage_advance = stage_valid_q & skid_in_ready & (~stage_q.chain_in | chain_head_valid)
-      & (~stage_q.reload_in | reload_head_valid);
+  // Add the chained and reloaded pairs, which arrive in the local pair order
+  logic chain_ok;
+  logic reload_ok;
+
+  assign chain_ok = ~stage_q.add_chain | chain_head_valid;
+  assign reload_ok = ~stage_q.add_reload | reload_head_valid;
+  assign stage_advance = stage_valid_q & skid_in_ready & chain_ok & reload_ok;
   assign stage_free = ~stage_valid_q | stage_advance;
-  assign chain_head_ready = stage_valid_q & stage_q.chain_in & skid_in_ready
-      & (~stage_q.reload_in | reload_head_valid);
-  assign reload_head_ready = stage_valid_q & stage_q.reload_in & skid_in_ready
-      & (~stage_q.chain_in | chain_head_valid);
+  assign chain_head_ready = stage_advance & stage_q.add_chain;
+  assign reload_head_ready = stage_advance & stage_q.add_reload;
 
   always_comb begin
     skid_in = stage_q;
     for (int lane = 0; lane < 2; lane++) begin
       skid_in.pair.value[lane] = stage_q.pair.value[lane]
-          + (stage_q.chain_in ? chain_head.value[lane] : '0)
-          + (stage_q.reload_in ? reload_head.value[lane] : '0);
+          + (stage_q.add_chain ? chain_head.value[lane] : '0)
+          + (stage_q.add_reload ? reload_head.value[lane] : '0);
     end
   end
 
-  hn_cluster_skid #(
+  hn_skid #(
       .WIDTH($bits(out_entry_t))
   ) u_out_skid (
       .clk      (clk),
@@ -296,30 +340,30 @@ module hn_cluster_out
       .out_data (skid_out)
   );
 
-  // Send each pair to the destination of its own layer
-  assign post_valid = skid_out_valid & (skid_out.dest == PSUM_DEST_POST[1:0]);
-  assign chain_out_valid = skid_out_valid & (skid_out.dest == PSUM_DEST_CHAIN[1:0]);
-  assign spill_valid = skid_out_valid & (skid_out.dest == PSUM_DEST_SPILL[1:0]);
+  // Send each pair to the destination of its own layer and pass
+  assign post_valid = skid_out_valid & (skid_out.dest == PSUM_DEST_POST[DestW-1:0]);
+  assign chain_out_valid = skid_out_valid & (skid_out.dest == PSUM_DEST_CHAIN[DestW-1:0]);
+  assign spill_valid = skid_out_valid & (skid_out.dest == PSUM_DEST_SPILL[DestW-1:0]);
   assign post = skid_out.pair;
   assign chain_out = skid_out.pair;
   assign spill = skid_out.pair;
 
   always_comb begin
     case (skid_out.dest)
-      PSUM_DEST_POST[1:0]: skid_out_ready = post_ready;
-      PSUM_DEST_CHAIN[1:0]: skid_out_ready = chain_out_ready;
-      PSUM_DEST_SPILL[1:0]: skid_out_ready = spill_ready;
+      PSUM_DEST_POST[DestW-1:0]: skid_out_ready = post_ready;
+      PSUM_DEST_CHAIN[DestW-1:0]: skid_out_ready = chain_out_ready;
+      PSUM_DEST_SPILL[DestW-1:0]: skid_out_ready = spill_ready;
       default: skid_out_ready = 1'b1;
     endcase
   end
 
-  // The PE end marker and the chained pair tags are checked by the bound checker
+  // The PE end marker and the added pair tags are checked by the bound checker
   logic unused_tags;
   assign unused_tags = ^{selected.layer_parity, selected.end_marker, chain_head.layer_parity,
                          chain_head.end_marker, chain_head.lane_valid, chain_head.row, chain_head.col,
                          chain_head.channel, reload_head.layer_parity, reload_head.end_marker,
                          reload_head.lane_valid, reload_head.row, reload_head.col, reload_head.channel,
-                         skid_out.chain_in, skid_out.reload_in};
+                         skid_out.add_chain, skid_out.add_reload};
 
   assign busy = (state_q == OUT_RUN) | stage_valid_q | skid_out_valid | chain_head_valid | reload_head_valid;
 

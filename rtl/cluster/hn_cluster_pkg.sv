@@ -27,6 +27,8 @@ package hn_cluster_pkg;
   localparam int PRODUCT_W = 16;
   localparam int WINDOW_AHEAD_W = 5;
   localparam int LAYER_SEQ_W = 3;
+  localparam int FMAP_W = 2;
+  localparam int WINDOW_GROUP_W = 2;
 
   // Per-layer PE configuration, copied into the PE when it switches layers
   typedef struct packed {
@@ -40,6 +42,8 @@ package hn_cluster_pkg;
     logic act_port;
     logic q8;
     logic [GROUP_LOG2_W-1:0] group_log2;
+    logic [FMAP_W-1:0] fmap_last;
+    logic [PSUM_INDEX_W:0] fmap_psum_stride;
     logic [TAP_W-1:0] taps;
     logic [STRIDE_W-1:0] stride;
     logic [FILTER_W-1:0] filters;
@@ -61,6 +65,8 @@ package hn_cluster_pkg;
     logic int4;
     logic q8;
     logic [GROUP_LOG2_W-1:0] group_log2;
+    logic [FMAP_W-1:0] fmap_last;
+    logic [PSUM_INDEX_W:0] fmap_psum_stride;
     logic [TAP_W-1:0] taps;
     logic [STRIDE_W-1:0] stride;
     logic [FILTER_W-1:0] filters;
@@ -83,6 +89,8 @@ package hn_cluster_pkg;
     logic [15:0] out_ch_pass_step;
     logic [15:0] out_row_pass_step;
     logic [15:0] out_col_pass_step;
+    logic [15:0] fmap_out_row_step;
+    logic [COUNT_W-1:0] channel_passes;
   } hn_layer_common_t;
 
   // Match key: a tag field matches when (field & mask) == key and ok is set
@@ -107,6 +115,32 @@ package hn_cluster_pkg;
     logic [OUT_COL_W-1:0] out_col;
   } hn_pe_ids_t;
 
+  // One pixel waiting to drain from a PE
+  typedef struct packed {
+    logic bank;
+    logic single;
+    logic [PAIR_W-1:0] pairs;
+    logic [FMAP_W-1:0] fmap_last;
+    logic [PSUM_INDEX_W-1:0] fmap_psum_stride;
+    logic odd;
+    logic last;
+    logic parity;
+    logic chain_start;
+    logic chain_end;
+  } hn_pe_drain_t;
+
+  // Operands of one PE issue slot, registered after the scratchpad read
+  typedef struct packed {
+    logic [MULTS_PER_PE-1:0][ACT_W-1:0] act;
+    logic [MULTS_PER_PE-1:0][WEIGHT_W-1:0] weight;
+    logic [LANES_PER_PE-1:0] adders;
+    logic [PSUM_INDEX_W-3:0] group;
+    logic lanes4;
+    logic upper;
+    logic int4;
+    logic last;
+  } hn_pe_operand_t;
+
   // Build a PE configuration from the shared fields and its identifiers
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic hn_pe_cfg_t pe_cfg_build(hn_layer_common_t common, hn_pe_ids_t ids);
@@ -121,6 +155,8 @@ package hn_cluster_pkg;
     pe_cfg.act_port = ids.act_port;
     pe_cfg.q8 = common.q8;
     pe_cfg.group_log2 = common.group_log2;
+    pe_cfg.fmap_last = common.fmap_last;
+    pe_cfg.fmap_psum_stride = common.fmap_psum_stride;
     pe_cfg.taps = common.taps;
     pe_cfg.stride = common.stride;
     pe_cfg.filters = common.filters;

@@ -102,6 +102,9 @@ module hn_cluster_seq
   logic [12:0] weight_bytes;
   logic [12:0] weight_flits;
   logic [POSITION_W-1:0] span;
+  logic [1:0] fmap_log2;
+  logic [2:0] window_log2;
+  logic [PSUM_INDEX_W+2:0] fmap_psums;
 
   // Compute a tag mask from a match shift
   function automatic logic [TAG_ID_W-1:0] match_mask(logic [7:0] shift);
@@ -119,6 +122,9 @@ module hn_cluster_seq
       : 13'(units_per_filter) * 13'(filters_padded);
   assign weight_bytes = (raw_q.layer.int4 != '0) ? (weight_units + 13'd1) >> 1 : weight_units;
   assign weight_flits = (weight_bytes + 13'd7) >> 3;
+  assign fmap_log2 = (raw_q.mapping.fmaps == 8'd4) ? 2'd2 : ((raw_q.mapping.fmaps == 8'd2) ? 2'd1 : 2'd0);
+  assign window_log2 = chan_log2 + 3'(raw_q.mapping.group_log2[1:0]) + 3'(fmap_log2);
+  assign fmap_psums = (PSUM_INDEX_W + 3)'(filters_padded) << fmap_log2;
   assign span = (raw_q.layer.stride[1:0] == 2'd2) ? {raw_q.mapping.outputs_per_pass - 1'b1, 1'b0}
       : POSITION_W'(raw_q.mapping.outputs_per_pass - 1'b1);
 
@@ -137,11 +143,12 @@ module hn_cluster_seq
     common_next.positions = span + POSITION_W'(raw_q.layer.filter_cols[TAP_W-1:0]);
     common_next.weight_flits = (WEIGHT_WORD_W + 1)'(weight_flits);
     common_next.weight_double = (weight_bytes <= 13'(PE_WEIGHT_HALF_BYTES));
-    common_next.psum_double = (filters_effective <= FILTER_W'(PSUM_BANK_ENTRIES));
+    common_next.fmap_last = FMAP_W'((3'd1 << fmap_log2) - 3'd1);
+    common_next.fmap_psum_stride = (PSUM_INDEX_W + 1)'(filters_padded);
+    common_next.psum_double = (fmap_psums <= (PSUM_INDEX_W + 3)'(PSUM_BANK_ENTRIES));
     common_next.pairs = PAIR_W'(((FILTER_W + 1)'(filters_effective) + 1'b1) >> 1);
-    common_next.slot_log2 = 2'(3'd4 - chan_log2 - 3'(raw_q.mapping.group_log2[1:0]));
-    common_next.pixel_step = ACT_BYTE_W'(8'(raw_q.layer.stride[1:0]) << (chan_log2
-        + 3'(raw_q.mapping.group_log2[1:0])));
+    common_next.slot_log2 = 2'(3'd4 - window_log2);
+    common_next.pixel_step = ACT_BYTE_W'(8'(raw_q.layer.stride[1:0]) << window_log2);
     common_next.act_row_mask = match_mask(raw_q.mapping.act_row_match_shift);
     common_next.act_col_mask = match_mask(raw_q.mapping.act_col_match_shift);
     common_next.w_row_mask = match_mask(raw_q.mapping.w_row_match_shift);
@@ -152,6 +159,8 @@ module hn_cluster_seq
     common_next.out_ch_pass_step = raw_q.mapping.out_ch_pass_step;
     common_next.out_row_pass_step = raw_q.mapping.out_row_pass_step;
     common_next.out_col_pass_step = raw_q.mapping.out_col_pass_step;
+    common_next.fmap_out_row_step = raw_q.mapping.fmap_out_row_step;
+    common_next.channel_passes = (raw_q.mapping.channel_passes == '0) ? COUNT_W'(1) : raw_q.mapping.channel_passes;
   end
 
   // ---------------------------------------------------------------------------

@@ -109,7 +109,7 @@ module hn_cluster_switch
     hn_layer_common_t common;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    hn_cluster_skid #(
+    hn_skid #(
         .WIDTH($bits(hn_flit_t))
     ) u_port_skid (
         .clk      (clk),

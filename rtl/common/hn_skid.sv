@@ -5,6 +5,7 @@ module hn_skid #(
 ) (
     input  logic             clk,
     input  logic             rst_n,
+    input  logic             flush,
     input  logic             in_valid,
     output logic             in_ready,
     input  logic [WIDTH-1:0] in_data,
@@ -33,6 +34,8 @@ module hn_skid #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       main_valid_q <= 1'b0;
+    end else if (flush) begin
+      main_valid_q <= 1'b0;
     end else if (main_free) begin
       main_valid_q <= main_load;
     end
@@ -47,6 +50,8 @@ module hn_skid #(
   // Skid register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+    end else if (flush) begin
       skid_valid_q <= 1'b0;
     end else if (skid_load || main_free) begin
       skid_valid_q <= skid_load;

@@ -522,6 +522,7 @@ module hn_dma_read
   ) u_ar_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .in_valid (ar_in_valid),
       .in_ready (ar_in_ready),
       .in_data  (ar_in_data),

@@ -254,6 +254,7 @@ module hn_dma_wdata
   ) u_w_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .in_valid (w_in_valid),
       .in_ready (w_in_ready),
       .in_data  (w_in_data),

@@ -404,6 +404,7 @@ module hn_dma_write
   ) u_aw_skid (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .in_valid (burst_issue),
       .in_ready (aw_in_ready),
       .in_data  (aw_in_data),

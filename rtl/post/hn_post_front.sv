@@ -58,6 +58,7 @@ module hn_post_front
   ) u_input (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .in_valid (cluster_valid & ~flush),
       .in_ready (cluster_ready),
       .in_data  (cluster_psum),

@@ -147,6 +147,7 @@ module hn_post_group
   ) u_read_slot (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .in_valid (read_slot_take),
       .in_ready (read_slot_ready),
       .in_data  (read_slot_in),
@@ -231,6 +232,7 @@ module hn_post_group
   ) u_write_slot (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .in_valid (write_slot_take),
       .in_ready (write_slot_ready),
       .in_data  (write_slot_in),

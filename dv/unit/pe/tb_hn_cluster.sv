@@ -15,6 +15,12 @@ module tb_hn_cluster;
   localparam int TrailDelay = 40;
   localparam logic [7:0] NoMatchRow = 8'h40;
 
+  localparam int DestPost = 0;
+  localparam int DestChain = 1;
+  localparam int DestSpill = 2;
+  localparam int RowStep = 7;
+  localparam int FmapRowStep = 5;
+
   // One pointwise layer
   typedef struct {
     bit int4;
@@ -26,12 +32,19 @@ module tb_hn_cluster;
     bit used;
     bit one_port;
     int trailing;
+    int fmaps;
+    int channel_passes;
+    hn_psum_dest_e dest;
+    bit chain_in;
+    bit reload_in;
   } layer_t;
 
   typedef struct {
     int layer;
     hn_psum_pair_t pair;
   } expect_t;
+
+  typedef struct {hn_cluster_cfg_t cfg;} cfg_item_t;
 
   logic clk;
   logic clk_on;
@@ -47,14 +60,20 @@ module tb_hn_cluster;
   logic weight_valid;
   logic weight_ready;
   hn_flit_t weight_flit;
+  logic chain_in_valid;
   logic chain_in_ready;
+  hn_psum_pair_t chain_in;
+  logic reload_valid;
   logic reload_ready;
+  hn_psum_pair_t reload;
   logic post_valid;
   logic post_ready;
   hn_psum_pair_t post;
   logic chain_out_valid;
+  logic chain_out_ready;
   hn_psum_pair_t chain_out;
   logic spill_valid;
+  logic spill_ready;
   hn_psum_pair_t spill;
   logic [MAC_COUNT_W-1:0] mac_lanes;
   logic busy;
@@ -74,20 +93,20 @@ module tb_hn_cluster;
       .weight_valid   (weight_valid),
       .weight_ready   (weight_ready),
       .weight_flit    (weight_flit),
-      .chain_in_valid (1'b0),
+      .chain_in_valid (chain_in_valid),
       .chain_in_ready (chain_in_ready),
-      .chain_in       ('0),
-      .reload_valid   (1'b0),
+      .chain_in       (chain_in),
+      .reload_valid   (reload_valid),
       .reload_ready   (reload_ready),
-      .reload         ('0),
+      .reload         (reload),
       .post_valid     (post_valid),
       .post_ready     (post_ready),
       .post           (post),
       .chain_out_valid(chain_out_valid),
-      .chain_out_ready(1'b0),
+      .chain_out_ready(chain_out_ready),
       .chain_out      (chain_out),
       .spill_valid    (spill_valid),
-      .spill_ready    (1'b0),
+      .spill_ready    (spill_ready),
       .spill          (spill),
       .mac_lanes      (mac_lanes),
       .busy           (busy),
@@ -98,14 +117,22 @@ module tb_hn_cluster;
   hn_cluster_cfg_t cfgs[$];
   hn_flit_t act_stream[2][$];
   hn_flit_t weight_stream[$];
+  hn_psum_pair_t chain_stream[$];
+  hn_psum_pair_t reload_stream[$];
   int act_gate[2][$];
   int weight_gate[$];
   bit layer_ended[MaxLayers];
-  bit [2:0] driver_done;
+  bit [4:0] driver_done;
+  bit drivers_hold;
+  bit drivers_stop;
+  int layer_pairs[MaxLayers];
+  int dest_stall[3];
+  int chain_gap;
+  longint overlap_cycles;
   longint early_cycles[3];
   longint hold_cycles;
   string case_name;
-  expect_t expected[$];
+  expect_t expected[3][$];
   longint expected_lanes;
   longint seen_lanes;
   longint cycle;
@@ -147,8 +174,13 @@ module tb_hn_cluster;
   logic [7:0] weight_mem[int];
   logic [7:0] act_mem[int];
 
-  function automatic int act_key(int layer, int pass, int pixel, int channel);
-    return ((layer * 4 + pass) * 256 + pixel) * 128 + channel;
+  function automatic int act_key(int layer, int pass, int pixel, int fmap, int channel);
+    return (((layer * 4 + pass) * 256 + pixel) * 2 + fmap) * 128 + channel;
+  endfunction
+
+  // Pending expectations over all destinations
+  function automatic int expected_count();
+    return expected[DestPost].size() + expected[DestChain].size() + expected[DestSpill].size();
   endfunction
 
   // Build the configuration, streams and expected pairs of one layer
@@ -177,7 +209,10 @@ module tb_hn_cluster;
     value.mapping.filters = 8'(FiltersPerPe);
     value.mapping.channels_per_flit = 8'd8;
     value.mapping.group_log2 = 8'(layer.group_log2);
-    value.mapping.fmaps = 8'd1;
+    value.mapping.fmaps = 8'(layer.fmaps);
+    value.mapping.channel_passes = 16'(layer.channel_passes);
+    value.mapping.fmap_out_row_step = 16'(FmapRowStep);
+    value.mapping.out_row_pass_step = 16'(RowStep);
     value.mapping.outputs_per_pass = 16'(layer.outputs);
     value.mapping.passes = 16'(layer.passes);
     value.mapping.chain_start_rows = 8'b0001;
@@ -196,7 +231,9 @@ module tb_hn_cluster;
     value.mapping.out_row = formula(0, 0, 0, 0, 0, 0, 3);
     value.mapping.out_col = formula(0, 0, 0, 0, 0, 0, 100);
     value.mapping.out_ch_pass_step = 16'(PassChannels);
-    value.placement.dest = PSUM_DEST_POST;
+    value.placement.dest = layer.dest;
+    value.placement.chain_in = layer.chain_in;
+    value.placement.reload_in = layer.reload_in;
 
     // Leave the cluster out as the top level does, by clearing its PE enables
     if (!layer.used) begin
@@ -262,57 +299,101 @@ module tb_hn_cluster;
       end
 
       // Activations: flit row tag is the channel group of the PE row, every input position sent
+      // Each PE row takes its groups of fmap 0, then of fmap 1
       for (int position = 0; position < positions; position++) begin
-        for (int group = 0; group < Groups * groups_per_pe; group++) begin
-          hn_flit_t flit;
-          int port;
-          flit = '0;
-          flit.tag.layer_parity = layer.parity;
-          flit.tag.pass_parity = 1'(pass);
-          flit.tag.row = 8'(group / groups_per_pe);
-          flit.tag.col_all = 1'b1;
-          for (int b = 0; b < 8; b++) begin
-            logic [7:0] a;
-            a = ($urandom_range(0, 3) == 0) ? 8'h00 : 8'($urandom);
-            act_mem[act_key(index, pass, position, group*8+b)] = a;
-            flit.data[b*8+:8] = a;
+        for (int fmap = 0; fmap < layer.fmaps; fmap++) begin
+          for (int group = 0; group < Groups * groups_per_pe; group++) begin
+            hn_flit_t flit;
+            int port;
+            flit = '0;
+            flit.tag.layer_parity = layer.parity;
+            flit.tag.pass_parity = 1'(pass);
+            flit.tag.row = 8'(group / groups_per_pe);
+            flit.tag.col_all = 1'b1;
+            for (int b = 0; b < 8; b++) begin
+              logic [7:0] a;
+              a = ($urandom_range(0, 3) == 0) ? 8'h00 : 8'($urandom);
+              act_mem[act_key(index, pass, position, fmap, group*8+b)] = a;
+              flit.data[b*8+:8] = a;
+            end
+            port = layer.one_port ? 0 : (group / groups_per_pe) / 2;
+            act_stream[port].push_back(flit);
+            act_gate[port].push_back(-1);
           end
-          port = layer.one_port ? 0 : (group / groups_per_pe) / 2;
-          act_stream[port].push_back(flit);
-          act_gate[port].push_back(-1);
         end
       end
 
-      // Expected pairs, from the layer definition
-      for (int pixel = 0; pixel < layer.outputs; pixel++) begin
-        for (int pc = 0; pc < PE_DIM; pc++) begin
-          for (int pair = 0; pair < FiltersPerPe / 2; pair++) begin
-            expect_t item;
-            item.layer = index;
-            item.pair = '0;
-            item.pair.layer_parity = layer.parity;
-            item.pair.end_marker = (pass == layer.passes - 1) && (pixel == layer.outputs - 1) && (pc == PE_DIM - 1)
-                && (pair == FiltersPerPe / 2 - 1);
-            item.pair.lane_valid = 2'b11;
-            item.pair.row = OUT_ROW_W'(3);
-            item.pair.col = OUT_COL_W'(100 + pixel);
-            item.pair.channel = OUT_CH_W'(pass * PassChannels + pc * FiltersPerPe + 2 * pair);
-            for (int lane = 0; lane < 2; lane++) begin
-              int sum;
-              int m;
-              m   = pc * FiltersPerPe + 2 * pair + lane;
-              sum = 0;
-              for (int c = 0; c < in_channels; c++) begin
-                sum += weight_of(weight_mem, index, pass, m, c) *
-                    int'($signed(act_mem[act_key(index, pass, pixel*layer.stride, c)]));
+      // Expected pairs, from the layer definition and the output stage rules
+      begin
+        int out_pass;
+        int channel_pass;
+        int passes_per_output;
+        int dest;
+        passes_per_output = (layer.channel_passes == 0) ? 1 : layer.channel_passes;
+        out_pass = pass / passes_per_output;
+        channel_pass = pass % passes_per_output;
+        case (layer.dest)
+          PSUM_DEST_CHAIN: dest = DestChain;
+          PSUM_DEST_SPILL: dest = (channel_pass == passes_per_output - 1) ? DestPost : DestSpill;
+          default: dest = DestPost;
+        endcase
+        for (int pixel = 0; pixel < layer.outputs; pixel++) begin
+          for (int pc = 0; pc < PE_DIM; pc++) begin
+            for (int fmap = 0; fmap < layer.fmaps; fmap++) begin
+              for (int pair = 0; pair < FiltersPerPe / 2; pair++) begin
+                expect_t item;
+                hn_psum_pair_t added;
+                item.layer = index;
+                item.pair = '0;
+                item.pair.layer_parity = layer.parity;
+                item.pair.end_marker = (pass == layer.passes - 1) && (pixel == layer.outputs - 1)
+                    && (pc == PE_DIM - 1) && (fmap == layer.fmaps - 1) && (pair == FiltersPerPe / 2 - 1);
+                item.pair.lane_valid = 2'b11;
+                item.pair.row = OUT_ROW_W'(3 + out_pass * RowStep + fmap * FmapRowStep);
+                item.pair.col = OUT_COL_W'(100 + pixel);
+                item.pair.channel = OUT_CH_W'(out_pass * PassChannels + pc * FiltersPerPe + 2 * pair);
+                for (int lane = 0; lane < 2; lane++) begin
+                  int sum;
+                  int m;
+                  m   = pc * FiltersPerPe + 2 * pair + lane;
+                  sum = 0;
+                  for (int c = 0; c < in_channels; c++) begin
+                    sum += weight_of(weight_mem, index, pass, m, c) *
+                        int'($signed(act_mem[act_key(index, pass, pixel*layer.stride, fmap, c)]));
+                  end
+                  item.pair.value[lane] = sum;
+                end
+
+                // The cluster above sends a pair with the same coordinates
+                if (layer.chain_in) begin
+                  added = item.pair;
+                  added.value[0] = $urandom;
+                  added.value[1] = $urandom;
+                  chain_stream.push_back(added);
+                  item.pair.value[0] += added.value[0];
+                  item.pair.value[1] += added.value[1];
+                end
+
+                // The reload reader sends values and the layer parity in every later channel pass
+                if (layer.reload_in && channel_pass != 0) begin
+                  added = '0;
+                  added.layer_parity = layer.parity;
+                  added.end_marker = item.pair.end_marker;
+                  added.lane_valid = 2'b11;
+                  added.value[0] = $urandom;
+                  added.value[1] = $urandom;
+                  reload_stream.push_back(added);
+                  item.pair.value[0] += added.value[0];
+                  item.pair.value[1] += added.value[1];
+                end
+                expected[dest].push_back(item);
               end
-              item.pair.value[lane] = sum;
             end
-            expected.push_back(item);
           end
         end
       end
-      expected_lanes += longint'(layer.outputs * PES_PER_CLUSTER * 8 * groups_per_pe * FiltersPerPe);
+      expected_lanes += longint'(layer.outputs * PES_PER_CLUSTER * 8 * groups_per_pe * FiltersPerPe
+                                 * layer.fmaps);
     end
 
     // Send flits that match no PE after the layer has ended, ahead of its last flit
@@ -352,19 +433,27 @@ module tb_hn_cluster;
     end
   endtask
 
-  // Drivers
+  // Drivers take the head of their queue and pop it only once it is taken. A hold parks them with
+  // valid low, and a stop lets them return once their queue is empty.
   initial begin
     cfg_valid = 1'b0;
     cfg = '0;
     wait (drivers_go);
-    foreach (cfgs[index]) begin
-      @(negedge clk);
-      cfg_valid = 1'b1;
-      cfg = cfgs[index];
-      do @(posedge clk); while (!cfg_ready);
+    forever begin
+      bit taken;
       @(negedge clk);
       cfg_valid = 1'b0;
+      if (drivers_stop && cfgs.size() == 0) break;
+      if (drivers_hold || cfgs.size() == 0) continue;
+      cfg_valid = 1'b1;
+      cfg = cfgs[0];
+      do begin
+        @(posedge clk);
+        taken = cfg_ready;
+      end while (!taken && !drivers_hold);
+      if (taken) void'(cfgs.pop_front());
     end
+    driver_done[3] = 1'b1;
   end
 
   for (genvar port = 0; port < 2; port++) begin : g_act_driver
@@ -372,17 +461,26 @@ module tb_hn_cluster;
       act_valid[port] = 1'b0;
       act_flit[port]  = '0;
       wait (drivers_go);
-      foreach (act_stream[port][index]) begin
+      forever begin
+        bit taken;
         @(negedge clk);
         act_valid[port] = 1'b0;
+        if (drivers_stop && act_stream[port].size() == 0) break;
+        if (drivers_hold || act_stream[port].size() == 0) continue;
         if ($urandom_range(0, 99) < gap) repeat ($urandom_range(1, 3)) @(negedge clk);
-        wait_gate(act_gate[port][index]);
+        wait_gate(act_gate[port][0]);
+        if (drivers_hold || act_stream[port].size() == 0) continue;
         act_valid[port] = 1'b1;
-        act_flit[port]  = act_stream[port][index];
-        do @(posedge clk); while (!act_ready[port]);
+        act_flit[port]  = act_stream[port][0];
+        do begin
+          @(posedge clk);
+          taken = act_ready[port];
+        end while (!taken && !drivers_hold);
+        if (taken) begin
+          void'(act_stream[port].pop_front());
+          void'(act_gate[port].pop_front());
+        end
       end
-      @(negedge clk);
-      act_valid[port]   = 1'b0;
       driver_done[port] = 1'b1;
     end
   end
@@ -391,53 +489,125 @@ module tb_hn_cluster;
     weight_valid = 1'b0;
     weight_flit  = '0;
     wait (drivers_go);
-    foreach (weight_stream[index]) begin
+    forever begin
+      bit taken;
       @(negedge clk);
       weight_valid = 1'b0;
+      if (drivers_stop && weight_stream.size() == 0) break;
+      if (drivers_hold || weight_stream.size() == 0) continue;
       if ($urandom_range(0, 99) < gap) repeat ($urandom_range(1, 3)) @(negedge clk);
-      wait_gate(weight_gate[index]);
+      wait_gate(weight_gate[0]);
+      if (drivers_hold || weight_stream.size() == 0) continue;
       weight_valid = 1'b1;
-      weight_flit  = weight_stream[index];
-      do @(posedge clk); while (!weight_ready);
+      weight_flit  = weight_stream[0];
+      do begin
+        @(posedge clk);
+        taken = weight_ready;
+      end while (!taken && !drivers_hold);
+      if (taken) begin
+        void'(weight_stream.pop_front());
+        void'(weight_gate.pop_front());
+      end
     end
-    @(negedge clk);
-    weight_valid   = 1'b0;
     driver_done[2] = 1'b1;
   end
 
-  always @(negedge clk) post_ready <= ($urandom_range(0, 99) >= stall);
+  // Play the cluster above and the reload reader
+  initial begin
+    chain_in_valid = 1'b0;
+    chain_in = '0;
+    wait (drivers_go);
+    forever begin
+      bit taken;
+      @(negedge clk);
+      chain_in_valid = 1'b0;
+      if (drivers_stop && chain_stream.size() == 0) break;
+      if (drivers_hold || chain_stream.size() == 0) continue;
+      if ($urandom_range(0, 99) < chain_gap) repeat ($urandom_range(1, 6)) @(negedge clk);
+      if (drivers_hold || chain_stream.size() == 0) continue;
+      chain_in_valid = 1'b1;
+      chain_in = chain_stream[0];
+      do begin
+        @(posedge clk);
+        taken = chain_in_ready;
+      end while (!taken && !drivers_hold);
+      if (taken) void'(chain_stream.pop_front());
+    end
+    driver_done[4] = 1'b1;
+  end
+
+  initial begin
+    reload_valid = 1'b0;
+    reload = '0;
+    wait (drivers_go);
+    forever begin
+      bit taken;
+      @(negedge clk);
+      reload_valid = 1'b0;
+      if (drivers_stop && reload_stream.size() == 0) break;
+      if (drivers_hold || reload_stream.size() == 0) continue;
+      if ($urandom_range(0, 99) < chain_gap) repeat ($urandom_range(1, 6)) @(negedge clk);
+      if (drivers_hold || reload_stream.size() == 0) continue;
+      reload_valid = 1'b1;
+      reload = reload_stream[0];
+      do begin
+        @(posedge clk);
+        taken = reload_ready;
+      end while (!taken && !drivers_hold);
+      if (taken) void'(reload_stream.pop_front());
+    end
+  end
+
+  // Stall every destination at random
+  always @(negedge clk) begin
+    post_ready <= ($urandom_range(0, 99) >= dest_stall[DestPost]);
+    chain_out_ready <= ($urandom_range(0, 99) >= dest_stall[DestChain]);
+    spill_ready <= ($urandom_range(0, 99) >= dest_stall[DestSpill]);
+  end
+
+  // Compare a pair leaving on one destination with the head of its queue
+  task automatic check_pair(int dest, string name, hn_psum_pair_t pair);
+    expect_t item;
+    if (expected[dest].size() == 0) begin
+      $display("ERROR: unexpected pair on %s: %h", name, pair);
+      errors++;
+      return;
+    end
+    item = expected[dest].pop_front();
+    layer_pairs[item.layer]++;
+    if (pair !== item.pair) begin
+      errors++;
+      if (errors <= 5) begin
+        $display(
+            "ERROR: %s layer %0d got ch %0d row %0d col %0d end %b lanes %b parity %b values %0d %0d",
+            name, item.layer, pair.channel, pair.row, pair.col, pair.end_marker, pair.lane_valid,
+            pair.layer_parity, $signed(pair.value[0]), $signed(pair.value[1]));
+        $display("       expected ch %0d row %0d col %0d end %b lanes %b parity %b values %0d %0d",
+                 item.pair.channel, item.pair.row, item.pair.col, item.pair.end_marker,
+                 item.pair.lane_valid, item.pair.layer_parity, $signed(item.pair.value[0]),
+                 $signed(item.pair.value[1]));
+      end
+    end
+    if (item.pair.end_marker) begin
+      layer_ended[item.layer] = 1'b1;
+      $display("layer %0d: end marker seen on %s at cycle %0d, %0d errors so far", item.layer,
+               name, cycle, errors);
+    end
+  endtask
 
   // Compare every pair leaving the cluster
   always @(posedge clk) begin
-    if (rst_n && post_valid && post_ready) begin
-      if (expected.size() == 0) begin
-        $display("ERROR: unexpected pair %h", post);
-        errors++;
-      end else begin
-        expect_t item;
-        item = expected.pop_front();
-        if (post !== item.pair) begin
-          errors++;
-          if (errors <= 5) begin
-            $display(
-                "ERROR: layer %0d got ch %0d row %0d col %0d end %b lanes %b parity %b values %0d %0d",
-                item.layer, post.channel, post.row, post.col, post.end_marker, post.lane_valid,
-                post.layer_parity, $signed(post.value[0]), $signed(post.value[1]));
-            $display(
-                "       expected ch %0d row %0d col %0d end %b lanes %b parity %b values %0d %0d",
-                item.pair.channel, item.pair.row, item.pair.col, item.pair.end_marker,
-                item.pair.lane_valid, item.pair.layer_parity, $signed(item.pair.value[0]),
-                $signed(item.pair.value[1]));
-          end
-        end
-        if (item.pair.end_marker) begin
-          layer_ended[item.layer] = 1'b1;
-          $display("layer %0d: end marker seen at cycle %0d, %0d errors so far", item.layer, cycle,
-                   errors);
-        end
-      end
+    if (rst_n && !flush) begin
+      if (post_valid && post_ready) check_pair(DestPost, "post", post);
+      if (chain_out_valid && chain_out_ready) check_pair(DestChain, "chain", chain_out);
+      if (spill_valid && spill_ready) check_pair(DestSpill, "spill", spill);
     end
     if (rst_n) seen_lanes += longint'(mac_lanes);
+    // Count cycles in which a pair waits on the chain while a PE already computes the next layer
+    if (rst_n && chain_out_valid && u_cluster.g_pe[0].u_pe.layer_active
+        && u_cluster.g_pe[0].u_pe.cfg_q.layer_parity != chain_out.layer_parity) begin
+      overlap_cycles++;
+    end
     // Count flits held for an unpublished layer after the first, and publications held by the switch
     if (rst_n && u_cluster.u_seq.publish_count != '0) begin
       for (int port = 0; port < 3; port++) begin
@@ -450,10 +620,6 @@ module tb_hn_cluster;
         && u_cluster.u_seq.state_q == u_cluster.u_seq.SEQ_IDLE
         && u_cluster.u_seq.pending_q[u_cluster.u_seq.write_slot_q] == '0) begin
       hold_cycles++;
-    end
-    if (rst_n && (chain_out_valid || spill_valid)) begin
-      $display("ERROR: pair sent to an unused destination");
-      errors++;
     end
   end
 
@@ -521,8 +687,87 @@ module tb_hn_cluster;
     check_clear("reset with the cluster clock stopped");
   endtask
 
+  // Draw the psum routes of a layer for the chaining, spill and reload cases
+  function automatic void set_routes(ref layer_t layer, input int index);
+    int pick;
+    case (case_name)
+      "chain": begin
+        layer.chain_in = 1'b1;
+        layer.dest = (index % 2 == 0) ? PSUM_DEST_CHAIN : PSUM_DEST_POST;
+        layer.fmaps = (index % 3 == 2 && layer.group_log2 == 0) ? 2 : 1;
+      end
+      "reload": begin
+        layer.channel_passes = 2;
+        layer.passes = 2 * $urandom_range(1, 2);
+        layer.reload_in = 1'b1;
+        layer.dest = (index % 2 == 0) ? PSUM_DEST_POST : PSUM_DEST_SPILL;
+      end
+      "spill": begin
+        layer.channel_passes = (index % 3 == 2) ? 1 : $urandom_range(2, 3);
+        layer.passes = (layer.channel_passes == 2) ? 2 * $urandom_range(1, 2) :
+            layer.channel_passes;
+        layer.dest = PSUM_DEST_SPILL;
+      end
+      "both": begin
+        layer.channel_passes = 2;
+        layer.passes = 2 * $urandom_range(1, 2);
+        layer.chain_in = 1'b1;
+        layer.reload_in = 1'b1;
+        case (index % 3)
+          0: layer.dest = PSUM_DEST_SPILL;
+          1: layer.dest = PSUM_DEST_CHAIN;
+          default: layer.dest = PSUM_DEST_POST;
+        endcase
+      end
+      "fmaps": begin
+        layer.fmaps  = (layer.group_log2 == 0) ? 2 : 1;
+        layer.stride = (index % 2 == 0) ? 2 : 1;
+      end
+      "flush", "random": begin
+        pick = $urandom_range(0, 3);
+        layer.channel_passes = (pick >= 2) ? 2 : 0;
+        if (pick >= 2) layer.passes = 2 * $urandom_range(1, 2);
+        layer.chain_in  = 1'($urandom_range(0, 1));
+        layer.reload_in = (pick >= 2) && ($urandom_range(0, 1) != 0);
+        case ($urandom_range(
+            0, 2
+        ))
+          0: layer.dest = PSUM_DEST_POST;
+          1: layer.dest = PSUM_DEST_CHAIN;
+          default: layer.dest = PSUM_DEST_SPILL;
+        endcase
+        layer.fmaps = (layer.group_log2 == 0 && $urandom_range(0, 1) != 0) ? 2 : 1;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Flush in mid-stream: park the drivers, drop everything queued, and check the cluster is empty
+  task automatic flush_mid_stream();
+    drivers_hold = 1'b1;
+    repeat (2) @(negedge clk);
+    cfgs.delete();
+    foreach (act_stream[port]) begin
+      act_stream[port].delete();
+      act_gate[port].delete();
+    end
+    weight_stream.delete();
+    weight_gate.delete();
+    chain_stream.delete();
+    reload_stream.delete();
+    foreach (expected[dest]) expected[dest].delete();
+    $display("flush: dropping the stream at cycle %0d", cycle);
+    flush = 1'b1;
+    repeat (FLUSH_CYCLES) @(negedge clk);
+    flush = 1'b0;
+    check_clear("flush in mid-stream");
+    seen_lanes = 0;
+    expected_lanes = 0;
+  endtask
+
   initial begin
     int parity;
+    int flush_layer;
     cycle = 0;
     passed = 0;
     failed = 0;
@@ -530,17 +775,29 @@ module tb_hn_cluster;
     expected_lanes = 0;
     seen_lanes = 0;
     hold_cycles = 0;
+    overlap_cycles = 0;
     driver_done = '0;
+    drivers_hold = 1'b0;
+    drivers_stop = 1'b0;
     foreach (early_cycles[port]) early_cycles[port] = 0;
     foreach (layer_ended[layer]) layer_ended[layer] = 1'b0;
+    foreach (layer_pairs[layer]) layer_pairs[layer] = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     stall = $urandom_range(0, 40);
-    gap   = $urandom_range(0, 30);
-    $display("tb_hn_cluster: seed %0d, output stall %0d%%, input gaps %0d%%", seed, stall, gap);
+    gap = $urandom_range(0, 30);
+    chain_gap = $urandom_range(0, 40);
+    dest_stall[DestPost] = stall;
+    dest_stall[DestChain] = $urandom_range(0, 60);
+    dest_stall[DestSpill] = $urandom_range(0, 60);
 
     if (!$value$plusargs("case=%s", case_name)) case_name = "random";
-    $display("tb_hn_cluster: case %s", case_name);
+    // Drain the chain slowly so that the next layer starts while a chain still drains
+    if (case_name == "chain") dest_stall[DestChain] = 75;
+    $display(
+        "tb_hn_cluster: seed %0d, case %s, stall post %0d%% chain %0d%% spill %0d%%, gaps %0d%% added %0d%%",
+        seed, case_name, dest_stall[DestPost], dest_stall[DestChain], dest_stall[DestSpill], gap,
+        chain_gap);
 
     parity = 0;
     for (int index = 0; index < 6; index++) begin
@@ -554,6 +811,11 @@ module tb_hn_cluster;
       layer.used = 1'b1;
       layer.one_port = 1'b0;
       layer.trailing = 0;
+      layer.fmaps = 1;
+      layer.channel_passes = 0;
+      layer.dest = PSUM_DEST_POST;
+      layer.chain_in = 1'b0;
+      layer.reload_in = 1'b0;
       case (case_name)
         // Used, left out, used: the next layer's flits reach the switch before it is published
         "skip": layer.used = (index != 1) && (index != 3);
@@ -565,7 +827,7 @@ module tb_hn_cluster;
         "parity": layer.used = (index == 0) || (index == 3) || (index == 5);
         // Stride 2 and stride 1 in turn, so each layer's input position count differs from the last
         "stride": layer.stride = (index % 2 == 0) ? 2 : 1;
-        "random": ;
+        "random", "chain", "reload", "spill", "both", "fmaps", "flush": set_routes(layer, index);
         default: begin
           $display("ERROR: unknown case %s", case_name);
           failed++;
@@ -582,9 +844,40 @@ module tb_hn_cluster;
     rst_n = 1'b1;
     drivers_go = 1'b1;
 
-    while (expected.size() != 0 && cycle < longint'(WatchdogCycles)) @(posedge clk);
-    if (expected.size() != 0) begin
-      $display("ERROR: watchdog at cycle %0d with %0d pairs outstanding", cycle, expected.size());
+    // Flush while the second layer is leaving, then run two fresh layers
+    if (case_name == "flush") begin
+      flush_layer = 1;
+      while (layer_pairs[flush_layer] < 4 && cycle < longint'(WatchdogCycles)) @(negedge clk);
+      flush_mid_stream();
+      parity = 0;
+      for (int index = 0; index < 2; index++) begin
+        layer_t layer;
+        layer.int4 = 1'(index);
+        layer.parity = 1'(parity);
+        layer.outputs = $urandom_range(2, 5);
+        layer.stride = 1;
+        layer.passes = $urandom_range(1, 2);
+        layer.group_log2 = 0;
+        layer.used = 1'b1;
+        layer.one_port = 1'b0;
+        layer.trailing = 0;
+        layer.fmaps = 1;
+        layer.channel_passes = 0;
+        layer.dest = PSUM_DEST_POST;
+        layer.chain_in = 1'b0;
+        layer.reload_in = 1'b0;
+        set_routes(layer, index);
+        add_layer(layer);
+        parity ^= 1;
+      end
+      drivers_hold = 1'b0;
+    end
+
+    while (expected_count() != 0 && cycle < longint'(WatchdogCycles)) @(posedge clk);
+    if (expected_count() != 0) begin
+      $display("ERROR: watchdog at cycle %0d with %0d post, %0d chain, %0d spill pairs outstanding",
+               cycle, expected[DestPost].size(), expected[DestChain].size(),
+               expected[DestSpill].size());
       $display("       ports valid %b ready %b, weight valid %b ready %b, busy %b", act_valid,
                act_ready, weight_valid, weight_ready, busy);
       errors++;
@@ -600,9 +893,16 @@ module tb_hn_cluster;
       failed++;
       $display("ERROR: mac lanes %0d, expected %0d, busy %b", seen_lanes, expected_lanes, busy);
     end
+    if (chain_stream.size() != 0 || reload_stream.size() != 0) begin
+      failed++;
+      $display("ERROR: %0d chained and %0d reloaded pairs never taken", chain_stream.size(),
+               reload_stream.size());
+    end
+
     // Let every stream finish before the flush and reset steps drive the ports
-    while (driver_done != 3'b111 && cycle < longint'(WatchdogCycles)) @(posedge clk);
-    if (driver_done != 3'b111) begin
+    drivers_stop = 1'b1;
+    while (driver_done != 5'b11111 && cycle < longint'(WatchdogCycles)) @(posedge clk);
+    if (driver_done != 5'b11111) begin
       $display("ERROR: streams not finished (%b)", driver_done);
       failed++;
     end
@@ -626,6 +926,16 @@ module tb_hn_cluster;
         passed++;
       end else begin
         $display("ERROR: early flits: no port 1 flit arrived ahead of its layer");
+        failed++;
+      end
+    end
+    if (case_name == "chain") begin
+      if (overlap_cycles != 0) begin
+        $display("chain drain: pass, the next layer ran for %0d cycles while a chain drained",
+                 overlap_cycles);
+        passed++;
+      end else begin
+        $display("ERROR: chain drain: no layer started while a chain drained");
         failed++;
       end
     end

@@ -18,6 +18,7 @@ module tb_hn_pe;
     int q;
     int group_log2;
     int groups;
+    int fmaps;
     int taps;
     int stride;
     int filters;
@@ -28,6 +29,7 @@ module tb_hn_pe;
     bit chain_end;
     bit enabled;
     bit parity;
+    bit extreme;
   } layer_t;
 
   typedef struct {
@@ -37,6 +39,8 @@ module tb_hn_pe;
     logic [1:0] lane_valid;
     logic [1:0][PE_PSUM_W-1:0] value;
     logic chain_end;
+    bit exact;
+    int exact_value[2];
   } expect_t;
 
   typedef struct {
@@ -161,8 +165,8 @@ module tb_hn_pe;
     return (layer * 64 + pass) * 128 + index;
   endfunction
 
-  function automatic int act_key(int layer, int pass, int position, int group);
-    return ((layer * 64 + pass) * 256 + position) * 4 + group;
+  function automatic int act_key(int layer, int pass, int position, int fmap, int group);
+    return (((layer * 64 + pass) * 256 + position) * 4 + fmap) * 4 + group;
   endfunction
 
   // Weight at unit index, a byte or a nibble
@@ -178,19 +182,19 @@ module tb_hn_pe;
     return int'($signed(data));
   endfunction
 
-  function automatic int act_value(layer_t layer, int layer_index, int pass, int position,
+  function automatic int act_value(layer_t layer, int layer_index, int pass, int position, int fmap,
                                    int group, int channel);
     logic [WORD_W-1:0] word;
     logic [7:0] data;
     int byte_index;
-    word = act_mem[act_key(layer_index, pass, position, group)];
+    word = act_mem[act_key(layer_index, pass, position, fmap, group)];
     byte_index = (layer.q == 4) ? layer.act_half * 4 + channel : channel;
     data = word[byte_index*8+:8];
     return int'($signed(data));
   endfunction
 
-  function automatic logic [PE_PSUM_W-1:0] model_psum(layer_t layer, int layer_index, int pass,
-                                                      int pixel, int filter);
+  function automatic int model_psum(layer_t layer, int layer_index, int pass, int pixel, int fmap,
+                                    int filter);
     int sum;
     int padded;
     sum = 0;
@@ -204,7 +208,7 @@ module tb_hn_pe;
             if (group * layer.q + channel == filter) begin
               sum += weight_value(layer, layer_index, pass,
                                   (group * layer.taps + tap) * layer.q + channel) *
-                  act_value(layer, layer_index, pass, position, group, channel);
+                  act_value(layer, layer_index, pass, position, fmap, group, channel);
             end
           end else begin
             sum += weight_value(
@@ -213,13 +217,13 @@ module tb_hn_pe;
                 pass,
                 ((group * layer.taps + tap) * layer.q + channel) * padded + filter
             ) * act_value(
-                layer, layer_index, pass, position, group, channel
+                layer, layer_index, pass, position, fmap, group, channel
             );
           end
         end
       end
     end
-    return PE_PSUM_W'(sum);
+    return sum;
   endfunction
 
   // Encode the configuration the sequencer would hand over
@@ -227,8 +231,10 @@ module tb_hn_pe;
     hn_pe_cfg_t pe_cfg;
     int bytes;
     int q_log2;
+    int fmap_log2;
     pe_cfg = '0;
     q_log2 = (layer.q == 8) ? 3 : 2;
+    fmap_log2 = (layer.fmaps == 4) ? 2 : layer.fmaps - 1;
     bytes = weight_bytes(layer);
     pe_cfg.layer_parity = 1'(layer.parity);
     pe_cfg.enabled = 1'(layer.enabled);
@@ -240,6 +246,9 @@ module tb_hn_pe;
     pe_cfg.act_port = 1'b0;
     pe_cfg.q8 = (layer.q == 8);
     pe_cfg.group_log2 = 2'(layer.group_log2);
+    pe_cfg.fmap_last = 2'(layer.fmaps - 1);
+    pe_cfg.fmap_psum_stride =
+        5'(layer.depthwise ? effective_filters(layer) : filters_padded(layer));
     pe_cfg.taps = 2'(layer.taps);
     pe_cfg.stride = 2'(layer.stride);
     pe_cfg.filters = 5'(effective_filters(layer));
@@ -248,10 +257,11 @@ module tb_hn_pe;
     pe_cfg.positions = 17'((layer.outputs - 1) * layer.stride + layer.taps);
     pe_cfg.weight_flits = 5'((bytes + 7) / 8);
     pe_cfg.weight_double = (bytes <= 48);
-    pe_cfg.psum_double = (effective_filters(layer) <= 8);
+    pe_cfg.psum_double = (
+        layer.fmaps * (layer.depthwise ? effective_filters(layer) : filters_padded(layer)) <= 8);
     pe_cfg.pairs = 4'((effective_filters(layer) + 1) / 2);
-    pe_cfg.slot_log2 = 2'(4 - q_log2 - layer.group_log2);
-    pe_cfg.pixel_step = 4'((layer.stride << (q_log2 + layer.group_log2)) % 16);
+    pe_cfg.slot_log2 = 2'(4 - q_log2 - layer.group_log2 - fmap_log2);
+    pe_cfg.pixel_step = 4'((layer.stride << (q_log2 + layer.group_log2 + fmap_log2)) % 16);
     return pe_cfg;
   endfunction
 
@@ -268,6 +278,7 @@ module tb_hn_pe;
       layer.stride = $urandom_range(1, 2);
       layer.group_log2 = $urandom_range(0, 2);
       layer.groups = 1 << layer.group_log2;
+      layer.fmaps = 1 << $urandom_range(0, 2);
       layer.filters = $urandom_range(1, 16);
       layer.outputs = $urandom_range(1, 6);
       layer.passes = $urandom_range(1, 3);
@@ -276,10 +287,11 @@ module tb_hn_pe;
       layer.chain_end = 1'($urandom_range(0, 1));
       layer.enabled = ($urandom_range(0, 9) != 0);
       layer.parity = 1'(parity);
+      layer.extreme = 1'b0;
       tries++;
-    end while (!(layer.taps * layer.q * layer.groups <= 16 && weight_bytes(
+    end while (!(layer.fmaps * layer.taps * layer.q * layer.groups <= 16 && weight_bytes(
         layer
-    ) <= 96 && effective_filters(
+    ) <= 96 && layer.fmaps * effective_filters(
         layer
     ) <= 16));
     return layer;
@@ -317,60 +329,77 @@ module tb_hn_pe;
             2: value = 8'h7f;
             default: value = 8'($urandom);
           endcase
+          if (layer.extreme) value = layer.int4 ? 8'h88 : 8'h80;
           weight_mem[weight_key(index, pass, flit*8+b)] = value;
           entry.data[b*8+:8] = value;
         end
         weight_stream.push_back(entry);
       end
+
+      // Send each position as fmap 0 groups, then fmap 1 groups, and so on
       for (int position = 0; position < positions; position++) begin
-        for (int group = 0; group < layer.groups; group++) begin
-          flit_t entry;
-          entry.parity = 1'(layer.parity);
-          entry.pass_parity = 1'(pass);
-          for (int b = 0; b < 8; b++) begin
-            case ($urandom_range(
-                0, 5
-            ))
-              0, 1: entry.data[b*8+:8] = 8'h00;
-              2: entry.data[b*8+:8] = 8'h80;
-              default: entry.data[b*8+:8] = 8'($urandom);
-            endcase
+        for (int fmap = 0; fmap < layer.fmaps; fmap++) begin
+          for (int group = 0; group < layer.groups; group++) begin
+            flit_t entry;
+            entry.parity = 1'(layer.parity);
+            entry.pass_parity = 1'(pass);
+            for (int b = 0; b < 8; b++) begin
+              case ($urandom_range(
+                  0, 5
+              ))
+                0, 1: entry.data[b*8+:8] = 8'h00;
+                2: entry.data[b*8+:8] = 8'h80;
+                default: entry.data[b*8+:8] = 8'($urandom);
+              endcase
+              if (layer.extreme) entry.data[b*8+:8] = 8'h80;
+            end
+            act_mem[act_key(index, pass, position, fmap, group)] = entry.data;
+            act_stream.push_back(entry);
           end
-          act_mem[act_key(index, pass, position, group)] = entry.data;
-          act_stream.push_back(entry);
         end
       end
+
+      // Expect pairs per pixel, fmap and filter pair
       for (int pixel = 0; pixel < layer.outputs; pixel++) begin
         int total;
         int products;
+        int pairs;
         total = effective_filters(layer);
-        products = layer.groups * layer.taps * layer.q;
+        pairs = (total + 1) / 2;
+        products = layer.groups * layer.taps * layer.q * layer.fmaps;
         if (!layer.depthwise) products = products * total;
         expected_lanes += longint'(products);
-        for (int pair = 0; pair < (total + 1) / 2; pair++) begin
-          expect_t item;
-          hn_pe_psum_t above;
-          item.layer = index;
-          item.parity = 1'(layer.parity);
-          item.end_marker = (pass == layer.passes - 1) && (pixel == layer.outputs - 1)
-              && (pair == (total + 1) / 2 - 1);
-          item.lane_valid = {(2 * pair + 1 < total), 1'b1};
-          item.chain_end = 1'(layer.chain_end);
-          above.layer_parity = item.parity;
-          above.end_marker = item.end_marker;
-          above.lane_valid = item.lane_valid;
-          above.value[0] = 24'($urandom);
-          above.value[1] = 24'($urandom);
-          for (int lane = 0; lane < 2; lane++) begin
-            item.value[lane] = model_psum(layer, index, pass, pixel, 2 * pair + lane);
-            if (!layer.chain_start) begin
-              item.value[lane] += above.value[lane];
+        for (int fmap = 0; fmap < layer.fmaps; fmap++) begin
+          for (int pair = 0; pair < pairs; pair++) begin
+            expect_t item;
+            hn_pe_psum_t above;
+            int above_exact[2];
+            item.layer = index;
+            item.parity = 1'(layer.parity);
+            item.end_marker = (pass == layer.passes - 1) && (pixel == layer.outputs - 1)
+                && (fmap == layer.fmaps - 1) && (pair == pairs - 1);
+            item.lane_valid = {(2 * pair + 1 < total), 1'b1};
+            item.chain_end = 1'(layer.chain_end);
+            item.exact = layer.extreme;
+            above.layer_parity = item.parity;
+            above.end_marker = item.end_marker;
+            above.lane_valid = item.lane_valid;
+            for (int lane = 0; lane < 2; lane++) begin
+              int own;
+              own = model_psum(layer, index, pass, pixel, fmap, 2 * pair + lane);
+              // Fill the run from above up to the longest legal run of extreme products
+              above_exact[lane] = layer.extreme ? own / (layer.q * layer.groups * layer.taps)
+                  * ((layer.int4 ? RUN_LIMIT_INT4 : RUN_LIMIT_INT8) - layer.q * layer.groups * layer.taps)
+                  : int'($signed(24'($urandom)));
+              above.value[lane] = 24'(above_exact[lane]);
+              item.exact_value[lane] = own + (layer.chain_start ? 0 : above_exact[lane]);
+              item.value[lane] = 24'(item.exact_value[lane]);
             end
+            if (!layer.chain_start) begin
+              above_stream.push_back(above);
+            end
+            expected.push_back(item);
           end
-          if (!layer.chain_start) begin
-            above_stream.push_back(above);
-          end
-          expected.push_back(item);
         end
       end
     end
@@ -379,8 +408,10 @@ module tb_hn_pe;
   // Directed layers for the first-priority shapes
   function automatic layer_t directed_layer(int depthwise, int int4, int q, int group_log2,
                                             int taps, int stride, int filters, int outputs,
-                                            int passes, int chain_start, int parity);
+                                            int passes, int chain_start, int parity, int fmaps = 1);
     layer_t layer;
+    layer.fmaps = fmaps;
+    layer.extreme = 1'b0;
     layer.depthwise = 1'(depthwise);
     layer.int4 = 1'(int4);
     layer.q = q;
@@ -513,7 +544,9 @@ module tb_hn_pe;
         mismatch = (psum_out.layer_parity !== item.parity) || (psum_out.end_marker !== item.end_marker)
             || (psum_out.lane_valid !== item.lane_valid) || (psum_out.value[0] !== item.value[0])
             || (item.lane_valid[1] && (psum_out.value[1] !== item.value[1]))
-            || (psum_out_chain_end !== item.chain_end);
+            || (psum_out_chain_end !== item.chain_end)
+            || (item.exact && (int'($signed(psum_out.value[0])) != item.exact_value[0] ||
+            int'($signed(psum_out.value[1])) != item.exact_value[1]));
         layer_pairs[item.layer]++;
         if (mismatch) begin
           layer_errors[item.layer]++;
@@ -546,11 +579,12 @@ module tb_hn_pe;
           failed++;
         end
         $display(
-            "layer %0d: %s, %s %0s q=%0d G=%0d S=%0d U=%0d P=%0d F=%0d passes=%0d chain=%0d enabled=%0d, %0d pairs, %0d errors",
+            "layer %0d: %s, %s %0s q=%0d G=%0d n=%0d S=%0d U=%0d P=%0d F=%0d passes=%0d chain=%0d enabled=%0d%0s, %0d pairs, %0d errors",
             reported, (layer_errors[reported] == 0) ? "pass" : "FAIL",
             layer.depthwise ? "depthwise" : "conv", layer.int4 ? "int4" : "int8", layer.q,
-            layer.groups, layer.taps, layer.stride, layer.filters, layer.outputs, layer.passes,
-            int'(!layer.chain_start), layer.enabled, layer_pairs[reported], layer_errors[reported]);
+            layer.groups, layer.fmaps, layer.taps, layer.stride, layer.filters, layer.outputs,
+            layer.passes, int'(!layer.chain_start), layer.enabled,
+            layer.extreme ? " longest run" : "", layer_pairs[reported], layer_errors[reported]);
         reported <= reported + 1;
       end
     end
@@ -591,6 +625,31 @@ module tb_hn_pe;
     parity ^= 1;
     add_layer(directed_layer(1, 1, 4, 0, 3, 1, 4, 4, 1, 0, parity));
     parity ^= 1;
+
+    // Several fmaps per PE, conv and depthwise, INT8 and INT4
+    add_layer(directed_layer(0, 0, 4, 0, 2, 1, 8, 4, 2, 1, parity, 2));
+    parity ^= 1;
+    add_layer(directed_layer(0, 1, 4, 0, 1, 1, 4, 5, 2, 0, parity, 4));
+    parity ^= 1;
+    add_layer(directed_layer(0, 1, 8, 0, 1, 2, 5, 3, 2, 0, parity, 2));
+    parity ^= 1;
+    add_layer(directed_layer(0, 0, 4, 0, 1, 1, 3, 4, 3, 1, parity, 4));
+    parity ^= 1;
+    add_layer(directed_layer(1, 0, 4, 0, 2, 2, 4, 4, 2, 0, parity, 2));
+    parity ^= 1;
+    add_layer(directed_layer(1, 1, 4, 0, 1, 1, 4, 6, 1, 1, parity, 4));
+    parity ^= 1;
+    add_layer(directed_layer(1, 1, 8, 0, 1, 1, 8, 3, 2, 0, parity, 2));
+    parity ^= 1;
+
+    // Longest runs of the most negative operands, the rest of the run arriving from above
+    for (int int4 = 0; int4 < 2; int4++) begin
+      layer_t layer;
+      layer = directed_layer(0, int4, 8, 1, 1, 1, 4, 3, 1, 0, parity);
+      layer.extreme = 1'b1;
+      add_layer(layer);
+      parity ^= 1;
+    end
     for (int index = 0; index < RandomLayers; index++) begin
       add_layer(random_layer(parity));
       parity ^= 1;
@@ -611,8 +670,10 @@ module tb_hn_pe;
                  reported, layers.size(), expected.size());
         $display(
             "       state %0d loaded %0d fill pass %0d word %0d, act pos %0d group %0d ahead %0d, pass %0d pixel %0d, drains %0d",
-            u_pe.state_q, u_pe.weight_loaded_q, u_pe.fill_pass_q, u_pe.fill_word_q, u_pe.act_pos_q,
-            u_pe.act_group_q, u_pe.act_ahead_q, u_pe.pass_q, u_pe.pixel_q, u_pe.drain_count_q);
+            u_pe.state_q, u_pe.u_fetch.weight_loaded_q, u_pe.u_fetch.fill_pass_q,
+            u_pe.u_fetch.fill_word_q, u_pe.u_fetch.act_pos_q, u_pe.u_fetch.act_group_q,
+            u_pe.u_fetch.act_ahead_q, u_pe.u_fetch.pass_q, u_pe.u_fetch.pixel_q,
+            u_pe.u_mac.drain_count_q);
         failed++;
         break;
       end

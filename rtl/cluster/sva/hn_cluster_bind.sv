@@ -18,18 +18,18 @@ bind hn_pe hn_pe_checker u_checker (
     .psum_out           (psum_out),
     .psum_out_chain_end (psum_out_chain_end),
     .mac_lanes          (mac_lanes),
-    .drain_count_q      (drain_count_q),
-    .accum_done_q       (accum_done_q),
-    .drain_fire         (drain_fire),
-    .pair_valid_q       (pair_valid_q),
-    .out_fire           (out_fire),
-    .drain_expect_parity(pair_parity_q),
-    .drain_expect_end   (pair_end_q),
-    .drain_expect_lanes (pair_lanes_q),
-    .drain_bank         (drain_head.bank),
-    .drain_pair_q       (drain_pair_q),
-    .psum_write         (psum_write),
-    .psum_clear         (psum_clear)
+    .drain_count_q      (u_mac.drain_count_q),
+    .accum_done_q       (u_mac.accum_done_q),
+    .drain_fire         (u_mac.drain_fire),
+    .pair_valid_q       (u_mac.pair_valid_q),
+    .out_fire           (u_mac.out_fire),
+    .drain_expect_parity(u_mac.pair_parity_q),
+    .drain_expect_end   (u_mac.pair_end_q),
+    .drain_expect_lanes (u_mac.pair_lanes_q),
+    .drain_bank         (u_mac.drain_head.bank),
+    .drain_offset       (u_mac.drain_offset),
+    .psum_write         (u_mac.psum_write),
+    .psum_clear         (u_mac.psum_clear)
 );
 
 bind hn_cluster_switch hn_cluster_switch_checker u_checker (
@@ -60,9 +60,7 @@ bind hn_cluster_out hn_cluster_out_checker u_checker (
     .rst_n          (rst_n),
     .flush          (flush),
     .take           (take),
-    .pair_last      (pair_last),
-    .pixel_last     (pixel_last),
-    .pass_last      (pass_last),
+    .pe_last        (pair_last && fmap_last && pixel_last && pass_last),
     .selected       (selected),
     .stage_valid_q  (stage_valid_q),
     .stage_pair     (stage_q.pair),
@@ -77,7 +75,10 @@ bind hn_cluster_out hn_cluster_out_checker u_checker (
     .post           (post),
     .chain_out_valid(chain_out_valid),
     .chain_out_ready(chain_out_ready),
-    .chain_out      (chain_out)
+    .chain_out      (chain_out),
+    .spill_valid    (spill_valid),
+    .spill_ready    (spill_ready),
+    .spill          (spill)
 );
 
 bind hn_cluster hn_cluster_checker u_checker (

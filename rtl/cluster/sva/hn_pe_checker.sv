@@ -32,7 +32,7 @@ module hn_pe_checker
     input logic                              drain_expect_end,
     input logic        [                1:0] drain_expect_lanes,
     input logic                              drain_bank,
-    input logic        [         PAIR_W-1:0] drain_pair_q,
+    input logic        [   PSUM_INDEX_W-1:0] drain_offset,
     input logic        [PE_PSUM_ENTRIES-1:0] psum_write,
     input logic        [PE_PSUM_ENTRIES-1:0] psum_clear
 );
@@ -114,8 +114,8 @@ module hn_pe_checker
   else $error("hn_pe: drain queue count out of range");
 
   a_drain_bank_pairs :
-  assert property (drain_count_q != '0 && drain_bank |-> drain_pair_q < PAIR_W'(PSUM_BANK_ENTRIES / 2))
-  else $error("hn_pe: upper psum bank drained past its four pairs");
+  assert property (drain_count_q != '0 && drain_bank |-> drain_offset < PSUM_INDEX_W'(PSUM_BANK_ENTRIES))
+  else $error("hn_pe: upper psum bank drained past its eight entries");
 
   a_write_not_draining :
   assert property ((psum_write & psum_clear) == '0)

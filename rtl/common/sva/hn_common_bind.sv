@@ -19,6 +19,7 @@ bind hn_skid hn_skid_checker #(
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .flush(flush),
     .in_valid(in_valid),
     .in_ready(in_ready),
     .out_valid(out_valid),

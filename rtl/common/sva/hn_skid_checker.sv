@@ -5,6 +5,7 @@ module hn_skid_checker #(
 ) (
     input logic             clk,
     input logic             rst_n,
+    input logic             flush,
     input logic             in_valid,
     input logic             in_ready,
     input logic             out_valid,
@@ -18,9 +19,28 @@ module hn_skid_checker #(
 
   default disable iff (!rst_n);
 
+  // Record a stalled word. A flush drops it, and the asynchronous reset clears the record, because
+  // a gated clock can stop across a reset and a sampled reset would then never disable the check.
+  logic out_wait_q;
+  logic [WIDTH-1:0] out_wait_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_wait_q <= 1'b0;
+    end else begin
+      out_wait_q <= out_valid && !out_ready && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_valid) begin
+      out_wait_data_q <= out_data;
+    end
+  end
+
   // Check the offered word holds until taken
   a_out_hold :
-  assert property (out_valid && !out_ready |=> out_valid && $stable(out_data))
+  assert property (out_wait_q |-> out_valid && out_data == out_wait_data_q)
   else $error("hn_skid: output changed while stalled");
 
   // Check ready comes from state alone
@@ -37,5 +57,8 @@ module hn_skid_checker #(
 
   c_skid_used :
   cover property (skid_valid_q && out_ready);
+
+  c_flush_drop :
+  cover property (flush && out_valid);
 
 endmodule
