@@ -599,10 +599,11 @@ and tags it with its output coordinates (see `Identifier formulas`_), its
 lane valid bits and the layer parity. With ``chain_in`` set it adds the
 next pair from the cluster above in every pass. With ``reload_in`` set it
 adds the next reload pair in every channel pass kc > 0, and nothing from
-the reload stream in kc = 0. Both can be added to one pair. An added pair
+the reload stream in kc = 0. Both can be added to one pair. A chained pair
 must carry the same channel, row, column, lane valid bits and layer parity
-as the local pair, so the cluster above and the reload stream must produce
-their pairs in the same order.
+as the local pair, so the cluster above must produce its pairs in the same
+order. A reload pair carries only its values and the layer parity, which
+must equal the local pair's, and the stage keeps its own coordinates.
 
 The stage sends at most one pair a cycle, fully pipelined and with
 ready/valid flow control on every port. The destination follows the
