@@ -560,11 +560,59 @@ the bias add, the scale multiply (three stages of 16x16 partial products),
 the rounding shift, the residual add, saturation, activation and pooling.
 Each lane pair keeps a double-buffered copy of the parameters of the aligned
 block of 16 output channels that its cluster produces in the current pass,
-filled from the parameter region through its cluster row's read port. The
-packer of each cluster row gathers complete 8-channel words and writes
-whole words through the row's write port. The post-processing unit reports
-the end of a layer once all clusters that send to it have delivered their
-end markers and all words of the layer are written.
+filled from the parameter region through its cluster row's read port. Each
+lane pair gathers its finished bytes into whole words, and the packer of
+each cluster row writes them through the row's write port. A lane pair
+takes one pair a cycle. The post-processing unit reports the end of a layer
+once all clusters that send to it have delivered their end markers and all
+words of the layer are written.
+
+Gathering and pooling
+---------------------
+
+Each lane pair has a gather table of 9 entries (``GATHER_ENTRIES``). The
+first value of an output word allocates an entry, which holds the word
+index, the bytes and a count of the values taken. A word is complete when
+it has taken one value for every channel below ``out_channels``, or four in
+a pooled layer, and it then leaves for the packer. Bytes of channels at or
+above ``out_channels`` stay 0.
+
+In a pooled layer the lane pair computes the word index from the pooled
+pixel (``row / 2``, ``col / 2``) and ``out_w_eff``, so the four pixels of a
+window share one entry. Max pooling keeps the largest value of each byte.
+Average pooling keeps a 10-bit sum and rounds it as ``(sum + 2) >>> 2``
+when the word leaves, so the result does not depend on the order in which
+the values arrive. The residual is read at the pixel's own position, in the
+layout before pooling. A pair in the last row or column of a tile with an
+odd ``out_height`` or ``out_width`` belongs to no window and is dropped as
+it enters the lane pair, before any parameter or residual read.
+
+A word is open from its first value to its last. A pair that would open a
+tenth word waits, and because the values that would complete the open
+words are behind it in the same stream, the lane pair stalls until a flush.
+The output stage delivers pixel x of every chain-end PE before pixel x + 1
+(see above), so a mapping keeps the open words within the table when it
+obeys these rules:
+
+* In a layer without pooling, at most 8 distinct output words (row, column
+  and channel group) of one output pixel x of a pass are shared by two or
+  more chain-end PEs, counting every fmap. A word that one chain-end PE
+  produces alone does not count, because it is complete before that PE's
+  next word opens, and it takes the ninth entry.
+* In a pooled layer, the four values of each window come from one cluster
+  in one pass, every output row and column lies inside the output tile
+  before pooling, each chain-end PE produces an even column at x = 0, and
+  the chain-end PEs of a cluster produce at most 8 distinct pooled words
+  for each two output pixels x = 2j and x = 2j + 1 of a pass, counting
+  every fmap.
+
+A window is then complete once pixel 2j + 1 has been delivered, so the
+table holds no partial rows and the width of a pooled row is not limited.
+A mapping that delivers the two rows of a window in different passes, or
+the long-row mapping of a 1x1 layer, cannot be pooled. The command
+processor refuses a mapping that breaks the first rule with
+``FIELD_OUTPUT_GROUP`` and one that breaks the second with
+``FIELD_POOL_WINDOW``.
 
 Psum spill and reload
 ---------------------

@@ -41,12 +41,19 @@ module hn_post
   logic [NC-1:0] cfg_clusters;
   logic cfg_take;
   logic [GB_INDEX_W-1:0] cfg_cgroups;
+  logic cfg_pooled;
 
   assign cfg_cgroups = GB_INDEX_W'((cmd_post_cfg.layer.out_channels + 16'd7) >> 3);
+  assign cfg_pooled  = (cmd_post_cfg.layer.pool_mode != POOL_NONE);
 
   always_comb begin
     cfg_layer.out_channels = cmd_post_cfg.layer.out_channels;
     cfg_layer.out_width = GB_INDEX_W'(cmd_post_cfg.layer.out_width);
+    cfg_layer.out_w_eff = cfg_pooled ? GB_INDEX_W'(cmd_post_cfg.layer.out_width >> 1)
+        : GB_INDEX_W'(cmd_post_cfg.layer.out_width);
+    cfg_layer.pooled_rows = cmd_post_cfg.layer.out_height >> 1;
+    cfg_layer.pooled = cfg_pooled;
+    cfg_layer.average = (cmd_post_cfg.layer.pool_mode == POOL_AVG);
     cfg_layer.cgroups = cfg_cgroups;
     cfg_layer.act_mode = cmd_post_cfg.layer.act_mode;
     cfg_layer.act_max = cmd_post_cfg.layer.act_max;

@@ -45,6 +45,7 @@ module hn_post_front
     logic [BLOCK_W-1:0] block;
     logic [WORD_BYTES-1:0] need_mask;
     logic [GB_INDEX_W-1:0] pixel;
+    logic [GB_INDEX_W-1:0] residual_pixel;
     logic [1:0][PSUM_W-1:0] value;
   } pixel_t;
 
@@ -72,6 +73,7 @@ module hn_post_front
   logic [15:0] in_channel0;
   logic [15:0] in_channel1;
   logic [1:0] in_lanes;
+  logic in_outside;
   logic in_straddle;
   logic [1:0] emit_lanes;
   logic emit_end;
@@ -98,8 +100,13 @@ module hn_post_front
       & ~ended_q[skid_psum.layer_parity];
   assign in_channel0 = 16'(skid_psum.channel);
   assign in_channel1 = in_channel0 + 16'd1;
-  assign in_lanes[0] = skid_psum.lane_valid[0] & (in_channel0 < in_out_channels);
-  assign in_lanes[1] = skid_psum.lane_valid[1] & (in_channel1 < in_out_channels);
+
+  // Drop the last row and column of an odd-sized pooled tile, which belong to no window
+  assign in_outside = layer[skid_psum.layer_parity].pooled
+      & ((16'(skid_psum.row[OUT_ROW_W-1:1]) >= layer[skid_psum.layer_parity].pooled_rows)
+         | (16'(skid_psum.col[OUT_COL_W-1:1]) >= 16'(layer[skid_psum.layer_parity].out_w_eff)));
+  assign in_lanes[0] = skid_psum.lane_valid[0] & (in_channel0 < in_out_channels) & ~in_outside;
+  assign in_lanes[1] = skid_psum.lane_valid[1] & (in_channel1 < in_out_channels) & ~in_outside;
 
   // A pair that crosses an 8-channel boundary leaves as two single-lane pairs
   assign in_straddle = (in_lanes == 2'b11) & (skid_psum.channel[2:0] == 3'd7);
@@ -168,12 +175,22 @@ module hn_post_front
   // Compute the pixel number and the word's channel group
   logic [15:0] filtered_out_channels;
   logic [GB_INDEX_W-1:0] filtered_out_width;
+  logic [GB_INDEX_W-1:0] filtered_out_w_eff;
+  logic [GB_INDEX_W-1:0] store_row;
+  logic [GB_INDEX_W-1:0] store_col;
   pixel_t pixel_next;
   logic [15:0] group_first;
   logic [15:0] group_left;
 
   assign filtered_out_channels = layer[filtered_q.parity].out_channels;
   assign filtered_out_width = layer[filtered_q.parity].out_width;
+  assign filtered_out_w_eff = layer[filtered_q.parity].out_w_eff;
+
+  // Select the pooled coordinates of the window the pair falls in
+  assign store_row = layer[filtered_q.parity].pooled ? GB_INDEX_W'(filtered_q.row[OUT_ROW_W-1:1])
+      : GB_INDEX_W'(filtered_q.row);
+  assign store_col = layer[filtered_q.parity].pooled ? GB_INDEX_W'(filtered_q.col[OUT_COL_W-1:1])
+      : GB_INDEX_W'(filtered_q.col);
   assign group_first = {4'b0, filtered_q.word_channel[OUT_CH_W-1:3], 3'b000};
   assign group_left = filtered_out_channels - group_first;
 
@@ -185,7 +202,8 @@ module hn_post_front
     pixel_next.group = filtered_q.word_channel[OUT_CH_W-1:3];
     pixel_next.block = filtered_q.word_channel[OUT_CH_W-1:4];
     pixel_next.need_mask = (group_left >= 16'd8) ? '1 : (8'd1 << group_left[2:0]) - 8'd1;
-    pixel_next.pixel = GB_INDEX_W'(filtered_q.row) * filtered_out_width
+    pixel_next.pixel = store_row * filtered_out_w_eff + store_col;
+    pixel_next.residual_pixel = GB_INDEX_W'(filtered_q.row) * filtered_out_width
         + GB_INDEX_W'(filtered_q.col);
     pixel_next.value = filtered_q.value;
   end
@@ -223,6 +241,7 @@ module hn_post_front
     head_next.channel = pixel_q.channel;
     head_next.block = pixel_q.block;
     head_next.index = pixel_q.pixel * pixel_cgroups + GB_INDEX_W'(pixel_q.group);
+    head_next.residual_index = pixel_q.residual_pixel * pixel_cgroups + GB_INDEX_W'(pixel_q.group);
     head_next.need_mask = pixel_q.need_mask;
     head_next.value = pixel_q.value;
   end

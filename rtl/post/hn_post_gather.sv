@@ -36,28 +36,44 @@ module hn_post_gather
   logic [GATHER_ENTRIES-1:0] entry_parity_q;
   logic [GATHER_ENTRIES-1:0][GB_INDEX_W-1:0] entry_index_q;
   logic [GATHER_ENTRIES-1:0][WORD_BYTES-1:0] entry_have_q;
-  logic [GATHER_ENTRIES-1:0][WORD_BYTES-1:0] entry_need_q;
-  logic [GATHER_ENTRIES-1:0][WORD_W-1:0] entry_data_q;
+  logic [GATHER_ENTRIES-1:0][GATHER_COUNT_W-1:0] entry_count_q;
+  logic [GATHER_ENTRIES-1:0][GATHER_COUNT_W-1:0] entry_needed_q;
+  logic [GATHER_ENTRIES-1:0] entry_average_q;
+  logic [GATHER_ENTRIES-1:0][WORD_BYTES-1:0][POOL_SUM_W-1:0] entry_data_q;
 
   // Spread the two lane bytes over the word
   logic [2:0] position_next;
   logic [WORD_BYTES-1:0] in_have;
-  logic [WORD_W-1:0] in_data;
+  logic [WORD_BYTES-1:0][POOL_SUM_W-1:0] in_value;
+  logic [GATHER_COUNT_W-1:0] in_count;
+  logic [GATHER_COUNT_W-1:0] in_needed;
 
   assign position_next = in_pair.meta.position + 3'd1;
 
   always_comb begin
-    in_have = '0;
-    in_data = '0;
+    in_have  = '0;
+    in_value = '0;
     for (int slot = 0; slot < WORD_BYTES; slot++) begin
       if (in_pair.meta.lane_valid[0] && in_pair.meta.position == 3'(slot)) begin
-        in_have[slot] = 1'b1;
-        in_data[8*slot+:8] = in_pair.value[0];
+        in_have[slot]  = 1'b1;
+        in_value[slot] = POOL_SUM_W'($signed(in_pair.value[0]));
       end
       if (in_pair.meta.lane_valid[1] && position_next == 3'(slot)) begin
-        in_have[slot] = 1'b1;
-        in_data[8*slot+:8] = in_pair.value[1];
+        in_have[slot]  = 1'b1;
+        in_value[slot] = POOL_SUM_W'($signed(in_pair.value[1]));
       end
+    end
+  end
+
+  // Count the values a word still needs, four per byte when pooled
+  always_comb begin
+    in_count  = GATHER_COUNT_W'(in_pair.meta.lane_valid[0]) + GATHER_COUNT_W'(in_pair.meta.lane_valid[1]);
+    in_needed = '0;
+    for (int slot = 0; slot < WORD_BYTES; slot++) begin
+      in_needed += GATHER_COUNT_W'(in_pair.meta.need_mask[slot]);
+    end
+    if (in_pair.meta.pooled) begin
+      in_needed = in_needed << 2;
     end
   end
 
@@ -88,33 +104,57 @@ module hn_post_gather
   logic queue_ready;
   logic drain;
   hn_post_word_t drain_word;
+  logic drain_parity;
+  logic [GB_INDEX_W-1:0] drain_index;
+  logic drain_average;
+  logic [WORD_BYTES-1:0][POOL_SUM_W-1:0] drain_data;
+  logic [WORD_W-1:0] drain_bytes;
 
   assign drain = (entry_full != '0) & queue_ready & ~flush;
 
   always_comb begin
-    drain_word = '0;
+    drain_parity = 1'b0;
+    drain_index = '0;
+    drain_average = 1'b0;
+    drain_data = '0;
     for (int entry = 0; entry < GATHER_ENTRIES; entry++) begin
       if (full_pick[entry]) begin
-        drain_word.parity = entry_parity_q[entry];
-        drain_word.index  = entry_index_q[entry];
-        drain_word.data   = entry_data_q[entry];
+        drain_parity = entry_parity_q[entry];
+        drain_index = entry_index_q[entry];
+        drain_average = entry_average_q[entry];
+        drain_data = entry_data_q[entry];
       end
     end
+  end
+
+  // Round the window sums of an average pool
+  for (genvar slot = 0; slot < WORD_BYTES; slot++) begin : gen_round
+    logic [POOL_SUM_W-1:0] rounded;
+
+    assign rounded = POOL_SUM_W'($signed(drain_data[slot] + POOL_SUM_W'(2)) >>> 2);
+    assign drain_bytes[8*slot+:8] = drain_average ? rounded[ACT_W-1:0]
+        : drain_data[slot][ACT_W-1:0];
+  end
+
+  always_comb begin
+    drain_word.parity = drain_parity;
+    drain_word.index  = drain_index;
+    drain_word.data   = drain_bytes;
   end
 
   // Update entries
   for (genvar entry = 0; entry < GATHER_ENTRIES; entry++) begin : gen_entry
     logic merge;
     logic allocate;
-    logic [WORD_BYTES-1:0] have_next;
-    logic [WORD_BYTES-1:0] need_next;
+    logic [GATHER_COUNT_W-1:0] count_next;
+    logic [GATHER_COUNT_W-1:0] needed_next;
     logic complete;
 
     assign merge = in_take & ~marker_only & entry_hit[entry];
     assign allocate = in_take & ~marker_only & (entry_hit == '0) & free_pick[entry];
-    assign have_next = allocate ? in_have : (entry_have_q[entry] | in_have);
-    assign need_next = allocate ? in_pair.meta.need_mask : entry_need_q[entry];
-    assign complete = ((have_next | ~need_next) == '1);
+    assign count_next = (allocate ? '0 : entry_count_q[entry]) + in_count;
+    assign needed_next = allocate ? in_needed : entry_needed_q[entry];
+    assign complete = (count_next == needed_next);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -130,23 +170,44 @@ module hn_post_gather
 
     always_ff @(posedge clk) begin
       if (allocate) begin
-        entry_parity_q[entry] <= in_pair.meta.parity;
-        entry_index_q[entry]  <= in_pair.meta.index;
-        entry_need_q[entry]   <= in_pair.meta.need_mask;
+        entry_parity_q[entry]  <= in_pair.meta.parity;
+        entry_index_q[entry]   <= in_pair.meta.index;
+        entry_needed_q[entry]  <= in_needed;
+        entry_average_q[entry] <= in_pair.meta.average;
       end
     end
 
     always_ff @(posedge clk) begin
       if (merge || allocate) begin
-        entry_have_q[entry] <= have_next;
+        entry_have_q[entry]  <= allocate ? in_have : (entry_have_q[entry] | in_have);
+        entry_count_q[entry] <= count_next;
       end
     end
 
     // Bytes never written stay zero, which covers channels past the layer's last
     for (genvar slot = 0; slot < WORD_BYTES; slot++) begin : gen_byte
+      logic signed [POOL_SUM_W-1:0] held;
+      logic signed [POOL_SUM_W-1:0] incoming;
+      logic [POOL_SUM_W-1:0] combined;
+
+      assign held = entry_data_q[entry][slot];
+      assign incoming = in_value[slot];
+
+      always_comb begin
+        if (!entry_have_q[entry][slot]) begin
+          combined = incoming;
+        end else if (entry_average_q[entry]) begin
+          combined = held + incoming;
+        end else begin
+          combined = (incoming > held) ? incoming : held;
+        end
+      end
+
       always_ff @(posedge clk) begin
-        if (allocate || (merge && in_have[slot])) begin
-          entry_data_q[entry][8*slot+:8] <= in_data[8*slot+:8];
+        if (allocate) begin
+          entry_data_q[entry][slot] <= in_have[slot] ? in_value[slot] : '0;
+        end else if (merge && in_have[slot]) begin
+          entry_data_q[entry][slot] <= combined;
         end
       end
     end

@@ -112,7 +112,8 @@ module hn_post_pair
 
   assign need_residual = layer[head.parity].residual_enable & ~marker_only;
   assign residual_reuse = need_residual & residual_last_valid_q
-      & (residual_last_parity_q == head.parity) & (residual_last_index_q == head.index);
+      & (residual_last_parity_q == head.parity)
+      & (residual_last_index_q == head.residual_index);
   assign need_read = need_residual & ~residual_reuse;
 
   // Admit when parameters, result space and residual space are all there
@@ -156,7 +157,7 @@ module hn_post_pair
     end else if (admit && need_read) begin
       residual_last_valid_q  <= 1'b1;
       residual_last_parity_q <= head.parity;
-      residual_last_index_q  <= head.index;
+      residual_last_index_q  <= head.residual_index;
     end else if (layer_release[residual_last_parity_q]) begin
       residual_last_valid_q <= 1'b0;
     end
@@ -173,7 +174,7 @@ module hn_post_pair
   residual_request_t request_out;
 
   assign request_in.parity = head.parity;
-  assign request_in.index  = head.index;
+  assign request_in.index  = head.residual_index;
 
   hn_fifo #(
       .WIDTH($bits(residual_request_t)),
@@ -247,6 +248,8 @@ module hn_post_pair
     meta_in.position = head.channel[2:0];
     meta_in.index = head.index;
     meta_in.need_mask = head.need_mask;
+    meta_in.pooled = layer[head.parity].pooled;
+    meta_in.average = layer[head.parity].average;
     meta_in.need_residual = need_residual;
     meta_in.residual_new = need_read;
   end
@@ -377,7 +380,7 @@ module hn_post_pair
     end
   end
 
-  // Pooling stage passes values through, because pooled layers are rejected upstream
+  // Register the finished bytes ahead of the gather, which also pools
   logic pool_valid_q;
   logic gather_ready;
   hn_post_byte_pair_t pool_q;

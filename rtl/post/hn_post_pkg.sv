@@ -9,6 +9,7 @@ package hn_post_pkg;
   localparam int PRODUCT_W = 2 * PSUM_W;
   localparam int LANE_CLAMP_W = 10;
   localparam int LANE_LATENCY = 7;
+  localparam int POOL_SUM_W = ACT_W + 2;
 
   // Channel blocks and groups
   localparam int PARAM_BLOCK_CHANNELS = 16;
@@ -20,13 +21,18 @@ package hn_post_pkg;
   // Buffering per lane pair
   localparam int RESULT_DEPTH = 10;
   localparam int RESIDUAL_DEPTH = 4;
-  localparam int GATHER_ENTRIES = 4;
+  localparam int GATHER_ENTRIES = 9;
+  localparam int GATHER_COUNT_W = 6;
   localparam int WORD_QUEUE_DEPTH = 2;
 
   // Per-layer settings the lanes and packer use
   typedef struct packed {
     logic [15:0] out_channels;
     logic [GB_INDEX_W-1:0] out_width;
+    logic [GB_INDEX_W-1:0] out_w_eff;
+    logic [15:0] pooled_rows;
+    logic pooled;
+    logic average;
     logic [GB_INDEX_W-1:0] cgroups;
     hn_act_mode_e act_mode;
     logic [ACT_W-1:0] act_max;
@@ -51,6 +57,7 @@ package hn_post_pkg;
     logic [OUT_CH_W-1:0] channel;
     logic [BLOCK_W-1:0] block;
     logic [GB_INDEX_W-1:0] index;
+    logic [GB_INDEX_W-1:0] residual_index;
     logic [WORD_BYTES-1:0] need_mask;
     logic [1:0][PSUM_W-1:0] value;
   } hn_post_head_t;
@@ -63,6 +70,8 @@ package hn_post_pkg;
     logic [2:0] position;
     logic [GB_INDEX_W-1:0] index;
     logic [WORD_BYTES-1:0] need_mask;
+    logic pooled;
+    logic average;
     logic need_residual;
     logic residual_new;
   } hn_post_meta_t;

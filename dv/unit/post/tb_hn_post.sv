@@ -8,7 +8,8 @@ module tb_hn_post;
   localparam int NC = MESH_DIM * MESH_DIM;
   localparam int GROUPS = MESH_DIM;
   localparam int MEM_WORDS = GB_BANKS * GB_ROWS;
-  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WATCHDOG_CYCLES = 800000;
+  localparam int GATHER_LIMIT = 9;
 
   logic clk;
   logic rst_n;
@@ -171,53 +172,114 @@ module tb_hn_post;
     return 8'(limited);
   endfunction
 
+  // Pool four finished values as the specification defines
+  function automatic logic [7:0] reference_pool(hn_pool_mode_e mode, logic [7:0] values[4]);
+    int pooled;
+    int sum;
+    pooled = int'(byte'(values[0]));
+    sum = 0;
+    for (int position = 0; position < 4; position++) begin
+      if (int'(byte'(values[position])) > pooled) pooled = int'(byte'(values[position]));
+      sum += int'(byte'(values[position]));
+    end
+    if (mode == POOL_AVG) pooled = (sum + 2) >>> 2;
+    return 8'(pooled);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Layer generation
   // ---------------------------------------------------------------------------
 
+  // One channel range over up to four pixels, delivered pixel by pixel
   typedef struct {
-    int pixel;
+    int pixel[4];
+    int count;
     int first;
     int last;
   } task_t;
 
-  // Emit the pairs of one channel range of one pixel
+  // Emit the pairs of one channel range of each pixel of a task
   function automatic void task_pairs(task_t work, int out_width, bit long_row, bit parity,
                                      logic [31:0] acc[int], ref hn_psum_pair_t pairs[$]);
     int channel;
     hn_psum_pair_t pair;
     int row;
     int col;
-    row = work.pixel / out_width;
-    col = work.pixel % out_width;
-    if (long_row) begin
-      col = work.pixel;
-      row = 0;
-    end
-    channel = work.first;
-    if (work.first > 0 && $urandom_range(0, 2) == 0) begin
-      channel = work.first - 1;
-    end
-    while (channel < work.last) begin
-      pair = '0;
-      pair.layer_parity = parity;
-      pair.row = OUT_ROW_W'(row);
-      pair.col = OUT_COL_W'(col);
-      pair.channel = OUT_CH_W'(channel);
-      pair.lane_valid[0] = (channel >= work.first);
-      pair.lane_valid[1] = (channel + 1 < work.last);
-      pair.value[0] = pair.lane_valid[0] ? acc[work.pixel*4096+channel] : $urandom;
-      pair.value[1] = pair.lane_valid[1] ? acc[work.pixel*4096+channel+1] : $urandom;
-      pairs.push_back(pair);
-      channel += 2;
+    for (int item = 0; item < work.count; item++) begin
+      row = work.pixel[item] / out_width;
+      col = work.pixel[item] % out_width;
+      if (long_row) begin
+        col = work.pixel[item];
+        row = 0;
+      end
+      channel = work.first;
+      if (work.first > 0 && $urandom_range(0, 2) == 0) begin
+        channel = work.first - 1;
+      end
+      while (channel < work.last) begin
+        pair = '0;
+        pair.layer_parity = parity;
+        pair.row = OUT_ROW_W'(row);
+        pair.col = OUT_COL_W'(col);
+        pair.channel = OUT_CH_W'(channel);
+        pair.lane_valid[0] = (channel >= work.first);
+        pair.lane_valid[1] = (channel + 1 < work.last);
+        pair.value[0] = pair.lane_valid[0] ? acc[work.pixel[item]*4096+channel] : $urandom;
+        pair.value[1] = pair.lane_valid[1] ? acc[work.pixel[item]*4096+channel+1] : $urandom;
+        pairs.push_back(pair);
+        channel += 2;
+      end
     end
   endfunction
 
+  // Order the four pixels of a window: column by column, row by row, or shuffled
+  function automatic task_t window_task(int top, int left, int out_width, int first, int last);
+    task_t item;
+    int order[4];
+    int pick;
+    order = '{0, 2, 1, 3};
+    pick  = $urandom_range(0, 2);
+    if (pick == 1) order = '{0, 1, 2, 3};
+    if (pick == 2) begin
+      for (int position = 3; position > 0; position--) begin
+        int other;
+        int value;
+        other = $urandom_range(0, position);
+        value = order[position];
+        order[position] = order[other];
+        order[other] = value;
+      end
+    end
+    for (int position = 0; position < 4; position++) begin
+      item.pixel[position] = (top + order[position] / 2) * out_width + left + order[position] % 2;
+    end
+    item.count = 4;
+    item.first = first;
+    item.last  = last;
+    return item;
+  endfunction
+
+  function automatic task_t pixel_task(int pixel, int first, int last);
+    task_t item;
+    item.pixel = '{pixel, 0, 0, 0};
+    item.count = 1;
+    item.first = first;
+    item.last  = last;
+    return item;
+  endfunction
+
+  // Build one layer: pool -1 picks a pooling mode at random
   task automatic make_layer(int max_pixels, int max_channels, int cluster_percent,
-                            int fixed_channels = 0, logic [NC-1:0] fixed_clusters = '0);
+                            int fixed_channels = 0, logic [NC-1:0] fixed_clusters = '0,
+                            int pool = 0, int fixed_height = 0, int fixed_width = 0,
+                            bit open_all = 1'b0);
     hn_post_cfg_t cfg;
+    hn_pool_mode_e pool_mode;
     int out_height;
     int out_width;
+    int pooled_height;
+    int pooled_width;
+    int out_w_eff;
     int out_channels;
     int cgroups;
     int pixels;
@@ -236,15 +298,26 @@ module tb_hn_post;
     hn_psum_pair_t pairs[$];
     int pick;
 
-    layer_id = next_layer_id++;
-    out_height = $urandom_range(1, max_pixels > 4 ? 4 : max_pixels);
-    out_width = $urandom_range(1, max_pixels / out_height);
+    layer_id  = next_layer_id++;
+    pool_mode = (pool < 0) ? hn_pool_mode_e'($urandom_range(0, 2)) : hn_pool_mode_e'(pool);
+    if (pool_mode != POOL_NONE) begin
+      out_height = $urandom_range(2, 5);
+      out_width  = $urandom_range(2, (max_pixels / out_height > 2) ? max_pixels / out_height : 2);
+    end else begin
+      out_height = $urandom_range(1, max_pixels > 4 ? 4 : max_pixels);
+      out_width  = $urandom_range(1, max_pixels / out_height);
+    end
+    if (fixed_height > 0) out_height = fixed_height;
+    if (fixed_width > 0) out_width = fixed_width;
+    pooled_height = (pool_mode != POOL_NONE) ? out_height / 2 : out_height;
+    pooled_width = (pool_mode != POOL_NONE) ? out_width / 2 : out_width;
+    out_w_eff = pooled_width;
     out_channels = (fixed_channels > 0) ? fixed_channels : $urandom_range(1, max_channels);
     cgroups = (out_channels + 7) / 8;
     pixels = out_height * out_width;
     blocks = (cgroups + 1) / 2;
-    words = pixels * cgroups;
-    long_row = ($urandom_range(0, 3) == 0);
+    words = pooled_height * pooled_width * cgroups;
+    long_row = (pool_mode == POOL_NONE) && ($urandom_range(0, 3) == 0);
     pad_lanes = 1'($urandom_range(0, 1));
 
     cfg = '0;
@@ -255,9 +328,9 @@ module tb_hn_post;
     cfg.layer.act_mode = hn_act_mode_e'($urandom_range(0, 2));
     cfg.layer.act_max = ($urandom_range(0, 7) == 0) ? 8'($urandom) : 8'($urandom_range(0, 127));
     cfg.layer.residual_enable = 8'($urandom_range(0, 1));
-    cfg.layer.pool_mode = POOL_NONE;
+    cfg.layer.pool_mode = pool_mode;
     cfg.layer.output_region = make_region(words);
-    cfg.layer.residual_region = make_region(words);
+    cfg.layer.residual_region = make_region(pixels * cgroups);
     cfg.layer.param_region = make_region(cgroups * 16);
 
     // Fill parameters
@@ -288,8 +361,8 @@ module tb_hn_post;
       end
     end
 
-    // Fill residuals
-    for (int index = 0; index < words; index++) begin
+    // Fill residuals, laid out like the output before pooling
+    for (int index = 0; index < pixels * cgroups; index++) begin
       memory[locate(cfg.layer.residual_region, index)] = {$urandom, $urandom};
     end
 
@@ -316,23 +389,50 @@ module tb_hn_post;
       end
     end
 
+    // Give each window, or each pixel when not pooled, of each block to one cluster
     for (int block = 0; block < blocks; block++) begin
-      for (int pixel = 0; pixel < pixels; pixel++) begin
-        task_t item;
-        int last;
-        do pick = $urandom_range(0, NC - 1); while (!active[pick]);
-        last = (block * 16 + 16 < cgroups * 8) ? block * 16 + 16 : cgroups * 8;
-        if (!pad_lanes && last > out_channels) last = out_channels;
-        item.pixel = pixel;
-        item.first = block * 16;
-        item.last  = last;
-        work[pick].push_back(item);
+      int last;
+      last = (block * 16 + 16 < cgroups * 8) ? block * 16 + 16 : cgroups * 8;
+      if (!pad_lanes && last > out_channels) last = out_channels;
+      if (pool_mode != POOL_NONE) begin
+        for (int top = 0; top < out_height; top += 2) begin
+          for (int left = 0; left < out_width; left += 2) begin
+            do pick = $urandom_range(0, NC - 1); while (!active[pick]);
+            if (top + 1 < out_height && left + 1 < out_width) begin
+              work[pick].push_back(window_task(top, left, out_width, block * 16, last));
+            end else begin
+              // Pixels of the odd last row or column are delivered and dropped
+              work[pick].push_back(pixel_task(top * out_width + left, block * 16, last));
+              if (left + 1 < out_width) begin
+                work[pick].push_back(pixel_task(top * out_width + left + 1, block * 16, last));
+              end
+              if (top + 1 < out_height) begin
+                work[pick].push_back(pixel_task((top + 1) * out_width + left, block * 16, last));
+              end
+            end
+          end
+        end
+      end else begin
+        for (int pixel = 0; pixel < pixels; pixel++) begin
+          do pick = $urandom_range(0, NC - 1); while (!active[pick]);
+          work[pick].push_back(pixel_task(pixel, block * 16, last));
+        end
       end
     end
 
-    // Emit each cluster's pairs, two ranges interleaved at a time
+    // Emit each cluster's pairs, two ranges interleaved at a time, or open every word first
     for (int cluster = 0; cluster < NC; cluster++) begin
       if (!to_post[cluster]) continue;
+      if (open_all) begin
+        hn_psum_pair_t rest[$];
+        while (work[cluster].size() > 0) begin
+          hn_psum_pair_t task_list[$];
+          task_pairs(work[cluster].pop_front(), out_width, long_row, next_parity, acc, task_list);
+          pairs.push_back(task_list.pop_front());
+          while (task_list.size() > 0) rest.push_back(task_list.pop_front());
+        end
+        while (rest.size() > 0) pairs.push_back(rest.pop_front());
+      end
       if ($urandom_range(0, 2) == 0) work[cluster].shuffle();
       while (work[cluster].size() > 0) begin
         hn_psum_pair_t first_pairs [$];
@@ -363,61 +463,86 @@ module tb_hn_post;
       while (pairs.size() > 0) cluster_queue[cluster].push_back(pairs.pop_front());
     end
 
-    // Compute the expected words
-    for (int pixel = 0; pixel < pixels; pixel++) begin
-      for (int group = 0; group < cgroups; group++) begin
-        int index;
-        int address;
-        logic [WORD_W-1:0] data;
-        logic [WORD_W-1:0] residual;
-        string detail;
-        index = pixel * cgroups + group;
-        residual = memory[locate(cfg.layer.residual_region, index)];
-        data = '0;
-        detail = "";
-        for (int slot = 0; slot < 8; slot++) begin
-          int channel;
-          channel = group * 8 + slot;
-          if (channel < out_channels) begin
-            detail = {
-              detail,
-              $sformatf(
-                  "\n  byte %0d: acc %08h bias %08h scale %08h shift %0d residual %02h",
-                  slot,
-                  acc[pixel*4096+channel],
-                  bias[channel],
-                  scale[channel],
-                  shift[channel],
-                  residual[8*slot+:8]
-              )
-            };
-            data[8*slot+:8] = reference_lane(
-                acc[pixel*4096+channel],
-                bias[channel],
-                scale[channel],
-                shift[channel],
-                cfg.layer.residual_enable[0],
-                residual[8*slot+:8],
-                cfg.layer.act_mode,
-                cfg.layer.act_max
-            );
-          end
-        end
-        address = locate(cfg.layer.output_region, index);
-        expected_word[address] = data;
-        expected_layer[address] = layer_id;
-        expected_detail[address] = detail;
-        written.delete(address);
-      end
-    end
-
+    expect_layer(layer_id, cfg, pooled_height, pooled_width, acc, bias, scale, shift);
     layer_words_left[layer_id] = words;
     layer_order.push_back(layer_id);
     cfg_queue.push_back(cfg);
     next_parity = ~next_parity;
-    $display("[%0d] layer %0d: %0dx%0d pixels, %0d channels, %0d words, act %0d, residual %0d",
-             cycle, layer_id, out_height, out_width, out_channels, words, cfg.layer.act_mode,
-             cfg.layer.residual_enable[0]);
+    $display(
+        "[%0d] layer %0d: %0dx%0d pixels, %0d channels, %0d words, act %0d, residual %0d, pool %0d",
+        cycle, layer_id, out_height, out_width, out_channels, words, cfg.layer.act_mode,
+        cfg.layer.residual_enable[0], pool_mode);
+  endtask
+
+  // Compute the expected words of a layer from the reference steps
+  task automatic expect_layer(int layer_id, hn_post_cfg_t cfg, int pooled_height, int pooled_width,
+                              logic [31:0] acc[int], logic [31:0] bias[int],
+                              logic [31:0] scale[int], int shift[int]);
+    int out_width;
+    int out_channels;
+    int cgroups;
+    int window;
+    bit pooled;
+    pooled = (cfg.layer.pool_mode != POOL_NONE);
+    window = pooled ? 2 : 1;
+    out_width = int'(cfg.layer.out_width);
+    out_channels = int'(cfg.layer.out_channels);
+    cgroups = (out_channels + 7) / 8;
+    for (int row = 0; row < pooled_height; row++) begin
+      for (int col = 0; col < pooled_width; col++) begin
+        for (int group = 0; group < cgroups; group++) begin
+          int index;
+          int address;
+          logic [WORD_W-1:0] data;
+          string detail;
+          index  = (row * pooled_width + col) * cgroups + group;
+          data   = '0;
+          detail = "";
+          for (int slot = 0; slot < 8; slot++) begin
+            int channel;
+            logic [7:0] values[4];
+            channel = group * 8 + slot;
+            if (channel >= out_channels) continue;
+            for (int position = 0; position < window * window; position++) begin
+              int pixel;
+              logic [WORD_W-1:0] residual;
+              pixel = (row * window + position / 2) * out_width + col * window + position % 2;
+              residual = memory[locate(cfg.layer.residual_region, pixel*cgroups+group)];
+              values[position] = reference_lane(
+                  acc[pixel*4096+channel],
+                  bias[channel],
+                  scale[channel],
+                  shift[channel],
+                  cfg.layer.residual_enable[0],
+                  residual[8*slot+:8],
+                  cfg.layer.act_mode,
+                  cfg.layer.act_max
+              );
+              detail = {
+                detail,
+                $sformatf(
+                    "\n  byte %0d pixel %0d: acc %08h bias %08h scale %08h shift %0d residual %02h -> %02h",
+                    slot,
+                    pixel,
+                    acc[pixel*4096+channel],
+                    bias[channel],
+                    scale[channel],
+                    shift[channel],
+                    residual[8*slot+:8],
+                    values[position]
+                )
+              };
+            end
+            data[8*slot+:8] = pooled ? reference_pool(cfg.layer.pool_mode, values) : values[0];
+          end
+          address = locate(cfg.layer.output_region, index);
+          expected_word[address] = data;
+          expected_layer[address] = layer_id;
+          expected_detail[address] = detail;
+          written.delete(address);
+        end
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -581,14 +706,14 @@ module tb_hn_post;
   endtask
 
   task automatic run_layers(string name, int count, int max_pixels, int max_channels,
-                            int cluster_percent, int valid, int ready);
+                            int cluster_percent, int valid, int ready, int pool = 0);
     int done_before;
     done_before   = layers_done;
     valid_percent = valid;
     ready_percent = ready;
     $display("[%0d] %s: %0d layers", cycle, name, count);
     for (int layer = 0; layer < count; layer++) begin
-      make_layer(max_pixels, max_channels, cluster_percent);
+      make_layer(max_pixels, max_channels, cluster_percent, 0, '0, pool);
     end
     wait_idle(60000, name);
     $display("[%0d] %s: %0d layers retired", cycle, name, layers_done - done_before);
@@ -620,6 +745,65 @@ module tb_hn_post;
     end
     $display("[%0d] %s: %0d layers retired, group 0 made %0d reads", cycle, name,
              layers_done - done_before, group_reads[0] - reads_before[0]);
+  endtask
+
+  // Run pooled layers of fixed odd and even shapes in both modes
+  task automatic pooled_shapes(string name);
+    int done_before;
+    done_before   = layers_done;
+    valid_percent = 70;
+    ready_percent = 60;
+    $display("[%0d] %s: odd and even heights and widths", cycle, name);
+    for (int shape = 0; shape < 8; shape++) begin
+      make_layer(0, 24, 40, 0, '0, 1 + shape % 2, 2 + (shape / 2) % 2 + 2 * (shape / 4),
+                 3 + 4 * (shape % 2) + shape / 2);
+    end
+    wait_idle(60000, name);
+    $display("[%0d] %s: %0d layers retired", cycle, name, layers_done - done_before);
+  endtask
+
+  // Open a number of words in one cluster before any of them completes
+  task automatic gather_open(string name, int words, int pool);
+    int done_before;
+    done_before   = layers_done;
+    valid_percent = 90;
+    ready_percent = 50;
+    $display("[%0d] %s: %0d words open at once in cluster 0", cycle, name, words);
+    if (pool == 0) make_layer(0, 8, 100, 8, NC'(1), 0, 1, words, 1'b1);
+    else make_layer(0, 8, 100, 8, NC'(1), pool, 2, 2 * words, 1'b1);
+    wait_idle(20000, name);
+    $display("[%0d] %s: %0d layers retired", cycle, name, layers_done - done_before);
+  endtask
+
+  // Past the gather's limit the pair stalls until a flush, which is why validation refuses it
+  task automatic gather_past_limit(string name);
+    int waited;
+    bit stalled;
+    valid_percent = 90;
+    ready_percent = 50;
+    $display("[%0d] %s: %0d words open at once in cluster 0", cycle, name, GATHER_LIMIT + 1);
+    make_layer(0, 8, 100, 8, NC'(1), 0, 1, GATHER_LIMIT + 1, 1'b1);
+    stalled = 1'b0;
+    for (waited = 0; waited < 4000 && !stalled; waited++) begin
+      @(posedge clk);
+      stalled = (cluster_queue[0].size() > 0) && (layer_order.size() == 1)
+          && u_post.gen_group[0].u_group.gen_pair[0].u_pair.u_gather.in_valid
+          && !u_post.gen_group[0].u_group.gen_pair[0].u_pair.u_gather.in_ready;
+    end
+    repeat (2000) @(posedge clk);
+    if (!stalled || layer_order.size() != 1 || cluster_queue[0].size() == 0) begin
+      fail($sformatf("%s: expected the gather to stall with %0d words open", name, GATHER_LIMIT + 1
+           ));
+    end else begin
+      passed++;
+    end
+    $display("[%0d] %s: stalled %0d, flushing", cycle, name, stalled);
+    cmd_flush <= 1'b1;
+    @(posedge clk);
+    model_clear();
+    repeat (FLUSH_CYCLES - 1) @(posedge clk);
+    cmd_flush <= 1'b0;
+    @(posedge clk);
   endtask
 
   // Drop everything the model holds, as the design does on a flush
@@ -700,6 +884,16 @@ module tb_hn_post;
     quiet_groups("quiet groups after reset under traffic");
     run_layers("after reset", 6, 20, 40, 60, 80, 60);
     run_layers("long", 20, 24, 40, 50, 70, 70);
+    run_layers("pooled full rate", 6, 30, 40, 100, 100, 100, -1);
+    run_layers("pooled backpressure", 10, 30, 40, 50, 60, 40, -1);
+    run_layers("pooled wide", 3, 24, 128, 100, 90, 80, -1);
+    pooled_shapes("pooled shapes");
+    gather_open("gather at the limit", GATHER_LIMIT, 0);
+    gather_open("pooled gather at the limit", GATHER_LIMIT, 1);
+    gather_open("average gather at the limit", GATHER_LIMIT, 2);
+    gather_past_limit("gather past the limit");
+    quiet_groups("quiet groups after the stalled layer");
+    run_layers("mixed after the stall", 12, 24, 40, 50, 70, 70, -1);
 
     // Every expected word must have been written
     foreach (expected_word[address]) begin

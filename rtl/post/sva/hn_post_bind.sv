@@ -46,3 +46,22 @@ bind hn_post_pair hn_post_pair_checker u_checker (
     .pool_valid_q         (pool_valid_q),
     .gather_ready         (gather_ready)
 );
+
+bind hn_post_gather hn_post_gather_checker u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .in_valid      (in_valid),
+    .in_ready      (in_ready),
+    .in_pooled     (in_pair.meta.pooled),
+    .in_take       (in_take),
+    .marker_only   (marker_only),
+    .entry_hit     (entry_hit),
+    .entry_free    (entry_free),
+    .entry_full    (entry_full),
+    .entry_have_q  (entry_have_q),
+    .entry_count_q (entry_count_q),
+    .entry_needed_q(entry_needed_q),
+    .in_have       (in_have),
+    .drain         (drain)
+);
