@@ -33,6 +33,7 @@ module tb_hn_stream_unit #(
     ) u_dut (
         .clk      (clk),
         .rst_n    (rst_n),
+        .flush    (1'b0),
         .in_valid (in_valid),
         .in_ready (in_ready),
         .in_data  (in_data),
