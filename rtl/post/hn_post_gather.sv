@@ -127,13 +127,12 @@ module hn_post_gather
     end
   end
 
-  // Round the window sums of an average pool
+  // Round the window sums of an average pool, where (sum + 2) >>> 2 is sum[9:2] plus sum[1]
   for (genvar slot = 0; slot < WORD_BYTES; slot++) begin : gen_round
-    logic [POOL_SUM_W-1:0] rounded;
+    logic [ACT_W-1:0] rounded;
 
-    assign rounded = POOL_SUM_W'($signed(drain_data[slot] + POOL_SUM_W'(2)) >>> 2);
-    assign drain_bytes[8*slot+:8] = drain_average ? rounded[ACT_W-1:0]
-        : drain_data[slot][ACT_W-1:0];
+    assign rounded = drain_data[slot][POOL_SUM_W-1:2] + ACT_W'(drain_data[slot][1]);
+    assign drain_bytes[8*slot+:8] = drain_average ? rounded : drain_data[slot][ACT_W-1:0];
   end
 
   always_comb begin
