@@ -63,12 +63,8 @@ module hn_post
     cfg_layer.param_region = cmd_post_cfg.layer.param_region;
   end
 
-  // The cluster mask uses the 4x4 layout in every build
-  for (genvar cluster = 0; cluster < NC; cluster++) begin : gen_cluster_bit
-    localparam int Row = cluster / MESH_DIM;
-    localparam int Col = cluster % MESH_DIM;
-    assign cfg_clusters[cluster] = cmd_post_cfg.cluster_to_post[Row*MAX_MESH_DIM+Col];
-  end
+  // The command processor packs the cluster mask densely, row * MESH_DIM + col
+  assign cfg_clusters = cmd_post_cfg.cluster_to_post[NC-1:0];
 
   assign post_cmd_cfg_ready = ~(slot_valid_q[0] & slot_valid_q[1]) & ~cmd_flush;
   assign cfg_take = cmd_post_cfg_valid & post_cmd_cfg_ready;

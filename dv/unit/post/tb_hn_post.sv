@@ -380,7 +380,7 @@ module tb_hn_post;
       if ($urandom_range(0, 3) == 0) to_post[$urandom_range(0, NC-1)] = 1'b1;
     end
     for (int cluster = 0; cluster < NC; cluster++) begin
-      cfg.cluster_to_post[(cluster/MESH_DIM)*MAX_MESH_DIM+cluster%MESH_DIM] = to_post[cluster];
+      cfg.cluster_to_post[cluster] = to_post[cluster];
     end
 
     for (int pixel = 0; pixel < pixels; pixel++) begin
