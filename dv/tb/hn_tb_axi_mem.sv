@@ -104,6 +104,21 @@ module hn_tb_axi_mem
     return 1'b1;
   endfunction
 
+  // Hold an error read until its test condition holds, or until the wait limit passes
+  function automatic bit error_ready(ref burst_t queue[$], input int index);
+    hn_tb_axi_knobs knobs;
+    knobs = hn_tb_globals::knobs;
+    if (queue[index].resp == 2'b00 || queue[index].beat != 0) return 1'b1;
+    if (cycle > queue[index].ready_cycle + knobs.error_wait_limit) return 1'b1;
+    if (knobs.error_min_outstanding > 0 && queue.size() < knobs.error_min_outstanding) return 1'b0;
+    if (knobs.error_release_armed && !knobs.error_released) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit holding();
+    return hn_tb_edge() < hn_tb_globals::knobs.hold_until;
+  endfunction
+
   function automatic bit [AXI_DATA_W-1:0] read_beat(longint unsigned address);
     bit [AXI_DATA_W-1:0] value;
     for (int i = 0; i < AXI_BEAT_BYTES; i++)
@@ -153,8 +168,14 @@ module hn_tb_axi_mem
         burst.len = int'(arlen);
         burst.beat = 0;
         burst.ready_cycle = cycle + rng.range(knobs.read_latency_min, knobs.read_latency_max);
+        if (knobs.fixed_read_latency > 0) burst.ready_cycle = cycle + knobs.fixed_read_latency - 1;
         burst.resp = knobs.burst_resp(1'b0, araddr);
         reads.push_back(burst);
+        if (knobs.log_enable) begin
+          hn_tb_bus_event event_item;
+          event_item = new(hn_tb_edge(), araddr, int'(arlen), int'(arid), burst.resp);
+          knobs.read_log.push_back(event_item);
+        end
         knobs.read_bursts++;
         if (reads.size() > DMA_READ_TAGS)
           protocol_error($sformatf("%0d reads outstanding", reads.size()));
@@ -194,10 +215,15 @@ module hn_tb_axi_mem
         if (read_previous >= 0 && !knobs.interleave && eligible(reads, read_previous)) begin
           candidates.push_back(read_previous);
         end else begin
-          foreach (reads[i]) if (eligible(reads, i)) candidates.push_back(i);
+          foreach (reads[i])
+          if (eligible(reads, i) && error_ready(reads, i)) candidates.push_back(i);
         end
-        if (candidates.size() > 0 && rng.chance(knobs.r_valid_percent)) begin
+        if (candidates.size() > 0 && !holding() && rng.chance(knobs.r_valid_percent)) begin
           pick = candidates[rng.range(0, candidates.size()-1)];
+          if (reads[pick].resp != 2'b00 && reads[pick].beat == 0) begin
+            knobs.error_outstanding_seen.push_back(reads.size());
+            knobs.error_return_cycle.push_back(hn_tb_edge());
+          end
           if (read_previous >= 0 && pick != read_previous) knobs.interleave_events++;
           read_current = pick;
           if (trace) begin
@@ -211,7 +237,7 @@ module hn_tb_axi_mem
           rlast <= reads[pick].beat == reads[pick].len;
         end
       end
-      arready <= rng.chance(knobs.ar_ready_percent);
+      arready <= rng.chance(knobs.ar_ready_percent) && !holding();
 
       // Accept a write burst
       if (awvalid && awready) begin
@@ -228,6 +254,14 @@ module hn_tb_axi_mem
         burst.ready_cycle = 0;
         burst.resp = knobs.burst_resp(1'b1, awaddr);
         writes.push_back(burst);
+        if (knobs.log_enable) begin
+          hn_tb_bus_event event_item;
+          event_item = new(hn_tb_edge(), awaddr, int'(awlen), int'(awid), burst.resp);
+          knobs.write_log.push_back(event_item);
+        end
+        if (knobs.error_release_armed && awaddr < knobs.error_release_high &&
+            (awaddr & ~40'(15)) + 16 * (awlen + 1) > knobs.error_release_low)
+          knobs.error_released = 1'b1;
         knobs.write_bursts++;
         if (writes.size() + responses.size() > DMA_WRITE_TAGS) begin
           protocol_error($sformatf("%0d writes outstanding", writes.size() + responses.size()));
@@ -282,13 +316,24 @@ module hn_tb_axi_mem
           end
         end
       end
-      awready <= rng.chance(knobs.aw_ready_percent);
-      wready  <= (writes.size() > 0) && rng.chance(knobs.w_ready_percent);
+      awready <= rng.chance(knobs.aw_ready_percent) && !holding();
+      wready  <= (writes.size() > 0) && rng.chance(knobs.w_ready_percent) && !holding();
 
       // Write responses, in order per ID
       b_free = !bvalid;
       if (bvalid && bready) begin
         if (trace) $display("AXI B  cycle %0d id %0d resp %0d", cycle, bid, bresp);
+        if (knobs.log_enable) begin
+          hn_tb_bus_event event_item;
+          event_item = new(
+              hn_tb_edge(),
+              responses[response_current].address,
+              responses[response_current].len,
+              int'(bid),
+              bresp
+          );
+          knobs.response_log.push_back(event_item);
+        end
         responses.delete(response_current);
         response_current = -1;
         b_free = 1'b1;
@@ -298,7 +343,7 @@ module hn_tb_axi_mem
         candidates.delete();
         bvalid <= 1'b0;
         foreach (responses[i]) if (eligible(responses, i)) candidates.push_back(i);
-        if (candidates.size() > 0 && rng.chance(knobs.b_valid_percent)) begin
+        if (candidates.size() > 0 && !holding() && rng.chance(knobs.b_valid_percent)) begin
           response_current = candidates[rng.range(0, candidates.size()-1)];
           bvalid <= 1'b1;
           bid <= AXI_ID_W'(responses[response_current].id);

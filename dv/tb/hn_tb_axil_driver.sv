@@ -4,6 +4,10 @@ class hn_tb_axil_driver;
   virtual hn_tb_axil_if vif;
   int errors;
 
+  // Clock edges of the last write's address and data acceptance and of its response
+  longint write_accept_edge;
+  longint write_response_edge;
+
   function new(virtual hn_tb_axil_if axil);
     vif = axil;
   endfunction
@@ -47,11 +51,13 @@ class hn_tb_axil_driver;
         vif.wvalid <= 1'b0;
       end
     end
+    write_accept_edge = hn_tb_edge();
     vif.bready <= 1'b1;
     do begin
       @(negedge vif.clk);
       resp = vif.bresp;
     end while (!vif.bvalid);
+    write_response_edge = hn_tb_edge();
     @(posedge vif.clk);
     vif.bready <= 1'b0;
   endtask

@@ -3,6 +3,11 @@
 package hn_tb_base_pkg;
   import hn_pkg::*;
 
+  // Clock edge of the current time step; at a falling edge, the rising edge that follows
+  function automatic longint hn_tb_edge();
+    return longint'(($time + 2) / 2);
+  endfunction
+
   // Deterministic random numbers, independent of the simulator
   class hn_tb_rng;
     longint unsigned state;
@@ -93,6 +98,32 @@ package hn_tb_base_pkg;
     longint unsigned hit_address[$];
   endclass
 
+  // One handshake on the AXI4 manager port
+  class hn_tb_bus_event;
+    longint cycle;
+    longint unsigned address;
+    int len;
+    int id;
+    bit [1:0] resp;
+
+    function new(longint when, longint unsigned burst_address, int burst_len, int burst_id,
+                 bit [1:0] burst_resp);
+      cycle = when;
+      address = burst_address;
+      len = burst_len;
+      id = burst_id;
+      resp = burst_resp;
+    endfunction
+
+    function bit overlaps(longint unsigned low, longint unsigned high);
+      longint unsigned first;
+      longint unsigned last;
+      first = address & ~64'(15);
+      last  = first + 16 * (len + 1);
+      return first < high && low < last;
+    endfunction
+  endclass
+
   // Memory model settings and statistics
   class hn_tb_axi_knobs;
     int read_latency_min = 1;
@@ -116,6 +147,30 @@ package hn_tb_base_pkg;
     int interleave_events;
     int protocol_errors;
     int stray_writes;
+
+    // Bus event logs, kept while log_enable is set
+    bit log_enable;
+    hn_tb_bus_event read_log[$];
+    hn_tb_bus_event write_log[$];
+    hn_tb_bus_event response_log[$];
+
+    // Hold every channel until this cycle, to model a memory stall
+    longint hold_until;
+
+    // Fixed read latency when nonzero, in cycles from the address to the first beat
+    int fixed_read_latency;
+
+    // An error burst waits until this many reads are outstanding, or for error_wait_limit cycles
+    int error_min_outstanding;
+    int error_wait_limit = 4000;
+    int error_outstanding_seen[$];
+
+    // An error burst waits until a write burst lands in this range, when armed
+    bit error_release_armed;
+    bit error_released;
+    longint unsigned error_release_low;
+    longint unsigned error_release_high;
+    longint error_return_cycle[$];
 
     // Windows that the design may write, checked beat by beat
     longint unsigned window_low[$];
@@ -152,6 +207,60 @@ package hn_tb_base_pkg;
       b_valid_percent = 60;
       interleave = 1;
       apply_plusargs();
+    endfunction
+
+    // Clock edges of the logged events of one kind (0 reads, 1 writes, 2 write responses)
+    // that overlap a memory range, in log order
+    function void event_edges(int which, longint unsigned low, longint unsigned high,
+                              ref longint edges[$]);
+      edges.delete();
+      if (which == 0) begin
+        foreach (read_log[i])
+        if (read_log[i].overlaps(low, high)) edges.push_back(read_log[i].cycle);
+      end else if (which == 1) begin
+        foreach (write_log[i])
+        if (write_log[i].overlaps(low, high)) edges.push_back(write_log[i].cycle);
+      end else begin
+        foreach (response_log[i])
+        if (response_log[i].overlaps(low, high)) edges.push_back(response_log[i].cycle);
+      end
+    endfunction
+
+    function longint first_edge(int which, longint unsigned low, longint unsigned high);
+      longint edges[$];
+      event_edges(which, low, high, edges);
+      if (edges.size() == 0) return -1;
+      edges.sort();
+      return edges[0];
+    endfunction
+
+    function longint last_edge(int which, longint unsigned low, longint unsigned high);
+      longint edges[$];
+      event_edges(which, low, high, edges);
+      if (edges.size() == 0) return -1;
+      edges.sort();
+      return edges[$];
+    endfunction
+
+    function int event_count(int which, longint unsigned low, longint unsigned high);
+      longint edges[$];
+      event_edges(which, low, high, edges);
+      return edges.size();
+    endfunction
+
+    function void clear_logs();
+      read_log.delete();
+      write_log.delete();
+      response_log.delete();
+    endfunction
+
+    function void clear_errors();
+      rules.delete();
+      error_min_outstanding = 0;
+      error_outstanding_seen.delete();
+      error_release_armed = 1'b0;
+      error_released = 1'b0;
+      error_return_cycle.delete();
     endfunction
 
     function void add_window(longint unsigned low, longint unsigned high);
@@ -347,6 +456,44 @@ package hn_tb_base_pkg;
     static hn_tb_flit_board flits;
     static longint cycle;
     static hn_tb_probe_counts probes[$];
+
+    // Lanes at the PE monitors
+    static longint lane_edge = -1;
+    static longint lane_cycles;
+    static longint first_lane_edge = -1;
+
+    // Cluster clock enables and bank awake bits at the power manager boundary
+    static bit [MAX_CLUSTERS-1:0] clock_on;
+    static longint clock_rise[MAX_CLUSTERS][$];
+    static longint clock_fall[MAX_CLUSTERS][$];
+    static longint last_clock_on_edge = -1;
+    static bit [GB_BANKS-1:0] bank_awake;
+    static longint last_bank_awake_edge = -1;
+
+    // Counts behind the counter registers
+    static longint gb_accesses;
+    static longint stall_cycles;
+    static longint layer_active_cycles;
+    static longint lanes_outside_layer;
+
+    // Keep the intervals of an enable that is high now, starting at the clear
+    static function void clear_power_log(longint now);
+      foreach (clock_rise[i]) begin
+        clock_rise[i].delete();
+        clock_fall[i].delete();
+        if (clock_on[i]) clock_rise[i].push_back(now);
+      end
+    endfunction
+
+    // Whether a cluster clock enable was high in any cycle of [first, last]
+    static function bit clock_on_within(int cluster, longint first, longint last);
+      foreach (clock_rise[cluster][i]) begin
+        longint fall;
+        fall = i < clock_fall[cluster].size() ? clock_fall[cluster][i] : 64'sh7FFF_FFFF_FFFF_FFFF;
+        if (clock_rise[cluster][i] <= last && fall > first) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
 
     static function void report_probes();
       foreach (probes[i]) $display("PROBE %s", probes[i].summary());

@@ -170,3 +170,26 @@ bind hn_cluster hn_tb_cluster_probe u_tb_cluster_probe (
     .weight_ready(weight_ready),
     .weight_flit (weight_flit)
 );
+
+// Power, buffer and phase probes behind the counter and power checks
+bind hn_power hn_tb_power_probe #(
+    .CLUSTERS($bits(power_cluster_clk_on))
+) u_tb_power_probe (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clock_on  (power_cluster_clk_on),
+    .bank_awake(power_regs_bank_awake)
+);
+bind hn_gbuf hn_tb_gbuf_probe #(
+    .PORTS($bits(port_req_valid))
+) u_tb_gbuf_probe (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(port_req_valid),
+    .ready(port_req_ready)
+);
+bind hn_regs hn_tb_stall_probe u_tb_stall_probe (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .layer_active(cmd_regs_layer_active)
+);

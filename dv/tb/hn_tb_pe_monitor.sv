@@ -30,6 +30,15 @@ module hn_tb_pe_monitor
       if (act_take) hn_tb_globals::flits.take(1'b0, cluster, pe, act_flit);
       if (weight_take) hn_tb_globals::flits.take(1'b1, cluster, pe, weight_flit);
       hn_tb_globals::flits.mac_lanes_total += longint'(mac_lanes);
+      if (mac_lanes != 0) begin
+        longint now;
+        now = hn_tb_edge();
+        if (hn_tb_globals::lane_edge != now) begin
+          hn_tb_globals::lane_edge = now;
+          hn_tb_globals::lane_cycles++;
+        end
+        if (hn_tb_globals::first_lane_edge < 0) hn_tb_globals::first_lane_edge = now;
+      end
     end
   end
 

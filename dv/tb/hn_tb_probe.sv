@@ -33,3 +33,79 @@ module hn_tb_probe
   end
 
 endmodule
+
+// Cluster clock enables and bank awake bits at the power manager boundary
+module hn_tb_power_probe
+  import hn_pkg::*;
+  import hn_tb_base_pkg::*;
+#(
+    parameter int CLUSTERS = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [CLUSTERS-1:0] clock_on,
+    input logic [GB_BANKS-1:0] bank_awake
+);
+
+  always @(posedge clk) begin
+    longint now;
+    now = hn_tb_edge();
+    for (int i = 0; i < CLUSTERS; i++) begin
+      bit on;
+      on = rst_n && clock_on[i] === 1'b1;
+      if (on && !hn_tb_globals::clock_on[i]) hn_tb_globals::clock_rise[i].push_back(now);
+      if (!on && hn_tb_globals::clock_on[i]) hn_tb_globals::clock_fall[i].push_back(now);
+      hn_tb_globals::clock_on[i] = on;
+    end
+    if (rst_n && |clock_on) hn_tb_globals::last_clock_on_edge = now;
+    hn_tb_globals::bank_awake = rst_n ? bank_awake : '0;
+    if (rst_n && |bank_awake) hn_tb_globals::last_bank_awake_edge = now;
+  end
+
+endmodule
+
+// Accepted requests at the buffer requester ports, one bank access each
+module hn_tb_gbuf_probe
+  import hn_tb_base_pkg::*;
+#(
+    parameter int PORTS = 22
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [PORTS-1:0] valid,
+    input logic [PORTS-1:0] ready
+);
+
+  always @(posedge clk) begin
+    if (rst_n) hn_tb_globals::gb_accesses += longint'($countones(valid & ready));
+  end
+
+endmodule
+
+// Cycles of a layer phase without an active lane, with the lanes taken from the PE monitors
+module hn_tb_stall_probe
+  import hn_tb_base_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic layer_active
+);
+
+  bit active_at_edge;
+  longint edge_at_sample;
+
+  // Sample the phase with the PE monitors, and compare once they have all run
+  always @(posedge clk) begin
+    active_at_edge = rst_n && layer_active === 1'b1;
+    edge_at_sample = hn_tb_edge();
+  end
+
+  always @(negedge clk) begin
+    bit lanes;
+    lanes = hn_tb_globals::lane_edge == edge_at_sample;
+    if (active_at_edge) hn_tb_globals::layer_active_cycles++;
+    if (active_at_edge && !lanes) hn_tb_globals::stall_cycles++;
+    if (!active_at_edge && lanes) hn_tb_globals::lanes_outside_layer++;
+  end
+
+endmodule
