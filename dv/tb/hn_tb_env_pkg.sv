@@ -17,7 +17,346 @@ package hn_tb_env_pkg;
     int descriptors;
     bit check_detail;
     longint unsigned detail;
+    bit check_descriptors;
   } hn_tb_record_expect_t;
+
+
+  // Legality of a descriptor, written from the validation table of the block specification
+  class hn_tb_legality;
+    int mesh_dim = 4;
+    hn_desc_flags_t flags;
+    hn_layer_t layer;
+    hn_mapping_t mapping;
+    hn_placement_t placement[MAX_CLUSTERS];
+    hn_feeder_prog_t feeder[MAX_FEEDERS];
+    hn_route_t act_route[MAX_CLUSTERS];
+    hn_route_t weight_route[MAX_CLUSTERS];
+    longint unsigned weight_address;
+    longint unsigned weight_bytes;
+    longint unsigned wait_address;
+    longint unsigned signal_address;
+    hn_xfer_t xfer[4];
+
+    static function logic [1023:0] get(ref bit [7:0] d[], input int offset, input int count);
+      logic [1023:0] value;
+      value = '0;
+      for (int i = 0; i < count; i++) value[8*i+:8] = d[offset+i];
+      return value;
+    endfunction
+
+    function void parse(ref bit [7:0] d[]);
+      flags = hn_desc_flags_t'(get(d, DESC_OFF_FLAGS, 4));
+      layer = hn_layer_t'(get(d, DESC_OFF_LAYER, 64));
+      mapping = hn_mapping_t'(get(d, DESC_OFF_MAPPING, 128));
+      weight_address = get(d, DESC_OFF_WEIGHT_ADDR, 8);
+      weight_bytes = get(d, DESC_OFF_WEIGHT_BYTES, 4);
+      wait_address = get(d, DESC_OFF_SEM_WAIT_ADDR, 8);
+      signal_address = get(d, DESC_OFF_SEM_SIGNAL_ADDR, 8);
+      xfer[0] = hn_xfer_t'(get(d, DESC_OFF_XFER_INPUT, DESC_XFER_BYTES));
+      xfer[1] = hn_xfer_t'(get(d, DESC_OFF_XFER_RESIDUAL, DESC_XFER_BYTES));
+      xfer[2] = hn_xfer_t'(get(d, DESC_OFF_XFER_PARAM, DESC_XFER_BYTES));
+      xfer[3] = hn_xfer_t'(get(d, DESC_OFF_XFER_STORE, DESC_XFER_BYTES));
+      for (int i = 0; i < MAX_CLUSTERS; i++) begin
+        placement[i] = hn_placement_t'(get(d, DESC_OFF_PLACEMENT + i * DESC_PLACEMENT_BYTES, 4));
+        act_route[i] = hn_route_t'(get(d, DESC_OFF_ACT_ROUTES + i * DESC_ROUTE_BYTES, 4));
+        weight_route[i] = hn_route_t'(get(d, DESC_OFF_WEIGHT_ROUTES + i * DESC_ROUTE_BYTES, 4));
+      end
+      for (int i = 0; i < MAX_FEEDERS; i++)
+      feeder[i] =
+          hn_feeder_prog_t'(get(d, DESC_OFF_FEEDERS + i * DESC_FEEDER_BYTES, DESC_FEEDER_BYTES));
+    endfunction
+
+    function bit region_legal(hn_region_t region);
+      int k;
+      k = int'(region.bank_log2);
+      return int'(region.first_bank) % (1 << k) == 0 && region.row_count >= 1 &&
+          int'(region.base_row) + int'(region.row_count) <= GB_ROWS;
+    endfunction
+
+    function longint region_words(hn_region_t region);
+      return longint'(region.row_count) << region.bank_log2;
+    endfunction
+
+    function bit xfer_legal(hn_xfer_t x, bit is_load);
+      longint unsigned last;
+      longint words;
+      longint runs;
+      if (x.address % 8 != 0 || x.run_bytes % 8 != 0 || x.run_bytes < 8) return 1'b0;
+      if (x.count1 < 1 || x.count2 < 1 || x.count3 < 1) return 1'b0;
+      last = x.address + longint'(x.count3 - 1) * x.stride3 + longint'(x.count2 - 1) * x.stride2 +
+          longint'(x.count1 - 1) * x.stride1 + x.run_bytes - 1;
+      if (last >= (64'h1 << 40)) return 1'b0;
+      if (!region_legal(x.region)) return 1'b0;
+      if (is_load)
+        runs = longint'(x.count3) * (x.count2 + x.pad_before2 + x.pad_after2) *
+            (x.count1 + x.pad_before1 + x.pad_after1);
+      else runs = longint'(x.count3) * x.count2 * x.count1;
+      words = runs * (x.run_bytes / 8);
+      return region_words(x.region) >= words;
+    endfunction
+
+    function bit shape_legal();
+      if (!(layer.kind inside {LAYER_CONV, LAYER_DEPTHWISE})) return 1'b0;
+      if (!(layer.act_mode inside {ACT_NONE, ACT_RELU, ACT_RELU6})) return 1'b0;
+      if (!(layer.pool_mode inside {POOL_NONE, POOL_MAX, POOL_AVG})) return 1'b0;
+      if (layer.filter_rows < 1 || layer.filter_rows > 3) return 1'b0;
+      if (layer.filter_cols < 1 || layer.filter_cols > 3) return 1'b0;
+      if (!(layer.stride inside {8'd1, 8'd2})) return 1'b0;
+      if (layer.int4 > 1) return 1'b0;
+      if (layer.kind == LAYER_DEPTHWISE && layer.out_channels != layer.in_channels) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function bit regions_legal();
+      longint in_groups;
+      longint out_groups;
+      longint out_pixels;
+      in_groups = (layer.in_channels + 7) / 8;
+      out_groups = (layer.out_channels + 7) / 8;
+      out_pixels = layer.pool_mode != POOL_NONE ?
+          longint'(layer.out_height / 2) * (layer.out_width / 2) :
+          longint'(layer.out_height) * layer.out_width;
+      if (!region_legal(
+              layer.input_region
+          ) || !region_legal(
+              layer.output_region
+          ) || !region_legal(
+              layer.param_region
+          ))
+        return 1'b0;
+      if (region_words(layer.input_region) < longint'(layer.in_height) * layer.in_width * in_groups)
+        return 1'b0;
+      if (region_words(layer.output_region) < out_pixels * out_groups) return 1'b0;
+      if (region_words(layer.param_region) < 16 * out_groups) return 1'b0;
+      if (layer.residual_enable != 0) begin
+        if (!region_legal(layer.residual_region)) return 1'b0;
+        if (region_words(
+                layer.residual_region
+            ) < longint'(layer.out_height) * layer.out_width * out_groups)
+          return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function int q_value();
+      return int'(mapping.channels_per_flit);
+    endfunction
+
+    function bit scratchpad_legal();
+      longint q;
+      longint groups;
+      longint taps;
+      longint padded;
+      longint weight_bytes_per_pass;
+      longint psums;
+      q = mapping.channels_per_flit;
+      groups = longint'(1) << mapping.group_log2;
+      taps = layer.filter_cols;
+      if (mapping.group_log2 > 16) return 1'b0;
+      if (layer.int4 == 1) padded = (longint'(mapping.filters) + 3) / 4 * 4;
+      else padded = (longint'(mapping.filters) + 1) / 2 * 2;
+      if (q * groups * taps > PE_ACT_BYTES) return 1'b0;
+      if (layer.kind == LAYER_DEPTHWISE) begin
+        weight_bytes_per_pass = groups * taps * q;
+        psums = q * groups;
+      end else begin
+        weight_bytes_per_pass = groups * taps * q * padded;
+        psums = mapping.filters;
+      end
+      if (layer.int4 == 1) weight_bytes_per_pass = (weight_bytes_per_pass + 1) / 2;
+      return weight_bytes_per_pass <= PE_WEIGHT_BYTES && psums <= PE_PSUM_ENTRIES;
+    endfunction
+
+    // Longest chain of enabled PE rows from a start row down to an end row
+    function int chain_rows();
+      int longest;
+      int start;
+      longest = 0;
+      start   = -1;
+      for (int r = 0; r < PE_DIM; r++) begin
+        if (mapping.chain_start_rows[r]) start = r;
+        if (mapping.chain_end_rows[r] && start >= 0) begin
+          if (r - start + 1 > longest) longest = r - start + 1;
+        end
+      end
+      return longest;
+    endfunction
+
+    function bit run_limit_legal();
+      longint products;
+      if (layer.kind == LAYER_DEPTHWISE) products = layer.filter_cols;
+      else
+        products = longint'(mapping.channels_per_flit) * (longint'(1) << mapping.group_log2) *
+            layer.filter_cols;
+      products *= chain_rows();
+      return products <= (layer.int4 == 1 ? RUN_LIMIT_INT4 : RUN_LIMIT_INT8);
+    endfunction
+
+    // Whether an input of router (r, c) has a source in the activation or weight network
+    function bit has_source(bit weights, int r, int c, int selector);
+      case (selector)
+        ROUTE_FROM_WEST: return weights ? (c > 0 || r == 0) : 1'b1;
+        ROUTE_FROM_EAST: return weights ? c < mesh_dim - 1 : 1'b1;
+        ROUTE_FROM_NORTH: return r > 0;
+        ROUTE_FROM_SOUTH: return r < mesh_dim - 1;
+        default: return 1'b1;
+      endcase
+    endfunction
+
+    function bit route_entry_legal(bit weights, int r, int c, hn_route_t route);
+      int selector[ROUTER_OUTPUTS];
+      selector[ROUTER_OUT_NORTH]  = int'(route.north);
+      selector[ROUTER_OUT_SOUTH]  = int'(route.south);
+      selector[ROUTER_OUT_EAST]   = int'(route.east);
+      selector[ROUTER_OUT_WEST]   = int'(route.west);
+      selector[ROUTER_OUT_LOCAL0] = int'(route.local0);
+      selector[ROUTER_OUT_LOCAL1] = int'(route.local1);
+      foreach (selector[o]) begin
+        int value;
+        value = selector[o];
+        if (value > 4) return 1'b0;
+        if (value == ROUTE_NONE) continue;
+        if (!has_source(weights, r, c, value)) return 1'b0;
+        case (o)
+          ROUTER_OUT_EAST: if (value != ROUTE_FROM_WEST || c == mesh_dim - 1) return 1'b0;
+          ROUTER_OUT_WEST: if (value != ROUTE_FROM_EAST || c == 0) return 1'b0;
+          ROUTER_OUT_NORTH: if (value == ROUTE_FROM_NORTH || r == 0) return 1'b0;
+          ROUTER_OUT_SOUTH: if (value == ROUTE_FROM_SOUTH || r == mesh_dim - 1) return 1'b0;
+          ROUTER_OUT_LOCAL1: if (weights) return 1'b0;
+          default: ;
+        endcase
+      end
+      return 1'b1;
+    endfunction
+
+    function bit routes_legal();
+      for (int r = 0; r < MAX_MESH_DIM; r++) begin
+        for (int c = 0; c < MAX_MESH_DIM; c++) begin
+          if (r >= mesh_dim || c >= mesh_dim) begin
+            if (act_route[r*4+c] != 0 || weight_route[r*4+c] != 0) return 1'b0;
+          end else begin
+            if (!route_entry_legal(1'b0, r, c, act_route[r*4+c])) return 1'b0;
+            if (!route_entry_legal(1'b1, r, c, weight_route[r*4+c])) return 1'b0;
+          end
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // Channels of one pass at the chain ends of a cluster, and whether the blocks and groups hold
+    function void cluster_channels(int cluster, int pass, ref bit seen[int]);
+      seen.delete();
+      for (int pr = 0; pr < PE_DIM; pr++) begin
+        if (!mapping.pe_row_enable[pr] || !mapping.chain_end_rows[pr]) continue;
+        for (int pc = 0; pc < PE_DIM; pc++) begin
+          int base;
+          int count;
+          if (!mapping.pe_col_enable[pc]) continue;
+          base = int'(formula_eval(mapping.out_ch, 8'(placement[cluster].lrow + pr),
+                                   8'(placement[cluster].lcol + pc)));
+          base = (base + pass * int'(mapping.out_ch_pass_step)) % 65536;
+          count = layer.kind == LAYER_DEPTHWISE ?
+              int'(mapping.channels_per_flit) * (1 << mapping.group_log2) : int'(mapping.filters);
+          for (int f = 0; f < count; f++) seen[(base+f)%65536] = 1'b1;
+        end
+      end
+    endfunction
+
+    function void block_and_group(output bit block_ok, output bit group_ok);
+      bit seen[int];
+      block_ok = 1'b1;
+      group_ok = 1'b1;
+      for (int cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+        if (!mapping.cluster_enable[cluster]) continue;
+        for (int pass = 0; pass < int'(mapping.passes) && pass < 64; pass++) begin
+          int block;
+          block = -1;
+          cluster_channels(cluster, pass, seen);
+          foreach (seen[channel]) begin
+            if (block < 0) block = channel / 16;
+            if (channel / 16 != block) block_ok = 1'b0;
+            if (placement[cluster].dest == PSUM_DEST_POST) begin
+              for (int j = 0; j < 8; j++) if (!seen.exists(channel / 8 * 8 + j)) group_ok = 1'b0;
+            end
+          end
+        end
+      end
+    endfunction
+
+    function bit feeders_legal();
+      longint words;
+      words = region_words(layer.input_region);
+      for (int f = 0; f < MAX_FEEDERS; f++) begin
+        hn_feeder_prog_t p;
+        p = feeder[f];
+        if (!p.enable) continue;
+        if ((f % MAX_MESH_DIM) >= mesh_dim) return 1'b0;
+        if (p.count0 == 0 || p.count1 == 0 || p.count2 == 0 || p.count3 == 0) return 1'b0;
+        for (int l3 = 0; l3 < int'(p.count3); l3++) begin
+          for (int l2 = 0; l2 < int'(p.count2); l2++) begin
+            for (int l1 = 0; l1 < int'(p.count1); l1++) begin
+              int x;
+              int y;
+              longint first;
+              longint last;
+              x = int'($signed(p.x_start)) + l1 + l3 * int'($signed(p.x_pass_step));
+              y = int'($signed(p.y_start)) + l2 + l3 * int'($signed(p.y_pass_step));
+              if (x < 0 || x >= int'(layer.in_width) || y < 0 || y >= int'(layer.in_height))
+                continue;
+              first = longint'(p.base) + longint'(l1) * $signed(p.stride1) +
+                  longint'(l2) * $signed(p.stride2) + longint'(l3) * $signed(p.stride3);
+              last = first + longint'(p.count0 - 1) * $signed(p.stride0);
+              if (first < 0 || last < 0 || first >= words || last >= words) return 1'b0;
+            end
+          end
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    function bit unsupported();
+      if (mapping.fmaps != 1) return 1'b1;
+      if (!(mapping.channels_per_flit inside {8'd4, 8'd8})) return 1'b1;
+      for (int i = 0; i < MAX_CLUSTERS; i++) begin
+        if (placement[i].dest inside {PSUM_DEST_CHAIN, PSUM_DEST_SPILL}) return 1'b1;
+        if (placement[i].chain_in || placement[i].reload_in) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Set of field identifiers whose rule the descriptor breaks; bit n stands for field n
+    function bit [31:0] broken(ref bit [7:0] d[]);
+      bit [31:0] fields;
+      bit block_ok;
+      bit group_ok;
+      parse(d);
+      fields = '0;
+      if (flags.magic != DESC_MAGIC) fields[FIELD_MAGIC] = 1'b1;
+      if (flags.weights && (weight_address % 16 != 0 || weight_bytes == 0 ||
+                            weight_bytes % 16 != 0 || weight_address + weight_bytes > (64'h1 << 40)))
+        fields[FIELD_WEIGHT_STREAM] = 1'b1;
+      if ((flags.sem_wait && (wait_address % 4 != 0 || wait_address + 4 > (64'h1 << 40))) ||
+          (flags.sem_signal && (signal_address % 4 != 0 || signal_address + 4 > (64'h1 << 40))))
+        fields[FIELD_SEMAPHORE] = 1'b1;
+      if (flags.load_input && !xfer_legal(xfer[0], 1'b1)) fields[FIELD_XFER_INPUT] = 1'b1;
+      if (flags.load_residual && !xfer_legal(xfer[1], 1'b1)) fields[FIELD_XFER_RESIDUAL] = 1'b1;
+      if (flags.load_param && !xfer_legal(xfer[2], 1'b1)) fields[FIELD_XFER_PARAM] = 1'b1;
+      if (flags.store && !xfer_legal(xfer[3], 1'b0)) fields[FIELD_XFER_STORE] = 1'b1;
+      if (flags.compute) begin
+        if (!shape_legal()) fields[FIELD_LAYER_SHAPE] = 1'b1;
+        if (!regions_legal()) fields[FIELD_REGION] = 1'b1;
+        if (!scratchpad_legal()) fields[FIELD_SCRATCHPAD] = 1'b1;
+        if (!run_limit_legal()) fields[FIELD_RUN_LIMIT] = 1'b1;
+        if (!routes_legal()) fields[FIELD_ROUTE] = 1'b1;
+        block_and_group(block_ok, group_ok);
+        if (!block_ok) fields[FIELD_CHANNEL_BLOCK] = 1'b1;
+        if (!group_ok) fields[FIELD_OUTPUT_GROUP] = 1'b1;
+        if (!feeders_legal()) fields[FIELD_FEEDER] = 1'b1;
+        if (unsupported()) fields[FIELD_UNSUPPORTED] = 1'b1;
+      end
+      return fields;
+    endfunction
+  endclass
 
   class hn_tb_env;
     hn_tb_axil_driver axil;
@@ -44,6 +383,15 @@ package hn_tb_env_pkg;
     int passed;
     int failed;
     int dumps;
+
+    // Counter registers and testbench counts at the last mark
+    bit counters_marked;
+    longint counter_base[4];
+    longint lanes_base;
+    longint stall_base;
+    longint access_base;
+    longint outside_base;
+    longint unfreeze_edge;
 
     // Layer and stimulus coverage
     int cover_int4;
@@ -144,10 +492,20 @@ package hn_tb_env_pkg;
 
     // Place a layer case in memory and in the buffer, and append its descriptor
     function void prepare(hn_tb_conv_case layer_case, int first_row, bit wide);
-      bit [7:0] descriptor[];
+      prepare_place(layer_case, first_row, wide);
+      prepare_finish(layer_case);
+    endfunction
+
+    // Weights, buffer regions and memory addresses, before anything is written
+    function void prepare_place(hn_tb_conv_case layer_case, int first_row, bit wide);
       layer_case.build_weights(rng);
       layer_case.place_regions(rng, first_row, wide);
       layer_case.place_memory(rng, arena);
+    endfunction
+
+    // Memory contents, descriptor and output window of a placed case
+    function void prepare_finish(hn_tb_conv_case layer_case);
+      bit [7:0] descriptor[];
       layer_case.write_memory(memory);
       layer_case.build_descriptor(descriptor);
       check_mapping(layer_case, descriptor);
@@ -262,10 +620,11 @@ package hn_tb_env_pkg;
         record = record_at(cq_head + i);
         good = record.kind == expected[i].kind && record.code == expected[i].code
             && int'(record.job) == (expected[i].job % 65536) && int'(record.ring_index) == expected[i].ring_index;
-        if (expected[i].kind == RECORD_COMPLETION)
+        if (expected[i].kind == RECORD_COMPLETION || expected[i].check_descriptors)
           good &= int'(record.descriptors) == expected[i].descriptors;
         if (expected[i].check_detail)
           good &= {record.detail_hi, record.detail} == 64'(expected[i].detail);
+        good &= record.reserved_ring == 0 && record.reserved == 0;
         check(good, $sformatf(
               "%s: record %0d kind %0d code %0d job %0d ring %0d descriptors %0d detail %h:%h (expected kind %0d code %0d job %0d ring %0d descriptors %0d detail %h)",
               what,
@@ -357,6 +716,7 @@ package hn_tb_env_pkg;
       record.descriptors = descriptors;
       record.check_detail = 1'b0;
       record.detail = 0;
+      record.check_descriptors = 1'b1;
       return record;
     endfunction
 
@@ -370,8 +730,103 @@ package hn_tb_env_pkg;
       record.descriptors = 0;
       record.check_detail = check_detail;
       record.detail = detail;
+      record.check_descriptors = 1'b0;
       return record;
     endfunction
+
+    // Fault record with every field given
+    function hn_tb_record_expect_t fault_exact(int job, int ring_index, hn_fault_code_e code,
+                                               longint unsigned detail, int descriptors);
+      hn_tb_record_expect_t record;
+      record = fault(job, ring_index, code, 1'b1, detail);
+      record.descriptors = descriptors;
+      record.check_descriptors = 1'b1;
+      return record;
+    endfunction
+
+    task read_counter(bit [AXIL_ADDR_W-1:0] low_address, output longint value);
+      bit [31:0] low;
+      bit [31:0] high;
+      axil.read_ok(low_address, low);
+      axil.read_ok(low_address + 4, high);
+      value = longint'({high, low});
+    endtask
+
+    task read_counters(output longint value[4]);
+      read_counter(REG_CYCLES_LO, value[0]);
+      read_counter(REG_MAC_ACTIVE_LO, value[1]);
+      read_counter(REG_STALL_LO, value[2]);
+      read_counter(REG_GB_ACCESS_LO, value[3]);
+    endtask
+
+    // Freeze the counters while idle, take both baselines and let them run again
+    task mark_counters();
+      axil.write_ok(REG_COUNTER_CTRL, 32'h1 << COUNTER_FREEZE_BIT);
+      read_counters(counter_base);
+      lanes_base   = flits.mac_lanes_total;
+      stall_base   = hn_tb_globals::stall_cycles;
+      access_base  = hn_tb_globals::gb_accesses;
+      outside_base = hn_tb_globals::lanes_outside_layer;
+      axil.write_ok(REG_COUNTER_CTRL, 32'h0);
+      unfreeze_edge   = axil.write_response_edge;
+      counters_marked = 1'b1;
+    endtask
+
+    // Compare the counters with the testbench counts since the mark; the block must be idle.
+    // Both freeze writes take effect at the same distance from their responses, so the
+    // cycles counted equal the distance between the two responses.
+    task check_counters(string what);
+      longint value[4];
+      longint expected[4];
+      longint freeze_edge;
+      string names[4];
+      if (!counters_marked) return;
+      names = '{"CYCLES", "MAC_ACTIVE", "STALL", "GB_ACCESS"};
+      axil.write_ok(REG_COUNTER_CTRL, 32'h1 << COUNTER_FREEZE_BIT);
+      freeze_edge = axil.write_response_edge;
+      read_counters(value);
+      expected[0] = freeze_edge - unfreeze_edge;
+      expected[1] = flits.mac_lanes_total - lanes_base;
+      expected[2] = hn_tb_globals::stall_cycles - stall_base;
+      expected[3] = hn_tb_globals::gb_accesses - access_base;
+      foreach (value[i]) begin
+        check(value[i] - counter_base[i] == expected[i], $sformatf(
+              "%s: %s counted %0d, testbench count %0d",
+              what,
+              names[i],
+              value[i] - counter_base[i],
+              expected[i]
+              ));
+      end
+      check(hn_tb_globals::lanes_outside_layer == outside_base, $sformatf(
+            "%s: %0d cycles with an active lane outside a feed or drain phase",
+            what,
+            hn_tb_globals::lanes_outside_layer - outside_base
+            ));
+      axil.write_ok(REG_COUNTER_CTRL, 32'h0);
+      counters_marked = 1'b0;
+    endtask
+
+    // Wait until every cluster clock is gated and every bank sleeps, then read POWER_STATUS
+    task wait_power_down(int limit, string what, output bit reached);
+      bit [31:0] power;
+      int waited;
+      reached = 1'b0;
+      for (waited = 0; waited < limit; waited++) begin
+        @(posedge axil.vif.clk);
+        if (hn_tb_globals::clock_on == 0 && hn_tb_globals::bank_awake == 0) begin
+          reached = 1'b1;
+          break;
+        end
+      end
+      axil.read_ok(REG_POWER_STATUS, power);
+      check(reached && power[23:0] == 0, $sformatf(
+            "%s: clusters gated and banks asleep after %0d cycles, POWER_STATUS %h",
+            what,
+            waited,
+            power
+            ));
+    endtask
 
     // Run one job of layer cases to completion and check everything it produced
     task run_job(hn_tb_conv_case cases[$], int limit, string what);
@@ -384,6 +839,7 @@ package hn_tb_env_pkg;
         if (flits.enabled) cases[i].predict_flits(flits);
         $display("%s: %s", what, cases[i].describe());
       end
+      mark_counters();
       doorbell();
       wait_irq(limit, seen);
       check(seen, $sformatf("%s: interrupt within %0d cycles", what, limit));
@@ -400,6 +856,7 @@ package hn_tb_env_pkg;
       check_flits(what);
       check_bus(what);
       check_idle(what);
+      check_counters(what);
     endtask
   endclass
 
