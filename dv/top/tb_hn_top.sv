@@ -914,6 +914,8 @@ module tb_hn_top;
     end
   endtask
 
+  `include "dv/top/tb_hn_top_system.svh"
+
   initial begin
     longint unsigned seed;
 
@@ -933,6 +935,11 @@ module tb_hn_top;
       "reset": cycle_limit = 400000;
       "faults": cycle_limit = 900000;
       "pointwise_perf": cycle_limit = 400000;
+      "idle": cycle_limit = 200000;
+      "wake": cycle_limit = 400000;
+      "faults_more": cycle_limit = 2500000;
+      "host": cycle_limit = 800000;
+      "mutate": cycle_limit = 1500000;
       default: cycle_limit = 100000;
     endcase
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
@@ -957,6 +964,11 @@ module tb_hn_top;
       "reset": test_reset();
       "faults": test_faults();
       "pointwise_perf": test_pointwise_perf();
+      "idle": test_idle();
+      "wake": test_wake();
+      "faults_more": test_faults_more();
+      "host": test_host();
+      "mutate": test_mutate(30);
       default: env.check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d layer dumps in %s", test_name, env.dumps, env.dump_dir);

@@ -11,7 +11,7 @@ TOP_FILES := -f $(HN_FILES) -f $(MACRO_MODELS) -f $(HN_SVA_FILES) dv/top/tb.vlt 
 TOP_SOURCES = $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f rtl/*/sva/*.sv rtl/*/models/*.sv) \
 	$(wildcard dv/tb/*.sv dv/model/*.sv dv/top/*.sv dv/top/top.f dv/top/tb.vlt)
 
-TOP_TESTS := model mapping tiny tiny-pair 1x1 random jobs reset faults pointwise-perf
+TOP_TESTS := model mapping tiny tiny-pair 1x1 random jobs reset faults pointwise-perf idle wake faults-more host mutate
 TOP_TESTS_2X2 := 1x1 random
 
 # Lint owns warnings, so a warning does not stop the simulation build
