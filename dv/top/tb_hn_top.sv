@@ -914,6 +914,8 @@ module tb_hn_top;
     end
   endtask
 
+  `include "tb_hn_top_layers.svh"
+
   initial begin
     longint unsigned seed;
 
@@ -933,6 +935,11 @@ module tb_hn_top;
       "reset": cycle_limit = 400000;
       "faults": cycle_limit = 900000;
       "pointwise_perf": cycle_limit = 400000;
+      "depthwise_perf": cycle_limit = 400000;
+      "modes": cycle_limit = 400000;
+      "conv_access": cycle_limit = 600000;
+      "corners": cycle_limit = 400000;
+      "fold_corners": cycle_limit = 600000;
       default: cycle_limit = 100000;
     endcase
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
@@ -957,6 +964,11 @@ module tb_hn_top;
       "reset": test_reset();
       "faults": test_faults();
       "pointwise_perf": test_pointwise_perf();
+      "depthwise_perf": test_depthwise_perf();
+      "modes": test_modes();
+      "conv_access": test_conv_access();
+      "corners": test_corners();
+      "fold_corners": test_fold_corners();
       default: env.check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d layer dumps in %s", test_name, env.dumps, env.dump_dir);
