@@ -47,9 +47,11 @@ case, the row says so.
      - ``test-noc`` (back-to-back layers with different route tables and
        parities, flits checked at every local port), ``test-pe``, and
        ``test-top-random`` (back-to-back 1x1 layers with a flit scoreboard
-       at every PE). Other delivery modes at the top level, and a route
-       change while psums drain into a chain (chaining is not built): test
-       not written yet.
+       at every PE). ``test-top-modes`` and ``test-top-2x2-modes`` run seven
+       back-to-back layers that change the delivery mode of both networks,
+       with the flit scoreboard at every PE, and fail (known issue).
+       ``test-top-fold-corners`` changes the routes while a chain drains,
+       and fails while chaining is refused.
    * - A residual layer's feeders finish and the residual region is marked
        free. The next descriptor's load lands there, and the last output
        rows add the wrong residual. Reload regions have the same problem.
@@ -92,7 +94,9 @@ case, the row says so.
      - high (target missed)
      - An XOR bank swizzle inside each region. A PE takes a whole flit or
        one 4-channel half. The stated ceilings include the 56% lane limit.
-     - Depthwise 28x28x64 MAC-active measurement: test not written yet.
+     - ``test-top-depthwise-perf`` measures the layer at 3,429 cycles
+       (25.7%) from the first flit to the last output word, against 2,205
+       allowed, so the target is missed (known issue).
    * - The pointwise 28x28, 64 to 128 layer does not fit. Input (50,176 B)
        and output (100,352 B) together exceed 128 KiB, so a single resident
        phase cannot exist.

@@ -124,14 +124,60 @@ Tests
        resident and the output in three ping-pong row tiles, against the
        75% target.
      - in ``make test``
+   * - ``test-top-depthwise-perf``
+     - MAC-active on the 28x28x64 depthwise 3x3 layer (stride 1, padding 1)
+       with its tensors resident, from the first feeder read to the last
+       output word written, against the 40% target (2,205 cycles). The
+       output is bit-exact, and ``MAC_ACTIVE`` and ``GB_ACCESS`` must equal
+       the testbench's own counts at the PEs and at the buffer ports.
+     - in ``make test``, fails (known issue): 3,429 cycles, 25.7%
+   * - ``test-top-conv-access``
+     - Buffer accesses per MAC on the 14x14, 64 to 64 3x3 convolution, folded
+       over four channel passes with chains down each mesh column, spill and
+       reload, against the 0.1 target (722,534 accesses). ``GB_ACCESS`` must
+       equal the count taken at the buffer ports.
+     - in ``make test``, fails (known issue): chaining, spill and reload
+       are refused
+   * - ``test-top-modes``, ``test-top-2x2-modes``
+     - One job of seven layers whose consecutive layers change the delivery
+       mode of both networks (grouped multicast, high reuse, high bandwidth
+       and interleaved multicast activations, with addressed and broadcast
+       weight packets). The feed of each layer must start before the layer
+       ahead writes its last output word, and the flit scoreboard checks
+       every flit at every PE.
+     - in ``make test``, fails (known issue): the first layer does not
+       finish on the 2x2 build, and the job does not finish on the 4x4 build
+   * - ``test-top-corners``
+     - Two column tiles of a stride-2 depthwise layer of odd width, the left
+       tile padded by the DMA and the right tile's edge by the feeders, a
+       first layer of three input channels, and a fully connected layer of
+       128 input channels in two channel passes.
+     - in ``make test``, fails (known issue): the depthwise tiles and the
+       first layer are bit-exact, the fully connected layer is refused
+   * - ``test-top-fold-corners``
+     - The longest 24-bit run in a cluster (64 products) with -128 x -128
+       and with -8 x -128, the same run chained down a mesh column followed
+       at once by a layer with other routes, and a fully connected layer of
+       two channel passes in which each cluster spills eight psums a pass,
+       under 300 cycles of read latency.
+     - in ``make test``, fails (known issue): the runs in one cluster are
+       bit-exact, the chained and spilled layers are refused
+
+Each directed layer is written out field by field in
+``dv/tb/hn_tb_directed_pkg.sv`` and is run through that package's own
+mapping check before the design sees it. The check follows the feeders,
+routes and identifiers to every PE, forms the products of convolution and
+depthwise layers, adds the chains, spills and reloads of each pass, and
+requires every output to appear once with the model's accumulator. A monitor
+bound into the buffer counts the requests accepted at each port, which is
+the testbench's own count of buffer accesses.
 
 Every top-level run dumps its layers, and ``dv/scripts/check_accumulators.py``
 recomputes their 32-bit accumulators with onnxruntime's ConvInteger and with
 NumPy before the run counts as passed.
 
-The other performance targets of the specification (depthwise MAC-active,
-buffer accesses per MAC, doorbell to first MAC, cluster clocks after the
-last record) have no test yet. Nor have semaphores, write errors, DECERR
+The doorbell-to-first-MAC and cluster-clock targets of the specification
+have no test yet. Nor have semaphores, write errors, DECERR
 and the completion queue running full.
 
 Cover points

@@ -1293,7 +1293,7 @@ package hn_tb_directed_pkg;
                       end
                     end
                   end
-                  pe_psum[(pr*4+pc)*4096+p*256+f][x] = sum;
+                  pe_psum[(pr*4+pc)*16777216+p*256+f][x] = sum;
                 end
               end
             end
@@ -1313,8 +1313,8 @@ package hn_tb_directed_pkg;
                 for (int pr = 0; pr < PE_DIM; pr++) begin
                   if (!mapping.pe_row_enable[pr]) continue;
                   if (mapping.chain_start_rows[pr]) running = 0;
-                  if (pe_psum.exists((pr * 4 + pc) * 4096 + p * 256 + f))
-                    running += pe_psum[(pr*4+pc)*4096+p*256+f][x];
+                  if (pe_psum.exists((pr * 4 + pc) * 16777216 + p * 256 + f))
+                    running += pe_psum[(pr*4+pc)*16777216+p*256+f][x];
                   if (mapping.chain_end_rows[pr]) begin
                     logic [7:0] lr;
                     logic [7:0] lc;
