@@ -7,11 +7,11 @@ module hn_tb_directed_monitor
 #(
     parameter int PORTS = 22
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic             [PORTS-1:0] port_req_valid,
-    input logic             [PORTS-1:0] port_req_ready,
-    input hn_gb_req_t       [PORTS-1:0] port_req
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic       [PORTS-1:0] port_req_valid,
+    input logic       [PORTS-1:0] port_req_ready,
+    input hn_gb_req_t [PORTS-1:0] port_req
 );
 
   // Register with the testbench
