@@ -146,7 +146,7 @@ Tests
        ahead writes its last output word, and the flit scoreboard checks
        every flit at every PE.
      - in ``make test``, fails (known issue): the first layer does not
-       finish on the 2x2 build, and the job does not finish on the 4x4 build
+       finish on either build
    * - ``test-top-corners``
      - Two column tiles of a stride-2 depthwise layer of odd width, the left
        tile padded by the DMA and the right tile's edge by the feeders, a
