@@ -915,6 +915,7 @@ module tb_hn_top;
   endtask
 
   `include "dv/top/tb_hn_top_system.svh"
+  `include "tb_hn_top_layers.svh"
 
   initial begin
     longint unsigned seed;
@@ -940,6 +941,11 @@ module tb_hn_top;
       "faults_more": cycle_limit = 2500000;
       "host": cycle_limit = 800000;
       "mutate": cycle_limit = 1500000;
+      "depthwise_perf": cycle_limit = 400000;
+      "modes": cycle_limit = 400000;
+      "conv_access": cycle_limit = 600000;
+      "corners": cycle_limit = 400000;
+      "fold_corners": cycle_limit = 600000;
       default: cycle_limit = 100000;
     endcase
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
@@ -969,6 +975,11 @@ module tb_hn_top;
       "faults_more": test_faults_more();
       "host": test_host();
       "mutate": test_mutate(30);
+      "depthwise_perf": test_depthwise_perf();
+      "modes": test_modes();
+      "conv_access": test_conv_access();
+      "corners": test_corners();
+      "fold_corners": test_fold_corners();
       default: env.check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d layer dumps in %s", test_name, env.dumps, env.dump_dir);
