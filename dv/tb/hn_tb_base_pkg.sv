@@ -495,6 +495,14 @@ package hn_tb_base_pkg;
       return 1'b0;
     endfunction
 
+    // Whether a cluster clock enable fell at an edge in [first, last]
+    static function bit clock_fell_within(int cluster, longint first, longint last);
+      foreach (clock_fall[cluster][i]) begin
+        if (clock_fall[cluster][i] >= first && clock_fall[cluster][i] <= last) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     static function void report_probes();
       foreach (probes[i]) $display("PROBE %s", probes[i].summary());
     endfunction

@@ -297,16 +297,19 @@ package hn_tb_env_pkg;
             for (int l1 = 0; l1 < int'(p.count1); l1++) begin
               int x;
               int y;
-              longint first;
-              longint last;
               x = int'($signed(p.x_start)) + l1 + l3 * int'($signed(p.x_pass_step));
               y = int'($signed(p.y_start)) + l2 + l3 * int'($signed(p.y_pass_step));
               if (x < 0 || x >= int'(layer.in_width) || y < 0 || y >= int'(layer.in_height))
                 continue;
-              first = longint'(p.base) + longint'(l1) * $signed(p.stride1) +
-                  longint'(l2) * $signed(p.stride2) + longint'(l3) * $signed(p.stride3);
-              last = first + longint'(p.count0 - 1) * $signed(p.stride0);
-              if (first < 0 || last < 0 || first >= words || last >= words) return 1'b0;
+              // Sum the word index modulo 2^16, as the feeder does
+              for (int l0 = 0; l0 < int'(p.count0); l0++) begin
+                longint word;
+                word = longint'(p.base) + longint'(l0) * $signed(p.stride0) +
+                    longint'(l1) * $signed(p.stride1) + longint'(l2) * $signed(p.stride2) +
+                    longint'(l3) * $signed(p.stride3);
+                word = word & 64'hFFFF;
+                if (word >= words) return 1'b0;
+              end
             end
           end
         end

@@ -241,6 +241,7 @@ task automatic test_wake();
   longint doorbell_edge;
   longint latency;
   longint start_lanes;
+  longint stall_start;
   int waited;
   env.knobs.set_quiet();
   env.configure(8, 16);
@@ -292,14 +293,33 @@ task automatic test_wake();
   env.check_counters("wake first MAC");
   env.knobs.fixed_read_latency = 0;
 
-  // Doorbell while every cluster is gated and every bank asleep
+  // Doorbell while every cluster is gated and every bank asleep wakes them in the next cycle
   env.knobs.set_stress(40);
   env.wait_power_down(4000, "wake: gated block", reached);
   env.axil.read_ok(REG_POWER_STATUS, power);
   env.check(power[23:0] == 0, $sformatf("wake: POWER_STATUS %h before the doorbell", power));
-  cases.push_back(sys_small_case("wake_gated", 300));
-  env.run_job(cases, 100000, "wake gated");
-  cases.delete();
+  layer_case = sys_small_case("wake_gated", 300);
+  env.prepare(layer_case, 0, 1'b0);
+  layer_case.predict_flits(env.flits);
+  $display("wake: %s", layer_case.describe());
+  hn_tb_globals::clear_power_log(hn_tb_edge());
+  env.mark_counters();
+  env.doorbell();
+  doorbell_edge = env.axil.write_accept_edge;
+  expected.push_back(env.completion(env.next_job, env.ring_tail - 1, 1));
+  env.next_job++;
+  sys_finish(expected, 100000, "wake gated");
+  expected.delete();
+  for (int i = 0; i < MESH_DIM * MESH_DIM; i++) begin
+    longint rise;
+    rise = hn_tb_globals::clock_rise[i].size() > 0 ? hn_tb_globals::clock_rise[i][0] : -1;
+    env.check(rise > doorbell_edge && rise <= doorbell_edge + 2, $sformatf(
+              "wake: cluster %0d clock on %0d cycles after the doorbell", i, rise - doorbell_edge));
+  end
+  env.check_output(layer_case);
+  env.check_flits("wake gated");
+  env.check_bus("wake gated");
+  env.check_counters("wake gated");
 
   // Memory stall longer than the idle count in the middle of a two-pass layer
   env.knobs.set_quiet();
@@ -320,10 +340,22 @@ task automatic test_wake();
     waited++;
   end
   env.check(env.flits.mac_lanes_total - start_lanes >= 500, "wake: layer running before the stall");
-  env.knobs.hold_until = hn_tb_edge() + 400;
-  $display("wake: memory holds every channel for 400 cycles from cycle %0d", hn_tb_edge());
+  stall_start = hn_tb_edge();
+  env.knobs.hold_until = stall_start + 400;
+  $display("wake: memory holds every channel for 400 cycles from cycle %0d", stall_start);
   repeat (400) @(posedge clk);
   $display("wake: cluster clocks on at the end of the stall: %b", hn_tb_globals::clock_on);
+
+  // Used clusters stay clocked through the stall
+  for (int r = 0; r < MESH_DIM; r++) begin
+    for (int c = 0; c < 2; c++) begin
+      int cluster;
+      cluster = r * 4 + c;
+      env.check(hn_tb_globals::clock_on[cluster] && !hn_tb_globals::clock_fell_within(
+                cluster, stall_start, stall_start + 400), $sformatf(
+                "wake: cluster %0d clocked through the memory stall", cluster));
+    end
+  end
   expected.push_back(env.completion(env.next_job, env.ring_tail - 1, 1));
   env.next_job++;
   sys_finish(expected, 60000, "wake stall");
