@@ -90,7 +90,8 @@ Tests
      - Status
    * - ``test-top-model``, ``test-top-mapping``
      - The reference model against worked values and against ConvInteger,
-       and generated mappings through the mapping interpreter.
+       and generated 1x1 and row-stationary mappings, with and without
+       folds, through the mapping interpreter.
      - in ``make test``
    * - ``test-top-tiny``, ``test-top-tiny-pair``
      - One or two small 1x1 layers on one cluster.
@@ -105,6 +106,19 @@ Tests
        mappings, random regions and transfer shapes) under backpressure and
        up to 300 cycles of read latency. 3x3, strided and depthwise layers
        are not generated yet.
+     - in ``make test``, fails (known issue)
+   * - ``test-top-rs-random``
+     - Random row-stationary layers from constrained-random layer choices
+       (1x1, 2x2 and 3x3 convolution at stride 1 and 2, depthwise, fully
+       connected, padding by the feeders and by the DMA, pooling, residual,
+       INT8 and INT4, every delivery mode on both networks) and jobs of
+       three to six chained layers that read each other's output in the
+       buffer, under backpressure and up to 300 cycles of interleaved read
+       latency. Also run on the 2x2 build as ``test-top-2x2-rs-random``.
+     - in ``make test``, not yet run to the end (known issue)
+   * - ``test-top-folds-random``
+     - The same generator with cluster chains of two to four rows, two to
+       four channel passes with spill and reload, or both.
      - in ``make test``, fails (known issue)
    * - ``test-top-jobs``
      - Four queued jobs, a refused doorbell, clear and ring again, record
@@ -139,14 +153,12 @@ Cover points
 
 The top-level testbench samples covergroups on the layer (kind, weight
 width, channels per flit, stride, padding, memory stress) and on the fault
-code. Only 1x1 layers are generated today, so the depthwise, stride-2 and
-padding bins are not yet hit. These cover points are planned and not yet
-written:
+code. The row-stationary tests add a covergroup on the layer shape, stride,
+padding by the feeders or the DMA, weight width, activation, pooling,
+residual, fold kind, resident input, the delivery mode of each network and
+each change of mode between two consecutive layers. These cover points are
+planned and not yet written:
 
-* fully connected and residual layers, activation mode, pooling
-* delivery mode (high bandwidth, high reuse, grouped multicast, interleaved
-  multicast), and a mode change with no idle gap
-* padding at a tile edge, by the DMA and by the feeders
 * stride-2 depthwise on an odd width with padding
 * -8 weights against -128 activations over the longest legal 24-bit run
 * a layer with fewer channels than the array

@@ -1,4 +1,4 @@
-// Mapping interpreter: runs a descriptor's feeders, routes, identifiers and PE loops in software
+// Mapping interpreter
 
 package hn_mapping_model_pkg;
   import hn_pkg::*;
@@ -8,19 +8,44 @@ package hn_mapping_model_pkg;
     hn_tag_t   tag;
   } hn_map_flit_t;
 
+  // One psum pair leaving a cluster output stage
+  typedef struct {
+    longint value[2];
+    bit valid[2];
+    longint channel;
+    longint row;
+    longint col;
+  } hn_map_pair_t;
+
   class hn_mapping_model;
     bit [7:0] descriptor[];
     hn_layer_t layer;
     hn_mapping_t mapping;
+    hn_placement_t placements[MAX_CLUSTERS];
     hn_map_flit_t feeder_flits[MAX_FEEDERS][$];
     hn_map_flit_t weight_flits[$];
     int act_source[MAX_CLUSTERS][2];
     bit weight_reaches[MAX_CLUSTERS];
     int errors;
 
+    // Flits each PE takes, by 4x4 cluster index * 16 + PE index
+    hn_map_flit_t pe_acts[int][$];
+    hn_map_flit_t pe_weights[int][$];
+
+    // Pair streams of each cluster and pass, after its chain and reload inputs
+    hn_map_pair_t cluster_out[int][$];
+
+    // Spilled pairs by spill word, of the previous channel pass
+    hn_map_pair_t spill_memory[longint];
+
     // Psums leaving the array, by output word position and channel
     longint produced[longint];
     int produced_count[longint];
+
+    // Folds the mapping uses
+    int chain_links;
+    int spill_pairs;
+    int reload_pairs;
 
     function logic [1023:0] field(int offset, int count);
       logic [1023:0] value;
@@ -34,7 +59,7 @@ package hn_mapping_model_pkg;
       if (errors <= 10) $display("MAPPING MODEL: %s", text);
     endfunction
 
-    // Feeder walks in loop order, reading the buffer image of the input region
+    // Walk each feeder in loop order over the buffer image of the input region
     function void run_feeders(ref bit [7:0] input_words[]);
       for (int f = 0; f < MAX_FEEDERS; f++) begin
         hn_feeder_prog_t feeder;
@@ -62,9 +87,9 @@ package hn_mapping_model_pkg;
                 flit.data = '0;
                 if (x >= 0 && x < int'(layer.in_width) && y >= 0 && y < int'(layer.in_height)) begin
                   int word;
-                  word = int'(feeder.base) + l0 * int'($signed(feeder.stride0)) +
-                      l1 * int'($signed(feeder.stride1)) + l2 * int'($signed(feeder.stride2)) +
-                      l3 * int'($signed(feeder.stride3));
+                  word = (int'(feeder.base) + l0 * int'($signed(feeder.stride0)) +
+                          l1 * int'($signed(feeder.stride1)) + l2 * int'($signed(feeder.stride2)) +
+                          l3 * int'($signed(feeder.stride3))) & 32'hFFFF;
                   if (word < 0 || 8 * word + 8 > input_words.size())
                     error($sformatf("feeder %0d reads word %0d outside the tile", f, word));
                   else for (int b = 0; b < 8; b++) flit.data[8*b+:8] = input_words[8*word+b];
@@ -93,7 +118,7 @@ package hn_mapping_model_pkg;
 
     // Follow the route tables from the sources to every local port
     function void route(bit weights, int mesh_dim);
-      // Source id on each router input: -1 none, feeder index, or 100 for the weight path
+      // Source on each router input: -1 none, a feeder index, or 100 for the weight path
       int input_source [MAX_CLUSTERS][ ROUTER_INPUTS];
       int output_source[MAX_CLUSTERS][ROUTER_OUTPUTS];
       int offset;
@@ -191,7 +216,19 @@ package hn_mapping_model_pkg;
       return (tag.row_all || (tag.row >> row_shift) == row_id[7:0]) && (tag.col_all || (tag.col >> col_shift) == col_id[7:0]);
     endfunction
 
-    // Run the layer through the mapping; conv layers only
+    // Weight value of a PE for one pass from its scratchpad bytes, in the layout of the specification
+    function int weight_value(ref hn_map_flit_t weights[$], input int first_word, input int index,
+                              input bit int4);
+      bit [7:0] byte_w;
+      if (int4) begin
+        byte_w = weights[first_word+index/16].data[8*((index/2)%8)+:8];
+        return index % 2 == 1 ? int'($signed(byte_w[7:4])) : int'($signed(byte_w[3:0]));
+      end
+      byte_w = weights[first_word+index/8].data[8*(index%8)+:8];
+      return int'($signed(byte_w));
+    endfunction
+
+    // Run the layer through the mapping
     function void run(ref bit [7:0] desc[], ref bit [7:0] input_words[], ref bit [7:0] stream[],
                       input int mesh_dim);
       int q;
@@ -199,39 +236,69 @@ package hn_mapping_model_pkg;
       int filters;
       int filters_padded;
       int passes;
+      int channel_passes;
       int outputs;
+      int fmaps;
       int stride;
       int taps;
+      int positions;
+      int weight_words;
+      int weight_slots;
+      int outer_passes;
       bit int4;
+      bit depthwise;
       longint pe_psum[int][int];
+      hn_map_flit_t weight_list[$];
+
       descriptor = desc;
       errors = 0;
       produced.delete();
       produced_count.delete();
-      layer   = hn_layer_t'(field(DESC_OFF_LAYER, 64));
+      pe_acts.delete();
+      pe_weights.delete();
+      cluster_out.delete();
+      spill_memory.delete();
+      chain_links = 0;
+      spill_pairs = 0;
+      reload_pairs = 0;
+      layer = hn_layer_t'(field(DESC_OFF_LAYER, 64));
       mapping = hn_mapping_t'(field(DESC_OFF_MAPPING, 128));
+      foreach (placements[i]) begin
+        placements[i] = hn_placement_t
+            '(field(DESC_OFF_PLACEMENT + i * DESC_PLACEMENT_BYTES, DESC_PLACEMENT_BYTES));
+      end
       run_feeders(input_words);
       route(1'b0, mesh_dim);
       route(1'b1, mesh_dim);
       parse_weights(stream);
+
+      // Loop sizes of the PE
       q = int'(mapping.channels_per_flit);
       groups = 1 << int'(mapping.group_log2);
-      filters = int'(mapping.filters);
+      depthwise = layer.kind == LAYER_DEPTHWISE;
       int4 = layer.int4[0];
+      filters = depthwise ? q * groups : int'(mapping.filters);
       filters_padded = int4 ? (filters + 3) / 4 * 4 : (filters + 1) / 2 * 2;
       passes = int'(mapping.passes);
+      channel_passes = mapping.channel_passes > 1 ? int'(mapping.channel_passes) : 1;
+      outer_passes = passes / channel_passes;
+      if (outer_passes * channel_passes != passes)
+        error($sformatf("passes %0d not a multiple of channel passes %0d", passes, channel_passes));
       outputs = int'(mapping.outputs_per_pass);
+      fmaps = mapping.fmaps > 1 ? int'(mapping.fmaps) : 1;
       stride = int'(layer.stride);
       taps = int'(layer.filter_cols);
+      positions = (outputs - 1) * stride + taps;
+      weight_slots = depthwise ? groups * q * taps : groups * q * taps * filters_padded;
+      weight_words = ((int4 ? weight_slots / 2 : weight_slots) + 7) / 8;
 
+      // Products of every PE, summed down the chains of its cluster
       for (int k = 0; k < mesh_dim * mesh_dim; k++) begin
         int index;
         hn_placement_t placement;
-        longint column_sum[int];
         index = (k / mesh_dim) * 4 + (k % mesh_dim);
         if (!mapping.cluster_enable[index]) continue;
-        placement = hn_placement_t
-            '(field(DESC_OFF_PLACEMENT + index * DESC_PLACEMENT_BYTES, DESC_PLACEMENT_BYTES));
+        placement = placements[index];
         pe_psum.delete();
         for (int pr = 0; pr < PE_DIM; pr++) begin
           for (int pc = 0; pc < PE_DIM; pc++) begin
@@ -239,16 +306,17 @@ package hn_mapping_model_pkg;
             logic [7:0] lc;
             int port;
             int half;
-            hn_map_flit_t acts[$];
-            hn_map_flit_t weights[$];
-            int weight_words;
+            int key;
             if (!mapping.pe_row_enable[pr] || !mapping.pe_col_enable[pc]) continue;
-            lr   = placement.lrow + 8'(pr);
-            lc   = placement.lcol + 8'(pc);
+            lr = placement.lrow + 8'(pr);
+            lc = placement.lcol + 8'(pc);
             port = int'(formula_eval(mapping.act_port, lr, lc) & 16'd1);
             half = int'(formula_eval(mapping.act_half, lr, lc) & 16'd1);
+            key = index * PES_PER_CLUSTER + pr * PE_DIM + pc;
+            pe_acts[key] = {};
+            pe_weights[key] = {};
 
-            // Flits this PE takes
+            // Collect the flits this PE takes
             if (act_source[index][port] >= 0) begin
               foreach (feeder_flits[act_source[index][port]][i]) begin
                 hn_map_flit_t flit;
@@ -264,7 +332,7 @@ package hn_mapping_model_pkg;
                         int'(mapping.act_row_match_shift),
                         int'(mapping.act_col_match_shift)
                     ))
-                  acts.push_back(flit);
+                  pe_acts[key].push_back(flit);
               end
             end
             if (weight_reaches[index]) begin
@@ -280,102 +348,121 @@ package hn_mapping_model_pkg;
                         int'(mapping.w_row_match_shift),
                         int'(mapping.w_col_match_shift)
                     ))
-                  weights.push_back(weight_flits[i]);
+                  pe_weights[key].push_back(weight_flits[i]);
               end
             end
-            weight_words = ((int4 ? groups * q * taps * filters_padded / 2 : groups * q * taps * filters_padded) + 7) / 8;
-            if (weights.size() != passes * weight_words) begin
+            if (pe_weights[key].size() != passes * weight_words) begin
               error($sformatf(
                     "cluster %0d pe %0d,%0d takes %0d weight words, %0d needed",
-                    k,
+                    index,
                     pr,
                     pc,
-                    weights.size(),
+                    pe_weights[key].size(),
                     passes * weight_words
                     ));
               continue;
             end
-            if (acts.size() != passes * ((outputs - 1) * stride + taps) * groups) begin
+            if (pe_acts[key].size() != passes * fmaps * positions * groups) begin
               error($sformatf(
                     "cluster %0d pe %0d,%0d takes %0d activation flits, %0d needed",
-                    k,
+                    index,
                     pr,
                     pc,
-                    acts.size(),
-                    passes * ((outputs - 1) * stride + taps) * groups
+                    pe_acts[key].size(),
+                    passes * fmaps * positions * groups
                     ));
               continue;
             end
 
-            // Products of each pass and output pixel
+            // Products of each pass, fmap, output pixel and filter
+            weight_list = pe_weights[key];
             for (int p = 0; p < passes; p++) begin
               int position_base;
-              position_base = p * ((outputs - 1) * stride + taps) * groups;
-              for (int x = 0; x < outputs; x++) begin
-                for (int f = 0; f < filters; f++) begin
-                  longint sum;
-                  sum = 0;
-                  for (int s = 0; s < taps; s++) begin
-                    for (int gi = 0; gi < groups; gi++) begin
-                      hn_map_flit_t flit;
-                      flit = acts[position_base+(x*stride+s)*groups+gi];
-                      if (flit.tag.pass_parity != p[0]) error("activation pass parity");
-                      for (int c = 0; c < q; c++) begin
-                        int act;
-                        int weight;
-                        int index_w;
-                        bit [7:0] byte_w;
-                        act = int'($signed(flit.data[8*(c+(q==4?4*half : 0))+:8]));
-                        index_w = ((gi * taps + s) * q + c) * filters_padded + f;
-                        if (int4) begin
-                          byte_w = weights[p*weight_words+index_w/16].data[8*((index_w/2)%8)+:8];
-                          weight = index_w % 2 == 1 ? int'($signed(byte_w[7:4])) :
-                              int'($signed(byte_w[3:0]));
+              position_base = p * fmaps * positions * groups;
+              for (int fm = 0; fm < fmaps; fm++) begin
+                for (int x = 0; x < outputs; x++) begin
+                  for (int f = 0; f < filters; f++) begin
+                    longint sum;
+                    sum = 0;
+                    for (int s = 0; s < taps; s++) begin
+                      for (int gi = 0; gi < groups; gi++) begin
+                        hn_map_flit_t flit;
+                        flit = pe_acts[key][position_base+((x*stride+s)*fmaps+fm)*groups+gi];
+                        if (flit.tag.pass_parity != p[0]) error("activation pass parity");
+                        if (depthwise) begin
+                          if (gi == f / q) begin
+                            int c;
+                            c = f % q;
+                            sum += longint'($signed(
+                                flit.data[8*(c+(q==4?4*half : 0))+:8]
+                            )) * weight_value(
+                                weight_list, p * weight_words, (gi * taps + s) * q + c, int4
+                            );
+                          end
                         end else begin
-                          byte_w = weights[p*weight_words+index_w/8].data[8*(index_w%8)+:8];
-                          weight = int'($signed(byte_w));
+                          for (int c = 0; c < q; c++) begin
+                            sum += longint'($signed(
+                                flit.data[8*(c+(q==4?4*half : 0))+:8]
+                            )) * weight_value(
+                                weight_list,
+                                p * weight_words,
+                                ((gi * taps + s) * q + c) * filters_padded + f,
+                                int4
+                            );
+                          end
                         end
-                        sum += act * weight;
                       end
                     end
+                    pe_psum[((pr*4+pc)*4096+p)*64+fm*16+f][x] = sum;
                   end
-                  pe_psum[(pr*4+pc)*4096+p*256+f][x] = sum;
                 end
               end
             end
           end
         end
 
-        // Accumulate down each column from a chain start to a chain end, then place the outputs
-        for (int pc = 0; pc < PE_DIM; pc++) begin
-          if (!mapping.pe_col_enable[pc]) continue;
-          for (int p = 0; p < passes; p++) begin
-            for (int f = 0; f < filters; f++) begin
-              for (int x = 0; x < outputs; x++) begin
-                longint running;
-                running = 0;
-                for (int pr = 0; pr < PE_DIM; pr++) begin
-                  if (!mapping.pe_row_enable[pr]) continue;
-                  if (mapping.chain_start_rows[pr]) running = 0;
-                  running += pe_psum[(pr*4+pc)*4096+p*256+f][x];
-                  if (mapping.chain_end_rows[pr]) begin
-                    logic [7:0] lr;
-                    logic [7:0] lc;
-                    longint channel;
-                    longint row;
-                    longint col;
-                    longint key;
-                    lr = placement.lrow + 8'(pr);
-                    lc = placement.lcol + 8'(pc);
-                    channel = longint'(formula_eval(mapping.out_ch, lr, lc)) +
-                        p * longint'(mapping.out_ch_pass_step) + f;
-                    row = longint'(formula_eval(mapping.out_row, lr, lc)) +
-                        p * longint'(mapping.out_row_pass_step);
-                    col = longint'(formula_eval(mapping.out_col, lr, lc)) +
-                        p * longint'(mapping.out_col_pass_step) + x;
-                    key = ((row * longint'(layer.out_width) + col) << 16) + channel;
-                    produced[key] = running;
-                    produced_count[key] = produced_count.exists(key) ? produced_count[key] + 1 : 1;
+        // Pair stream of each pass: for each pixel, each chain-end PE in (pr, pc) order, its pairs
+        for (int p = 0; p < passes; p++) begin
+          int outer;
+          outer = p / channel_passes;
+          cluster_out[index*4096+p] = {};
+          for (int x = 0; x < outputs; x++) begin
+            for (int pr = 0; pr < PE_DIM; pr++) begin
+              for (int pc = 0; pc < PE_DIM; pc++) begin
+                logic [7:0] lr;
+                logic [7:0] lc;
+                if (!mapping.pe_row_enable[pr] || !mapping.pe_col_enable[pc]) continue;
+                if (!mapping.chain_end_rows[pr]) continue;
+                lr = placement.lrow + 8'(pr);
+                lc = placement.lcol + 8'(pc);
+                for (int fm = 0; fm < fmaps; fm++) begin
+                  for (int f = 0; f < filters; f += 2) begin
+                    hn_map_pair_t pair;
+                    for (int lane = 0; lane < 2; lane++) begin
+                      longint running;
+                      int start;
+                      pair.valid[lane] = f + lane < filters;
+                      running = 0;
+                      start = 0;
+                      for (int row = 0; row <= pr; row++) begin
+                        if (mapping.pe_row_enable[row] && mapping.chain_start_rows[row])
+                          start = row;
+                      end
+                      if (pair.valid[lane]) begin
+                        for (int row = start; row <= pr; row++) begin
+                          if (mapping.pe_row_enable[row])
+                            running += pe_psum[((row*4+pc)*4096+p)*64+fm*16+f+lane][x];
+                        end
+                      end
+                      pair.value[lane] = running;
+                    end
+                    pair.channel = longint'(formula_eval(mapping.out_ch, lr, lc)) +
+                        outer * longint'(mapping.out_ch_pass_step) + f;
+                    pair.row = longint'(formula_eval(mapping.out_row, lr, lc)) + outer * longint
+                        '(mapping.out_row_pass_step) + fm * longint'(mapping.fmap_out_row_step);
+                    pair.col = longint'(formula_eval(mapping.out_col, lr, lc)) +
+                        outer * longint'(mapping.out_col_pass_step) + x;
+                    cluster_out[index*4096+p].push_back(pair);
                   end
                 end
               end
@@ -383,12 +470,149 @@ package hn_mapping_model_pkg;
           end
         end
       end
+
+      // Combine the streams down each mesh column, pass by pass
+      for (int p = 0; p < passes; p++) begin
+        int inner;
+        hn_map_pair_t spilled[longint];
+        inner = p % channel_passes;
+        for (int c = 0; c < mesh_dim; c++) begin
+          for (int r = 0; r < mesh_dim; r++) begin
+            int index;
+            hn_placement_t placement;
+            index = r * 4 + c;
+            if (!mapping.cluster_enable[index]) continue;
+            placement = placements[index];
+
+            // Chain input from the cluster above
+            if (placement.chain_in) begin
+              int above;
+              above = index - 4;
+              if (r == 0 || !mapping.cluster_enable[above] ||
+                  placements[above].dest != PSUM_DEST_CHAIN) begin
+                error($sformatf("cluster %0d has chain_in without a chaining cluster above", index
+                      ));
+              end else begin
+                add_stream(index, p, above, "chain");
+                chain_links++;
+              end
+            end
+
+            // Reload input from the spilling cluster at or below
+            if (placement.reload_in && channel_passes > 1 && inner > 0) begin
+              int source;
+              source = -1;
+              for (int below = r; below < mesh_dim; below++) begin
+                if (source < 0 && mapping.cluster_enable[below*4+c] &&
+                    placements[below*4+c].dest == PSUM_DEST_SPILL)
+                  source = below * 4 + c;
+              end
+              if (source < 0)
+                error($sformatf("cluster %0d reloads without a spilling cluster", index));
+              else begin
+                foreach (cluster_out[index*4096+p][j]) begin
+                  longint word;
+                  word = longint'(source) * longint'(mapping.spill_words) + j;
+                  if (j >= int'(mapping.spill_words) || !spill_memory.exists(word)) begin
+                    error($sformatf("cluster %0d reloads word %0d that no pass wrote", index, word
+                          ));
+                  end else begin
+                    add_pair(cluster_out[index*4096+p][j], spill_memory[word], index, "reload");
+                    reload_pairs++;
+                  end
+                end
+              end
+            end
+
+            // Send the stream to its destination
+            if (placement.dest == PSUM_DEST_CHAIN) begin
+              if (r == mesh_dim - 1 || !mapping.cluster_enable[index+4] || !placements[index+4].chain_in)
+                error($sformatf("cluster %0d chains to a cluster that does not take it", index));
+            end else if (placement.dest == PSUM_DEST_SPILL && inner < channel_passes - 1) begin
+              if (cluster_out[index*4096+p].size() > int'(mapping.spill_words))
+                error($sformatf(
+                      "cluster %0d spills %0d pairs into %0d words",
+                      index,
+                      cluster_out[index*4096+p].size(),
+                      mapping.spill_words
+                      ));
+              foreach (cluster_out[index*4096+p][j]) begin
+                spilled[longint'(index)*longint'(mapping.spill_words)+j] = cluster_out[index*4096+p][j];
+                spill_pairs++;
+              end
+            end else if (placement.dest == PSUM_DEST_POST || placement.dest == PSUM_DEST_SPILL) begin
+              if (channel_passes > 1 && inner < channel_passes - 1 &&
+                  placement.dest == PSUM_DEST_POST)
+                error($sformatf("cluster %0d sends a partial channel pass to post-processing", index
+                      ));
+              foreach (cluster_out[index*4096+p][j]) place(cluster_out[index*4096+p][j]);
+            end
+          end
+        end
+        spill_memory = spilled;
+      end
+    endfunction
+
+    // Add the pair stream of another cluster lane by lane; coordinates must agree
+    function void add_stream(int index, int pass, int other, string what);
+      if (cluster_out[index*4096+pass].size() != cluster_out[other*4096+pass].size()) begin
+        error($sformatf(
+              "cluster %0d pass %0d: %s stream of %0d pairs against %0d",
+              index,
+              pass,
+              what,
+              cluster_out[other*4096+pass].size(),
+              cluster_out[index*4096+pass].size()
+              ));
+        return;
+      end
+      foreach (cluster_out[index*4096+pass][j]) begin
+        add_pair(cluster_out[index*4096+pass][j], cluster_out[other*4096+pass][j], index, what);
+      end
+    endfunction
+
+    function void add_pair(ref hn_map_pair_t pair, input hn_map_pair_t other, input int index,
+                           input string what);
+      if (pair.channel != other.channel || pair.row != other.row || pair.col != other.col ||
+          pair.valid != other.valid) begin
+        error($sformatf(
+              "cluster %0d %s pair at channel %0d row %0d col %0d meets channel %0d row %0d col %0d",
+              index,
+              what,
+              pair.channel,
+              pair.row,
+              pair.col,
+              other.channel,
+              other.row,
+              other.col
+              ));
+      end
+      for (int lane = 0; lane < 2; lane++) pair.value[lane] += other.value[lane];
+    endfunction
+
+    // Place a finished pair at its output positions
+    function void place(hn_map_pair_t pair);
+      for (int lane = 0; lane < 2; lane++) begin
+        longint key;
+        if (!pair.valid[lane]) continue;
+        if (pair.row < 0 || pair.col < 0) begin
+          error($sformatf("output at row %0d col %0d outside the tile", pair.row, pair.col));
+          continue;
+        end
+        key = ((pair.row * longint'(layer.out_width) + pair.col) << 16) + pair.channel + lane;
+        produced[key] = pair.value[lane];
+        produced_count[key] = produced_count.exists(key) ? produced_count[key] + 1 : 1;
+      end
     endfunction
 
     // Every output must be produced exactly once with the model's accumulator
     function int compare(ref int acc[], input int out_height, input int out_width,
                          input int out_channels);
-      for (int pixel = 0; pixel < out_height * out_width; pixel++) begin
+      int height;
+      int width;
+      height = int'(layer.out_height);
+      width  = int'(layer.out_width);
+      for (int pixel = 0; pixel < height * width; pixel++) begin
         for (int m = 0; m < out_channels; m++) begin
           longint key;
           key = (longint'(pixel) << 16) + m;
@@ -411,8 +635,10 @@ package hn_mapping_model_pkg;
         end
       end
       foreach (produced[key]) begin
-        if (key >> 16 >= out_height * out_width)
+        if (key >> 16 >= height * width)
           error($sformatf("output at pixel %0d outside the tile", key >> 16));
+        else if ((key & 16'hFFFF) >= (out_channels + 7) / 8 * 8)
+          error($sformatf("output channel %0d outside the output groups", key & 16'hFFFF));
       end
       return errors;
     endfunction

@@ -40,6 +40,9 @@ package hn_ref_model_pkg;
     int shift[];
     byte residual[];
 
+    // Name of the layer whose result is this layer's input, if any
+    string input_from;
+
     // Results
     int acc[];
     byte result[];
@@ -169,6 +172,25 @@ package hn_ref_model_pkg;
       $fwrite(file, "\nacc");
       foreach (acc[i]) $fwrite(file, " %0d", acc[i]);
       $fwrite(file, "\n");
+
+      // Post-processing and result, when the layer ran through them
+      if (result.size() > 0 && bias.size() == out_channels) begin
+        $fdisplay(file, "post %0d %0d %0d %0d", act_mode, act_max, pool_mode, residual_enable);
+        $fwrite(file, "bias");
+        foreach (bias[i]) $fwrite(file, " %0d", bias[i]);
+        $fwrite(file, "\nscale");
+        foreach (scale[i]) $fwrite(file, " %0d", scale[i]);
+        $fwrite(file, "\nshift");
+        foreach (shift[i]) $fwrite(file, " %0d", shift[i]);
+        if (residual_enable) begin
+          $fwrite(file, "\nresidual");
+          foreach (residual[i]) $fwrite(file, " %0d", residual[i]);
+        end
+        $fwrite(file, "\nresult");
+        foreach (result[i]) $fwrite(file, " %0d", result[i]);
+        $fwrite(file, "\n");
+      end
+      if (input_from != "") $fdisplay(file, "from %s", input_from);
       $fclose(file);
     endfunction
   endclass

@@ -20,7 +20,7 @@ def read_case(path):
     with open(path) as handle:
         for line in handle:
             parts = line.split()
-            if parts:
+            if parts and parts[0] != "from":
                 fields[parts[0]] = [int(value) for value in parts[1:]]
     (kind, height, width, in_channels, out_channels, rows, cols, stride, pad_top, pad_left,
      out_height, out_width) = fields["shape"]
@@ -34,7 +34,41 @@ def read_case(path):
         weight_shape = (out_channels, rows, cols, in_channels)
     case["weight"] = np.array(fields.get("weight", []), dtype=np.int8).reshape(weight_shape)
     case["acc"] = np.array(fields.get("acc", []), dtype=np.int64).reshape(out_height, out_width, out_channels)
+    case["post"] = fields.get("post")
+    if case["post"] is not None:
+        for name in ("bias", "scale", "shift"):
+            case[name] = np.array(fields[name], dtype=np.int64)
+        case["residual"] = np.array(fields.get("residual", []), dtype=np.int64)
+        case["result"] = np.array(fields["result"], dtype=np.int64)
+    with open(path) as handle:
+        case["from"] = next((line.split()[1] for line in handle if line.startswith("from ")), None)
     return case
+
+
+def post_process(case):
+    """Bias, scale, rounding shift, residual, saturation, activation and pooling in NumPy."""
+    act_mode, act_max, pool_mode, residual_enable = case["post"]
+    total = wrap32(case["acc"] + case["bias"][None, None, :])
+    product = total.astype(np.int64) * case["scale"][None, None, :].astype(np.int64)
+    shift = np.broadcast_to(case["shift"][None, None, :], product.shape)
+    with np.errstate(over="ignore"):
+        rounding = np.where(shift > 0, np.left_shift(np.int64(1), np.maximum(shift - 1, 0)), 0)
+        value = np.where(shift > 0, np.right_shift(product + rounding, shift), product)
+    if residual_enable:
+        value = value + case["residual"].reshape(value.shape)
+    value = np.clip(value, -128, 127)
+    if act_mode in (1, 2):
+        value = np.maximum(value, 0)
+    if act_mode == 2:
+        value = np.minimum(value, act_max)
+    if pool_mode:
+        height, width = value.shape[0] // 2, value.shape[1] // 2
+        windows = value[:2 * height, :2 * width].reshape(height, 2, width, 2, -1)
+        if pool_mode == 1:
+            value = windows.max(axis=(1, 3))
+        else:
+            value = np.right_shift(windows.sum(axis=(1, 3)) + 2, 2)
+    return value.reshape(-1)
 
 
 def padded_input(case):
@@ -111,9 +145,21 @@ def main():
         by_onnx = wrap32(onnx_accumulators(case, window))
         by_numpy = wrap32(numpy_accumulators(case, window))
         good = np.array_equal(expected, by_onnx) and np.array_equal(expected, by_numpy)
+        if good and case["post"] is not None:
+            if not np.array_equal(post_process(case), case["result"]):
+                good = False
+                print(f"check_accumulators: {name}: post-processed result differs from the testbench")
+        if good and case["from"] is not None:
+            source = os.path.join(args.folder, case["from"] + ".txt")
+            if not os.path.exists(source) or not np.array_equal(
+                    read_case(source)["result"], case["input"].reshape(-1).astype(np.int64)):
+                good = False
+                print(f"check_accumulators: {name}: input is not the result of {case['from']}")
         if good:
             passed += 1
             print(f"check_accumulators: {name}: {expected.size} accumulators agree")
+        elif np.array_equal(expected, by_onnx) and np.array_equal(expected, by_numpy):
+            failed += 1
         else:
             failed += 1
             where = np.argwhere((expected != by_onnx) | (expected != by_numpy))[0]

@@ -254,7 +254,7 @@ package hn_tb_case_pkg;
     endfunction
 
     // Random tensors and parameters
-    function void fill(hn_tb_rng rng);
+    virtual function void fill(hn_tb_rng rng);
       derive();
       model = new();
       model.in_height = height;
@@ -350,7 +350,7 @@ package hn_tb_case_pkg;
 
     // Weight packets in a random order per pass; one packet is split in two when the
     // word count is odd, because a PE fills its half in arrival order either way
-    function void build_weights(hn_tb_rng rng);
+    virtual function void build_weights(hn_tb_rng rng);
       bit [63:0] words[$];
       int packet_row[$];
       int packet_col[$];
@@ -449,7 +449,7 @@ package hn_tb_case_pkg;
       return region;
     endfunction
 
-    function void place_regions(hn_tb_rng rng, int first_row, bit wide);
+    virtual function void place_regions(hn_tb_rng rng, int first_row, bit wide);
       int cursor;
       cursor = first_row;
       input_region = make_region(rng, height * width * in_groups, cursor, wide ? 3 : -1);
@@ -461,7 +461,7 @@ package hn_tb_case_pkg;
     endfunction
 
     // Memory placement from a running arena pointer
-    function void place_memory(hn_tb_rng rng, ref longint unsigned arena);
+    virtual function void place_memory(hn_tb_rng rng, ref longint unsigned arena);
       arena = (arena + 4095) & ~64'(4095);
       input_pitch = width * in_groups * 8 + (rng.chance(40) ? 8 * rng.range(1, 4) : 0);
       input_address = arena + 8 * rng.range(0, 63);
@@ -539,7 +539,7 @@ package hn_tb_case_pkg;
       return value;
     endfunction
 
-    function hn_mapping_t make_mapping();
+    virtual function hn_mapping_t make_mapping();
       hn_mapping_t mapping;
       mapping = '0;
       mapping.filters = 8'(filters);
@@ -581,7 +581,7 @@ package hn_tb_case_pkg;
       return mapping;
     endfunction
 
-    function hn_layer_t make_layer();
+    virtual function hn_layer_t make_layer();
       hn_layer_t layer;
       layer = '0;
       layer.in_height = 16'(height);
@@ -607,7 +607,7 @@ package hn_tb_case_pkg;
     endfunction
 
     // The 1 KiB descriptor
-    function void build_descriptor(ref bit [7:0] d[]);
+    virtual function void build_descriptor(ref bit [7:0] d[]);
       hn_desc_flags_t flags;
       hn_placement_t placement;
       hn_feeder_prog_t feeder;
@@ -717,7 +717,7 @@ package hn_tb_case_pkg;
     endfunction
 
     // Inputs, parameters and residual in memory; the output area is poisoned
-    function void write_memory(hn_tb_memory memory);
+    virtual function void write_memory(hn_tb_memory memory);
       for (int y = 0; y < height; y++) begin
         for (int x = 0; x < width; x++) begin
           for (int b = 0; b < in_groups * 8; b++) begin
@@ -754,7 +754,7 @@ package hn_tb_case_pkg;
     endfunction
 
     // Flits each PE must take, in order
-    function void predict_flits(hn_tb_flit_board board);
+    virtual function void predict_flits(hn_tb_flit_board board);
       for (int r = 0; r < mesh_rows; r++) begin
         for (int c = 0; c < mesh_cols; c++) begin
           for (int pr = 0; pr < chain_rows; pr++) begin
@@ -824,7 +824,7 @@ package hn_tb_case_pkg;
     endfunction
 
     // Compare the stored output with the model; pitch gaps must keep their poison
-    function int check_output(hn_tb_memory memory, int max_report);
+    virtual function int check_output(hn_tb_memory memory, int max_report);
       int errors;
       errors = 0;
       for (int y = 0; y < height; y++) begin
@@ -855,7 +855,7 @@ package hn_tb_case_pkg;
       return errors;
     endfunction
 
-    function string describe();
+    virtual function string describe();
       return $sformatf(
           "%s: %0dx%0d %0d->%0d %s q%0d G%0d rows%0d P%0d cols%0d mesh %0dx%0d passes%0d act%0d res%0d",
           name,
@@ -877,7 +877,7 @@ package hn_tb_case_pkg;
       );
     endfunction
 
-    function void dump(string path);
+    virtual function void dump(string path);
       model.dump(path);
     endfunction
   endclass

@@ -4,6 +4,7 @@ module tb_hn_top;
   import hn_pkg::*;
   import hn_tb_base_pkg::*;
   import hn_tb_case_pkg::*;
+  import hn_tb_layer_pkg::*;
   import hn_tb_env_pkg::*;
   import hn_ref_model_pkg::*;
 
@@ -912,6 +913,94 @@ module tb_hn_top;
         env.dumps++;
       end
     end
+    check_rs_mappings(12, 1'b0);
+    check_rs_mappings(6, 1'b1);
+  endtask
+
+  // Test: row-stationary layers and chained jobs under backpressure and latency
+  task automatic test_rs_random(int jobs, bit folds);
+    hn_tb_rs_coverage coverage;
+    hn_tb_rs_case previous;
+    coverage = new();
+    env.configure(8, 16);
+    previous = null;
+    for (int j = 0; j < jobs; j++) begin
+      hn_tb_conv_case cases[$];
+      hn_tb_rs_case source;
+      int stress;
+      int count;
+      bit chained;
+      stress = j % 3;
+      if (stress == 0) env.knobs.set_quiet();
+      else if (stress == 1) env.knobs.set_stress(40);
+      else env.knobs.set_stress(300);
+      env.knobs.interleave = env.rng.chance(70) && !$test$plusargs("axi_no_interleave");
+      chained = j % 2 == 1;
+      count = chained ? env.rng.range(3, 6) : env.rng.range(1, 2);
+      source = null;
+      for (int i = 0; i < count; i++) begin
+        hn_tb_rs_case layer_case;
+        layer_case = hn_tb_rs_new_layer(
+            $sformatf(
+                "rs_j%0d_d%0d", j, i
+            ),
+            env.rng,
+            MESH_DIM,
+            folds,
+            folds && (!chained || i == 0),
+            chained ? source : null
+        );
+        if (layer_case == null) begin
+          env.check(chained && i > 0, $sformatf("rs job %0d: layer %0d generated", j, i));
+          break;
+        end
+        layer_case.fill(env.rng);
+        coverage.sample(layer_case, previous);
+        env.sample_case(layer_case, stress);
+        cases.push_back(layer_case);
+        previous = layer_case;
+        source   = layer_case;
+      end
+      if (cases.size() == 0) continue;
+      $display("rs job %0d: %0d layers%s", j, cases.size(),
+               chained ? ", each reading the last output in the buffer" : "");
+      env.run_job(cases, 300000, $sformatf("rs job %0d", j));
+    end
+    $display("rs: max reads outstanding %0d, max writes outstanding %0d, interleaved beats %0d",
+             env.knobs.max_reads_outstanding, env.knobs.max_writes_outstanding,
+             env.knobs.interleave_events);
+    check_axil("rs");
+  endtask
+
+  // Row-stationary mappings through the mapping interpreter only
+  task automatic check_rs_mappings(int count, bit folds);
+    for (int i = 0; i < count; i++) begin
+      hn_tb_rs_case layer_case;
+      bit [7:0] descriptor[];
+      layer_case = hn_tb_rs_new_layer(
+          $sformatf(
+              "mapping_rs%s_%0d", folds ? "_fold" : "", i
+          ),
+          env.rng,
+          MESH_DIM,
+          folds,
+          folds,
+          null
+      );
+      env.check(layer_case != null, $sformatf("row-stationary layer %0d generated", i));
+      if (layer_case == null) continue;
+      layer_case.fill(env.rng);
+      layer_case.build_weights(env.rng);
+      layer_case.place_regions(env.rng, 0, 1'b0);
+      layer_case.place_memory(env.rng, env.arena);
+      layer_case.build_descriptor(descriptor);
+      $display("mapping: %s", layer_case.describe());
+      env.check_mapping(layer_case, descriptor);
+      if (i < 6) begin
+        layer_case.dump($sformatf("%s/%s.txt", env.dump_dir, layer_case.name));
+        env.dumps++;
+      end
+    end
   endtask
 
   initial begin
@@ -933,6 +1022,8 @@ module tb_hn_top;
       "reset": cycle_limit = 400000;
       "faults": cycle_limit = 900000;
       "pointwise_perf": cycle_limit = 400000;
+      "rs_random": cycle_limit = 3000000;
+      "folds_random": cycle_limit = 1500000;
       default: cycle_limit = 100000;
     endcase
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
@@ -957,6 +1048,8 @@ module tb_hn_top;
       "reset": test_reset();
       "faults": test_faults();
       "pointwise_perf": test_pointwise_perf();
+      "rs_random": test_rs_random(6, 1'b0);
+      "folds_random": test_rs_random(4, 1'b1);
       default: env.check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d layer dumps in %s", test_name, env.dumps, env.dump_dir);

@@ -3,6 +3,7 @@ dv/model/hn_ref_model_pkg.sv
 dv/model/hn_mapping_model_pkg.sv
 dv/tb/hn_tb_base_pkg.sv
 dv/tb/hn_tb_case_pkg.sv
+dv/tb/hn_tb_layer_pkg.sv
 dv/tb/hn_tb_axil_if.sv
 dv/tb/hn_tb_env_pkg.sv
 dv/tb/hn_tb_axi_mem.sv

@@ -9,10 +9,11 @@ TOP_PYTHON ?= python3
 TOP_DIR := $(SIM_DIR)/top
 TOP_FILES := -f $(HN_FILES) -f $(MACRO_MODELS) -f $(HN_SVA_FILES) dv/top/tb.vlt -f dv/top/top.f
 TOP_SOURCES = $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f rtl/*/sva/*.sv rtl/*/models/*.sv) \
-	$(wildcard dv/tb/*.sv dv/model/*.sv dv/top/*.sv dv/top/top.f dv/top/tb.vlt)
+	$(wildcard dv/tb/*.sv dv/model/*.sv dv/top/*.sv dv/top/*.svh dv/top/top.f dv/top/tb.vlt)
 
-TOP_TESTS := model mapping tiny tiny-pair 1x1 random jobs reset faults pointwise-perf
-TOP_TESTS_2X2 := 1x1 random
+TOP_TESTS := model mapping tiny tiny-pair 1x1 random jobs reset faults pointwise-perf rs-random \
+	folds-random
+TOP_TESTS_2X2 := 1x1 random rs-random
 
 # Lint owns warnings, so a warning does not stop the simulation build
 $(TOP_DIR)/sim_top $(SIM_DIR)/top2x2/sim_top2x2: VSIM_WARN = -Wno-fatal

@@ -1,0 +1,1553 @@
+// Row-stationary layer cases
+
+package hn_tb_layer_pkg;
+  import hn_pkg::*;
+  import hn_tb_base_pkg::*;
+  import hn_ref_model_pkg::*;
+  import hn_mapping_model_pkg::*;
+  import hn_tb_case_pkg::*;
+
+  typedef enum int {
+    MODE_HIGH_BANDWIDTH = 0,
+    MODE_HIGH_REUSE = 1,
+    MODE_GROUPED_MULTICAST = 2,
+    MODE_INTERLEAVED_MULTICAST = 3
+  } hn_tb_mode_e;
+
+  typedef enum int {
+    SHAPE_POINTWISE = 0,
+    SHAPE_CONV = 1,
+    SHAPE_DEPTHWISE = 2,
+    SHAPE_FULLY_CONNECTED = 3
+  } hn_tb_shape_e;
+
+  typedef enum int {
+    PASS_ROWS = 0,
+    PASS_FILTERS = 1
+  } hn_tb_pass_kind_e;
+
+  typedef enum int {
+    FOLD_NONE = 0,
+    FOLD_CHAIN = 1,
+    FOLD_CHANNEL_PASSES = 2,
+    FOLD_BOTH = 3
+  } hn_tb_fold_e;
+
+  function automatic int log2_of(int value);
+    int result;
+    result = 0;
+    while ((1 << result) < value) result++;
+    return result;
+  endfunction
+
+  // Layer shape, mapping, folds and delivery modes
+  class hn_tb_rs_choice;
+    int mesh_dim = 4;
+    int fixed_height;
+    int fixed_width;
+    int fixed_channels;
+    bit allow_folds;
+    bit require_folds;
+    int max_rows = 8;
+    int mac_budget = 150000;
+
+    // Discrete choices, solved by randomize()
+    rand hn_tb_shape_e shape;
+    rand int unsigned filter_size;
+    rand int unsigned stride;
+    rand int unsigned pad;
+    rand bit dma_pad;
+    rand bit int4;
+    rand int unsigned act_mode;
+    rand int unsigned pool_mode;
+    rand bit residual;
+    rand int unsigned q;
+    rand int unsigned groups;
+    rand int unsigned filters;
+    rand int unsigned col_blocks;
+    rand int unsigned rows_per_cluster;
+    rand int unsigned splits;
+    rand int unsigned chain;
+    rand int unsigned channel_passes;
+    rand int unsigned row_groups;
+    rand int unsigned filter_groups;
+    rand int unsigned outer_passes;
+    rand hn_tb_pass_kind_e pass_kind;
+    rand int unsigned out_width;
+    rand int unsigned extra;
+    rand int unsigned trim;
+    rand bit reload_at_top;
+    rand hn_tb_mode_e act_net;
+    rand hn_tb_mode_e weight_net;
+
+    // Sizes settled after the solve
+    int row_block;
+    int filters_padded;
+    int in_height;
+    int in_width;
+    int out_height;
+    int in_channels;
+    int out_channels;
+    int feeder_groups;
+    string reason;
+
+    constraint c_ranges {
+      filter_size inside {[1 : 3]};
+      stride inside {[1 : 2]};
+      pad inside {[0 : 2]};
+      act_mode inside {[0 : 2]};
+      pool_mode inside {[0 : 2]};
+      q inside {4, 8};
+      groups inside {1, 2, 4};
+      filters inside {2, 4, 8, 16};
+      col_blocks inside {1, 2, 4};
+      rows_per_cluster inside {1, 2, 4};
+      splits inside {[1 : 4]};
+      chain inside {[1 : 4]};
+      channel_passes inside {[1 : 4]};
+      row_groups inside {[1 : 8]};
+      filter_groups inside {[1 : 4]};
+      outer_passes inside {[1 : 4]};
+      out_width inside {[1 : 9]};
+      extra inside {[0 : 1]};
+      trim inside {[0 : 7]};
+    }
+
+    constraint c_shape {
+      shape dist {
+        SHAPE_POINTWISE := 3,
+        SHAPE_CONV := 3,
+        SHAPE_DEPTHWISE := 3,
+        SHAPE_FULLY_CONNECTED := 1
+      };
+      shape == SHAPE_POINTWISE -> filter_size == 1;
+      shape == SHAPE_CONV -> filter_size inside {2, 3};
+      shape == SHAPE_DEPTHWISE -> filter_size inside {2, 3};
+      shape == SHAPE_FULLY_CONNECTED ->
+      filter_size == 1 && stride == 1 && pool_mode == 0 &&
+          out_width == 1 && row_groups == 1 && rows_per_cluster == 1 && outer_passes == 1;
+      pad < filter_size;
+      dma_pad -> pad > 0;
+      filter_size == 3 -> splits == 1;
+      filter_size == 2 -> splits <= 2;
+      pool_mode != 0 -> rows_per_cluster != 1;
+      pool_mode dist {
+        0 := 3,
+        1 := 1,
+        2 := 1
+      };
+    }
+
+    // Activation window of a PE
+    constraint c_window {
+      filter_size == 3 -> q == 4 && groups == 1;
+      filter_size == 2 -> (q == 8 && groups == 1) || (q == 4 && groups <= 2);
+      filter_size == 1 -> q == 4 || groups <= 2;
+      rows_per_cluster * col_blocks <= 4;
+    }
+
+    // Output channels of a cluster fill aligned groups of eight
+    constraint c_filters {
+      shape != SHAPE_DEPTHWISE -> {
+        col_blocks == 1 -> filters inside {8, 16};
+        col_blocks == 2 -> filters inside {4, 8};
+        col_blocks == 4 -> filters inside {2, 4};
+        channel_passes > 1 -> outer_passes == 1;
+      }
+      shape == SHAPE_DEPTHWISE -> {
+        chain == 1;
+        channel_passes == 1;
+        q == 4 -> groups == 1;
+        q == 4 -> splits * col_blocks inside {2, 4};
+        q == 8 -> splits * col_blocks * groups inside {1, 2};
+      }
+    }
+
+    constraint c_folds {
+      !allow_folds -> chain == 1 && channel_passes == 1;
+      require_folds -> chain > 1 || channel_passes > 1;
+      chain <= mesh_dim;
+    }
+
+    constraint c_modes {
+      act_net == MODE_HIGH_REUSE -> row_groups == 1;
+      act_net == MODE_HIGH_BANDWIDTH -> filter_groups == 1;
+      act_net == MODE_INTERLEAVED_MULTICAST -> row_groups >= 2;
+      weight_net == MODE_HIGH_REUSE -> filter_groups == 1 && col_blocks == 1;
+      weight_net == MODE_HIGH_BANDWIDTH -> filter_groups <= 3;
+    }
+
+    function bit fail(string why);
+      reason = why;
+      return 1'b0;
+    endfunction
+
+    // Sizes from the choices, or from the fixed input of a chained layer; false when illegal
+    function bit settle();
+      int unit_count;
+      int total_rows;
+      int cluster_channels;
+      int weight_bytes;
+      int need;
+      bit depthwise;
+      depthwise = shape == SHAPE_DEPTHWISE;
+      row_block = filter_size == 1 ? 1 : (filter_size == 2 ? 2 : 4);
+      if (depthwise) filters = q * groups;
+      filters_padded = int4 ? (filters + 3) / 4 * 4 : (filters + 1) / 2 * 2;
+
+      // Rows: free layers choose the output, chained layers follow their input
+      if (fixed_height == 0) begin
+        out_height = row_groups * rows_per_cluster * (pass_kind == PASS_ROWS ? outer_passes : 1);
+        in_height  = (out_height - 1) * stride + filter_size - 2 * pad + (stride > 1 ? extra : 0);
+        in_width   = (out_width - 1) * stride + filter_size - 2 * pad + (stride > 1 ? extra : 0);
+        if (shape == SHAPE_FULLY_CONNECTED) begin
+          in_height = 1;
+          in_width  = 1;
+        end
+        if (in_height < 1 || in_width < 1) return fail("input smaller than a pixel");
+      end else begin
+        in_height = fixed_height;
+        in_width  = fixed_width;
+        if (shape == SHAPE_FULLY_CONNECTED && (in_height != 1 || in_width != 1))
+          return fail("fully connected needs a 1x1 input");
+        if (in_height + 2 * pad < filter_size || in_width + 2 * pad < filter_size)
+          return fail("input smaller than the filter");
+        out_height = (in_height + 2 * pad - filter_size) / stride + 1;
+        out_width  = (in_width + 2 * pad - filter_size) / stride + 1;
+        if (out_height % rows_per_cluster != 0) return fail("rows per cluster");
+        total_rows = out_height / rows_per_cluster;
+        if (pass_kind == PASS_ROWS) begin
+          if (total_rows % outer_passes != 0) return fail("row passes");
+          row_groups = total_rows / outer_passes;
+        end else row_groups = total_rows;
+        if (act_net == MODE_HIGH_REUSE && row_groups != 1) return fail("reuse needs one row group");
+        if (act_net == MODE_INTERLEAVED_MULTICAST && row_groups < 2)
+          return fail("interleaving needs row groups");
+      end
+      if ((in_height + 2 * pad - filter_size) / stride + 1 != out_height) return fail("height");
+      if ((in_width + 2 * pad - filter_size) / stride + 1 != out_width) return fail("width");
+      if (out_height > max_rows || out_width > 10) return fail("output too large");
+      if (pool_mode != 0 && (out_width % 2 != 0 || out_height % 2 != 0)) return fail("pool window");
+
+      // Channels
+      if (depthwise) begin
+        cluster_channels = splits * col_blocks * q * groups;
+        if (cluster_channels != 8 && cluster_channels != 16) return fail("cluster channels");
+        if (fixed_channels == 0) begin
+          in_channels = filter_groups * cluster_channels *
+              (pass_kind == PASS_FILTERS ? outer_passes : 1) - trim;
+        end else begin
+          int blocks;
+          in_channels = fixed_channels;
+          if (((in_channels + 7) / 8 * 8) % cluster_channels != 0) return fail("channel blocks");
+          blocks = (in_channels + 7) / 8 * 8 / cluster_channels;
+          if (pass_kind == PASS_FILTERS) begin
+            if (blocks % outer_passes != 0) return fail("channel passes");
+            filter_groups = blocks / outer_passes;
+          end else filter_groups = blocks;
+          if (act_net == MODE_HIGH_BANDWIDTH && filter_groups != 1)
+            return fail("bandwidth mode with filter groups");
+        end
+        out_channels  = in_channels;
+        feeder_groups = (in_channels + 7) / 8;
+        if (feeder_groups * 8 != filter_groups * cluster_channels *
+            (pass_kind == PASS_FILTERS ? outer_passes : 1))
+          return fail("depthwise channel cover");
+      end else begin
+        int splits_total;
+        if (fixed_channels == 0) begin
+          splits_total = chain * splits * channel_passes;
+          if (q == 4 && channel_passes > 1 && (chain * splits) % 2 != 0)
+            return fail("half splits per pass");
+          if (q == 4 && splits_total % 2 != 0 && groups != 1) return fail("odd half split");
+          feeder_groups = q == 8 ? splits_total * groups : (splits_total + 1) / 2 * groups;
+          in_channels = q == 8 ? feeder_groups * 8 - trim :
+              (splits_total % 2 == 0 ? feeder_groups * 8 - trim % 4 :
+               feeder_groups * 8 - 4 - trim % 4);
+        end else begin
+          int per_split_groups;
+          int rest;
+          in_channels   = fixed_channels;
+          feeder_groups = (in_channels + 7) / 8;
+          if (q == 8) begin
+            if (feeder_groups % groups != 0) return fail("group split");
+            splits_total = feeder_groups / groups;
+          end else begin
+            if (feeder_groups % groups != 0) return fail("group split");
+            splits_total = 2 * feeder_groups / groups;
+            if (groups == 1 && in_channels % 8 != 0 && in_channels % 8 <= 4) splits_total--;
+          end
+          if (splits_total % splits != 0) return fail("splits per cluster");
+          rest = splits_total / splits;
+          if (!allow_folds) begin
+            if (rest != 1) return fail("channels need a fold");
+            chain = 1;
+            channel_passes = 1;
+          end else begin
+            if (rest > 16) return fail("too many folds");
+            chain = rest;
+            channel_passes = 1;
+            while (chain > mesh_dim || (chain > 1 && channel_passes == 1 && rest > 1 &&
+                                         reload_at_top && chain % 2 == 0 && chain > 2)) begin
+              if (chain % 2 != 0) return fail("chain does not fit");
+              chain /= 2;
+              channel_passes *= 2;
+            end
+            if (chain * channel_passes != rest || channel_passes > 4) return fail("fold split");
+            if (channel_passes > 1 && outer_passes != 1) return fail("outer passes with folds");
+            if (q == 4 && channel_passes > 1 && (chain * splits) % 2 != 0)
+              return fail("half splits per pass");
+            if (require_folds && rest == 1) return fail("no fold");
+          end
+          if (q == 4 && splits_total % 2 != 0 && groups != 1) return fail("odd half split");
+        end
+        out_channels = filter_groups * col_blocks * filters *
+            (pass_kind == PASS_FILTERS ? outer_passes : 1) - trim;
+        weight_bytes = groups * filter_size * q * filters_padded;
+        if (int4) weight_bytes = weight_bytes / 2;
+        if (weight_bytes > 96) return fail("weight scratchpad");
+      end
+      if (in_channels < 1 || out_channels < 1) return fail("no channels");
+      if (in_channels > 96 || out_channels > 96) return fail("too many channels");
+
+      // Mesh capacity and delivery modes
+      unit_count = row_groups * filter_groups;
+      if (unit_count * chain > mesh_dim * mesh_dim) return fail("clusters");
+      if (unit_count > mesh_dim * (mesh_dim / chain)) return fail("chain slots");
+      if (outer_passes * channel_passes > 6) return fail("passes");
+      if (act_net == MODE_HIGH_REUSE && unit_count * chain < 2)
+        return fail("reuse needs two clusters");
+      if (act_net == MODE_GROUPED_MULTICAST && filter_groups * chain < 2)
+        return fail("grouping needs shared clusters");
+      if (act_net != MODE_HIGH_REUSE && act_net != MODE_INTERLEAVED_MULTICAST &&
+          row_groups > 2 * mesh_dim)
+        return fail("feeders");
+      if (weight_net == MODE_HIGH_BANDWIDTH && row_groups * rows_per_cluster * col_blocks > 64)
+        return fail("unicast identifiers");
+      need = out_height * out_width * out_channels * filter_size * filter_size *
+          (depthwise ? 1 : in_channels);
+      if (need > mac_budget) return fail("product budget");
+      return 1'b1;
+    endfunction
+  endclass
+
+  // Identity of one enabled PE in the layer's logical array
+  typedef struct {
+    int cluster;
+    int pr;
+    int pc;
+    int row_group;
+    int filter_group;
+    int chain_position;
+    int block;
+    int filter_row;
+    int out_row;
+    int col_block;
+  } hn_tb_pe_place_t;
+
+  // A row-stationary layer with its mapping, placements, feeders, routes and weight stream
+  class hn_tb_rs_case extends hn_tb_conv_case;
+    hn_tb_rs_choice choice;
+    hn_tb_rs_case source;
+
+    // Layer
+    hn_tb_shape_e shape;
+    bit depthwise;
+    int filter_size;
+    int stride;
+    int pad;
+    bit dma_pad;
+    int pool_mode;
+    int out_height;
+    int out_width;
+    int result_height;
+    int result_width;
+    int buffer_height;
+    int buffer_width;
+    int pad_eff;
+
+    // Mapping
+    int row_block;
+    int row_bits;
+    int col_bits;
+    int splits;
+    int chain;
+    int channel_passes;
+    int outer_passes;
+    int total_passes;
+    hn_tb_pass_kind_e pass_kind;
+    int row_groups;
+    int filter_groups;
+    int rows_per_cluster;
+    int col_blocks;
+    int feeder_groups;
+    int groups_per_pass;
+    int rows_per_pass;
+    bit reload_at_top;
+    hn_tb_mode_e act_net;
+    hn_tb_mode_e weight_net;
+
+    // Mesh plan
+    int unit_top[int];
+    int unit_col[int];
+    int range_first[$];
+    int range_last[$];
+    int range_feeder[$];
+    hn_route_t act_routes[MAX_CLUSTERS];
+    int route_owner[MAX_CLUSTERS][ROUTER_OUTPUTS];
+    hn_route_t weight_routes[MAX_CLUSTERS];
+    hn_placement_t placements[MAX_CLUSTERS];
+    bit [15:0] cluster_mask;
+    hn_tb_pe_place_t pe_places[$];
+
+    // Spill
+    hn_region_t spill_region;
+    int spill_words;
+    int spill_clusters;
+
+    // Buffer rows this layer's regions end at
+    int region_end;
+    bit [7:0] descriptor_copy[];
+    int plan_attempts;
+
+    function new(string case_name);
+      super.new(case_name);
+    endfunction
+
+    // Take the solved choice
+    function void adopt(hn_tb_rs_choice solved);
+      choice = solved;
+      mesh_dim = solved.mesh_dim;
+      shape = solved.shape;
+      depthwise = shape == SHAPE_DEPTHWISE;
+      filter_size = int'(solved.filter_size);
+      stride = int'(solved.stride);
+      pad = int'(solved.pad);
+      dma_pad = solved.dma_pad && source == null;
+      int4 = solved.int4;
+      act_mode = int'(solved.act_mode);
+      act_max = 0;
+      pool_mode = int'(solved.pool_mode);
+      residual_enable = solved.residual;
+      q = int'(solved.q);
+      group_log2 = log2_of(int'(solved.groups));
+      filters = int'(solved.filters);
+      col_blocks = int'(solved.col_blocks);
+      rows_per_cluster = int'(solved.rows_per_cluster);
+      splits = int'(solved.splits);
+      chain = int'(solved.chain);
+      channel_passes = int'(solved.channel_passes);
+      outer_passes = int'(solved.outer_passes);
+      pass_kind = solved.pass_kind;
+      row_groups = int'(solved.row_groups);
+      filter_groups = int'(solved.filter_groups);
+      height = solved.in_height;
+      width = solved.in_width;
+      out_height = solved.out_height;
+      out_width = int'(solved.out_width);
+      in_channels = solved.in_channels;
+      out_channels = solved.out_channels;
+      feeder_groups = solved.feeder_groups;
+      reload_at_top = solved.reload_at_top;
+      act_net = solved.act_net;
+      weight_net = solved.weight_net;
+      derive_rs();
+    endfunction
+
+    function void derive_rs();
+      groups = 1 << group_log2;
+      in_groups = (in_channels + 7) / 8;
+      out_groups = (out_channels + 7) / 8;
+      row_block = filter_size == 1 ? 1 : (filter_size == 2 ? 2 : 4);
+      row_bits = log2_of(row_block);
+      col_bits = log2_of(col_blocks);
+      if (depthwise) filters = q * groups;
+      if (int4) filters_padded = (filters + 3) / 4 * 4;
+      else filters_padded = (filters + 1) / 2 * 2;
+      total_passes = outer_passes * channel_passes;
+      passes = total_passes;
+      rows_per_pass = row_groups * rows_per_cluster;
+      groups_per_pass = feeder_groups / (channel_passes > 1 ? channel_passes :
+          (pass_kind == PASS_FILTERS && depthwise ? outer_passes : 1));
+      pad_eff = dma_pad ? 0 : pad;
+      buffer_height = dma_pad ? height + 2 * pad : height;
+      buffer_width = dma_pad ? width + 2 * pad : width;
+      result_height = pool_mode != 0 ? out_height / 2 : out_height;
+      result_width = pool_mode != 0 ? out_width / 2 : out_width;
+    endfunction
+
+    function hn_tb_fold_e fold_kind();
+      if (chain > 1 && channel_passes > 1) return FOLD_BOTH;
+      if (chain > 1) return FOLD_CHAIN;
+      if (channel_passes > 1) return FOLD_CHANNEL_PASSES;
+      return FOLD_NONE;
+    endfunction
+
+    // Input channel of a split, group index and slot in a channel pass
+    function int conv_channel(int split, int group_index, int slot, int channel_pass);
+      int base;
+      base = channel_pass * groups_per_pass * 8;
+      if (q == 8) return base + (split * groups + group_index) * 8 + slot;
+      return base + ((split >> 1) * groups + group_index) * 8 + (split & 1) * 4 + slot;
+    endfunction
+
+    // Channel of a depthwise channel block, group index and slot
+    function int depthwise_channel(int block, int group_index, int slot);
+      if (q == 8) return (block * groups + group_index) * 8 + slot;
+      return block * 4 + slot;
+    endfunction
+
+    // Logical row of a cluster's PE row 0
+    function int cluster_lrow(int filter_group, int chain_position);
+      if (depthwise) return filter_group * splits * row_block;
+      return filter_group * 32 + chain_position * splits * row_block;
+    endfunction
+
+    function int cluster_lcol(int row_group);
+      return row_group * rows_per_cluster * col_blocks;
+    endfunction
+
+    // Set one router output of a feeder's tree; a different owner is a conflict
+    function bit claim(int router, int port, hn_route_sel_e select, int owner);
+      hn_route_sel_e current;
+      if (route_owner[router][port] >= 0 && route_owner[router][port] != owner) return 1'b0;
+      unique case (port)
+        ROUTER_OUT_NORTH: current = act_routes[router].north;
+        ROUTER_OUT_SOUTH: current = act_routes[router].south;
+        ROUTER_OUT_EAST: current = act_routes[router].east;
+        ROUTER_OUT_WEST: current = act_routes[router].west;
+        default: current = act_routes[router].local0;
+      endcase
+      if (route_owner[router][port] == owner && current != select) return 1'b0;
+      route_owner[router][port] = owner;
+      unique case (port)
+        ROUTER_OUT_NORTH: act_routes[router].north = select;
+        ROUTER_OUT_SOUTH: act_routes[router].south = select;
+        ROUTER_OUT_EAST: act_routes[router].east = select;
+        ROUTER_OUT_WEST: act_routes[router].west = select;
+        default: act_routes[router].local0 = select;
+      endcase
+      return 1'b1;
+    endfunction
+
+    // Tree from a feeder along its mesh row, then up or down each destination column
+    function bit add_tree(int feeder, int row, int col);
+      int feeder_row;
+      bit west;
+      hn_route_sel_e along;
+      bit good;
+      feeder_row = feeder % 4;
+      west = feeder < 4;
+      along = west ? ROUTE_FROM_WEST : ROUTE_FROM_EAST;
+      good = 1'b1;
+      if (west) begin
+        for (int c = 0; c < col; c++)
+        good &= claim(feeder_row * 4 + c, ROUTER_OUT_EAST, ROUTE_FROM_WEST, feeder);
+      end else begin
+        for (int c = mesh_dim - 1; c > col; c--)
+        good &= claim(feeder_row * 4 + c, ROUTER_OUT_WEST, ROUTE_FROM_EAST, feeder);
+      end
+      if (row == feeder_row) begin
+        good &= claim(row * 4 + col, ROUTER_OUT_LOCAL0, along, feeder);
+      end else if (row < feeder_row) begin
+        good &= claim(feeder_row * 4 + col, ROUTER_OUT_NORTH, along, feeder);
+        for (int r = feeder_row - 1; r > row; r--)
+        good &= claim(r * 4 + col, ROUTER_OUT_NORTH, ROUTE_FROM_SOUTH, feeder);
+        good &= claim(row * 4 + col, ROUTER_OUT_LOCAL0, ROUTE_FROM_SOUTH, feeder);
+      end else begin
+        good &= claim(feeder_row * 4 + col, ROUTER_OUT_SOUTH, along, feeder);
+        for (int r = feeder_row + 1; r < row; r++)
+        good &= claim(r * 4 + col, ROUTER_OUT_SOUTH, ROUTE_FROM_NORTH, feeder);
+        good &= claim(row * 4 + col, ROUTER_OUT_LOCAL0, ROUTE_FROM_NORTH, feeder);
+      end
+      return good;
+    endfunction
+
+    // Split the row groups into the ranges that one feeder each walks
+    function void choose_ranges(hn_tb_rng rng);
+      range_first.delete();
+      range_last.delete();
+      if (act_net == MODE_HIGH_REUSE) begin
+        range_first.push_back(0);
+        range_last.push_back(row_groups - 1);
+      end else if (act_net == MODE_INTERLEAVED_MULTICAST) begin
+        int first;
+        first = 0;
+        while (first < row_groups) begin
+          int length;
+          length = rng.range(2, 3);
+          if (first + length > row_groups) length = row_groups - first;
+          range_first.push_back(first);
+          range_last.push_back(first + length - 1);
+          first += length;
+        end
+      end else begin
+        for (int g = 0; g < row_groups; g++) begin
+          range_first.push_back(g);
+          range_last.push_back(g);
+        end
+      end
+    endfunction
+
+    // Place the chain unit_count on the mesh and find conflict-free feeder trees
+    function bit plan_mesh(hn_tb_rng rng);
+      int slots_top  [$];
+      int slots_col  [$];
+      int unit_count;
+      choose_ranges(rng);
+      unit_count = row_groups * filter_groups;
+      for (int attempt = 0; attempt < 60; attempt++) begin
+        int order[$];
+        int feeders[$];
+        bit good;
+        bit structured;
+        structured = attempt < 20;
+        slots_top.delete();
+        slots_col.delete();
+
+        // Slots of chain height, by row band then column
+        for (int band = 0; band + chain <= mesh_dim; band += chain) begin
+          for (int c = 0; c < mesh_dim; c++) begin
+            slots_top.push_back(band);
+            slots_col.push_back(c);
+          end
+        end
+        if (slots_top.size() < unit_count) return 1'b0;
+        if (attempt < 10 && row_groups * chain <= mesh_dim && filter_groups <= mesh_dim) begin
+          int shift;
+
+          // One band of mesh rows per row group
+          shift = rng.range(0, mesh_dim - filter_groups);
+          for (int g = 0; g < row_groups; g++) begin
+            for (int f = 0; f < filter_groups; f++) begin
+              unit_top[g*filter_groups+f] = g * chain;
+              unit_col[g*filter_groups+f] = f + shift;
+            end
+          end
+        end else begin
+          for (int i = 0; i < slots_top.size(); i++) order.push_back(i);
+          if (attempt >= 20) begin
+            for (int i = order.size() - 1; i > 0; i--) begin
+              int j;
+              int swap;
+              j = rng.range(0, i);
+              swap = order[i];
+              order[i] = order[j];
+              order[j] = swap;
+            end
+          end
+          for (int u = 0; u < unit_count; u++) begin
+            unit_top[u] = slots_top[order[u]];
+            unit_col[u] = slots_col[order[u]];
+          end
+        end
+
+        // Feeder of each range, from the row of its first unit or at random
+        foreach (act_routes[i]) act_routes[i] = '0;
+        foreach (route_owner[i, j]) route_owner[i][j] = -1;
+        range_feeder.delete();
+        good = 1'b1;
+        foreach (range_first[i]) begin
+          int feeder;
+          int row;
+          bit fresh;
+          row = unit_top[range_first[i]*filter_groups] + rng.range(0, chain - 1);
+          feeder = (structured ? row : rng.range(0, mesh_dim - 1)) + (rng.chance(50) ? 4 : 0);
+          fresh = 1'b1;
+          foreach (range_feeder[j]) if (range_feeder[j] == feeder) fresh = 1'b0;
+          if (!fresh) begin
+            feeder = (feeder + 4) % 8;
+            foreach (range_feeder[j]) if (range_feeder[j] == feeder) good = 1'b0;
+          end
+          range_feeder.push_back(feeder);
+          for (int g = range_first[i]; g <= range_last[i]; g++) begin
+            for (int f = 0; f < filter_groups; f++) begin
+              for (int k = 0; k < chain; k++) begin
+                good &=
+                    add_tree(feeder, unit_top[g*filter_groups+f] + k, unit_col[g*filter_groups+f]);
+              end
+            end
+          end
+        end
+        plan_attempts = attempt + 1;
+        if (good) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Placements, enabled clusters and the weight tree
+    function void plan_clusters();
+      int rows_used[4];
+      cluster_mask = '0;
+      foreach (placements[i]) placements[i] = '0;
+      foreach (weight_routes[i]) weight_routes[i] = '0;
+      pe_places.delete();
+      spill_clusters = 0;
+      for (int g = 0; g < row_groups; g++) begin
+        for (int f = 0; f < filter_groups; f++) begin
+          for (int k = 0; k < chain; k++) begin
+            int index;
+            hn_placement_t placement;
+            index = (unit_top[g*filter_groups+f] + k) * 4 + unit_col[g*filter_groups+f];
+            cluster_mask[index] = 1'b1;
+            placement = '0;
+            placement.lrow = 8'(cluster_lrow(f, k));
+            placement.lcol = 8'(cluster_lcol(g));
+            placement.chain_in = k > 0;
+            if (k < chain - 1) placement.dest = PSUM_DEST_CHAIN;
+            else if (channel_passes > 1) placement.dest = PSUM_DEST_SPILL;
+            else placement.dest = PSUM_DEST_POST;
+            if (channel_passes > 1) begin
+              if ((reload_at_top && k == 0) || (!reload_at_top && k == chain - 1))
+                placement.reload_in = 1'b1;
+              if (k == chain - 1 && index + 1 > spill_clusters) spill_clusters = index + 1;
+            end
+            placements[index] = placement;
+
+            // Every enabled PE of the cluster
+            for (int pr = 0; pr < splits * row_block; pr++) begin
+              if (pr % row_block >= filter_size) continue;
+              for (int pc = 0; pc < rows_per_cluster * col_blocks; pc++) begin
+                hn_tb_pe_place_t place;
+                place.cluster = index;
+                place.pr = pr;
+                place.pc = pc;
+                place.row_group = g;
+                place.filter_group = f;
+                place.chain_position = k;
+                place.block = pr / row_block;
+                place.filter_row = pr % row_block;
+                place.out_row = g * rows_per_cluster + pc / col_blocks;
+                place.col_block = pc % col_blocks;
+                pe_places.push_back(place);
+              end
+            end
+          end
+        end
+      end
+
+      // Weights run east along mesh row 0, then south down each used column
+      foreach (rows_used[c]) rows_used[c] = -1;
+      for (int index = 0; index < MAX_CLUSTERS; index++) begin
+        if (cluster_mask[index]) rows_used[index%4] = index / 4;
+      end
+      for (int c = 0; c < mesh_dim; c++) begin
+        bit further;
+        further = 1'b0;
+        for (int other = c + 1; other < mesh_dim; other++)
+        if (rows_used[other] >= 0) further = 1'b1;
+        if (rows_used[c] < 0 && !further) continue;
+        if (further) weight_routes[c].east = ROUTE_FROM_WEST;
+        if (cluster_mask[c]) weight_routes[c].local0 = ROUTE_FROM_WEST;
+        if (rows_used[c] > 0) weight_routes[c].south = ROUTE_FROM_WEST;
+        for (int r = 1; r <= rows_used[c]; r++) begin
+          if (cluster_mask[r*4+c]) weight_routes[r*4+c].local0 = ROUTE_FROM_NORTH;
+          if (r < rows_used[c]) weight_routes[r*4+c].south = ROUTE_FROM_NORTH;
+        end
+      end
+    endfunction
+
+    // Solve a layer and plan its mesh; false when no plan was found
+    function bit generate_layer(hn_tb_rng rng, hn_tb_rs_choice solved);
+      adopt(solved);
+      if (!plan_mesh(rng)) return 1'b0;
+      plan_clusters();
+      return 1'b1;
+    endfunction
+
+    // Random tensors and parameters, or the source layer's result as input
+    virtual function void fill(hn_tb_rng rng);
+      model = new();
+      model.in_height = height;
+      model.in_width = width;
+      model.in_channels = in_channels;
+      model.out_channels = out_channels;
+      model.out_height = out_height;
+      model.out_width = out_width;
+      model.kind = depthwise ? KIND_DEPTHWISE : KIND_CONV;
+      model.filter_rows = filter_size;
+      model.filter_cols = filter_size;
+      model.stride = stride;
+      model.pad_top = pad;
+      model.pad_left = pad;
+      act_max = rng.range(1, 127);
+      model.act_mode = act_mode;
+      model.act_max = act_max;
+      model.pool_mode = pool_mode;
+      model.residual_enable = residual_enable;
+      if (source != null) begin
+        model.activation = source.model.result;
+        model.input_from = source.name;
+      end else begin
+        model.activation = new[height * width * in_channels];
+        foreach (model.activation[i])
+        model.activation[i] = rng.chance(15) ? 8'sd0 : byte'(rng.range(-128, 127));
+      end
+      model.weight = new[depthwise ? out_channels * filter_size * filter_size :
+          out_channels * filter_size * filter_size * in_channels];
+      foreach (model.weight[i]) begin
+        if (int4) model.weight[i] = byte'(rng.range(-8, 7));
+        else model.weight[i] = byte'(rng.range(-128, 127));
+      end
+      model.bias  = new[out_channels];
+      model.scale = new[out_channels];
+      model.shift = new[out_channels];
+      foreach (model.bias[m]) begin
+        model.bias[m]  = rng.chance(10) ? int'(rng.next32()) : rng.range(-65536, 65535);
+        model.scale[m] = rng.chance(10) ? int'(rng.next32()) : rng.range(1, 32767);
+        if (rng.chance(15)) model.scale[m] = -model.scale[m];
+        model.shift[m] = rng.chance(5) ? 0 : rng.range(int4 ? 8 : 12, int4 ? 20 : 24);
+      end
+      model.residual = new[out_height * out_width * out_channels];
+      foreach (model.residual[i]) model.residual[i] = byte'(rng.range(-128, 127));
+      model.run();
+
+      // Buffer image of the input tile, with the DMA's zero border when it pads
+      input_words = new[buffer_height * buffer_width * in_groups * 8];
+      foreach (input_words[i]) input_words[i] = 8'h00;
+      for (int y = 0; y < height; y++) begin
+        for (int x = 0; x < width; x++) begin
+          for (int c = 0; c < in_channels; c++) begin
+            int pixel;
+            pixel = (y + (dma_pad ? pad : 0)) * buffer_width + x + (dma_pad ? pad : 0);
+            input_words[pixel*in_groups*8+c] = model.activation[(y*width+x)*in_channels+c];
+          end
+        end
+      end
+    endfunction
+
+    // Weight of one PE slot in a pass, or 0 outside the layer
+    function int slot_weight(hn_tb_pe_place_t place, int pass, int slot);
+      int outer;
+      int inner;
+      int tap;
+      int group_index;
+      int c;
+      outer = pass / channel_passes;
+      inner = pass % channel_passes;
+      if (depthwise) begin
+        int block;
+        int channel;
+        c = slot % q;
+        tap = (slot / q) % filter_size;
+        group_index = slot / (q * filter_size);
+        block = ((place.filter_group * splits + place.block) * col_blocks + place.col_block);
+        if (pass_kind == PASS_FILTERS) block += outer * filter_groups * splits * col_blocks;
+        channel = depthwise_channel(block, group_index, c);
+        if (channel >= out_channels) return 0;
+        return int'(model.weight[(channel*filter_size+place.filter_row)*filter_size+tap]);
+      end else begin
+        int f;
+        int filter;
+        int channel;
+        int split;
+        f = slot % filters_padded;
+        c = (slot / filters_padded) % q;
+        tap = (slot / (filters_padded * q)) % filter_size;
+        group_index = slot / (filters_padded * q * filter_size);
+        split = place.chain_position * splits + place.block;
+        channel = conv_channel(split, group_index, c, inner);
+        filter = (place.filter_group * col_blocks + place.col_block) * filters + f;
+        if (pass_kind == PASS_FILTERS) filter += outer * filter_groups * col_blocks * filters;
+        if (f >= filters || filter >= out_channels || channel >= in_channels) return 0;
+        return int'(model.weight[((filter*filter_size+place.filter_row)*filter_size+tap)*in_channels+channel]);
+      end
+    endfunction
+
+    function int pe_weight_bytes();
+      int slots;
+      slots = depthwise ? groups * filter_size * q : groups * filter_size * q * filters_padded;
+      return int4 ? (slots + 1) / 2 : slots;
+    endfunction
+
+    function void pe_pass_words(hn_tb_pe_place_t place, int pass, ref bit [63:0] words[$]);
+      int slots;
+      int count;
+      bit [7:0] bytes[];
+      slots = depthwise ? groups * filter_size * q : groups * filter_size * q * filters_padded;
+      count = (pe_weight_bytes() + 7) / 8;
+      bytes = new[count * 8];
+      foreach (bytes[i]) bytes[i] = 8'h00;
+      for (int i = 0; i < slots; i++) begin
+        int value;
+        value = slot_weight(place, pass, i);
+        if (int4) begin
+          if (i % 2 == 0) bytes[i/2][3:0] = value[3:0];
+          else bytes[i/2][7:4] = value[3:0];
+        end else bytes[i] = value[7:0];
+      end
+      words.delete();
+      for (int w = 0; w < count; w++) begin
+        bit [63:0] word;
+        for (int b = 0; b < 8; b++) word[8*b+:8] = bytes[8*w+b];
+        words.push_back(word);
+      end
+    endfunction
+
+    // Weight packets: one per distinct PE address and pass, in the order of the weight mode
+    virtual function void build_weights(hn_tb_rng rng);
+      hn_mapping_t mapping;
+      bit [63:0] stream[$];
+      bit [63:0] last_header;
+      int last_header_index;
+      mapping = make_mapping();
+      last_header_index = -1;
+      for (int pass = 0; pass < total_passes; pass++) begin
+        bit [63:0] contents[string][$];
+        hn_weight_header_t headers[string];
+        string keys[$];
+        foreach (pe_places[i]) begin
+          hn_weight_header_t header;
+          logic [7:0] lr;
+          logic [7:0] lc;
+          bit [63:0] words[$];
+          string key;
+          lr = placements[pe_places[i].cluster].lrow + 8'(pe_places[i].pr);
+          lc = placements[pe_places[i].cluster].lcol + 8'(pe_places[i].pc);
+          header = '0;
+          header.row = TAG_ID_W'(formula_eval(mapping.w_row, lr, lc));
+          header.col = weight_net == MODE_HIGH_REUSE ? '0 :
+              TAG_ID_W'(formula_eval(mapping.w_col, lr, lc));
+          header.col_all = weight_net == MODE_HIGH_REUSE;
+          header.pass_parity = pass[0];
+          pe_pass_words(pe_places[i], pass, words);
+          key = $sformatf("%0d_%0d_%0d", header.row, header.col, header.col_all);
+          if (contents.exists(key)) begin
+            if (contents[key] != words)
+              $error("%s: PEs with weight address %s need different weights", name, key);
+          end else begin
+            contents[key] = words;
+            headers[key]  = header;
+            keys.push_back(key);
+          end
+        end
+
+        // Shuffle the packets of the pass
+        for (int i = keys.size() - 1; i > 0; i--) begin
+          int j;
+          string swap;
+          j = rng.range(0, i);
+          swap = keys[i];
+          keys[i] = keys[j];
+          keys[j] = swap;
+        end
+
+        // Interleaved weights go out one word a packet, round robin over the addresses
+        if (weight_net == MODE_INTERLEAVED_MULTICAST) begin
+          int longest;
+          longest = 0;
+          foreach (keys[i])
+          if (contents[keys[i]].size() > longest) longest = contents[keys[i]].size();
+          for (int w = 0; w < longest; w++) begin
+            foreach (keys[i]) begin
+              if (w < contents[keys[i]].size()) begin
+                hn_weight_header_t header;
+                header = headers[keys[i]];
+                header.words = 16'd1;
+                last_header_index = stream.size();
+                stream.push_back(64'(header));
+                stream.push_back(contents[keys[i]][w]);
+              end
+            end
+          end
+        end else begin
+          foreach (keys[i]) begin
+            hn_weight_header_t header;
+            header = headers[keys[i]];
+            header.words = 16'(contents[keys[i]].size());
+            last_header_index = stream.size();
+            stream.push_back(64'(header));
+            foreach (contents[keys[i]][w]) stream.push_back(contents[keys[i]][w]);
+          end
+        end
+      end
+
+      // Split the first long packet when the stream has an odd word count
+      if (stream.size() % 2 != 0) begin
+        int at;
+        at = 0;
+        while (at < stream.size()) begin
+          hn_weight_header_t header;
+          header = hn_weight_header_t'(stream[at]);
+          if (header.words >= 2) begin
+            hn_weight_header_t second;
+            second = header;
+            second.words = header.words - 16'd1;
+            header.words = 16'd1;
+            stream[at] = 64'(header);
+            stream.insert(at + 2, 64'(second));
+            if (at < last_header_index) last_header_index++;
+            if (at == last_header_index) last_header_index = at + 2;
+            break;
+          end
+          at += 1 + int'(header.words);
+        end
+      end
+      if (stream.size() % 2 != 0) $error("%s: weight stream has an odd word count", name);
+      if (last_header_index >= 0) begin
+        hn_weight_header_t header;
+        header = hn_weight_header_t'(stream[last_header_index]);
+        header.last_packet = 1'b1;
+        stream[last_header_index] = 64'(header);
+      end
+      weight_stream = new[stream.size() * 8];
+      foreach (stream[w]) for (int b = 0; b < 8; b++) weight_stream[8*w+b] = stream[w][8*b+:8];
+    endfunction
+
+    // Region at the cursor, skipping the rows of the input it must not overlap
+    function hn_region_t take_region(hn_tb_rng rng, int words, ref int cursor, input int force_k);
+      hn_region_t region;
+      int k;
+      int rows;
+      k = force_k >= 0 ? force_k : rng.range(0, 3);
+      rows = (words + (1 << k) - 1) >> k;
+      if (rows > 512) begin
+        k = 3;
+        rows = (words + 7) >> 3;
+      end
+      for (int attempt = 0; attempt < 3; attempt++) begin
+        if (cursor + rows > GB_ROWS) cursor = 0;
+        if (source != null && cursor < int'(source.output_region.base_row) +
+            int'(source.output_region.row_count) && cursor + rows > int'(source.output_region.base_row))
+          cursor = int'(source.output_region.base_row) + int'(source.output_region.row_count);
+      end
+      region = '0;
+      region.bank_log2 = 2'(k);
+      region.first_bank = GB_BANK_W'(rng.range(0, (8 >> k) - 1) << k);
+      region.base_row = GB_ROW_W'(cursor);
+      region.row_count = 12'(rows);
+      cursor += rows;
+      return region;
+    endfunction
+
+    virtual function void place_regions(hn_tb_rng rng, int first_row, bit wide);
+      int cursor;
+      int spill_total;
+      cursor = source != null ? source.region_end : first_row;
+      if (source != null) input_region = source.output_region;
+      else input_region = take_region(rng, buffer_height * buffer_width * in_groups, cursor, -1);
+      output_region = take_region(rng, result_height * result_width * out_groups, cursor, -1);
+      param_region = take_region(rng, out_groups * 16, cursor, -1);
+      residual_region = residual_enable ?
+          take_region(rng, out_height * out_width * out_groups, cursor, -1) : '0;
+      spill_region = '0;
+      spill_words = 0;
+      if (channel_passes > 1) begin
+        spill_words  = out_width * rows_per_cluster * col_blocks * ((filters + 1) / 2);
+        spill_total  = spill_clusters * spill_words;
+        spill_region = take_region(rng, spill_total, cursor, -1);
+      end
+      region_end = cursor;
+    endfunction
+
+    virtual function void place_memory(hn_tb_rng rng, ref longint unsigned arena);
+      arena = (arena + 4095) & ~64'(4095);
+      input_pitch = width * in_groups * 8 + (rng.chance(40) ? 8 * rng.range(1, 4) : 0);
+      input_address = arena + 8 * rng.range(0, 63);
+      arena = input_address + height * input_pitch + 64;
+      weight_address = (arena + 15) & ~64'(15);
+      arena = weight_address + weight_stream.size() + 64;
+      param_address = arena + 8 * rng.range(0, 8);
+      arena = param_address + out_groups * 128 + 64;
+      residual_pitch = out_width * out_groups * 8 + (rng.chance(40) ? 8 * rng.range(1, 4) : 0);
+      residual_address = arena + 8 * rng.range(0, 8);
+      arena = residual_address + out_height * residual_pitch + 64;
+      output_pitch = result_width * out_groups * 8 + (rng.chance(40) ? 8 * rng.range(1, 4) : 0);
+      output_address = arena + 8 * rng.range(0, 63);
+      arena = output_address + result_height * output_pitch + 64;
+    endfunction
+
+    // Tile transfer of rows x cols pixels of words_per_pixel words
+    function hn_xfer_t tile_xfer(longint unsigned address, longint unsigned pitch,
+                                 int words_per_pixel, hn_region_t region, int variant, int rows,
+                                 int cols);
+      hn_xfer_t xfer;
+      int pixel_bytes;
+      pixel_bytes = words_per_pixel * 8;
+      xfer = '0;
+      xfer.address = address;
+      xfer.region = region;
+      xfer.count3 = 1;
+      unique case (variant)
+        1: begin
+          xfer.run_bytes = 16'(pixel_bytes * cols);
+          xfer.count1 = 1;
+          xfer.count2 = 16'(rows);
+          xfer.stride2 = 32'(pitch);
+        end
+        2: begin
+          xfer.run_bytes = 16'(pixel_bytes);
+          xfer.count1 = 16'(cols);
+          xfer.stride1 = 32'(pixel_bytes);
+          xfer.count2 = 1;
+          xfer.count3 = 16'(rows);
+          xfer.stride3 = 32'(pitch);
+        end
+        default: begin
+          xfer.run_bytes = 16'(pixel_bytes);
+          xfer.count1 = 16'(cols);
+          xfer.stride1 = 32'(pixel_bytes);
+          xfer.count2 = 16'(rows);
+          xfer.stride2 = 32'(pitch);
+        end
+      endcase
+      return xfer;
+    endfunction
+
+    virtual function hn_mapping_t make_mapping();
+      hn_mapping_t mapping;
+      int channel_step;
+      mapping = '0;
+      mapping.filters = 8'(filters);
+      mapping.channels_per_flit = 8'(q);
+      mapping.group_log2 = 8'(group_log2);
+      mapping.fmaps = 8'd1;
+      mapping.outputs_per_pass = 16'(out_width);
+      mapping.passes = 16'(total_passes);
+      mapping.channel_passes = 16'(channel_passes > 1 ? channel_passes : 0);
+      mapping.spill_words = 16'(spill_words);
+      mapping.cluster_enable = cluster_mask;
+      mapping.pe_col_enable = 8'((1 << (rows_per_cluster * col_blocks)) - 1);
+      mapping.pe_row_enable = '0;
+      mapping.chain_start_rows = '0;
+      mapping.chain_end_rows = '0;
+      for (int block = 0; block < splits; block++) begin
+        for (int r = 0; r < filter_size; r++) mapping.pe_row_enable[block*row_block+r] = 1'b1;
+        if (depthwise || block == 0) mapping.chain_start_rows[block*row_block] = 1'b1;
+        if (depthwise || block == splits - 1)
+          mapping.chain_end_rows[block*row_block+filter_size-1] = 1'b1;
+      end
+
+      // Activation identifiers: input row from the filter row and output row, channels by split
+      mapping.act_row = formula(0, row_block - 1, 1, col_bits, 255, stride, 0);
+      mapping.act_row_match_shift = 8'd0;
+      mapping.act_col_match_shift = 8'(group_log2);
+      mapping.act_port = '0;
+      if (!depthwise) begin
+        if (q == 8) begin
+          mapping.act_col  = formula(row_bits, 31 >> row_bits, 1, 0, 0, 0, 0);
+          mapping.act_half = '0;
+        end else begin
+          mapping.act_col  = formula(row_bits + 1, 31 >> (row_bits + 1), 1, 0, 0, 0, 0);
+          mapping.act_half = formula(row_bits, 1, 1, 0, 0, 0, 0);
+        end
+      end else if (q == 8) begin
+        mapping.act_col  = formula(row_bits, 255, col_blocks, 0, col_blocks - 1, 1, 0);
+        mapping.act_half = '0;
+      end else if (col_blocks >= 2) begin
+        mapping.act_col  = formula(row_bits, 255, col_blocks / 2, 1, col_blocks / 2 - 1, 1, 0);
+        mapping.act_half = formula(0, 0, 0, 0, 1, 1, 0);
+      end else begin
+        mapping.act_col  = formula(row_bits + 1, 255, 1, 0, 0, 0, 0);
+        mapping.act_half = formula(row_bits, 1, 1, 0, 0, 0, 0);
+      end
+
+      // Weight identifiers by delivery mode
+      mapping.w_row = depthwise ? formula(0, 255, 1, 0, 0, 0, 0) : formula(0, 31, 1, 0, 0, 0, 0);
+      mapping.w_row_match_shift = 8'd0;
+      mapping.w_col_match_shift = 8'd0;
+      if (weight_net == MODE_HIGH_BANDWIDTH)
+        mapping.w_col = depthwise ? formula(
+            0, 0, 0, 0, 255, 1, 0
+        ) : formula(
+            5, 7, 64, 0, 255, 1, 0
+        );
+      else if (weight_net == MODE_HIGH_REUSE) mapping.w_col = '0;
+      else
+        mapping.w_col = depthwise ? formula(
+            0, 0, 0, 0, col_blocks - 1, 1, 0
+        ) : formula(
+            5, 7, col_blocks, 0, col_blocks - 1, 1, 0
+        );
+
+      // Output coordinates
+      if (depthwise) begin
+        mapping.out_ch =
+            formula(row_bits, 255, col_blocks * q * groups, 0, col_blocks - 1, q * groups, 0);
+        channel_step = filter_groups * splits * col_blocks * q * groups;
+      end else begin
+        mapping.out_ch = formula(5, 7, col_blocks * filters, 0, col_blocks - 1, filters, 0);
+        channel_step   = filter_groups * col_blocks * filters;
+      end
+      mapping.out_row = formula(0, 0, 0, col_bits, 255, 1, 0);
+      mapping.out_col = '0;
+      mapping.out_ch_pass_step = pass_kind == PASS_FILTERS ? 16'(channel_step) : 16'd0;
+      mapping.out_row_pass_step = pass_kind == PASS_ROWS ? 16'(rows_per_pass) : 16'd0;
+      mapping.out_col_pass_step = 16'd0;
+      return mapping;
+    endfunction
+
+    virtual function hn_layer_t make_layer();
+      hn_layer_t layer;
+      layer = '0;
+      layer.in_height = 16'(buffer_height);
+      layer.in_width = 16'(buffer_width);
+      layer.in_channels = 16'(in_channels);
+      layer.out_channels = 16'(out_channels);
+      layer.out_height = 16'(out_height);
+      layer.out_width = 16'(out_width);
+      layer.kind = depthwise ? LAYER_DEPTHWISE : LAYER_CONV;
+      layer.filter_rows = 8'(filter_size);
+      layer.filter_cols = 8'(filter_size);
+      layer.stride = 8'(stride);
+      layer.pad_top = 8'(pad_eff);
+      layer.pad_left = 8'(pad_eff);
+      layer.int4 = 8'(int4);
+      layer.act_mode = hn_act_mode_e'(act_mode);
+      layer.act_max = 8'(act_max);
+      layer.pool_mode = hn_pool_mode_e'(pool_mode);
+      layer.residual_enable = 8'(residual_enable);
+      layer.input_region = input_region;
+      layer.output_region = output_region;
+      layer.residual_region = residual_region;
+      layer.param_region = param_region;
+      layer.spill_region = spill_region;
+      return layer;
+    endfunction
+
+    // Feeder program of one range of row groups
+    function hn_feeder_prog_t make_feeder(int first, int last);
+      hn_feeder_prog_t feeder;
+      int y_start;
+      int x_start;
+      feeder = '0;
+      y_start = first * rows_per_cluster * stride - pad_eff;
+      x_start = -pad_eff;
+      feeder.enable = 1'b1;
+      feeder.base = 16'((y_start * buffer_width + x_start) * in_groups);
+      feeder.count0 = 16'(groups_per_pass);
+      feeder.count1 = 16'((out_width - 1) * stride + filter_size);
+      feeder.count2 = 16'(((last - first + 1) * rows_per_cluster - 1) * stride + filter_size);
+      feeder.count3 = 16'(total_passes);
+      feeder.stride0 = 16'd1;
+      feeder.stride1 = 16'(in_groups);
+      feeder.stride2 = 16'(buffer_width * in_groups);
+      if (channel_passes > 1 || (depthwise && pass_kind == PASS_FILTERS))
+        feeder.stride3 = 16'(groups_per_pass);
+      else if (pass_kind == PASS_ROWS)
+        feeder.stride3 = 16'(rows_per_pass * stride * buffer_width * in_groups);
+      else feeder.stride3 = 16'd0;
+      feeder.x_start = 16'(x_start);
+      feeder.y_start = 16'(y_start);
+      feeder.y_pass_step = pass_kind == PASS_ROWS && channel_passes == 1 ?
+          16'(rows_per_pass * stride) : 16'd0;
+      feeder.x_pass_step = 16'd0;
+      feeder.tag_row_base = 8'(first * rows_per_cluster * stride);
+      feeder.tag_row_select = 8'b0100;
+      feeder.tag_col_select = 8'b0001;
+      return feeder;
+    endfunction
+
+    virtual function void build_descriptor(ref bit [7:0] d[]);
+      hn_desc_flags_t flags;
+      d = new[DESC_BYTES];
+      foreach (d[i]) d[i] = 8'h00;
+      load_input = source == null;
+      flags = '0;
+      flags.magic = bad_magic ? 8'h5A : DESC_MAGIC;
+      flags.record = record;
+      flags.load_input = load_input;
+      flags.load_residual = residual_enable;
+      flags.load_param = load_param;
+      flags.store = store;
+      flags.compute = 1'b1;
+      flags.weights = 1'b1;
+      hn_tb_put(d, DESC_OFF_WEIGHT_ADDR, 1024'(weight_address), 8);
+      hn_tb_put(d, DESC_OFF_WEIGHT_BYTES, 1024'(weight_stream.size()), 4);
+      hn_tb_put(d, DESC_OFF_FLAGS, 1024'(flags), 4);
+
+      // Input tile, with the DMA writing the zero border when it pads
+      if (load_input) begin
+        hn_xfer_t xfer;
+        xfer = tile_xfer(
+            input_address,
+            input_pitch,
+            in_groups,
+            input_region,
+            dma_pad ? 0 : input_xfer_variant,
+            height,
+            width
+        );
+        if (dma_pad) begin
+          xfer.pad_before1 = 8'(pad);
+          xfer.pad_after1  = 8'(pad);
+          xfer.pad_before2 = 8'(pad);
+          xfer.pad_after2  = 8'(pad);
+        end
+        hn_tb_put(d, DESC_OFF_XFER_INPUT, 1024'(xfer), DESC_XFER_BYTES);
+      end
+      if (residual_enable) begin
+        hn_tb_put(
+            d, DESC_OFF_XFER_RESIDUAL, 1024'(tile_xfer(
+            residual_address, residual_pitch, out_groups, residual_region, 0, out_height, out_width
+            )), DESC_XFER_BYTES);
+      end
+      if (load_param) begin
+        hn_xfer_t xfer;
+        xfer = '0;
+        xfer.address = param_address;
+        xfer.region = param_region;
+        xfer.run_bytes = 16'(out_groups * 128);
+        xfer.count1 = 1;
+        xfer.count2 = 1;
+        xfer.count3 = 1;
+        hn_tb_put(d, DESC_OFF_XFER_PARAM, 1024'(xfer), DESC_XFER_BYTES);
+      end
+      if (store) begin
+        hn_tb_put(d, DESC_OFF_XFER_STORE, 1024'(tile_xfer(
+                  output_address,
+                  output_pitch,
+                  out_groups,
+                  output_region,
+                  output_xfer_variant,
+                  result_height,
+                  result_width
+                  )), DESC_XFER_BYTES);
+      end
+      hn_tb_put(d, DESC_OFF_LAYER, 1024'(make_layer()), 64);
+      hn_tb_put(d, DESC_OFF_MAPPING, 1024'(make_mapping()), 128);
+
+      // Placements, feeders and both route tables
+      for (int i = 0; i < MAX_CLUSTERS; i++) begin
+        if (cluster_mask[i])
+          hn_tb_put(d, DESC_OFF_PLACEMENT + i * DESC_PLACEMENT_BYTES, 1024'(placements[i]), 4);
+        hn_tb_put(d, DESC_OFF_ACT_ROUTES + i * DESC_ROUTE_BYTES, 1024'(act_routes[i]), 4);
+        hn_tb_put(d, DESC_OFF_WEIGHT_ROUTES + i * DESC_ROUTE_BYTES, 1024'(weight_routes[i]), 4);
+      end
+      foreach (range_first[i]) begin
+        hn_tb_put(d, DESC_OFF_FEEDERS + range_feeder[i] * DESC_FEEDER_BYTES, 1024'(make_feeder(
+                  range_first[i], range_last[i])), DESC_FEEDER_BYTES);
+      end
+      descriptor_copy = d;
+    endfunction
+
+    virtual function void write_memory(hn_tb_memory memory);
+      if (load_input) begin
+        for (int y = 0; y < height; y++) begin
+          for (int x = 0; x < width; x++) begin
+            for (int b = 0; b < in_groups * 8; b++) begin
+              memory.write8(input_address + y * input_pitch + x * in_groups * 8 + b,
+                            b < in_channels ? model.activation[(y*width+x)*in_channels+b] : 8'h00);
+            end
+          end
+        end
+      end
+      memory.write_array(weight_address, weight_stream);
+      for (int g = 0; g < out_groups; g++) begin
+        for (int j = 0; j < 8; j++) begin
+          int m;
+          m = 8 * g + j;
+          memory.write32(param_address + g * 128 + j * 8, m < out_channels ? model.bias[m] : 0);
+          memory.write32(param_address + g * 128 + j * 8 + 4,
+                         m < out_channels ? model.scale[m] : 0);
+          memory.write8(param_address + g * 128 + 64 + j,
+                        m < out_channels ? 8'(model.shift[m]) : 8'h00);
+        end
+        for (int j = 72; j < 128; j++) memory.write8(param_address + g * 128 + j, 8'h00);
+      end
+      if (residual_enable) begin
+        for (int y = 0; y < out_height; y++) begin
+          for (int x = 0; x < out_width; x++) begin
+            for (int m = 0; m < out_groups * 8; m++) begin
+              memory.write8(
+                  residual_address + y * residual_pitch + x * out_groups * 8 + m,
+                  m < out_channels ? model.residual[(y*out_width+x)*out_channels+m] : 8'h00);
+            end
+          end
+        end
+      end
+      memory.poison(output_address - 8, int'(result_height * output_pitch) + 16, 8'hEE);
+      if (hn_tb_globals::knobs != null)
+        hn_tb_globals::knobs.add_window(output_address,
+                                        output_address + result_height * output_pitch);
+    endfunction
+
+    // Flits of every PE from the mapping interpreter, which reads only the descriptor
+    virtual function void predict_flits(hn_tb_flit_board board);
+      hn_mapping_model interpreter;
+      interpreter = new();
+      interpreter.run(descriptor_copy, input_words, weight_stream, mesh_dim);
+      foreach (interpreter.pe_acts[key]) begin
+        int index;
+        int cluster;
+        index   = key / PES_PER_CLUSTER;
+        cluster = (index / 4) * mesh_dim + index % 4;
+        foreach (interpreter.pe_acts[key][i])
+        board.expect_act(cluster, key % PES_PER_CLUSTER, interpreter.pe_acts[key][i].data,
+                         interpreter.pe_acts[key][i].tag);
+        foreach (interpreter.pe_weights[key][i])
+        board.expect_weight(cluster, key % PES_PER_CLUSTER, interpreter.pe_weights[key][i].data,
+                            interpreter.pe_weights[key][i].tag);
+      end
+    endfunction
+
+    virtual function int check_output(hn_tb_memory memory, int max_report);
+      int errors;
+      errors = 0;
+      for (int y = 0; y < result_height; y++) begin
+        for (int x = 0; x < result_width; x++) begin
+          for (int m = 0; m < out_groups * 8; m++) begin
+            bit [7:0] expected;
+            bit [7:0] seen;
+            expected = m < out_channels ? model.result[(y*result_width+x)*out_channels+m] : 8'h00;
+            seen = memory.read8(output_address + y * output_pitch + x * out_groups * 8 + m);
+            if (seen !== expected) begin
+              if (errors < max_report) begin
+                $display("OUTPUT ERROR %s: y %0d x %0d channel %0d expected %0d seen %0d", name, y,
+                         x, m, $signed(expected), $signed(seen));
+              end
+              errors++;
+            end
+          end
+        end
+        for (longint unsigned b = result_width * out_groups * 8; b < output_pitch; b++) begin
+          if (memory.read8(output_address + y * output_pitch + b) != 8'hEE) begin
+            if (errors < max_report)
+              $display("OUTPUT ERROR %s: pitch gap byte written at row %0d", name, y);
+            errors++;
+          end
+        end
+      end
+      return errors;
+    endfunction
+
+    virtual function string describe();
+      string shape_name;
+      string mode_names [4] = '{"bandwidth", "reuse", "grouped", "interleaved"};
+      shape_name = shape == SHAPE_POINTWISE ? "pointwise" : (shape == SHAPE_CONV ? "conv" :
+          (shape == SHAPE_DEPTHWISE ? "depthwise" : "fc"));
+      return $sformatf(
+          "%s: %s %0dx%0d s%0d p%0d%s %0dx%0dx%0d->%0dx%0dx%0d %s q%0d G%0d P%0d splits%0d chain%0d cpasses%0d passes%0d(%s) groups %0dx%0d rows%0d cols%0d act %s weights %s act%0d pool%0d res%0d%s",
+          name,
+          shape_name,
+          filter_size,
+          filter_size,
+          stride,
+          pad,
+          dma_pad ? "dma" : "",
+          height,
+          width,
+          in_channels,
+          out_height,
+          out_width,
+          out_channels,
+          int4 ? "int4" : "int8",
+          q,
+          groups,
+          filters,
+          splits,
+          chain,
+          channel_passes,
+          total_passes,
+          pass_kind == PASS_ROWS ? "rows" : "filters",
+          row_groups,
+          filter_groups,
+          rows_per_cluster,
+          col_blocks,
+          mode_names[act_net],
+          mode_names[weight_net],
+          act_mode,
+          pool_mode,
+          residual_enable,
+          source != null ? " resident" : ""
+      );
+    endfunction
+  endclass
+
+  // Layer coverage, including the mode change between consecutive layers
+  class hn_tb_rs_coverage;
+    int shape;
+    int stride;
+    int padding;
+    int int4;
+    int act_mode;
+    int pool_mode;
+    int residual;
+    int fold;
+    int act_net;
+    int weight_net;
+    int act_change;
+    int weight_change;
+    int resident;
+
+    covergroup cg_rs_layer;
+      coverpoint shape {
+        bins pointwise = {SHAPE_POINTWISE};
+        bins conv = {SHAPE_CONV};
+        bins depthwise = {SHAPE_DEPTHWISE};
+        bins fully_connected = {SHAPE_FULLY_CONNECTED};
+      }
+      coverpoint stride {bins one = {1}; bins two = {2};}
+      coverpoint padding {bins none = {0}; bins feeder = {1}; bins dma = {2};}
+      coverpoint int4 {bins int8 = {0}; bins int4 = {1};}
+      coverpoint act_mode {bins none = {0}; bins relu = {1}; bins relu6 = {2};}
+      coverpoint pool_mode {bins none = {0}; bins max = {1}; bins average = {2};}
+      coverpoint residual {bins off = {0}; bins on = {1};}
+      coverpoint fold {
+        bins none = {FOLD_NONE};
+        bins chain = {FOLD_CHAIN};
+        bins channel_passes = {FOLD_CHANNEL_PASSES};
+        bins both = {FOLD_BOTH};
+      }
+      coverpoint act_net {bins mode[] = {[0 : 3]};}
+      coverpoint weight_net {bins mode[] = {[0 : 3]};}
+      coverpoint act_change {bins change[] = {[0 : 15]};}
+      coverpoint weight_change {bins change[] = {[0 : 15]};}
+      coverpoint resident {bins loaded = {0}; bins resident = {1};}
+      shape_stride: cross shape, stride;
+    endgroup
+
+    function new();
+      cg_rs_layer = new();
+    endfunction
+
+    function void sample (hn_tb_rs_case layer_case, hn_tb_rs_case previous);
+      shape = int'(layer_case.shape);
+      stride = layer_case.stride;
+      padding = layer_case.pad == 0 ? 0 : (layer_case.dma_pad ? 2 : 1);
+      int4 = layer_case.int4;
+      act_mode = layer_case.act_mode;
+      pool_mode = layer_case.pool_mode;
+      residual = layer_case.residual_enable;
+      fold = int'(layer_case.fold_kind());
+      act_net = int'(layer_case.act_net);
+      weight_net = int'(layer_case.weight_net);
+      act_change = previous == null ? -1 : int'(previous.act_net) * 4 + act_net;
+      weight_change = previous == null ? -1 : int'(previous.weight_net) * 4 + weight_net;
+      resident = layer_case.source != null;
+      cg_rs_layer.sample();
+    endfunction
+  endclass
+
+  // Solve and plan one layer, retrying until the mesh plan succeeds
+  function automatic hn_tb_rs_case hn_tb_rs_new_layer(string name, hn_tb_rng rng, int mesh_dim,
+                                                      bit allow_folds, bit require_folds,
+                                                      hn_tb_rs_case source);
+    hn_tb_rs_choice choice;
+    hn_tb_rs_case   layer_case;
+    choice = new();
+    choice.mesh_dim = mesh_dim;
+    choice.allow_folds = allow_folds;
+    choice.require_folds = require_folds;
+    if (source != null) begin
+      choice.fixed_height = source.result_height;
+      choice.fixed_width = source.result_width;
+      choice.fixed_channels = source.out_channels;
+    end
+    for (int attempt = 0; attempt < 80; attempt++) begin
+      choice.srandom(rng.next32());
+      if (!choice.randomize()) continue;
+      if (!choice.settle()) continue;
+      layer_case = new(name);
+      layer_case.source = source;
+      if (layer_case.generate_layer(rng, choice)) begin
+        layer_case.input_xfer_variant  = rng.range(0, 2);
+        layer_case.output_xfer_variant = rng.range(0, 2);
+        return layer_case;
+      end
+    end
+    $display("%s: no legal layer found, last reason: %s", name, choice.reason);
+    return null;
+  endfunction
+
+endpackage

@@ -18,7 +18,9 @@ Every top-level test is a make target that runs one simulator binary with `+test
 | `test-top-reset` | Reset during a busy layer, a read and a write raised in the first cycle after reset, then a clean job |
 | `test-top-faults` | A read SLVERR among outstanding reads, a bad magic, an unsupported psum destination and an abort, each followed by a bit-exact job |
 | `test-top-pointwise-perf` | 28x28, 64 to 128 channels with the input resident and three output row tiles ping-ponged; prints the MAC-active figure against the 75% target |
-| `test-top-2x2-1x1`, `test-top-2x2-random` | The same tests on a 2x2-cluster build |
+| `test-top-rs-random` | Six jobs of random row-stationary layers (1x1, 2x2 and 3x3 convolution at stride 1 and 2, depthwise, fully connected, padded by the feeders or the DMA, pooled, residual, each delivery mode on both networks), every second job a chain of three to six layers in which each layer reads the previous output in the buffer, under no stress, backpressure, or up to 300 cycles of read latency with interleaved read data |
+| `test-top-folds-random` | The same generator with every layer folded over a chain of cluster rows, channel passes with spill and reload, or both |
+| `test-top-2x2-1x1`, `test-top-2x2-random`, `test-top-2x2-rs-random` | The same tests on a 2x2-cluster build |
 
 You can run one test with `make test-top-random`, and change its seed with `TOP_SEED=<n>`. Each run writes its log and its layer dumps to `build/sim/top/<test>/`, and `dv/scripts/check_accumulators.py` then recomputes every dumped layer's 32-bit accumulators with onnxruntime's ConvInteger and with NumPy. A test passes only when its summary line reports no failure and every dump agrees. The script needs the Python packages `onnxruntime`, `onnx` and `numpy`, and fails when it cannot import them.
 
@@ -55,6 +57,25 @@ The west feeder of mesh row r walks l0 over the channel groups, l1 over x, l2 ov
 Worked through for the directed layer (8x8 pixels, 64 to 64 channels, 4x4 mesh): in_groups = 8, q = 8, 4 chain rows, G = 2, P = 4, 4 PE columns, F = 16 pixels per mesh row and one pass. PE (pr, pc) of cluster (r, c) takes 32 flits (16 pixels x 2 groups), holds 2 x 8 x 4 = 64 weight bytes for filters 16c + 4pc to 16c + 4pc + 3 and channels 16pr to 16pr + 15, and the chain end (pr = 3) emits pixels 16r to 16r + 15.
 
 Constraints kept by the generator: q * G <= 16 activation bytes, G * q * Pp <= 96 weight bytes (Pp is P rounded up to 2, or to 4 with INT4 weights, where bytes are halved), P <= 16, a cluster covers 8 or 16 output channels per pass, the filter slots exceed out_channels by less than 8, and F <= 255 because out_col uses an 8-bit multiplier. Weight payload per PE is always a whole number of words. When the stream would have an odd number of words, one packet is split in two packets with the same tag, because a PE fills its weight half in arrival order either way.
+
+## Row-stationary layers
+
+`dv/tb/hn_tb_layer_pkg.sv` generates every other layer kind. `hn_tb_rs_choice` holds the layer and mapping choices as rand fields with constraint blocks: the shape, stride, padding, weight width, activation, pooling, residual, channels per flit q, groups G, filters per PE, the splits and folds, the pass kind and the delivery mode of each network. `randomize()` solves only these small discrete fields, and `settle()` then derives the tensor sizes and rejects a choice that breaks a rule of the specification, so a caller retries. A chained layer fixes the input height, width and channels to the previous layer's result before the solve.
+
+`hn_tb_rs_new_layer(name, rng, mesh_dim, allow_folds, require_folds, source)` returns a planned `hn_tb_rs_case`, or null when no legal layer was found. Pass the previous case as `source` to make the layer read that case's output region in the buffer with feeder padding. Then call `fill(rng)` and hand the case to `env.run_job` like a 1x1 case. `hn_tb_rs_case` extends `hn_tb_conv_case`, so the environment builds its weights, regions, memory, descriptor and flit predictions through the same calls. The expected flits of every PE come from the mapping interpreter run on the finished descriptor.
+
+The mapping follows the row-stationary dataflow. PE rows hold filter rows in blocks of B = 1, 2 or 4 rows (for R = 1, 2 or 3), and a cluster holds one to four such blocks, which are channel splits in a convolution and channel blocks in a depthwise layer. PE columns hold output rows times column blocks of filters. A cluster of row group gR, filter group gF and chain position k is placed at
+
+| Field | Convolution | Depthwise |
+|---|---|---|
+| lrow | 32*gF + k*splits*B | gF*splits*B |
+| lcol | gR*rows_per_cluster*col_blocks | gR*rows_per_cluster*col_blocks |
+
+so that LR & (B-1) is the filter row r, (LR & 31) >> log2 B the channel split, LR >> 5 the filter group, and LC >> log2 col_blocks the output row. The activation identifier is `r + output_row * U`, which reuses each input row diagonally, and the feeder tags each flit with its row l2 and its channel group l0. Weight packets are addressed by (LR & 31, filter block), so a filter row reaches every PE that shares it. One feeder walks a range of row groups. In high reuse one feeder serves all clusters, in grouped multicast and high bandwidth each row group has its own feeder, and in interleaved multicast one feeder serves two or three row groups on clusters that lie apart. For the weights, high bandwidth addresses every PE column, high reuse sets `col_all`, and interleaved multicast sends one-word packets round robin over the addresses.
+
+Folds chain up to four clusters down one mesh column (`PSUM_DEST_CHAIN` and `chain_in`) and split the input channels over up to four channel passes, in which the bottom cluster of each chain spills and the top or the bottom cluster reloads. A layer with pad > 0 that reads a resident tensor uses a negative feeder base, written in 16-bit two's complement.
+
+Every row-stationary run samples `hn_tb_rs_coverage`: the layer shape, stride, padding (none, by the feeders, by the DMA), weight width, activation, pooling, residual, fold kind, resident input, the delivery mode of each network, and the change of mode from one layer to the next (16 bins each).
 
 ## Mutants
 
