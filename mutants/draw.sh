@@ -13,7 +13,7 @@ seed=${3:-}
 root=$(git rev-parse --show-toplevel 2>/dev/null || pwd)
 cd "$root"
 
-units="common mem regs cmd dma gbuf wpath noc cluster post power"
+units="common mem regs cmd dma gbuf wpath noc cluster psum post power"
 
 # Test target of each unit: its own unit test where one exists, else the top-level 1x1 test
 target_of() {
@@ -25,6 +25,7 @@ target_of() {
     gbuf) echo test-gbuf ;;
     wpath | noc) echo test-noc ;;
     cluster) echo test-pe ;;
+    psum) echo test-psum ;;
     post) echo test-post ;;
     power) echo test-power ;;
     *) echo test-top-1x1 ;;

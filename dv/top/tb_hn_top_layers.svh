@@ -156,7 +156,8 @@ task automatic test_depthwise_perf();
   lanes = env.flits.mac_lanes_total - start_lanes;
 
   // First flit to last output word, taken at the buffer ports
-  first_read = buffer.first_of(GB_PORT_FEEDER0, GB_PORT_FEEDER0 + 2 * MESH_DIM - 1);
+  first_read =
+      buffer.first_of(gb_port_feeder(MESH_DIM, 0), gb_port_feeder(MESH_DIM, 2 * MESH_DIM - 1));
   last_write =
       buffer.last_of(gb_port_post_write(MESH_DIM, 0), gb_port_post_write(MESH_DIM, MESH_DIM - 1));
   window = last_write - first_read + 1;
@@ -167,11 +168,11 @@ task automatic test_depthwise_perf();
   $display(
       "depthwise perf: doorbell to interrupt CYCLES %0d MAC_ACTIVE %0d STALL %0d GB_ACCESS %0d",
       cycles, macs, stalls, accesses);
-  $display("depthwise perf: buffer accesses feeders %0d, output writes %0d, parameter reads %0d",
-           buffer.sum_of(GB_PORT_FEEDER0, GB_PORT_FEEDER0 + 2 * MESH_DIM - 1), buffer.sum_of(
-           gb_port_post_write(MESH_DIM, 0), gb_port_post_write(MESH_DIM, MESH_DIM - 1)),
-           buffer.sum_of(gb_port_post_read(MESH_DIM, 0), gb_port_post_read(MESH_DIM, MESH_DIM - 1)
-           ));
+  $display(
+      "depthwise perf: buffer accesses feeders %0d, output writes %0d, parameter reads %0d",
+      buffer.sum_of(gb_port_feeder(MESH_DIM, 0), gb_port_feeder(MESH_DIM, 2 * MESH_DIM - 1)),
+      buffer.sum_of(gb_port_post_write(MESH_DIM, 0), gb_port_post_write(MESH_DIM, MESH_DIM - 1)),
+      buffer.sum_of(gb_port_post_read(MESH_DIM, 0), gb_port_post_read(MESH_DIM, MESH_DIM - 1)));
   env.check(macs == products && lanes == products, $sformatf(
             "depthwise perf: MAC_ACTIVE %0d and the PE lanes %0d equal the %0d products",
             macs,
@@ -304,8 +305,8 @@ task automatic test_modes();
   if (!seen) return;
 
   // Feed of each layer starts before the layer ahead has written its last word
-  hn_tb_directed_pkg::hn_tb_access_times(buffer, GB_PORT_FEEDER0,
-                                         GB_PORT_FEEDER0 + 2 * MESH_DIM - 1, reads);
+  hn_tb_directed_pkg::hn_tb_access_times(buffer, gb_port_feeder(MESH_DIM, 0), gb_port_feeder(
+                                         MESH_DIM, 2 * MESH_DIM - 1), reads);
   hn_tb_directed_pkg::hn_tb_access_times(buffer, gb_port_post_write(MESH_DIM, 0),
                                          gb_port_post_write(MESH_DIM, MESH_DIM - 1), writes);
   read_index  = 0;
@@ -481,11 +482,12 @@ task automatic test_conv_access();
       accesses, products, per_mac);
   $display(
       "conv access: at the buffer ports %0d, feeders %0d, spill %0d, reload %0d, output writes %0d, parameter reads %0d; CYCLES %0d MAC_ACTIVE %0d",
-      buffer.total, buffer.sum_of(GB_PORT_FEEDER0, GB_PORT_FEEDER0 + 2 * MESH_DIM - 1),
-      buffer.sum_of(GB_PORT_SPILL, GB_PORT_SPILL), buffer.sum_of(GB_PORT_RELOAD, GB_PORT_RELOAD),
-      buffer.sum_of(gb_port_post_write(MESH_DIM, 0), gb_port_post_write(MESH_DIM, MESH_DIM - 1)),
-      buffer.sum_of(gb_port_post_read(MESH_DIM, 0), gb_port_post_read(MESH_DIM, MESH_DIM - 1)),
-      cycles, macs);
+      buffer.total, buffer.sum_of(gb_port_feeder(MESH_DIM, 0), gb_port_feeder(MESH_DIM,
+                                                                              2 * MESH_DIM - 1)),
+      buffer.sum_of(gb_port_spill(0), gb_port_spill(MESH_DIM - 1)), buffer.sum_of(
+      gb_port_reload(MESH_DIM, 0), gb_port_reload(MESH_DIM, MESH_DIM - 1)), buffer.sum_of(
+      gb_port_post_write(MESH_DIM, 0), gb_port_post_write(MESH_DIM, MESH_DIM - 1)), buffer.sum_of(
+      gb_port_post_read(MESH_DIM, 0), gb_port_post_read(MESH_DIM, MESH_DIM - 1)), cycles, macs);
   env.check(accesses == buffer.total, $sformatf(
             "conv access: GB_ACCESS %0d equals the accesses counted at the buffer ports %0d",
             accesses,
