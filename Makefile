@@ -174,6 +174,7 @@ elab-top:
 # Tests: every fragment appends its targets to TEST_TARGETS. The targets run side by side, each
 # into its own log, and a test that is listed in the known-failing file does not fail the step.
 TEST_JOBS ?= $(NPROC)
+TEST_TIMEOUT ?= 1200
 TEST_RESULTS := $(BUILD_DIR)/results
 
 test:
@@ -195,11 +196,12 @@ test:
 	echo "test: $$passed passed, $$failed failed, $$known failed as known issues"; \
 	test $$failed -eq 0
 
-# Run one test target into its log and record passed, known or failed
+# Run one test target into its log and record passed, known or failed. A target that runs past
+# TEST_TIMEOUT seconds is stopped and counts as failed.
 define hn_result
 	@reason=$$(awk -F'\t' -v target="$(1)" '$$1 == target {print $$2}' $(KNOWN_FAILING)); \
 	log=$(TEST_RESULTS)/$(1).log; start=$$(date +%s); \
-	if $(MAKE) --no-print-directory $(1) > $$log 2>&1; then \
+	if timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $(1) > $$log 2>&1; then \
 		echo passed > $(TEST_RESULTS)/$(1).result; \
 		echo "test: $(1) passed in $$(( $$(date +%s) - start )) s"; \
 		test -z "$$reason" || echo "test: $(1) passes but is listed in $(KNOWN_FAILING)"; \

@@ -53,7 +53,7 @@ package hn_tb_case_pkg;
     bit store = 1'b1;
     bit record;
     bit bad_magic;
-    bit unsupported_dest;
+    bit spill_one_pass;
     int input_xfer_variant;
     int output_xfer_variant;
 
@@ -556,6 +556,9 @@ package hn_tb_case_pkg;
       mapping.pe_row_enable = 8'((1 << chain_rows) - 1);
       mapping.pe_col_enable = 8'((1 << pe_cols) - 1);
 
+      // Size the spill of cluster 0 exactly, so only its single channel pass is illegal
+      if (spill_one_pass) mapping.spill_words = 16'(block_pixels * pe_cols * ((filters + 1) / 2));
+
       // PE identifiers from LR = 4 * mesh row + pe row and LC = mesh col * pe_cols + pe col
       if (q == 8) begin
         mapping.act_row  = formula(0, 3, 1, 0, 0, 0, 0);
@@ -603,6 +606,11 @@ package hn_tb_case_pkg;
       layer.output_region = output_region;
       layer.residual_region = residual_region;
       layer.param_region = param_region;
+      if (spill_one_pass) begin
+        layer.spill_region.bank_log2 = 2'd3;
+        layer.spill_region.row_count = 12'((block_pixels * pe_cols * ((filters + 1) / 2) + 7) / 8);
+        layer.spill_region.base_row  = GB_ROW_W'(GB_ROWS - int'(layer.spill_region.row_count));
+      end
       return layer;
     endfunction
 
@@ -663,7 +671,7 @@ package hn_tb_case_pkg;
           placement = '0;
           placement.lrow = 8'(4 * r);
           placement.lcol = 8'(c * pe_cols);
-          placement.dest = (unsupported_dest && r == 0 && c == 0) ? PSUM_DEST_SPILL : PSUM_DEST_POST;
+          placement.dest = (spill_one_pass && r == 0 && c == 0) ? PSUM_DEST_SPILL : PSUM_DEST_POST;
           hn_tb_put(d, DESC_OFF_PLACEMENT + (r * 4 + c) * DESC_PLACEMENT_BYTES, 1024'(placement),
                     4);
         end

@@ -565,11 +565,11 @@ module tb_hn_top;
     run_fault_job(layer_case, FAULT_ILLEGAL_DESC, 1'b1, 64'(FIELD_MAGIC), "illegal magic", 0);
     clean_job("fault_clean_2");
 
-    // Illegal descriptor: a destination this version rejects
+    // Illegal descriptor: a spilling cluster in a layer of one channel pass
     layer_case = small_case("fault_dest");
-    layer_case.unsupported_dest = 1'b1;
-    run_fault_job(layer_case, FAULT_ILLEGAL_DESC, 1'b1, 64'(FIELD_UNSUPPORTED),
-                  "unsupported destination", 0);
+    layer_case.spill_one_pass = 1'b1;
+    run_fault_job(layer_case, FAULT_ILLEGAL_DESC, 1'b1, 64'(FIELD_ROUTE),
+                  "spill in one channel pass", 0);
     clean_job("fault_clean_3");
 
     // Abort in the middle of a layer
@@ -914,7 +914,11 @@ module tb_hn_top;
       end
     end
     check_rs_mappings(12, 1'b0);
-    check_rs_mappings(6, 1'b1);
+  endtask
+
+  // Test: folded row-stationary mappings through the mapping interpreter, without the design
+  task automatic test_fold_mapping(int count);
+    check_rs_mappings(count, 1'b1);
   endtask
 
   // Test: row-stationary layers and chained jobs under backpressure and latency
@@ -1072,6 +1076,7 @@ module tb_hn_top;
       "corners": test_corners();
       "fold_corners": test_fold_corners();
       "rs_random": test_rs_random(6, 1'b0);
+      "fold_mapping": test_fold_mapping(6);
       "folds_random": test_rs_random(4, 1'b1);
       default: env.check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
