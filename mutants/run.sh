@@ -32,7 +32,7 @@ run_row() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 target=$7
   local copy="$work/$id" log="$work/$id.log" result status current
   mkdir -p "$copy"
-  tar --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+  git ls-files -z | tar --null -T - -cf - | tar -C "$copy" -xf -
 
   # Follow a line that moved: the old text must stand exactly once in the file
   current=$(sed -n "${line}p" "$copy/$file" 2>/dev/null || true)

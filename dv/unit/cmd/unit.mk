@@ -1,6 +1,6 @@
 # Command processor unit tests
 
-TEST_TARGETS += test-cmd
+TEST_TARGETS += test-cmd-scoreboard test-cmd-flow test-cmd-rules
 
 CMD_TB_SEEDS := 1 2 3
 
