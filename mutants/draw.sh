@@ -24,7 +24,7 @@ target_of() {
     dma) echo test-dma ;;
     gbuf) echo test-gbuf ;;
     wpath | noc) echo test-noc ;;
-    cluster) echo test-cluster ;;
+    cluster) echo test-cluster-all ;;
     psum) echo test-psum ;;
     post) echo test-post ;;
     power) echo test-power ;;

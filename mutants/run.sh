@@ -12,7 +12,7 @@ root=$(git rev-parse --show-toplevel 2>/dev/null || pwd)
 cd "$root"
 table=mutants/table.tsv
 work=${MUTANT_WORK:-build/mutants}
-limit=${MUTANT_TIMEOUT:-1800}
+limit=${MUTANT_TIMEOUT:-3600}
 jobs=${MUTANT_JOBS:-$(nproc)}
 ci=0
 ids=()

@@ -4,7 +4,7 @@ Every row of `table.tsv` is a deliberate test bug: a one-line fault planted in a
 
 Rows 8 and 11 of the first draw left the table because their faults did not build. Row 21 follows its line from `hn_dma_write.sv` into `hn_dma_slots.sv`, where the DMA's command intake and slot table moved unchanged.
 
-`run.sh` copies the tree for each row, applies the fault and runs the row's test target. A failing test after a clean build is a kill, and so is the testbench's cycle watchdog. A build failure is no kill, and neither is a wall-clock time-out (`MUTANT_TIMEOUT`, 1,800 s by default), which fails the run. `make mutants` runs the rows of the units listed in `ci_units.txt`, which are the units whose own tests pass, and fails on any survivor that is not waived. `waived.tsv` lists the waived survivors, at most two, each with the reason it cannot be killed.
+`run.sh` copies the tree for each row, applies the fault and runs the row's test target. A failing test after a clean build is a kill, and so is the testbench's cycle watchdog. A build failure is no kill, and neither is a wall-clock time-out (`MUTANT_TIMEOUT`, 3,600 s by default), which fails the run. `make mutants` runs the rows of the units listed in `ci_units.txt`, which are the units whose own tests pass, and fails on any survivor that is not waived. `waived.tsv` lists the waived survivors, at most two, each with the reason it cannot be killed.
 
 | Column | Meaning |
 |---|---|
