@@ -158,16 +158,18 @@ case, the row says so.
      - high (silent corruption)
      - The spill writer counts, per spill stream and pass, the words the
        buffer has accepted. The reload reader requests a word only after
-       the previous pass's write of it is counted. Spill and reload are not
-       built in this version and are rejected with ``FIELD_UNSUPPORTED``.
-     - Test not written yet (spill and reload not built).
+       the previous pass's write of it is counted.
+     - ``test-psum`` (passes of eight psums that race reload against
+       spill), ``test-top-fold-corners`` (the same race through the whole
+       block under 300 cycles of read latency).
    * - The weight read is issued from the descriptor's first beat, before
        the semaphore wait. When the semaphore guards weights written by
        another agent, the old weights are read.
      - high (wrong data)
      - The ``sem_wait`` flag is in the first beat. When it is set, the weight
        read waits until the wait succeeds.
-     - Test not written yet.
+     - ``test-cmd-flow``, ``test-top-host`` (the weights change in memory
+       while the descriptor waits, and the new weights are used).
    * - A padded layer runs on a buffer-resident input. Coordinates outside
        the tensor read neighbouring words (the previous row's last pixel,
        or words outside the region) instead of zeros.
@@ -176,7 +178,9 @@ case, the row says so.
        the tensor. The DMA pads tile loads, and the feeders pad
        buffer-resident inputs.
      - ``test-noc`` (feeder padding against an independent model of the
-       loop nest). Padded layers at the top level: test not written yet.
+       loop nest), ``test-top-corners`` (the right tile of a stride-2
+       depthwise layer padded by the feeders) and ``test-top-depthwise-perf``
+       (padding 1 on a resident tensor).
 
 Protocol models
 ===============

@@ -1268,25 +1268,28 @@ memory. The ``MAC_ACTIVE`` counter gives the sum.
      - at least 40%
      - Tensors resident in the buffer. The layer has 451,584 products (882
        cycles at full rate), so it must finish in 2,205 cycles.
-     - not yet measured, no test yet
+     - ``make test-top-depthwise-perf``, part of ``make test``. The README
+       gives the measured figure.
    * - Buffer accesses per MAC, 14x14, 64 to 64, 3x3
      - at most 0.1
      - ``GB_ACCESS`` over the layer's products (7,225,344), so at most
        722,534 accesses. Weights do not pass through the buffer.
-     - not yet measured, no test yet
+     - ``make test-top-conv-access``, part of ``make test``. The README
+       gives the measured figure.
    * - Doorbell to first MAC
      - at most 200 cycles
      - From the cycle the doorbell write is accepted to the first cycle with a
        lane active, after sleep, with the first input resident and a memory
        model of 64-cycle read latency.
-     - not yet measured, no test yet
+     - ``make test-top-wake``, part of ``make test``. The README gives the
+       measured figure.
    * - Cluster clock enables low after the last completion record
      - within 64 cycles
      - From the write response of the job's last record to the cycle in which
        all cluster clock enables are low.
      - ``make test-power`` checks the power manager alone (the enables fall
-       17 cycles after the last hold ends). Not yet measured at the top
-       level.
+       17 cycles after the last hold ends), and ``make test-top-idle``
+       checks every enable at the top level.
    * - Clock
      - 425 MHz
      - Setup and hold at the slow and fast ASAP7 corners after synthesis and

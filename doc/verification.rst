@@ -35,13 +35,23 @@ Tests
        header ``include/hn_regs.h`` against the RTL package, through DPI-C.
        The header is also compiled as strict C99.
      - in ``make test``
-   * - ``test-cmd``
+   * - ``test-cmd-scoreboard``
      - The hazard scoreboard against an independent model of its ordering
-       rule, with random regions, out-of-order releases and the store and
-       load memory-range rule. The whole command processor with a simple
-       memory and unit model: a three-descriptor job, illegal descriptors
-       with their field identifiers, legal and rejected channel steps, a
-       failing load, recovery, and a doorbell into a full queue.
+       rule, with random regions, out-of-order releases, the store and
+       load memory-range rule and the spill region.
+     - in ``make test``
+   * - ``test-cmd-flow``
+     - The whole command processor with a simple memory and unit model: a
+       three-descriptor job, illegal descriptors with their field
+       identifiers, a failing load, recovery, a doorbell into a full queue,
+       the psum configuration handshake and the release of the spill region.
+     - in ``make test``
+   * - ``test-cmd-rules``
+     - The decoder's validation against a model of the legality rules
+       written from the specification: chains, spill and reload, several
+       fmaps, the run limit, each way of breaking the route listener rule,
+       output widths, every rule at its limit and one past it, and 400
+       random mappings.
      - in ``make test``
    * - ``test-regs``
      - Reset values and access types of every register, SLVERR on unmapped
@@ -56,8 +66,17 @@ Tests
        and reset under traffic.
      - in ``make test``
    * - ``test-gbuf``
-     - Bank swizzle, per-bank arbitration of 22 ports, read latency, bank
-       sleep and wake.
+     - Bank swizzle, per-bank arbitration of every requester port, read
+       latency, bank sleep and wake.
+     - in ``make test``
+   * - ``test-psum``
+     - The spill writers and reload readers with the real buffer in the 2x2
+       and the 4x4 build, against an independent model of the sums over
+       channel passes and chain members: chained and self-reloading
+       columns, passes of eight psums that race the reload of a word
+       against its spill, random backpressure and bank contention, a flush
+       and a reset in mid-stream, a layer with no reload, and a timed layer
+       at one word a cycle. The clusters are models, not the output stage.
      - in ``make test``
    * - ``test-noc``
      - Routers and meshes with random legal multicast trees, back-to-back
@@ -66,19 +85,30 @@ Tests
      - in ``make test``
    * - ``test-pe``
      - PE products and psum order against an independent 1-D convolution
-       model (random taps, strides, channels, groups, filters, passes, INT8
-       and INT4, convolution and depthwise, zero activations, chained
-       input), and 1x1 layers through a whole cluster, with flush and reset
-       while flits wait.
+       model (random taps, strides, channels, groups, filters, passes, one,
+       two or four fmaps, INT8 and INT4, convolution and depthwise, zero
+       activations, chained input), and the longest runs of -128 x -128 and
+       -8 x -128.
+     - in ``make test``
+   * - ``test-cluster``, ``test-cluster-folds``
+     - Whole clusters with the switch, sequencer, PEs and output stage, with
+       flush and reset while flits wait. The second target adds the cluster
+       above, the reload reader, the cluster below and the spill writer as
+       testbench models, with chained, reloaded, spilled and both-at-once
+       pairs, several fmaps, and a flush in mid-stream, under random
+       backpressure on every port.
      - in ``make test``
    * - ``test-post``
      - Post-processing arithmetic against an independent model, parameter
-       cache, packing of whole words, end-of-layer report, flush and reset
+       cache, packing of whole words, 2x2 max and average pooling on odd and
+       even shapes with ReLU, ReLU6 and residual, the gather table at its
+       limit and one word past it, end-of-layer report, flush and reset
        under traffic.
      - in ``make test``
    * - ``test-power``
-     - Cluster clock hold, idle hysteresis, wake on doorbell, bank sleep and
-       wake.
+     - Cluster clock hold, idle hysteresis, wake on doorbell into a fully
+       gated block, a long memory stall in mid-layer, every enable low
+       within 64 cycles of the last record, bank sleep and wake.
      - in ``make test``
 
 .. list-table:: Top-level tests
@@ -90,9 +120,14 @@ Tests
      - Status
    * - ``test-top-model``, ``test-top-mapping``
      - The reference model against worked values and against ConvInteger,
-       and generated 1x1 and row-stationary mappings, with and without
-       folds, through the mapping interpreter.
+       and generated 1x1 and unfolded row-stationary mappings through the
+       mapping interpreter.
      - in ``make test``
+   * - ``test-top-fold-mapping``
+     - Folded row-stationary mappings from the generator through the
+       mapping interpreter, without the design.
+     - in ``make test``, fails (known issue): one folded mapping disagrees
+       with the model
    * - ``test-top-tiny``, ``test-top-tiny-pair``
      - One or two small 1x1 layers on one cluster.
      - in ``make test``
@@ -104,9 +139,8 @@ Tests
    * - ``test-top-random``
      - Random 1x1 layers (INT8 and INT4, q of 4 or 8, residual, multi-pass
        mappings, random regions and transfer shapes) under backpressure and
-       up to 300 cycles of read latency. 3x3, strided and depthwise layers
-       are not generated yet.
-     - in ``make test``, fails (known issue)
+       up to 300 cycles of read latency.
+     - in ``make test``
    * - ``test-top-rs-random``
      - Random row-stationary layers from constrained-random layer choices
        (1x1, 2x2 and 3x3 convolution at stride 1 and 2, depthwise, fully
@@ -115,7 +149,7 @@ Tests
        three to six chained layers that read each other's output in the
        buffer, under backpressure and up to 300 cycles of interleaved read
        latency. Also run on the 2x2 build as ``test-top-2x2-rs-random``.
-     - in ``make test``, not yet run to the end (known issue)
+     - in ``make test``, fails (known issue)
    * - ``test-top-folds-random``
      - The same generator with cluster chains of two to four rows, two to
        four channel passes with spill and reload, or both.
@@ -129,9 +163,37 @@ Tests
        the first cycle after reset ends, then a clean job.
      - in ``make test``
    * - ``test-top-faults``
-     - A read SLVERR among outstanding reads, an illegal descriptor, an
-       unsupported psum destination and an abort mid-layer. Each writes a
-       fault record, drains, and leaves the next job bit-exact.
+     - A read SLVERR among outstanding reads, a bad magic, a spilling
+       cluster in a layer of one channel pass and an abort mid-layer. Each
+       writes a fault record, drains, and leaves the next job bit-exact.
+     - in ``make test``
+   * - ``test-top-faults-more``
+     - A read SLVERR with at least 20 reads outstanding, a read DECERR,
+       SLVERR and DECERR on a store's write response, an illegal descriptor
+       of each field class, an SLVERR on a younger descriptor's load while an
+       older one stores, and an abort mid-layer, each with every record field
+       and the counters checked and a bit-exact job after it.
+     - in ``make test``, fails (known issue): a feeder outside the input
+       region is accepted, and the counters differ after the abort
+   * - ``test-top-idle``
+     - Every cluster clock enable low within 64 cycles of the last record's
+       write response, unused clusters gated for the layer, and a layer
+       that reads a tensor kept in banks that slept.
+     - in ``make test``
+   * - ``test-top-wake``
+     - Doorbell to the first active lane after sleep against the 200-cycle
+       target, a doorbell into a fully gated block, and a memory stall
+       longer than the idle count in mid-layer.
+     - in ``make test``, fails (known issue): 209 cycles
+   * - ``test-top-host``
+     - A store and a younger load of the same memory, semaphore wait and
+       signal with weights that change before the semaphore is set, and a
+       full completion queue.
+     - in ``make test``
+   * - ``test-top-mutate``
+     - Thirty descriptors with one field changed at random, each refused
+       with a field that the validation table allows or completed
+       bit-exact, each followed by a bit-exact job.
      - in ``make test``
    * - ``test-top-pointwise-perf``
      - MAC-active on the 28x28, 64 to 128 pointwise layer with the input
@@ -144,14 +206,14 @@ Tests
        output word written, against the 40% target (2,205 cycles). The
        output is bit-exact, and ``MAC_ACTIVE`` and ``GB_ACCESS`` must equal
        the testbench's own counts at the PEs and at the buffer ports.
-     - in ``make test``, fails (known issue): 3,429 cycles, 25.7%
+     - in ``make test``, fails (known issue): 3,451 cycles, 25.6%
    * - ``test-top-conv-access``
      - Buffer accesses per MAC on the 14x14, 64 to 64 3x3 convolution, folded
        over four channel passes with chains down each mesh column, spill and
        reload, against the 0.1 target (722,534 accesses). ``GB_ACCESS`` must
        equal the count taken at the buffer ports.
-     - in ``make test``, fails (known issue): chaining, spill and reload
-       are refused
+     - in ``make test``, fails (known issue): does not finish within the
+       time limit
    * - ``test-top-modes``, ``test-top-2x2-modes``
      - One job of seven layers whose consecutive layers change the delivery
        mode of both networks (grouped multicast, high reuse, high bandwidth
@@ -166,16 +228,14 @@ Tests
        tile padded by the DMA and the right tile's edge by the feeders, a
        first layer of three input channels, and a fully connected layer of
        128 input channels in two channel passes.
-     - in ``make test``, fails (known issue): the depthwise tiles and the
-       first layer are bit-exact, the fully connected layer is refused
+     - in ``make test``
    * - ``test-top-fold-corners``
      - The longest 24-bit run in a cluster (64 products) with -128 x -128
        and with -8 x -128, the same run chained down a mesh column followed
        at once by a layer with other routes, and a fully connected layer of
        two channel passes in which each cluster spills eight psums a pass,
        under 300 cycles of read latency.
-     - in ``make test``, fails (known issue): the runs in one cluster are
-       bit-exact, the chained and spilled layers are refused
+     - in ``make test``
 
 Each directed layer is written out field by field in
 ``dv/tb/hn_tb_directed_pkg.sv`` and is run through that package's own
@@ -190,9 +250,10 @@ Every top-level run dumps its layers, and ``dv/scripts/check_accumulators.py``
 recomputes their 32-bit accumulators with onnxruntime's ConvInteger and with
 NumPy before the run counts as passed.
 
-The doorbell-to-first-MAC and cluster-clock targets of the specification
-have no test yet. Nor have semaphores, write errors, DECERR
-and the completion queue running full.
+Every job run through the top-level environment ends with the four counters
+(``CYCLES``, ``MAC_ACTIVE``, ``STALL`` and ``GB_ACCESS``) compared exactly
+with the testbench's own counts from the PE monitors, a probe at the buffer's
+requester ports and the layer phase.
 
 Cover points
 ============

@@ -9,18 +9,26 @@ Every top-level test is a make target that runs one simulator binary with `+test
 | Target | What it does |
 |---|---|
 | `test-top-model` | Hand-worked post-processing values, and random conv, depthwise, strided and padded layers for the recomputation script |
-| `test-top-mapping` | 40 generated mappings through the mapping interpreter, without the design |
+| `test-top-mapping` | 40 generated 1x1 mappings and 12 unfolded row-stationary mappings through the mapping interpreter, without the design |
+| `test-top-fold-mapping` | Six folded row-stationary mappings from the generator through the mapping interpreter, without the design |
 | `test-top-tiny` | One pixel, 8 to 8 channels, through one PE of one cluster |
 | `test-top-tiny-pair` | The same pixel on two clusters, so each weight packet also reaches a cluster where no PE matches it |
 | `test-top-1x1` | A directed 8x8, 64 to 64 channel 1x1 layer with ReLU on all 16 clusters, loaded and stored by DMA, with record, interrupt and MAC_ACTIVE checks |
 | `test-top-random` | Nine jobs of one or two random 1x1 layers (INT8 and INT4, q of 4 or 8, residual, random regions and transfer shapes) under no stress, backpressure, or up to 300 cycles of read latency |
 | `test-top-jobs` | Four jobs queued with fetching off, a refused fifth doorbell, overflow clear, the fifth job rung again, five completion records |
 | `test-top-reset` | Reset during a busy layer, a read and a write raised in the first cycle after reset, then a clean job |
-| `test-top-faults` | A read SLVERR among outstanding reads, a bad magic, an unsupported psum destination and an abort, each followed by a bit-exact job |
+| `test-top-faults` | A read SLVERR among outstanding reads, a bad magic, a spilling cluster in a layer of one channel pass and an abort, each followed by a bit-exact job |
+| `test-top-faults-more` | Read SLVERR with at least 20 reads outstanding, read DECERR, write SLVERR and DECERR, an illegal descriptor of each field class, an error on a younger load while an older descriptor stores, and an abort, each followed by a bit-exact job |
+| `test-top-idle`, `test-top-wake` | Clock enables after the last record, unused clusters, buffer contents through sleep, doorbell to first MAC, a doorbell into a gated block and a long memory stall |
+| `test-top-host` | Store then load of one memory range, semaphores with weights that change while a descriptor waits, and a full completion queue |
+| `test-top-mutate` | Thirty descriptors with one field changed at random, each refused with an allowed field or run bit-exact |
+| `test-top-depthwise-perf`, `test-top-conv-access` | The depthwise MAC-active and the buffer-access targets of the specification |
+| `test-top-modes` | Seven back-to-back layers that change the delivery mode of both networks, with every flit counted at every PE |
+| `test-top-corners`, `test-top-fold-corners` | Stride-2 depthwise tiles of odd width padded by the DMA and the feeders, a three-channel first layer, fully connected layers over two channel passes, the longest 24-bit runs, a chain down a mesh column followed at once by other routes, and reload racing spill |
 | `test-top-pointwise-perf` | 28x28, 64 to 128 channels with the input resident and three output row tiles ping-ponged; prints the MAC-active figure against the 75% target |
 | `test-top-rs-random` | Six jobs of random row-stationary layers (1x1, 2x2 and 3x3 convolution at stride 1 and 2, depthwise, fully connected, padded by the feeders or the DMA, pooled, residual, each delivery mode on both networks), every second job a chain of three to six layers in which each layer reads the previous output in the buffer, under no stress, backpressure, or up to 300 cycles of read latency with interleaved read data |
 | `test-top-folds-random` | The same generator with every layer folded over a chain of cluster rows, channel passes with spill and reload, or both |
-| `test-top-2x2-1x1`, `test-top-2x2-random`, `test-top-2x2-rs-random` | The same tests on a 2x2-cluster build |
+| `test-top-2x2-1x1`, `test-top-2x2-random`, `test-top-2x2-modes`, `test-top-2x2-rs-random` | The same tests on a 2x2-cluster build |
 
 You can run one test with `make test-top-random`, and change its seed with `TOP_SEED=<n>`. Each run writes its log and its layer dumps to `build/sim/top/<test>/`, and `dv/scripts/check_accumulators.py` then recomputes every dumped layer's 32-bit accumulators with onnxruntime's ConvInteger and with NumPy. A test passes only when its summary line reports no failure and every dump agrees. The script needs the Python packages `onnxruntime`, `onnx` and `numpy`, and fails when it cannot import them.
 
