@@ -174,7 +174,7 @@ elab-top:
 # Tests: every fragment appends its targets to TEST_TARGETS. The targets run side by side, each
 # into its own log, and a test that is listed in the known-failing file does not fail the step.
 TEST_JOBS ?= $(NPROC)
-TEST_TIMEOUT ?= 2400
+TEST_TIMEOUT ?= 1800
 TEST_RESULTS := $(BUILD_DIR)/results
 
 test:
@@ -197,7 +197,7 @@ test:
 	test $$failed -eq 0
 
 # Run one test target into its log and record passed, known or failed. A target that runs past
-# TEST_TIMEOUT seconds (40 minutes) is stopped and counts as failed.
+# TEST_TIMEOUT seconds (30 minutes) is stopped and counts as failed.
 define hn_result
 	@reason=$$(awk -F'\t' -v target="$(1)" '$$1 == target {print $$2}' $(KNOWN_FAILING)); \
 	log=$(TEST_RESULTS)/$(1).log; start=$$(date +%s); \

@@ -916,8 +916,10 @@ module tb_hn_top;
     check_rs_mappings(12, 1'b0);
   endtask
 
-  // Test: folded row-stationary mappings through the mapping interpreter, without the design
+  // Test: folded row-stationary mappings through the mapping interpreter, without the design. The
+  // mapping test runs first, so the folded layers come from the same random stream as before.
   task automatic test_fold_mapping(int count);
+    test_mapping(40);
     check_rs_mappings(count, 1'b1);
   endtask
 
