@@ -744,7 +744,10 @@ module tb_hn_cluster;
 
   // Flush in mid-stream: park the drivers, drop everything queued, and check the cluster is empty
   task automatic flush_mid_stream();
+    // Raise the flush with the hold, because a driver withdraws its offer when held
+    $display("flush: dropping the stream at cycle %0d", cycle);
     drivers_hold = 1'b1;
+    flush = 1'b1;
     repeat (2) @(negedge clk);
     cfgs.delete();
     foreach (act_stream[port]) begin
@@ -756,9 +759,7 @@ module tb_hn_cluster;
     chain_stream.delete();
     reload_stream.delete();
     foreach (expected[dest]) expected[dest].delete();
-    $display("flush: dropping the stream at cycle %0d", cycle);
-    flush = 1'b1;
-    repeat (FLUSH_CYCLES) @(negedge clk);
+    repeat (FLUSH_CYCLES - 2) @(negedge clk);
     flush = 1'b0;
     check_clear("flush in mid-stream");
     seen_lanes = 0;
