@@ -478,9 +478,16 @@ package hn_tb_case_pkg;
       arena = output_address + height * output_pitch + 64;
     endfunction
 
-    // Tile transfer of a height x width tile with words_per_pixel words per pixel
+    // Tile transfer of the case's height x width tile with words_per_pixel words per pixel
     function hn_xfer_t make_xfer(longint unsigned address, longint unsigned pitch,
                                  int words_per_pixel, hn_region_t region, int variant);
+      return tile_xfer(address, pitch, words_per_pixel, region, variant, height, width);
+    endfunction
+
+    // Tile transfer of rows x cols pixels of words_per_pixel words
+    function hn_xfer_t tile_xfer(longint unsigned address, longint unsigned pitch,
+                                 int words_per_pixel, hn_region_t region, int variant, int rows,
+                                 int cols);
       hn_xfer_t xfer;
       int pixel_bytes;
       pixel_bytes = words_per_pixel * 8;
@@ -490,36 +497,36 @@ package hn_tb_case_pkg;
       xfer.count3 = 1;
       unique case (variant)
         1: begin
-          xfer.run_bytes = 16'(pixel_bytes * width);
+          xfer.run_bytes = 16'(pixel_bytes * cols);
           xfer.count1 = 1;
-          xfer.count2 = 16'(height);
+          xfer.count2 = 16'(rows);
           xfer.stride2 = 32'(pitch);
         end
         2: begin
           xfer.run_bytes = 16'(pixel_bytes);
-          xfer.count1 = 16'(width);
+          xfer.count1 = 16'(cols);
           xfer.stride1 = 32'(pixel_bytes);
           xfer.count2 = 1;
-          xfer.count3 = 16'(height);
+          xfer.count3 = 16'(rows);
           xfer.stride3 = 32'(pitch);
         end
         3: begin
-          if (pitch == pixel_bytes * width && pixel_bytes * width * height < 65536) begin
-            xfer.run_bytes = 16'(pixel_bytes * width * height);
+          if (pitch == pixel_bytes * cols && pixel_bytes * cols * rows < 65536) begin
+            xfer.run_bytes = 16'(pixel_bytes * cols * rows);
             xfer.count1 = 1;
             xfer.count2 = 1;
           end else begin
-            xfer.run_bytes = 16'(pixel_bytes * width);
+            xfer.run_bytes = 16'(pixel_bytes * cols);
             xfer.count1 = 1;
-            xfer.count2 = 16'(height);
+            xfer.count2 = 16'(rows);
             xfer.stride2 = 32'(pitch);
           end
         end
         default: begin
           xfer.run_bytes = 16'(pixel_bytes);
-          xfer.count1 = 16'(width);
+          xfer.count1 = 16'(cols);
           xfer.stride1 = 32'(pixel_bytes);
-          xfer.count2 = 16'(height);
+          xfer.count2 = 16'(rows);
           xfer.stride2 = 32'(pitch);
         end
       endcase

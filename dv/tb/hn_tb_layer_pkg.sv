@@ -1057,43 +1057,6 @@ package hn_tb_layer_pkg;
       arena = output_address + result_height * output_pitch + 64;
     endfunction
 
-    // Tile transfer of rows x cols pixels of words_per_pixel words
-    function hn_xfer_t tile_xfer(longint unsigned address, longint unsigned pitch,
-                                 int words_per_pixel, hn_region_t region, int variant, int rows,
-                                 int cols);
-      hn_xfer_t xfer;
-      int pixel_bytes;
-      pixel_bytes = words_per_pixel * 8;
-      xfer = '0;
-      xfer.address = address;
-      xfer.region = region;
-      xfer.count3 = 1;
-      unique case (variant)
-        1: begin
-          xfer.run_bytes = 16'(pixel_bytes * cols);
-          xfer.count1 = 1;
-          xfer.count2 = 16'(rows);
-          xfer.stride2 = 32'(pitch);
-        end
-        2: begin
-          xfer.run_bytes = 16'(pixel_bytes);
-          xfer.count1 = 16'(cols);
-          xfer.stride1 = 32'(pixel_bytes);
-          xfer.count2 = 1;
-          xfer.count3 = 16'(rows);
-          xfer.stride3 = 32'(pitch);
-        end
-        default: begin
-          xfer.run_bytes = 16'(pixel_bytes);
-          xfer.count1 = 16'(cols);
-          xfer.stride1 = 32'(pixel_bytes);
-          xfer.count2 = 16'(rows);
-          xfer.stride2 = 32'(pitch);
-        end
-      endcase
-      return xfer;
-    endfunction
-
     virtual function hn_mapping_t make_mapping();
       hn_mapping_t mapping;
       int channel_step;
