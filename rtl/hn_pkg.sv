@@ -563,7 +563,8 @@ package hn_pkg;
     FIELD_OUTPUT_GROUP = 16'd14,
     FIELD_POOL_WINDOW = 16'd15,
     FIELD_FEEDER = 16'd16,
-    FIELD_UNSUPPORTED = 16'd17
+    FIELD_UNSUPPORTED = 16'd17,
+    FIELD_GATHER = 16'd18
   } hn_fault_field_e;
 
   typedef struct packed {

@@ -275,6 +275,7 @@ static void build_values(void)
     VALUE(HN_FIELD_POOL_WINDOW);
     VALUE(HN_FIELD_FEEDER);
     VALUE(HN_FIELD_UNSUPPORTED);
+    VALUE(HN_FIELD_GATHER);
 }
 
 static void build_fields(void)
