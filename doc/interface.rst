@@ -454,6 +454,14 @@ active. ``GB_ACCESS`` adds the bank accesses of each cycle, 0 to 8. The
 record timestamp is a separate count of cycles since reset and is not
 affected by ``clear`` or ``freeze``.
 
+After a fault or an abort the counters show what the array did up to the
+flush and nothing of the drain. ``MAC_ACTIVE`` includes every product
+issued before the flush, including those still in the lane-count pipeline
+when the flush starts, and no product is issued during the flush.
+``STALL`` counts no cycle from the first flush cycle until the aborted
+layers have left the feed and drain phases. The next layer is counted as
+usual.
+
 Requests that meet
 ==================
 

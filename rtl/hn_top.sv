@@ -290,6 +290,7 @@ module hn_top
       .cmd_regs_status            (cmd_regs_status),
       .cmd_regs_irq_event         (cmd_regs_irq_event),
       .cmd_regs_layer_active      (cmd_regs_layer_active),
+      .cmd_regs_flush             (cmd_flush),
       .cluster_regs_mac_lanes     (cluster_regs_mac_lanes),
       .gbuf_regs_access_count     (gbuf_regs_access_count),
       .power_regs_cluster_on      (power_regs_cluster_on),

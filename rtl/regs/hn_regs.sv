@@ -39,6 +39,7 @@ module hn_regs
     input  hn_cmd_status_t                    cmd_regs_status,
     input  logic           [  IRQ_CAUSES-1:0] cmd_regs_irq_event,
     input  logic                              cmd_regs_layer_active,
+    input  logic                              cmd_regs_flush,
 
     // Counters
     input logic [MESH_DIM*MESH_DIM-1:0][MAC_COUNT_W-1:0] cluster_regs_mac_lanes,
@@ -405,24 +406,43 @@ module hn_regs
   logic [Clusters-1:0][MAC_COUNT_W-1:0] mac_lanes_q;
   logic [GB_BANK_W:0] access_count_q;
   logic layer_active_q;
+  logic flush_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mac_lanes_q <= '0;
       access_count_q <= '0;
       layer_active_q <= 1'b0;
+      flush_q <= 1'b0;
     end else begin
       mac_lanes_q <= cluster_regs_mac_lanes;
       access_count_q <= gbuf_regs_access_count;
       layer_active_q <= cmd_regs_layer_active;
+      flush_q <= cmd_regs_flush;
+    end
+  end
+
+  // Stop counting stall cycles from the first flush cycle until the aborted layers have left
+  logic draining;
+  logic draining_q;
+  logic stall_phase;
+
+  assign draining = flush_q | (draining_q & layer_active_q);
+  assign stall_phase = layer_active_q & ~draining;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draining_q <= 1'b0;
+    end else begin
+      draining_q <= draining;
     end
   end
 
   // Sum the lanes in two stages of four-input adds
   logic [MacGroups-1:0][MacSumWidth-1:0] mac_group_sum_q;
   logic [MacSumWidth-1:0] mac_sum_q;
-  logic layer_active_sum1_q;
-  logic layer_active_sum2_q;
+  logic stall_phase_sum1_q;
+  logic stall_phase_sum2_q;
   logic [GB_BANK_W:0] access_count_sum1_q;
   logic [GB_BANK_W:0] access_count_sum2_q;
 
@@ -459,13 +479,13 @@ module hn_regs
   // Delay the other counter inputs to line up with the lane sum
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      layer_active_sum1_q <= 1'b0;
-      layer_active_sum2_q <= 1'b0;
+      stall_phase_sum1_q  <= 1'b0;
+      stall_phase_sum2_q  <= 1'b0;
       access_count_sum1_q <= '0;
       access_count_sum2_q <= '0;
     end else begin
-      layer_active_sum1_q <= layer_active_q;
-      layer_active_sum2_q <= layer_active_sum1_q;
+      stall_phase_sum1_q  <= stall_phase;
+      stall_phase_sum2_q  <= stall_phase_sum1_q;
       access_count_sum1_q <= access_count_q;
       access_count_sum2_q <= access_count_sum1_q;
     end
@@ -479,7 +499,7 @@ module hn_regs
 
   assign counter_increment[CounterCycles] = DataWidth'(1);
   assign counter_increment[CounterMac] = DataWidth'(mac_sum_q);
-  assign counter_increment[CounterStall] = DataWidth'(layer_active_sum2_q && (mac_sum_q == '0));
+  assign counter_increment[CounterStall] = DataWidth'(stall_phase_sum2_q && (mac_sum_q == '0));
   assign counter_increment[CounterAccess] = DataWidth'(access_count_sum2_q);
 
   for (genvar counter = 0; counter < CounterCount; counter++) begin : gen_counter

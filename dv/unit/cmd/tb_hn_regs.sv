@@ -62,6 +62,7 @@ module tb_hn_regs;
   hn_cmd_status_t status;
   logic [IRQ_CAUSES-1:0] irq_event;
   logic layer_active;
+  logic flush;
   logic [Clusters-1:0][MAC_COUNT_W-1:0] mac_lanes;
   logic [GB_BANK_W:0] access_count;
   logic [MAX_CLUSTERS-1:0] cluster_on;
@@ -101,6 +102,7 @@ module tb_hn_regs;
       .cmd_regs_status            (status),
       .cmd_regs_irq_event         (irq_event),
       .cmd_regs_layer_active      (layer_active),
+      .cmd_regs_flush             (flush),
       .cluster_regs_mac_lanes     (mac_lanes),
       .gbuf_regs_access_count     (access_count),
       .power_regs_cluster_on      (cluster_on),
@@ -309,6 +311,7 @@ module tb_hn_regs;
     status = '0;
     irq_event = '0;
     layer_active = 1'b0;
+    flush = 1'b0;
     mac_lanes = '0;
     access_count = '0;
     cluster_on = '0;
@@ -601,6 +604,59 @@ module tb_hn_regs;
       read_counter(REG_CYCLES_LO, value, accepted);
       check((value > 0) && (value <= accepted - start_cycle + 1), $sformatf(
             "CYCLES %0d within %0d cycles", value, accepted - start_cycle + 1));
+    end
+
+    // Abort in mid-layer: lanes count until the flush, stall cycles stop at the flush
+    $display("tb_hn_regs: counters across a flush");
+    begin
+      int lanes;
+      int busy;
+      int idle;
+      int quiet;
+      lanes = $urandom_range(1, 64);
+      busy  = $urandom_range(20, 80);
+      idle  = $urandom_range(5, 40);
+      quiet = $urandom_range(10, 60);
+      expect_write_okay(REG_COUNTER_CTRL, 32'h1, "COUNTER_CTRL clear");
+      wait_cycles(CounterSettle);
+      @(posedge clk);
+      layer_active <= 1'b1;
+      for (int index = 0; index < Clusters; index++) begin
+        mac_lanes[index] <= MAC_COUNT_W'(lanes);
+      end
+      wait_cycles(busy);
+      mac_lanes <= '0;
+      wait_cycles(idle);
+
+      // Lanes still reported in the first flush cycle were issued before it
+      flush <= 1'b1;
+      for (int index = 0; index < Clusters; index++) begin
+        mac_lanes[index] <= MAC_COUNT_W'(lanes);
+      end
+      @(posedge clk);
+      mac_lanes <= '0;
+      wait_cycles(FLUSH_CYCLES - 1);
+      flush <= 1'b0;
+      wait_cycles(quiet);
+      layer_active <= 1'b0;
+      wait_cycles(CounterSettle);
+      read_counter(REG_MAC_ACTIVE_LO, value, accepted);
+      check(value == (longint'(busy) + 1) * lanes * Clusters, $sformatf(
+            "flush: MAC_ACTIVE %0d, expected %0d", value, (longint'(busy) + 1) * lanes * Clusters));
+      read_counter(REG_STALL_LO, value, accepted);
+      check(value == longint'(idle), $sformatf("flush: STALL %0d, expected %0d", value, idle));
+
+      // The next layer counts stall cycles again
+      expect_write_okay(REG_COUNTER_CTRL, 32'h1, "COUNTER_CTRL clear");
+      wait_cycles(CounterSettle);
+      @(posedge clk);
+      layer_active <= 1'b1;
+      wait_cycles(idle);
+      layer_active <= 1'b0;
+      wait_cycles(CounterSettle);
+      read_counter(REG_STALL_LO, value, accepted);
+      check(value == longint'(idle), $sformatf("after flush: STALL %0d, expected %0d", value, idle
+            ));
     end
 
     // Clear wins over an increment: with lanes busy every cycle, a clear leaves a count of
