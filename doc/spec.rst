@@ -1200,13 +1200,19 @@ not known until it arrives. The idle rule gates the unused ones again.
 The idle rule is exact. If none of the conditions above has held for 16
 consecutive cycles, the cluster clock enable is low in the next cycle and
 in every later cycle until a condition holds again. The clock enable
-therefore falls in the 17th cycle after the last cycle with a condition. A
-cluster that the mapping leaves out is never held by its layer, is never
-busy and is sent no flit, so its clock enable is low from the 17th cycle
-after the doorbell wake, a flush or a configuration offered to it, until the
-next of these. Because the command processor offers every layer's
-configuration to all clusters, a left-out cluster still runs for those 17
-cycles when the next layer's configuration arrives.
+therefore falls in the 17th cycle after the last cycle with a condition.
+
+A layer's configuration is offered only to the clusters that its
+``cluster_enable`` mask includes. For every other cluster the top level
+completes the handshake itself, without waking the cluster. A cluster that
+the mapping leaves out is never held by its layer, is never busy, is sent no
+flit and is offered no configuration. Once its clock enable is low, it
+stays low from the offer of the layer's configuration until the offer of a
+later layer that includes the cluster, unless a doorbell wake or a flush
+comes first. The cluster then takes exactly that later layer's
+configuration. Its switch ports follow the layers in the order the
+sequencer publishes them, so the skipped layer does not disturb the layer
+order, although the cluster may see two layers of the same parity in a row.
 
 Memory stalls cannot gate a cluster in mid-layer. Its layer holds it from
 validation until the layer has drained there, however long the feeders or

@@ -220,6 +220,8 @@ module hn_top
   logic              [          NC-1:0]                  power_cluster_clk_on;
   logic              [          NC-1:0]                  cluster_power_busy;
   logic              [          NC-1:0]                  port_power_waiting;
+  logic              [          NC-1:0]                  cmd_cluster_used;
+  logic              [          NC-1:0]                  cmd_cluster_used_q1;
   logic              [          NC-1:0][MAC_COUNT_W-1:0] cluster_regs_mac_lanes;
   logic              [          NC-1:0]                  cluster_post_valid;
   logic              [          NC-1:0]                  post_cluster_ready;
@@ -627,6 +629,24 @@ module hn_top
       .flush      (cmd_flush)
   );
 
+  // Clusters used by the offered layer
+  always_comb begin
+    for (int cluster = 0; cluster < NC; cluster++) begin
+      cmd_cluster_used[cluster] = cmd_cluster_cfg[cluster].mapping.cluster_enable[
+          (cluster/MESH_DIM)*MAX_MESH_DIM+cluster%MESH_DIM];
+    end
+  end
+
+  // Load the mask only between offers, so it is stable while one is pending. The layer fields
+  // settle many cycles before validation ends, so the mask is ready when the offer rises.
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      cmd_cluster_used_q1 <= '0;
+    end else if (cmd_cluster_cfg_valid == '0) begin
+      cmd_cluster_used_q1 <= cmd_cluster_used;
+    end
+  end
+
   // Clusters
   for (genvar cluster = 0; cluster < NC; cluster++) begin : g_cluster
     localparam int ROW = cluster / MESH_DIM;
@@ -652,25 +672,19 @@ module hn_top
 
     assign clk_on = power_cluster_clk_on[cluster];
 
-    // Clear the PE enables of a cluster that the layer leaves out, so it still
-    // steps through every layer's parity but does no work
-    localparam int MAP_INDEX = ROW * MAX_MESH_DIM + cluster % MESH_DIM;
-    hn_cluster_cfg_t cluster_cfg;
+    // Offer a layer only to the clusters it uses. A left-out cluster keeps its clock gated, and
+    // its switch ports follow the published layers in order, so it takes the next layer that
+    // uses it whatever its parity.
+    logic cfg_offer;
 
-    always_comb begin
-      cluster_cfg = cmd_cluster_cfg[cluster];
-      if (!cmd_cluster_cfg[cluster].mapping.cluster_enable[MAP_INDEX]) begin
-        cluster_cfg.mapping.pe_row_enable = '0;
-        cluster_cfg.mapping.pe_col_enable = '0;
-      end
-    end
+    assign cfg_offer = cmd_cluster_cfg_valid[cluster] & cmd_cluster_used_q1[cluster];
 
     hn_cluster u_cluster (
         .clk            (power_cluster_clk[cluster]),
         .rst_n          (rst_n_sync),
-        .cfg_valid      (cmd_cluster_cfg_valid[cluster] & clk_on),
+        .cfg_valid      (cfg_offer & clk_on),
         .cfg_ready      (cfg_ready),
-        .cfg            (cluster_cfg),
+        .cfg            (cmd_cluster_cfg[cluster]),
         .act_valid      (act_mesh_local_valid[cluster] & {2{clk_on}}),
         .act_ready      (act_ready),
         .act_flit       (act_mesh_local_flit[cluster]),
@@ -698,7 +712,7 @@ module hn_top
     );
 
     // Qualify the boundary with the clock enable
-    assign cluster_cmd_cfg_ready[cluster] = cfg_ready & clk_on;
+    assign cluster_cmd_cfg_ready[cluster] = ~cmd_cluster_used_q1[cluster] | (cfg_ready & clk_on);
     assign act_mesh_local_ready[cluster] = act_ready & {2{clk_on}};
     assign weight_mesh_local_ready[cluster][0] = weight_ready & clk_on;
     assign chain_in_ready[cluster] = chain_ready & clk_on;
@@ -707,8 +721,7 @@ module hn_top
     assign cluster_psum_reload_ready[cluster] = reload_ready & clk_on;
     assign cluster_regs_mac_lanes[cluster] = clk_on ? mac_lanes : '0;
     assign cluster_power_busy[cluster] = busy & clk_on;
-    assign port_power_waiting[cluster] = cmd_cluster_cfg_valid[cluster]
-        | (|act_mesh_local_valid[cluster]) | weight_mesh_local_valid[cluster][0]
+    assign port_power_waiting[cluster] = (|act_mesh_local_valid[cluster]) | weight_mesh_local_valid[cluster][0]
         | chain_in_valid[cluster] | psum_cluster_reload_valid[cluster] | post_valid
         | chain_out_valid | spill_valid;
 
@@ -782,21 +795,23 @@ module hn_top
   hn_power #(
       .MESH_DIM(MESH_DIM)
   ) u_power (
-      .clk                   (clk),
-      .rst_n                 (rst_n_sync),
-      .cmd_power_cluster_hold(cmd_power_cluster_hold),
-      .cluster_power_busy    (cluster_power_busy),
-      .port_power_waiting    (port_power_waiting),
-      .cmd_power_wake        (cmd_power_wake),
-      .cmd_flush             (cmd_flush),
-      .power_cluster_clk     (power_cluster_clk),
-      .power_cluster_clk_on  (power_cluster_clk_on),
-      .cmd_power_bank_hold   (cmd_power_bank_hold),
-      .gbuf_power_bank_demand(gbuf_power_bank_demand),
-      .power_gbuf_sleep_req  (power_gbuf_sleep_req),
-      .gbuf_power_awake      (gbuf_power_awake),
-      .power_regs_cluster_on (power_regs_cluster_on),
-      .power_regs_bank_awake (power_regs_bank_awake)
+      .clk                    (clk),
+      .rst_n                  (rst_n_sync),
+      .cmd_power_cluster_hold (cmd_power_cluster_hold),
+      .cluster_power_busy     (cluster_power_busy),
+      .port_power_waiting     (port_power_waiting),
+      .cmd_power_cluster_offer(cmd_cluster_cfg_valid),
+      .cmd_power_cluster_used (cmd_cluster_used_q1),
+      .cmd_power_wake         (cmd_power_wake),
+      .cmd_flush              (cmd_flush),
+      .power_cluster_clk      (power_cluster_clk),
+      .power_cluster_clk_on   (power_cluster_clk_on),
+      .cmd_power_bank_hold    (cmd_power_bank_hold),
+      .gbuf_power_bank_demand (gbuf_power_bank_demand),
+      .power_gbuf_sleep_req   (power_gbuf_sleep_req),
+      .gbuf_power_awake       (gbuf_power_awake),
+      .power_regs_cluster_on  (power_regs_cluster_on),
+      .power_regs_bank_awake  (power_regs_bank_awake)
   );
 
 endmodule

@@ -10,6 +10,8 @@ module hn_power
     input  logic [MESH_DIM*MESH_DIM-1:0] cmd_power_cluster_hold,
     input  logic [MESH_DIM*MESH_DIM-1:0] cluster_power_busy,
     input  logic [MESH_DIM*MESH_DIM-1:0] port_power_waiting,
+    input  logic [MESH_DIM*MESH_DIM-1:0] cmd_power_cluster_offer,
+    input  logic [MESH_DIM*MESH_DIM-1:0] cmd_power_cluster_used,
     input  logic                         cmd_power_wake,
     input  logic                         cmd_flush,
     output logic [MESH_DIM*MESH_DIM-1:0] power_cluster_clk,
@@ -43,8 +45,10 @@ module hn_power
     logic [IDLE_W-1:0] idle_count_q;
     logic keep;
 
+    // A configuration offered to a cluster that its layer leaves out does not wake it
     assign keep = cmd_power_cluster_hold[cluster] | cluster_power_busy[cluster]
-        | port_power_waiting[cluster] | cmd_flush | cmd_power_wake;
+        | port_power_waiting[cluster] | (cmd_power_cluster_offer[cluster] & cmd_power_cluster_used[cluster])
+        | cmd_flush | cmd_power_wake;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

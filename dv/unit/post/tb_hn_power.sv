@@ -18,6 +18,8 @@ module tb_hn_power;
   logic [NC-1:0] cmd_power_cluster_hold;
   logic [NC-1:0] cluster_power_busy;
   logic [NC-1:0] port_power_waiting;
+  logic [NC-1:0] cmd_power_cluster_offer;
+  logic [NC-1:0] cmd_power_cluster_used;
   logic cmd_power_wake;
   logic cmd_flush;
   logic [NC-1:0] power_cluster_clk;
@@ -32,21 +34,23 @@ module tb_hn_power;
   hn_power #(
       .MESH_DIM(MESH_DIM)
   ) u_power (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .cmd_power_cluster_hold(cmd_power_cluster_hold),
-      .cluster_power_busy    (cluster_power_busy),
-      .port_power_waiting    (port_power_waiting),
-      .cmd_power_wake        (cmd_power_wake),
-      .cmd_flush             (cmd_flush),
-      .power_cluster_clk     (power_cluster_clk),
-      .power_cluster_clk_on  (power_cluster_clk_on),
-      .cmd_power_bank_hold   (cmd_power_bank_hold),
-      .gbuf_power_bank_demand(gbuf_power_bank_demand),
-      .power_gbuf_sleep_req  (power_gbuf_sleep_req),
-      .gbuf_power_awake      (gbuf_power_awake),
-      .power_regs_cluster_on (power_regs_cluster_on),
-      .power_regs_bank_awake (power_regs_bank_awake)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cmd_power_cluster_hold (cmd_power_cluster_hold),
+      .cluster_power_busy     (cluster_power_busy),
+      .port_power_waiting     (port_power_waiting),
+      .cmd_power_cluster_offer(cmd_power_cluster_offer),
+      .cmd_power_cluster_used (cmd_power_cluster_used),
+      .cmd_power_wake         (cmd_power_wake),
+      .cmd_flush              (cmd_flush),
+      .power_cluster_clk      (power_cluster_clk),
+      .power_cluster_clk_on   (power_cluster_clk_on),
+      .cmd_power_bank_hold    (cmd_power_bank_hold),
+      .gbuf_power_bank_demand (gbuf_power_bank_demand),
+      .power_gbuf_sleep_req   (power_gbuf_sleep_req),
+      .gbuf_power_awake       (gbuf_power_awake),
+      .power_regs_cluster_on  (power_regs_cluster_on),
+      .power_regs_bank_awake  (power_regs_bank_awake)
   );
 
   int passed;
@@ -98,6 +102,8 @@ module tb_hn_power;
     cmd_power_cluster_hold <= '0;
     cluster_power_busy <= '0;
     port_power_waiting <= '0;
+    cmd_power_cluster_offer <= '0;
+    cmd_power_cluster_used <= '0;
     cmd_power_wake <= 1'b0;
     cmd_flush <= 1'b0;
     cmd_power_bank_hold <= '0;
@@ -296,6 +302,55 @@ module tb_hn_power;
       check(record_wait <= 64, $sformatf(
             "layer %0d: clusters on %0d cycles after the record response", trial, record_wait));
     end
+
+    // Configuration offers: the layer's clusters wake and take it, left-out clusters stay gated
+    $display("[%0d] power: configuration offers with left-out clusters", cycle);
+    for (int trial = 0; trial < 6; trial++) begin
+      logic [NC-1:0] used;
+      logic [NC-1:0] pending;
+      int stray_on;
+      int waited;
+      used = NC'($urandom_range(1, (1 << NC) - 2));
+      wait_all_gated(IDLE_CYCLES + 3, "offer start");
+
+      // Hold the offer until each used cluster has seen its clock on for a cycle
+      cmd_power_cluster_used  <= used;
+      cmd_power_cluster_offer <= '1;
+      pending  = used;
+      stray_on = 0;
+      waited   = 0;
+      while (pending != '0 && waited < 10) begin
+        @(posedge clk);
+        waited++;
+        pending &= ~power_cluster_clk_on;
+        cmd_power_cluster_offer <= pending | ~used;
+        if ((power_cluster_clk_on & ~used) != '0) stray_on++;
+      end
+      check(pending == '0, $sformatf("offer %0d: clusters %h never woken", trial, pending));
+
+      // The left-out clusters take the offer at once; the layer runs under its hold
+      cmd_power_cluster_offer <= '0;
+      cmd_power_cluster_hold  <= used;
+      repeat ($urandom_range(
+          30, 120
+      )) begin
+        @(posedge clk);
+        if ((power_cluster_clk_on & ~used) != '0) stray_on++;
+      end
+      cmd_power_cluster_hold <= '0;
+      repeat (IDLE_CYCLES + 3) begin
+        @(posedge clk);
+        if ((power_cluster_clk_on & ~used) != '0) stray_on++;
+      end
+      check(stray_on == 0, $sformatf(
+            "offer %0d: a cluster outside %h ran in %0d cycles", trial, used, stray_on));
+    end
+
+    // Offer a layer that uses every cluster, so no cluster counts as left out in random traffic
+    cmd_power_cluster_used  <= '1;
+    cmd_power_cluster_offer <= '1;
+    @(posedge clk);
+    cmd_power_cluster_offer <= '0;
 
     // Random traffic: the bound checker watches wake latency and hysteresis
     $display("[%0d] power: random", cycle);

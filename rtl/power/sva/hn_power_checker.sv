@@ -10,6 +10,8 @@ module hn_power_checker
     input logic [MESH_DIM*MESH_DIM-1:0] cmd_power_cluster_hold,
     input logic [MESH_DIM*MESH_DIM-1:0] cluster_power_busy,
     input logic [MESH_DIM*MESH_DIM-1:0] port_power_waiting,
+    input logic [MESH_DIM*MESH_DIM-1:0] cmd_power_cluster_offer,
+    input logic [MESH_DIM*MESH_DIM-1:0] cmd_power_cluster_used,
     input logic                         cmd_power_wake,
     input logic                         cmd_flush,
     input logic [MESH_DIM*MESH_DIM-1:0] power_cluster_clk_on,
@@ -40,7 +42,8 @@ module hn_power_checker
     logic keep;
 
     assign keep = cmd_power_cluster_hold[cluster] | cluster_power_busy[cluster]
-        | port_power_waiting[cluster] | cmd_flush | cmd_power_wake;
+        | port_power_waiting[cluster] | (cmd_power_cluster_offer[cluster] & cmd_power_cluster_used[cluster])
+        | cmd_flush | cmd_power_wake;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -64,6 +67,35 @@ module hn_power_checker
 
     c_gate :
     cover property ($fell(power_cluster_clk_on[cluster]));
+
+    // Track a cluster that the offered layer leaves out, until a layer includes it or a flush
+    logic left_out_q;
+    logic left_out;
+    logic included;
+
+    assign included = cmd_power_cluster_offer[cluster] & cmd_power_cluster_used[cluster];
+    assign left_out = left_out_q | (cmd_power_cluster_offer[cluster] & ~cmd_power_cluster_used[cluster]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        left_out_q <= 1'b0;
+      end else if (included || cmd_flush) begin
+        left_out_q <= 1'b0;
+      end else if (cmd_power_cluster_offer[cluster]) begin
+        left_out_q <= 1'b1;
+      end
+    end
+
+    // Check a gated cluster left out of the layer stays gated through the offer and the layer
+    a_left_out_gated :
+    assert property (left_out && !power_cluster_clk_on[cluster] && !included
+                     && !cmd_power_cluster_hold[cluster] && !cmd_flush && !cmd_power_wake
+                     |=> !power_cluster_clk_on[cluster])
+    else $error("hn_power: cluster %0d left out of the layer but woken", cluster);
+
+    c_left_out_gated :
+    cover property (cmd_power_cluster_offer[cluster] && !cmd_power_cluster_used[cluster]
+                    && !power_cluster_clk_on[cluster]);
   end
 
   for (genvar bank = 0; bank < GB_BANKS; bank++) begin : gen_bank
