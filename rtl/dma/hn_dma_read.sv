@@ -103,6 +103,11 @@ module hn_dma_read
   logic                                                 split_run_valid;
   logic                                                 split_run_ready;
   logic              [        RunW-1:0]                 split_run_data;
+  logic                                                 queue_in_valid;
+  logic                                                 queue_in_ready;
+  logic                                                 queue_out_valid;
+  logic              [        RunW-1:0]                 queue_out_data;
+  logic                                                 run_bypass;
   logic              [       SlotW-1:0]                 split_slot;
   logic                                                 item_valid;
   logic                                                 item_ready;
@@ -239,7 +244,15 @@ module hn_dma_read
       .run        (run)
   );
 
-  // Decouple the walker from the issue handshakes
+  // Queue runs while the splitter is busy. An empty queue hands the run straight to the splitter,
+  // which saves a cycle on every descriptor and weight read. The splitter ready then reaches the
+  // walker step enables, but it is a short chain of control gates from registers.
+  assign run_bypass = ~queue_out_valid & split_run_ready;
+  assign queue_in_valid = run_valid & ~run_bypass;
+  assign run_ready = run_bypass | queue_in_ready;
+  assign split_run_valid = queue_out_valid | run_valid;
+  assign split_run_data = queue_out_valid ? queue_out_data : {run_slot, run};
+
   // The run queue level has no use here
   /* verilator lint_off PINCONNECTEMPTY */
   hn_fifo #(
@@ -248,12 +261,12 @@ module hn_dma_read
   ) u_run_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (run_valid),
-      .in_ready (run_ready),
+      .in_valid (queue_in_valid),
+      .in_ready (queue_in_ready),
       .in_data  ({run_slot, run}),
-      .out_valid(split_run_valid),
+      .out_valid(queue_out_valid),
       .out_ready(split_run_ready),
-      .out_data (split_run_data),
+      .out_data (queue_out_data),
       .level    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */

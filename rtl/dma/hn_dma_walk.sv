@@ -27,7 +27,6 @@ module hn_dma_walk
 
   logic                       busy_q;
   logic                       setup_q;
-  logic                       merge_q;
   logic [       GB_INDEX_W:0] merge_columns_q;
   logic [         MergeW-1:0] merged_words;
   logic [         MergeW-1:0] lead_words;
@@ -121,18 +120,18 @@ module hn_dma_walk
   assign lead_words = MergeW'(lead_columns_q) * MergeW'(run_words_q[12:0]);
   assign trail_words = MergeW'(trail_columns_q) * MergeW'(run_words_q[12:0]);
 
-  // Spend one cycle after the job is taken sizing merged runs, so the products start from registers
+  // Spend one cycle after a merged job is taken sizing its runs, so the products start from
+  // registers. Other jobs present their first run in the cycle after they are taken.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       setup_q <= 1'b0;
     end else if (job_take || setup_q) begin
-      setup_q <= job_take;
+      setup_q <= job_take & job.merge;
     end
   end
 
   always_ff @(posedge clk) begin
     if (job_take) begin
-      merge_q         <= job.merge;
       merge_columns_q <= job.merge_columns;
       lead_columns_q  <= job.lead_columns;
       trail_columns_q <= job.trail_columns;
@@ -151,28 +150,25 @@ module hn_dma_walk
   // Capture the job shape
   always_ff @(posedge clk) begin
     if (job_take) begin
-      slot_q      <= job_slot;
-      run_words_q <= job.run_words;
-      stride1_q   <= job.stride1;
-      stride2_q   <= job.stride2;
-      stride3_q   <= job.stride3;
-      low1_q      <= PosW'(job.pad_before1);
-      high1_q     <= PosW'(job.pad_before1) + PosW'(job.count1);
-      end1_q      <= PosW'(job.pad_before1) + PosW'(job.count1) + PosW'(job.pad_after1);
-      low2_q      <= PosW'(job.pad_before2);
-      high2_q     <= PosW'(job.pad_before2) + PosW'(job.count2);
-      end2_q      <= PosW'(job.pad_before2) + PosW'(job.count2) + PosW'(job.pad_after2);
-      end3_q      <= job.count3;
+      slot_q         <= job_slot;
+      run_words_q    <= job.run_words;
+      stride1_q      <= job.stride1;
+      stride2_q      <= job.stride2;
+      stride3_q      <= job.stride3;
+      low1_q         <= PosW'(job.pad_before1);
+      high1_q        <= PosW'(job.pad_before1) + PosW'(job.count1);
+      end1_q         <= PosW'(job.pad_before1) + PosW'(job.count1) + PosW'(job.pad_after1);
+      low2_q         <= PosW'(job.pad_before2);
+      high2_q        <= PosW'(job.pad_before2) + PosW'(job.count2);
+      end2_q         <= PosW'(job.pad_before2) + PosW'(job.count2) + PosW'(job.pad_after2);
+      end3_q         <= job.count3;
+      before_words_q <= job.run_words;
+      after_words_q  <= job.run_words;
     end
     if (setup_q) begin
-      if (merge_q) begin
-        run_words_q    <= DMA_RUN_WORDS_W'(merged_words);
-        before_words_q <= DMA_RUN_WORDS_W'(lead_words);
-        after_words_q  <= DMA_RUN_WORDS_W'(trail_words);
-      end else begin
-        before_words_q <= run_words_q;
-        after_words_q  <= run_words_q;
-      end
+      run_words_q    <= DMA_RUN_WORDS_W'(merged_words);
+      before_words_q <= DMA_RUN_WORDS_W'(lead_words);
+      after_words_q  <= DMA_RUN_WORDS_W'(trail_words);
     end
   end
 
