@@ -245,6 +245,7 @@ module hn_pe_fetch
   logic comp_half_q;
   logic issue_bank_q;
   logic start_ok;
+  logic read_landed;
   logic bank_free;
   logic filt_last;
   logic chan_last;
@@ -259,10 +260,16 @@ module hn_pe_fetch
 
   assign act_pass_parity = pass_q[0];
   assign bank_free = cfg_q.psum_double ? ~bank_busy[issue_bank_q] : (bank_busy == 2'b00);
-  assign start_ok = run & ~cfg_idle & ~issue_active_q & (weight_loaded_q != '0) & (act_ahead_q >= $signed(
-      {3'b000, cfg_q.taps}
-  )) & (drain_count < 2'(DrainDepth)) & bank_free;
-  assign reading = issue_active_q | start_ok;
+  // Issue each read once its window group has landed, so a pixel starts before its last group
+  // arrives and the issue can pause inside a pixel
+  assign read_landed = ($signed(
+      {3'b000, tap_q}
+  ) < act_ahead_q) | (($signed(
+      {3'b000, tap_q}
+  ) == act_ahead_q) & (read_group < act_group_q));
+  assign start_ok = run & ~cfg_idle & ~issue_active_q & (weight_loaded_q != '0) & read_landed
+      & (drain_count < 2'(DrainDepth)) & bank_free;
+  assign reading = (issue_active_q & read_landed) | start_ok;
 
   // Detect the end of each loop
   assign filt_wide = FILTER_W'(filt_q) + (lanes4 ? FILTER_W'(4) : FILTER_W'(2));
