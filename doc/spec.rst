@@ -715,6 +715,12 @@ The activation scratchpad holds S positions of ``n*q*G`` bytes, so
 ``n*S*q*G`` must be at most 16. Output pixel x uses positions ``x*U`` to
 ``x*U + S - 1`` of every fmap.
 
+A PE starts a pixel as soon as the first window group that it reads has
+landed, and it pauses before any later read whose group has not landed yet.
+A flit may overwrite a slot group once the pixel being read has finished
+with it. The window of the next pixel therefore fills while the current
+pixel is multiplied.
+
 Products and psums
 ------------------
 
@@ -1343,8 +1349,10 @@ and the per-pixel share is the remainder of the measured total.
        and the last group can be written only after the previous pixel's
        last read, so each 16-cycle pixel waits about 3 cycles.
 
-Two changes in the processing element would meet the target. Starting a
+Two changes in the processing element address this. A PE now starts a
 pixel when the group about to be read has landed, rather than the whole
-position, removes the per-pixel wait. Accepting the next layer's pass-0
-weights into the free weight half before the layer switch hides the weight
-load at each tile start.
+position (see `Activation order`_), which removes the per-pixel wait. The
+measured total above does not yet include that change. Accepting the next
+layer's pass-0 weights into the free weight half before the layer switch
+would hide the weight load at each tile start, but it is not built, because
+the switch delivers a flit only to PEs already on the flit's layer.
