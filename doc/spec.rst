@@ -853,8 +853,9 @@ table holds no partial rows and the width of a pooled row is not limited.
 A mapping that delivers the two rows of a window in different passes, or
 the long-row mapping of a 1x1 layer, cannot be pooled. The command
 processor refuses a mapping that breaks the first rule with
-``FIELD_OUTPUT_GROUP`` and one that breaks the second with
-``FIELD_POOL_WINDOW``.
+``FIELD_OUTPUT_GROUP``. In a pooled layer it refuses a window that does not
+come from one cluster in one pass with ``FIELD_POOL_WINDOW``, and more than
+8 pooled words for two pixels with ``FIELD_GATHER`` (see `Validation`_).
 
 Psum spill and reload
 ---------------------
