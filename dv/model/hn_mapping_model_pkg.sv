@@ -133,11 +133,16 @@ package hn_mapping_model_pkg;
           input_source[r*4+mesh_dim-1][ROUTER_IN_EAST] = 4 + r;
         end
       end
-      for (int sweep = 0; sweep < 2 * mesh_dim + 2; sweep++) begin
+      // Sweep until no router input or output changes, because a stream running west or north
+      // advances only one hop for every two sweeps
+      for (int sweep = 0; sweep < 64; sweep++) begin
+        bit changed;
+        changed = 1'b0;
         for (int r = 0; r < mesh_dim; r++) begin
           for (int c = 0; c < mesh_dim; c++) begin
             hn_route_t entry;
             hn_route_sel_e select[ROUTER_OUTPUTS];
+            int next[ROUTER_INPUTS];
             int index;
             index = r * 4 + c;
             entry = hn_route_t'(field(offset + index * DESC_ROUTE_BYTES, DESC_ROUTE_BYTES));
@@ -150,25 +155,30 @@ package hn_mapping_model_pkg;
                 entry.local1
             };
             for (int o = 0; o < ROUTER_OUTPUTS; o++) begin
+              int source;
               unique case (select[o])
-                ROUTE_FROM_WEST: output_source[index][o] = input_source[index][ROUTER_IN_WEST];
-                ROUTE_FROM_EAST: output_source[index][o] = input_source[index][ROUTER_IN_EAST];
-                ROUTE_FROM_NORTH: output_source[index][o] = input_source[index][ROUTER_IN_NORTH];
-                ROUTE_FROM_SOUTH: output_source[index][o] = input_source[index][ROUTER_IN_SOUTH];
-                default: output_source[index][o] = -1;
+                ROUTE_FROM_WEST: source = input_source[index][ROUTER_IN_WEST];
+                ROUTE_FROM_EAST: source = input_source[index][ROUTER_IN_EAST];
+                ROUTE_FROM_NORTH: source = input_source[index][ROUTER_IN_NORTH];
+                ROUTE_FROM_SOUTH: source = input_source[index][ROUTER_IN_SOUTH];
+                default: source = -1;
               endcase
+              if (output_source[index][o] != source) changed = 1'b1;
+              output_source[index][o] = source;
             end
-            if (weights && entry.local1 != ROUTE_NONE) error("weight route uses local1");
-            if (c > 0)
-              input_source[index][ROUTER_IN_WEST] = output_source[index-1][ROUTER_OUT_EAST];
-            if (c < mesh_dim - 1 && sweep > 0)
-              input_source[index][ROUTER_IN_EAST] = output_source[index+1][ROUTER_OUT_WEST];
-            if (r > 0)
-              input_source[index][ROUTER_IN_NORTH] = output_source[index-4][ROUTER_OUT_SOUTH];
-            if (r < mesh_dim - 1 && sweep > 0)
-              input_source[index][ROUTER_IN_SOUTH] = output_source[index+4][ROUTER_OUT_NORTH];
+            if (weights && entry.local1 != ROUTE_NONE && sweep == 0)
+              error("weight route uses local1");
+            next = input_source[index];
+            if (c > 0) next[ROUTER_IN_WEST] = output_source[index-1][ROUTER_OUT_EAST];
+            if (c < mesh_dim - 1) next[ROUTER_IN_EAST] = output_source[index+1][ROUTER_OUT_WEST];
+            if (r > 0) next[ROUTER_IN_NORTH] = output_source[index-4][ROUTER_OUT_SOUTH];
+            if (r < mesh_dim - 1) next[ROUTER_IN_SOUTH] = output_source[index+4][ROUTER_OUT_NORTH];
+            if (next != input_source[index]) changed = 1'b1;
+            input_source[index] = next;
           end
         end
+        if (!changed) break;
+        if (sweep == 63) error("route tables do not settle");
       end
       for (int r = 0; r < mesh_dim; r++) begin
         for (int c = 0; c < mesh_dim; c++) begin
@@ -179,6 +189,66 @@ package hn_mapping_model_pkg;
             act_source[index][0] = output_source[index][ROUTER_OUT_LOCAL0];
             act_source[index][1] = output_source[index][ROUTER_OUT_LOCAL1];
           end
+        end
+      end
+    endfunction
+
+    // A local port gets a route exactly when an enabled PE of an enabled cluster listens on it
+    function void check_listeners(int mesh_dim);
+      for (int r = 0; r < mesh_dim; r++) begin
+        for (int c = 0; c < mesh_dim; c++) begin
+          int index;
+          bit act_listens[2];
+          bit weight_listens;
+          hn_route_t act_entry;
+          hn_route_t weight_entry;
+          index = r * 4 + c;
+          act_listens = '{1'b0, 1'b0};
+          weight_listens = 1'b0;
+          if (mapping.cluster_enable[index]) begin
+            for (int pr = 0; pr < PE_DIM; pr++) begin
+              for (int pc = 0; pc < PE_DIM; pc++) begin
+                logic [7:0] lr;
+                logic [7:0] lc;
+                if (!mapping.pe_row_enable[pr] || !mapping.pe_col_enable[pc]) continue;
+                lr = placements[index].lrow + 8'(pr);
+                lc = placements[index].lcol + 8'(pc);
+                act_listens[formula_eval(mapping.act_port, lr, lc)&16'd1] = 1'b1;
+                weight_listens = 1'b1;
+              end
+            end
+          end
+          act_entry =
+              hn_route_t'(field(DESC_OFF_ACT_ROUTES + index * DESC_ROUTE_BYTES, DESC_ROUTE_BYTES));
+          weight_entry = hn_route_t
+              '(field(DESC_OFF_WEIGHT_ROUTES + index * DESC_ROUTE_BYTES, DESC_ROUTE_BYTES));
+          if ((act_entry.local0 != ROUTE_NONE) != act_listens[0])
+            error($sformatf(
+                  "router %0d: activation local0 routed %0b, listeners %0b",
+                  index,
+                  act_entry.local0 != ROUTE_NONE,
+                  act_listens[0]
+                  ));
+          if ((act_entry.local1 != ROUTE_NONE) != act_listens[1])
+            error($sformatf(
+                  "router %0d: activation local1 routed %0b, listeners %0b",
+                  index,
+                  act_entry.local1 != ROUTE_NONE,
+                  act_listens[1]
+                  ));
+          if ((weight_entry.local0 != ROUTE_NONE) != weight_listens)
+            error($sformatf(
+                  "router %0d: weight local0 routed %0b, listeners %0b",
+                  index,
+                  weight_entry.local0 != ROUTE_NONE,
+                  weight_listens
+                  ));
+          if (act_listens[0] && act_source[index][0] < 0)
+            error($sformatf("router %0d: activation local0 has no feeder", index));
+          if (act_listens[1] && act_source[index][1] < 0)
+            error($sformatf("router %0d: activation local1 has no feeder", index));
+          if (weight_listens && !weight_reaches[index])
+            error($sformatf("router %0d: weight stream does not reach local0", index));
         end
       end
     endfunction
@@ -270,6 +340,7 @@ package hn_mapping_model_pkg;
       run_feeders(input_words);
       route(1'b0, mesh_dim);
       route(1'b1, mesh_dim);
+      check_listeners(mesh_dim);
       parse_weights(stream);
 
       // Loop sizes of the PE
