@@ -48,10 +48,16 @@ package hn_tb_layer_pkg;
     int fixed_channels;
     bit allow_folds;
     bit require_folds;
+    bit allow_pool;
+    int act_wanted = -1;
+    int weight_wanted = -1;
+    int pool_wanted = -1;
     int max_rows = 8;
     int mac_budget = 150000;
+    int draw_limit = 4000;
+    hn_tb_rng rng;
 
-    // Discrete choices, solved by randomize()
+    // Choices solved by randomize()
     rand hn_tb_shape_e shape;
     rand int unsigned filter_size;
     rand int unsigned stride;
@@ -61,26 +67,29 @@ package hn_tb_layer_pkg;
     rand int unsigned act_mode;
     rand int unsigned pool_mode;
     rand bit residual;
-    rand int unsigned q;
-    rand int unsigned groups;
-    rand int unsigned filters;
-    rand int unsigned col_blocks;
-    rand int unsigned rows_per_cluster;
-    rand int unsigned splits;
-    rand int unsigned chain;
-    rand int unsigned channel_passes;
-    rand int unsigned row_groups;
-    rand int unsigned filter_groups;
-    rand int unsigned outer_passes;
-    rand hn_tb_pass_kind_e pass_kind;
-    rand int unsigned out_width;
-    rand int unsigned extra;
-    rand int unsigned trim;
-    rand bit reload_at_top;
+    rand hn_tb_fold_e fold;
     rand hn_tb_mode_e act_net;
     rand hn_tb_mode_e weight_net;
 
-    // Sizes settled after the solve
+    // Mapping drawn after the solve
+    int q;
+    int groups;
+    int filters;
+    int col_blocks;
+    int rows_per_cluster;
+    int splits;
+    int chain;
+    int channel_passes;
+    int row_groups;
+    int filter_groups;
+    int outer_passes;
+    hn_tb_pass_kind_e pass_kind;
+    int out_width;
+    int extra;
+    int trim;
+    bit reload_at_top;
+
+    // Sizes settled from the mapping
     int row_block;
     int filters_padded;
     int in_height;
@@ -89,93 +98,131 @@ package hn_tb_layer_pkg;
     int in_channels;
     int out_channels;
     int feeder_groups;
+    bit settled;
+    int draws;
     string reason;
 
-    constraint c_ranges {
+    constraint c_kind {
+      shape inside {SHAPE_POINTWISE, SHAPE_CONV, SHAPE_DEPTHWISE, SHAPE_FULLY_CONNECTED};
       filter_size inside {[1 : 3]};
       stride inside {[1 : 2]};
       pad inside {[0 : 2]};
-      act_mode inside {[0 : 2]};
-      pool_mode inside {[0 : 2]};
-      q inside {4, 8};
-      groups inside {1, 2, 4};
-      filters inside {2, 4, 8, 16};
-      col_blocks inside {1, 2, 4};
-      rows_per_cluster inside {1, 2, 4};
-      splits inside {[1 : 4]};
-      chain inside {[1 : 4]};
-      channel_passes inside {[1 : 4]};
-      row_groups inside {[1 : 8]};
-      filter_groups inside {[1 : 4]};
-      outer_passes inside {[1 : 4]};
-      out_width inside {[1 : 9]};
-      extra inside {[0 : 1]};
-      trim inside {[0 : 7]};
-    }
-
-    constraint c_shape {
-      shape dist {
-        SHAPE_POINTWISE := 3,
-        SHAPE_CONV := 3,
-        SHAPE_DEPTHWISE := 3,
-        SHAPE_FULLY_CONNECTED := 1
-      };
       shape == SHAPE_POINTWISE -> filter_size == 1;
       shape == SHAPE_CONV -> filter_size inside {2, 3};
       shape == SHAPE_DEPTHWISE -> filter_size inside {2, 3};
-      shape == SHAPE_FULLY_CONNECTED ->
-      filter_size == 1 && stride == 1 && pool_mode == 0 &&
-          out_width == 1 && row_groups == 1 && rows_per_cluster == 1 && outer_passes == 1;
+      shape == SHAPE_FULLY_CONNECTED -> filter_size == 1 && stride == 1;
       pad < filter_size;
       dma_pad -> pad > 0;
-      filter_size == 3 -> splits == 1;
-      filter_size == 2 -> splits <= 2;
-      pool_mode != 0 -> rows_per_cluster != 1;
-      pool_mode dist {
+    }
+
+    constraint c_post {
+      act_mode inside {[0 : 2]};
+      pool_mode inside {[0 : 2]};
+      !allow_pool -> pool_mode == 0;
+      pool_wanted >= 0 -> pool_mode == pool_wanted;
+      residual dist {
         0 := 3,
-        1 := 1,
-        2 := 1
+        1 := 1
       };
     }
 
-    // Activation window of a PE
-    constraint c_window {
-      filter_size == 3 -> q == 4 && groups == 1;
-      filter_size == 2 -> (q == 8 && groups == 1) || (q == 4 && groups <= 2);
-      filter_size == 1 -> q == 4 || groups <= 2;
-      rows_per_cluster * col_blocks <= 4;
-    }
-
-    // Output channels of a cluster fill aligned groups of eight
-    constraint c_filters {
-      shape != SHAPE_DEPTHWISE -> {
-        col_blocks == 1 -> filters inside {8, 16};
-        col_blocks == 2 -> filters inside {4, 8};
-        col_blocks == 4 -> filters inside {2, 4};
-        channel_passes > 1 -> outer_passes == 1;
-      }
-      shape == SHAPE_DEPTHWISE -> {
-        chain == 1;
-        channel_passes == 1;
-        q == 4 -> groups == 1;
-        q == 4 -> splits * col_blocks inside {2, 4};
-        q == 8 -> splits * col_blocks * groups inside {1, 2};
-      }
-    }
-
     constraint c_folds {
-      !allow_folds -> chain == 1 && channel_passes == 1;
-      require_folds -> chain > 1 || channel_passes > 1;
-      chain <= mesh_dim;
+      !allow_folds -> fold == FOLD_NONE;
+      require_folds -> fold != FOLD_NONE;
+      shape == SHAPE_DEPTHWISE -> fold == FOLD_NONE;
     }
 
     constraint c_modes {
-      act_net == MODE_HIGH_REUSE -> row_groups == 1;
-      act_net == MODE_HIGH_BANDWIDTH -> filter_groups == 1;
-      act_net == MODE_INTERLEAVED_MULTICAST -> row_groups >= 2;
-      weight_net == MODE_HIGH_REUSE -> filter_groups == 1 && col_blocks == 1;
-      weight_net == MODE_HIGH_BANDWIDTH -> filter_groups <= 3;
+      act_wanted >= 0 -> act_net == act_wanted;
+      weight_wanted >= 0 -> weight_net == weight_wanted;
     }
+
+    function void post_randomize();
+      settled = search(draw_limit);
+    endfunction
+
+    function int pick(int first, int second, int third = -1, int fourth = -1);
+      int count;
+      int index;
+      count = third < 0 ? 2 : (fourth < 0 ? 3 : 4);
+      index = rng.range(0, count - 1);
+      return index == 0 ? first : (index == 1 ? second : (index == 2 ? third : fourth));
+    endfunction
+
+    // Draw the mapping from the rules of the PE window, the filter blocks and the modes
+    function bit draw_mapping();
+      bit depthwise;
+      depthwise = shape == SHAPE_DEPTHWISE;
+
+      // Activation window
+      if (filter_size == 3) begin
+        q = 4;
+        groups = 1;
+      end else if (filter_size == 2) begin
+        q = pick(4, 8);
+        groups = q == 8 ? 1 : pick(1, 2);
+      end else begin
+        q = pick(4, 8);
+        groups = q == 8 ? pick(1, 2) : pick(1, 2, 4);
+      end
+
+      // PE columns and rows
+      col_blocks = pick(1, 2, 4);
+      rows_per_cluster = col_blocks == 4 ? 1 : (col_blocks == 2 ? pick(1, 2) : pick(1, 2, 4));
+      if (pool_mode != 0 && rows_per_cluster == 1) return 1'b0;
+      splits = filter_size == 3 ? 1 : (filter_size == 2 ? rng.range(1, 2) : rng.range(1, 4));
+      filters = col_blocks == 1 ? pick(8, 16) : (col_blocks == 2 ? pick(4, 8) : pick(2, 4));
+
+      // Folds
+      chain = 1;
+      channel_passes = 1;
+      if (fold == FOLD_CHAIN || fold == FOLD_BOTH) chain = rng.range(2, mesh_dim);
+      if (fold == FOLD_CHANNEL_PASSES || fold == FOLD_BOTH) channel_passes = rng.range(2, 4);
+      if (depthwise) begin
+        if (q == 4 && groups != 1) return 1'b0;
+        if (q == 4 && !(splits * col_blocks inside {2, 4})) return 1'b0;
+        if (q == 8 && splits * col_blocks * groups > 2) return 1'b0;
+      end
+
+      // Output rows, filter groups and passes
+      row_groups = rng.range(1, 8);
+      filter_groups = rng.range(1, 4);
+      outer_passes = channel_passes > 1 ? 1 : rng.range(1, 4);
+      pass_kind = rng.chance(50) ? PASS_ROWS : PASS_FILTERS;
+      out_width = rng.range(1, 9);
+      extra = rng.range(0, 1);
+      trim = rng.range(0, 7);
+      reload_at_top = rng.chance(50);
+      if (shape == SHAPE_FULLY_CONNECTED) begin
+        out_width = 1;
+        row_groups = 1;
+        rows_per_cluster = 1;
+        outer_passes = 1;
+      end
+
+      // Delivery modes
+      if (act_net == MODE_HIGH_REUSE) row_groups = 1;
+      if (act_net == MODE_HIGH_BANDWIDTH) filter_groups = 1;
+      if (act_net == MODE_INTERLEAVED_MULTICAST && row_groups < 2) row_groups = rng.range(2, 8);
+      if (weight_net == MODE_HIGH_REUSE) begin
+        filter_groups = 1;
+        col_blocks = 1;
+        rows_per_cluster = pick(1, 2, 4);
+        filters = pick(8, 16);
+        if (pool_mode != 0 && rows_per_cluster == 1) return 1'b0;
+      end
+      if (weight_net == MODE_HIGH_BANDWIDTH && filter_groups > 3) filter_groups = 3;
+      return 1'b1;
+    endfunction
+
+    // Draw mappings until one settles into a legal layer
+    function bit search(int limit);
+      for (draws = 1; draws <= limit; draws++) begin
+        if (!draw_mapping()) continue;
+        if (settle()) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
 
     function bit fail(string why);
       reason = why;
@@ -315,6 +362,10 @@ package hn_tb_layer_pkg;
       if (unit_count * chain > mesh_dim * mesh_dim) return fail("clusters");
       if (unit_count > mesh_dim * (mesh_dim / chain)) return fail("chain slots");
       if (outer_passes * channel_passes > 6) return fail("passes");
+      if (weight_net == MODE_HIGH_REUSE && (filter_groups != 1 || col_blocks != 1))
+        return fail("broadcast weights need one filter group");
+      if (weight_net == MODE_HIGH_BANDWIDTH && filter_groups > 3)
+        return fail("unicast column tags");
       if (act_net == MODE_HIGH_REUSE && unit_count * chain < 2)
         return fail("reuse needs two clusters");
       if (act_net == MODE_GROUPED_MULTICAST && filter_groups * chain < 2)
@@ -1427,11 +1478,27 @@ package hn_tb_layer_pkg;
     int pool_mode;
     int residual;
     int fold;
+    int odd_width;
     int act_net;
     int weight_net;
     int act_change;
     int weight_change;
     int resident;
+
+    // Counts kept beside the covergroup, because the simulator reports no coverage at run time
+    int layers;
+    int act_count[4];
+    int weight_count[4];
+    int act_changes[4][4];
+    int weight_changes[4][4];
+    int shape_stride_count[4][3];
+    int padding_count[3];
+    int int4_count[2];
+    int act_mode_count[3];
+    int pool_count[3];
+    int residual_count[2];
+    int fold_count[4];
+    int width_count[2];
 
     covergroup cg_rs_layer;
       coverpoint shape {
@@ -1452,8 +1519,19 @@ package hn_tb_layer_pkg;
         bins channel_passes = {FOLD_CHANNEL_PASSES};
         bins both = {FOLD_BOTH};
       }
-      coverpoint act_net {bins mode[] = {[0 : 3]};}
-      coverpoint weight_net {bins mode[] = {[0 : 3]};}
+      coverpoint odd_width {bins even = {0}; bins odd = {1};}
+      coverpoint act_net {
+        bins high_bandwidth = {MODE_HIGH_BANDWIDTH};
+        bins high_reuse = {MODE_HIGH_REUSE};
+        bins grouped = {MODE_GROUPED_MULTICAST};
+        bins interleaved = {MODE_INTERLEAVED_MULTICAST};
+      }
+      coverpoint weight_net {
+        bins high_bandwidth = {MODE_HIGH_BANDWIDTH};
+        bins high_reuse = {MODE_HIGH_REUSE};
+        bins grouped = {MODE_GROUPED_MULTICAST};
+        bins interleaved = {MODE_INTERLEAVED_MULTICAST};
+      }
       coverpoint act_change {bins change[] = {[0 : 15]};}
       coverpoint weight_change {bins change[] = {[0 : 15]};}
       coverpoint resident {bins loaded = {0}; bins resident = {1};}
@@ -1473,40 +1551,125 @@ package hn_tb_layer_pkg;
       pool_mode = layer_case.pool_mode;
       residual = layer_case.residual_enable;
       fold = int'(layer_case.fold_kind());
+      odd_width = layer_case.width % 2;
       act_net = int'(layer_case.act_net);
       weight_net = int'(layer_case.weight_net);
       act_change = previous == null ? -1 : int'(previous.act_net) * 4 + act_net;
       weight_change = previous == null ? -1 : int'(previous.weight_net) * 4 + weight_net;
       resident = layer_case.source != null;
       cg_rs_layer.sample();
+
+      // Tally the same points
+      layers++;
+      act_count[act_net]++;
+      weight_count[weight_net]++;
+      if (previous != null) begin
+        act_changes[previous.act_net][act_net]++;
+        weight_changes[previous.weight_net][weight_net]++;
+      end
+      shape_stride_count[shape][stride]++;
+      padding_count[padding]++;
+      int4_count[int4]++;
+      act_mode_count[act_mode]++;
+      pool_count[pool_mode]++;
+      residual_count[residual]++;
+      fold_count[fold]++;
+      width_count[odd_width]++;
+    endfunction
+
+    function int modes_missing();
+      int missing;
+      missing = 0;
+      for (int m = 0; m < 4; m++) begin
+        if (act_count[m] == 0) missing++;
+        if (weight_count[m] == 0) missing++;
+      end
+      return missing;
+    endfunction
+
+    function void report(string prefix);
+      string mode_names [4] = '{"high bandwidth", "high reuse", "grouped", "interleaved"};
+      string shape_names[4] = '{"1x1", "conv", "depthwise", "fully connected"};
+      string line;
+      $display("%s coverage over %0d layers", prefix, layers);
+      for (int m = 0; m < 4; m++) begin
+        $display("%s   %-15s activations %3d  weights %3d", prefix, mode_names[m], act_count[m],
+                 weight_count[m]);
+      end
+      for (int net = 0; net < 2; net++) begin
+        int seen;
+        seen = 0;
+        line = "";
+        for (int from = 0; from < 4; from ++) begin
+          for (int to = 0; to < 4; to++) begin
+            int count;
+            count = net == 0 ? act_changes[from][to] : weight_changes[from][to];
+            line  = {line, $sformatf(" %0d", count)};
+            if (count > 0) seen++;
+          end
+        end
+        $display("%s   %s mode changes %0d of 16 seen, counts from-to:%s", prefix,
+                 net == 0 ? "activation" : "weight", seen, line);
+      end
+      for (int s = 0; s < 4; s++) begin
+        $display("%s   %-15s stride 1 %3d  stride 2 %3d", prefix, shape_names[s],
+                 shape_stride_count[s][1], shape_stride_count[s][2]);
+      end
+      $display("%s   padding none %0d feeder %0d dma %0d, int8 %0d int4 %0d, even %0d odd %0d",
+               prefix, padding_count[0], padding_count[1], padding_count[2], int4_count[0],
+               int4_count[1], width_count[0], width_count[1]);
+      $display("%s   activation none %0d relu %0d relu6 %0d, pool none %0d max %0d average %0d",
+               prefix, act_mode_count[0], act_mode_count[1], act_mode_count[2], pool_count[0],
+               pool_count[1], pool_count[2]);
+      $display("%s   residual %0d, folds none %0d chain %0d channel passes %0d both %0d", prefix,
+               residual_count[1], fold_count[0], fold_count[1], fold_count[2], fold_count[3]);
     endfunction
   endclass
 
-  // Solve and plan one layer, retrying until the mesh plan succeeds
-  function automatic hn_tb_rs_case hn_tb_rs_new_layer(string name, hn_tb_rng rng, int mesh_dim,
-                                                      bit allow_folds, bit require_folds,
-                                                      hn_tb_rs_case source);
+  // Solve one layer's choices, draw its mapping and plan its mesh
+  function automatic hn_tb_rs_case hn_tb_rs_new_layer(
+      string name, hn_tb_rng rng, int mesh_dim, bit allow_folds, bit require_folds,
+      hn_tb_rs_case source, int act_wanted = -1, int weight_wanted = -1, int pool_wanted = -1);
     hn_tb_rs_choice choice;
     hn_tb_rs_case   layer_case;
     choice = new();
+    choice.rng = rng;
     choice.mesh_dim = mesh_dim;
     choice.allow_folds = allow_folds;
     choice.require_folds = require_folds;
+    choice.allow_pool = pool_wanted >= 0;
+    choice.act_wanted = act_wanted;
+    choice.weight_wanted = weight_wanted;
+    choice.pool_wanted = pool_wanted;
     if (source != null) begin
       choice.fixed_height = source.result_height;
       choice.fixed_width = source.result_width;
       choice.fixed_channels = source.out_channels;
     end
-    for (int attempt = 0; attempt < 80; attempt++) begin
+
+    // Drop the wanted modes and pooling after two solves that found no layer
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      if (attempt == 2) begin
+        choice.act_wanted = -1;
+        choice.weight_wanted = -1;
+        choice.pool_wanted = -1;
+      end
       choice.srandom(rng.next32());
-      if (!choice.randomize()) continue;
-      if (!choice.settle()) continue;
-      layer_case = new(name);
-      layer_case.source = source;
-      if (layer_case.generate_layer(rng, choice)) begin
-        layer_case.input_xfer_variant  = rng.range(0, 2);
-        layer_case.output_xfer_variant = rng.range(0, 2);
-        return layer_case;
+      if (!choice.randomize()) begin
+        $display("%s: randomize() failed", name);
+        continue;
+      end
+
+      // Redraw the mapping when the mesh plan finds no conflict-free trees
+      for (int plan = 0; plan < 16 && choice.settled; plan++) begin
+        layer_case = new(name);
+        layer_case.source = source;
+        if (layer_case.generate_layer(rng, choice)) begin
+          layer_case.input_xfer_variant  = rng.range(0, 2);
+          layer_case.output_xfer_variant = rng.range(0, 2);
+          return layer_case;
+        end
+        choice.settled = choice.search(choice.draw_limit);
       end
     end
     $display("%s: no legal layer found, last reason: %s", name, choice.reason);

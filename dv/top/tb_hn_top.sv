@@ -923,29 +923,38 @@ module tb_hn_top;
     check_rs_mappings(count, 1'b1);
   endtask
 
-  // Test: row-stationary layers and chained jobs under backpressure and latency
+  // Test: chained row-stationary jobs under backpressure, long latency and interleaved reads
   task automatic test_rs_random(int jobs, bit folds);
     hn_tb_rs_coverage coverage;
     hn_tb_rs_case previous;
+    int layers;
     coverage = new();
     env.configure(8, 16);
     previous = null;
+    layers   = 0;
+    void'($value$plusargs("rs_jobs=%d", jobs));
     for (int j = 0; j < jobs; j++) begin
       hn_tb_conv_case cases[$];
       hn_tb_rs_case source;
-      int stress;
       int count;
-      bit chained;
-      stress = j % 3;
-      if (stress == 0) env.knobs.set_quiet();
-      else if (stress == 1) env.knobs.set_stress(40);
-      else env.knobs.set_stress(300);
-      env.knobs.interleave = env.rng.chance(70) && !$test$plusargs("axi_no_interleave");
-      chained = j % 2 == 1;
-      count = chained ? env.rng.range(3, 6) : env.rng.range(1, 2);
+      env.knobs.set_stress(300);
+      count = env.rng.range(3, 6);
+      if (j == jobs - 1 && layers + count < 10) count = 10 - layers > 6 ? 6 : 10 - layers;
       source = null;
       for (int i = 0; i < count; i++) begin
         hn_tb_rs_case layer_case;
+        int act_wanted;
+        int weight_wanted;
+
+        // Ask for a mode that no layer has used yet, and pool only the last layer of a job
+        act_wanted = -1;
+        weight_wanted = -1;
+        for (int m = 0; m < 4; m++) begin
+          int mode;
+          mode = (layers + m) % 4;
+          if (act_wanted < 0 && coverage.act_count[mode] == 0) act_wanted = mode;
+          if (weight_wanted < 0 && coverage.weight_count[mode] == 0) weight_wanted = mode;
+        end
         layer_case = hn_tb_rs_new_layer(
             $sformatf(
                 "rs_j%0d_d%0d", j, i
@@ -953,28 +962,37 @@ module tb_hn_top;
             env.rng,
             MESH_DIM,
             folds,
-            folds && (!chained || i == 0),
-            chained ? source : null
+            folds && i == 0,
+            source,
+            act_wanted,
+            weight_wanted,
+            i == count - 1 ? 1 + j % 2 : -1
         );
-        if (layer_case == null) begin
-          env.check(chained && i > 0, $sformatf("rs job %0d: layer %0d generated", j, i));
-          break;
-        end
+        env.check(layer_case != null, $sformatf("rs job %0d: layer %0d generated", j, i));
+        if (layer_case == null) break;
         layer_case.fill(env.rng);
         coverage.sample(layer_case, previous);
-        env.sample_case(layer_case, stress);
+        env.sample_case(layer_case, 2);
         cases.push_back(layer_case);
         previous = layer_case;
         source   = layer_case;
+        layers++;
+        $display("rs job %0d: layer %0d of %0d generated, %s", j, i + 1, count,
+                 layer_case.describe());
       end
       if (cases.size() == 0) continue;
-      $display("rs job %0d: %0d layers%s", j, cases.size(),
-               chained ? ", each reading the last output in the buffer" : "");
+      $display("rs job %0d: running %0d chained layers", j, cases.size());
       env.run_job(cases, 300000, $sformatf("rs job %0d", j));
+      $display("rs job %0d: done at cycle %0d, %0d passed, %0d failed so far", j, cycle,
+               env.passed, env.failed);
     end
     $display("rs: max reads outstanding %0d, max writes outstanding %0d, interleaved beats %0d",
              env.knobs.max_reads_outstanding, env.knobs.max_writes_outstanding,
              env.knobs.interleave_events);
+    coverage.report("rs:");
+    env.check(layers >= 10, $sformatf("rs: %0d layers run, at least 10 needed", layers));
+    env.check(coverage.modes_missing() == 0, $sformatf(
+              "rs: every delivery mode on both networks (%0d missing)", coverage.modes_missing()));
     check_axil("rs");
   endtask
 
@@ -1077,9 +1095,9 @@ module tb_hn_top;
       "conv_access": test_conv_access();
       "corners": test_corners();
       "fold_corners": test_fold_corners();
-      "rs_random": test_rs_random(6, 1'b0);
+      "rs_random": test_rs_random(3, 1'b0);
       "fold_mapping": test_fold_mapping(6);
-      "folds_random": test_rs_random(4, 1'b1);
+      "folds_random": test_rs_random(3, 1'b1);
       default: env.check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d layer dumps in %s", test_name, env.dumps, env.dump_dir);

@@ -68,9 +68,9 @@ Constraints kept by the generator: q * G <= 16 activation bytes, G * q * Pp <= 9
 
 ## Row-stationary layers
 
-`dv/tb/hn_tb_layer_pkg.sv` generates every other layer kind. `hn_tb_rs_choice` holds the layer and mapping choices as rand fields with constraint blocks: the shape, stride, padding, weight width, activation, pooling, residual, channels per flit q, groups G, filters per PE, the splits and folds, the pass kind and the delivery mode of each network. `randomize()` solves only these small discrete fields, and `settle()` then derives the tensor sizes and rejects a choice that breaks a rule of the specification, so a caller retries. A chained layer fixes the input height, width and channels to the previous layer's result before the solve.
+`dv/tb/hn_tb_layer_pkg.sv` generates every other layer kind. `hn_tb_rs_choice` holds the layer choices as rand fields with constraint blocks: the shape (1x1, convolution, depthwise, fully connected), filter size, stride, padding and whether the DMA or the feeders apply it, weight width, activation, pooling, residual, fold kind and the delivery mode of each network. One `randomize()` call solves these few small fields. Its `post_randomize()` then draws the mapping (q, G, filters per PE, column blocks, output rows per cluster, splits, chain length, channel passes, row and filter groups, pass kind and output width) from the rules of the PE window, the filter blocks and the chosen modes, and `settle()` derives the tensor sizes and rejects a draw that breaks a rule of the specification. Up to 4,000 draws are tried after each solve. They take milliseconds, whereas every `randomize()` call costs a solver run, so the solver is never called in a loop. A chained layer fixes the input height, width and channels to the previous layer's result.
 
-`hn_tb_rs_new_layer(name, rng, mesh_dim, allow_folds, require_folds, source)` returns a planned `hn_tb_rs_case`, or null when no legal layer was found. Pass the previous case as `source` to make the layer read that case's output region in the buffer with feeder padding. Then call `fill(rng)` and hand the case to `env.run_job` like a 1x1 case. `hn_tb_rs_case` extends `hn_tb_conv_case`, so the environment builds its weights, regions, memory, descriptor and flit predictions through the same calls. The expected flits of every PE come from the mapping interpreter run on the finished descriptor.
+`hn_tb_rs_new_layer(name, rng, mesh_dim, allow_folds, require_folds, source, act_wanted, weight_wanted, pool_wanted)` returns a planned `hn_tb_rs_case`, or null when no legal layer was found. The last three arguments request an activation mode, a weight mode and a pooling mode, and -1 leaves the choice free. When two solves with these requests give no legal layer, the requests are dropped. Pass the previous case as `source` to make the layer read that case's output region in the buffer with feeder padding. Then call `fill(rng)` and hand the case to `env.run_job` like a 1x1 case. `hn_tb_rs_case` extends `hn_tb_conv_case`, so the environment builds its weights, regions, memory, descriptor and flit predictions through the same calls. The expected flits of every PE come from the mapping interpreter run on the finished descriptor.
 
 The mapping follows the row-stationary dataflow. PE rows hold filter rows in blocks of B = 1, 2 or 4 rows (for R = 1, 2 or 3), and a cluster holds one to four such blocks, which are channel splits in a convolution and channel blocks in a depthwise layer. PE columns hold output rows times column blocks of filters. A cluster of row group gR, filter group gF and chain position k is placed at
 
@@ -79,11 +79,26 @@ The mapping follows the row-stationary dataflow. PE rows hold filter rows in blo
 | lrow | 32*gF + k*splits*B | gF*splits*B |
 | lcol | gR*rows_per_cluster*col_blocks | gR*rows_per_cluster*col_blocks |
 
-so that LR & (B-1) is the filter row r, (LR & 31) >> log2 B the channel split, LR >> 5 the filter group, and LC >> log2 col_blocks the output row. The activation identifier is `r + output_row * U`, which reuses each input row diagonally, and the feeder tags each flit with its row l2 and its channel group l0. Weight packets are addressed by (LR & 31, filter block), so a filter row reaches every PE that shares it. One feeder walks a range of row groups. In high reuse one feeder serves all clusters, in grouped multicast and high bandwidth each row group has its own feeder, and in interleaved multicast one feeder serves two or three row groups on clusters that lie apart. For the weights, high bandwidth addresses every PE column, high reuse sets `col_all`, and interleaved multicast sends one-word packets round robin over the addresses.
+so that LR & (B-1) is the filter row r, (LR & 31) >> log2 B the channel split, LR >> 5 the filter group, and LC >> log2 col_blocks the output row. The activation identifier is `r + output_row * U`, which reuses each input row diagonally, and the feeder tags each flit with its row l2 and its channel group l0. Weight packets are addressed by (LR & 31, filter block), so a filter row reaches every PE that shares it.
+
+The delivery mode of each network is chosen by name for every layer:
+
+| Mode | Activations | Weights |
+|---|---|---|
+| High bandwidth | One feeder per row group, one filter group | Every PE column addressed, the cluster position in `w_col` |
+| High reuse | One feeder for all clusters of a single row group | `col_all` set, one filter group and one column block |
+| Grouped multicast | One feeder per row group, shared by its filter groups and chain | `w_col` yields the column block, shared by all row groups |
+| Interleaved multicast | One feeder per two or three row groups on clusters that lie apart | One-word packets sent round robin over the addresses |
+
+Every activation tree runs from its feeder along the feeder's mesh row and then north or south down each destination column, and two trees never claim the same router output. Weight routes run east along mesh row 0 and south down each used column.
 
 Folds chain up to four clusters down one mesh column (`PSUM_DEST_CHAIN` and `chain_in`) and split the input channels over up to four channel passes, in which the bottom cluster of each chain spills and the top or the bottom cluster reloads. A layer with pad > 0 that reads a resident tensor uses a negative feeder base, written in 16-bit two's complement.
 
-Every row-stationary run samples `hn_tb_rs_coverage`: the layer shape, stride, padding (none, by the feeders, by the DMA), weight width, activation, pooling, residual, fold kind, resident input, the delivery mode of each network, and the change of mode from one layer to the next (16 bins each).
+`test-top-rs-random` and `test-top-folds-random` run three jobs of three to six chained layers, at least 10 layers in all, and every job runs under AXI backpressure with read latency up to 300 cycles and out-of-order, interleaved read data. Each layer prints a line when it is generated and each job when it is done. Until every mode has appeared on a network, the next layer requests a mode that has not, and the last layer of each job requests pooling (max in even jobs, average in odd ones). In `test-top-folds-random` the first layer of each job is folded.
+
+Every row-stationary run samples `hn_tb_rs_coverage`: the layer shape and stride, padding (none, by the feeders, by the DMA), weight width, input width parity, activation, pooling, residual, fold kind, resident input, the delivery mode of each network, and the change of mode from one layer to the next on each network (16 bins each). Because the simulator reports no coverage at run time, the class also counts every point, the test prints the counts at the end, and it fails when a mode is missing on either network.
+
+The mapping interpreter follows the route tables until no router input changes, because a stream that runs west or north reaches the next router only in the following sweep. It also checks the listener rule: a local port is routed exactly when an enabled PE of an enabled cluster listens on it, and every listening port is reached by a source.
 
 ## Mutants
 
