@@ -429,12 +429,14 @@ package hn_tb_base_pkg;
   // Handshake counts at one unit boundary
   class hn_tb_probe_counts;
     string name;
+    string label;
     longint transfers[];
     longint stalls[];
     longint last_transfer;
 
-    function new(string path, int width);
+    function new(string path, string probe_label, int width);
       name = path;
+      label = probe_label;
       transfers = new[width];
       stalls = new[width];
     endfunction
@@ -470,6 +472,16 @@ package hn_tb_base_pkg;
     static bit [GB_BANKS-1:0] bank_awake;
     static longint last_bank_awake_edge = -1;
 
+    // Unused clusters watched from the doorbell; a cluster is armed at its first gated cycle
+    // after the doorbell wake, and from then on its enable must stay low
+    static bit gate_watch;
+    static longint gate_watch_start;
+    static bit [MAX_CLUSTERS-1:0] gate_mask;
+    static bit [MAX_CLUSTERS-1:0] gate_armed;
+    static longint gate_arm_edge[MAX_CLUSTERS];
+    static int gate_violations[MAX_CLUSTERS];
+    static longint gate_first_violation[MAX_CLUSTERS];
+
     // Counts behind the counter registers
     static longint gb_accesses;
     static longint stall_cycles;
@@ -501,6 +513,29 @@ package hn_tb_base_pkg;
         if (clock_fall[cluster][i] >= first && clock_fall[cluster][i] <= last) return 1'b1;
       end
       return 1'b0;
+    endfunction
+
+    static function void start_gate_watch(bit [MAX_CLUSTERS-1:0] mask, longint start);
+      gate_mask = mask;
+      gate_watch_start = start;
+      gate_armed = '0;
+      foreach (gate_arm_edge[i]) begin
+        gate_arm_edge[i] = -1;
+        gate_violations[i] = 0;
+        gate_first_violation[i] = -1;
+      end
+      gate_watch = 1'b1;
+    endfunction
+
+    // Sum of the transfers of every probe with a label
+    static function longint probe_transfers(string probe_label);
+      longint total;
+      total = 0;
+      foreach (probes[i]) begin
+        if (probes[i].label == probe_label)
+          foreach (probes[i].transfers[j]) total += probes[i].transfers[j];
+      end
+      return total;
     endfunction
 
     static function void report_probes();

@@ -38,7 +38,8 @@ bind hn_feeders hn_tb_probe #(
     .ready(gbuf_feeder_ready)
 );
 bind hn_feeders hn_tb_probe #(
-    .WIDTH(1)
+    .WIDTH(1),
+    .NAME ("feeder_done")
 ) u_tb_probe_done (
     .clk  (clk),
     .rst_n(rst_n),
@@ -70,7 +71,8 @@ bind hn_wpath hn_tb_probe #(
     .ready(mesh_wpath_ready)
 );
 bind hn_wpath hn_tb_probe #(
-    .WIDTH(1)
+    .WIDTH(1),
+    .NAME ("wpath_done")
 ) u_tb_probe_done (
     .clk  (clk),
     .rst_n(rst_n),
@@ -142,7 +144,8 @@ bind hn_post hn_tb_probe #(
     .ready(post_cmd_cfg_ready)
 );
 bind hn_post hn_tb_probe #(
-    .WIDTH(1)
+    .WIDTH(1),
+    .NAME ("post_done")
 ) u_tb_probe_done (
     .clk  (clk),
     .rst_n(rst_n),

@@ -16,7 +16,7 @@ module hn_tb_probe
 
   // Register with the testbench
   initial begin
-    counts = new($sformatf("%m"), WIDTH);
+    counts = new($sformatf("%m"), NAME, WIDTH);
     hn_tb_globals::probes.push_back(counts);
   end
 
@@ -58,6 +58,26 @@ module hn_tb_power_probe
       hn_tb_globals::clock_on[i] = on;
     end
     if (rst_n && |clock_on) hn_tb_globals::last_clock_on_edge = now;
+
+    // Hold every armed unused cluster gated while the watch is open
+    if (rst_n && hn_tb_globals::gate_watch) begin
+      for (int i = 0; i < CLUSTERS; i++) begin
+        if (!hn_tb_globals::gate_mask[i]) continue;
+        if (hn_tb_globals::gate_armed[i]) begin
+          assert (clock_on[i] !== 1'b1)
+          else begin
+            if (hn_tb_globals::gate_violations[i] == 0) begin
+              hn_tb_globals::gate_first_violation[i] = now;
+              $display("ASSERT: unused cluster %0d clock enable high at edge %0d", i, now);
+            end
+            hn_tb_globals::gate_violations[i]++;
+          end
+        end else if (now > hn_tb_globals::gate_watch_start + 2 && clock_on[i] !== 1'b1) begin
+          hn_tb_globals::gate_armed[i] = 1'b1;
+          hn_tb_globals::gate_arm_edge[i] = now;
+        end
+      end
+    end
     hn_tb_globals::bank_awake = rst_n ? bank_awake : '0;
     if (rst_n && |bank_awake) hn_tb_globals::last_bank_awake_edge = now;
   end
