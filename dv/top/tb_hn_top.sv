@@ -324,6 +324,7 @@ module tb_hn_top;
     env.knobs.set_stress(60);
     env.configure(8, 8);
     env.axil.write_ok(REG_CTRL, 32'd0);
+    env.mark_counters();
 
     // Queue four jobs while fetching is off
     for (int j = 0; j < 5; j++) begin
@@ -373,6 +374,7 @@ module tb_hn_top;
     env.check_flits("jobs");
     env.check_bus("jobs");
     env.check_idle("jobs");
+    env.check_counters("jobs");
     check_axil("jobs");
   endtask
 
@@ -494,38 +496,27 @@ module tb_hn_top;
   endtask
 
   // Run a job that must end in one fault record
-  task automatic run_fault_job(hn_tb_conv_case layer_case, hn_fault_code_e code, bit check_detail,
-                               longint unsigned detail, string what, int abort_after_macs);
+  task automatic run_fault_job(hn_tb_conv_case layer_case, hn_fault_code_e code,
+                               longint unsigned detail, string what);
     hn_tb_record_expect_t expected[$];
     int index;
     bit seen;
-    int waited;
     env.flits.enabled = 1'b0;
     index = env.ring_tail;
     env.prepare(layer_case, 0, 1'b0);
     $display("%s: %s", what, layer_case.describe());
+    env.mark_counters();
     env.doorbell();
-    if (abort_after_macs > 0) begin
-      longint start;
-      start  = env.flits.mac_lanes_total;
-      waited = 0;
-      while (env.flits.mac_lanes_total - start < abort_after_macs && waited < 200000) begin
-        @(posedge clk);
-        waited++;
-      end
-      env.check(env.flits.mac_lanes_total - start >= abort_after_macs, $sformatf(
-                "%s: layer started", what));
-      env.axil.write_ok(REG_ABORT, 32'h1);
-    end
     env.wait_irq(100000, seen);
     env.check(seen, $sformatf("%s: interrupt", what));
     if (!seen) return;
     repeat (200) @(posedge clk);
-    expected.push_back(env.fault(env.next_job, index, code, check_detail, detail));
+    expected.push_back(env.fault_exact(env.next_job, index, code, detail, 0));
     env.next_job++;
     env.check_records(expected, what);
     env.clear_irq(32'h1 << IRQ_FAULT_BIT, what);
     env.check_idle(what);
+    env.check_counters(what);
     env.sample_fault(int'(code));
     env.flits.clear();
     env.flits.errors  = 0;
@@ -543,7 +534,7 @@ module tb_hn_top;
     env.run_job(cases, 100000, name);
   endtask
 
-  // Test: read error, illegal descriptor and abort, each followed by a clean job
+  // Test: read error and illegal descriptors, each followed by a clean job
   task automatic test_faults();
     hn_tb_conv_case layer_case;
     env.configure(8, 16);
@@ -562,23 +553,14 @@ module tb_hn_top;
     env.knobs.set_stress(40);
     layer_case = small_case("fault_magic");
     layer_case.bad_magic = 1'b1;
-    run_fault_job(layer_case, FAULT_ILLEGAL_DESC, 1'b1, 64'(FIELD_MAGIC), "illegal magic", 0);
+    run_fault_job(layer_case, FAULT_ILLEGAL_DESC, 64'(FIELD_MAGIC), "illegal magic");
     clean_job("fault_clean_2");
 
     // Illegal descriptor: a spilling cluster in a layer of one channel pass
     layer_case = small_case("fault_dest");
     layer_case.spill_one_pass = 1'b1;
-    run_fault_job(layer_case, FAULT_ILLEGAL_DESC, 1'b1, 64'(FIELD_ROUTE),
-                  "spill in one channel pass", 0);
+    run_fault_job(layer_case, FAULT_ILLEGAL_DESC, 64'(FIELD_ROUTE), "spill in one channel pass");
     clean_job("fault_clean_3");
-
-    // Abort in the middle of a layer
-    env.knobs.set_quiet();
-    layer_case = new("fault_abort");
-    layer_case.set_directed(MESH_DIM);
-    layer_case.fill(env.rng);
-    run_fault_job(layer_case, FAULT_ABORT, 1'b0, 0, "abort", 2000);
-    clean_job("fault_clean_4");
     check_axil("faults");
   endtask
 
@@ -605,6 +587,7 @@ module tb_hn_top;
         2'b10
     ));
     $display("read error: %s", layer_case.describe());
+    env.mark_counters();
     env.doorbell();
     env.wait_irq(100000, seen);
     env.check(seen, "read error: interrupt");
@@ -612,17 +595,18 @@ module tb_hn_top;
     repeat (200) @(posedge clk);
     $display("read error: max reads outstanding %0d", env.knobs.max_reads_outstanding);
     env.check(env.knobs.rules[0].hit_address.size() == 1, "read error: SLVERR injected once");
-    expected.push_back(env.fault(
+    expected.push_back(env.fault_exact(
                        env.next_job,
                        index,
                        FAULT_READ_SLVERR,
-                       1'b1,
-                       env.knobs.rules[0].hit_address.size() > 0 ? env.knobs.rules[0].hit_address[0] : 0
+                       env.knobs.rules[0].hit_address.size() > 0 ? env.knobs.rules[0].hit_address[0] : 0,
+                       0
                        ));
     env.next_job++;
     env.check_records(expected, "read error");
     env.clear_irq(32'h1 << IRQ_FAULT_BIT, "read error");
     env.check_idle("read error");
+    env.check_counters("read error");
     env.sample_fault(int'(FAULT_READ_SLVERR));
     env.flits.clear();
     env.flits.errors  = 0;
@@ -1033,7 +1017,10 @@ module tb_hn_top;
       "pointwise_perf": cycle_limit = 400000;
       "idle": cycle_limit = 200000;
       "wake": cycle_limit = 400000;
-      "faults_more": cycle_limit = 2500000;
+      "faults_more": cycle_limit = 1000000;
+      "faults_fields": cycle_limit = 1500000;
+      "faults_abort": cycle_limit = 600000;
+      "idle_unused": cycle_limit = 200000;
       "host": cycle_limit = 800000;
       "mutate": cycle_limit = 1500000;
       "depthwise_perf": cycle_limit = 400000;
@@ -1070,6 +1057,9 @@ module tb_hn_top;
       "idle": test_idle();
       "wake": test_wake();
       "faults_more": test_faults_more();
+      "faults_fields": test_faults_fields();
+      "faults_abort": test_faults_abort();
+      "idle_unused": test_idle_unused();
       "host": test_host();
       "mutate": test_mutate(30);
       "depthwise_perf": test_depthwise_perf();

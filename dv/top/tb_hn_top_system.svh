@@ -105,7 +105,7 @@ task automatic sys_clean_job(string name);
   env.run_job(cases, 100000, name);
 endtask
 
-// Test: clock enables after the last record, unused clusters gated, buffer kept over sleep
+// Test: clock enables after the last record, buffer kept over sleep
 task automatic test_idle();
   hn_tb_conv_case layer_case;
   hn_tb_record_expect_t expected[$];
@@ -154,27 +154,20 @@ task automatic test_idle();
       record_edge > 0 && hn_tb_globals::clock_on == 0 && off_edge - record_edge <= 64, $sformatf(
       "idle: cluster clocks off %0d cycles after the record response", off_edge - record_edge));
 
-  // Unused clusters stay gated from the first lane to the record
-  for (int i = 0; i < MESH_DIM * MESH_DIM; i++) begin
-    bit is_used;
-    bit on_in_layer;
-    is_used = i inside {used};
-    on_in_layer = hn_tb_globals::clock_on_within(i, hn_tb_globals::first_lane_edge, record_edge);
-    if (hn_tb_globals::clock_fall[i].size() > 0)
-      $display(
-          "idle: cluster %0d clock falls %0d cycles after the doorbell",
-          i,
-          hn_tb_globals::clock_fall[i][0] - doorbell_edge
-      );
-    if (is_used)
-      env.check(on_in_layer, $sformatf("idle: used cluster %0d clocked during the layer", i));
-    else
-      env.check(!on_in_layer, $sformatf(
-                "idle: unused cluster %0d gated from the first lane (%0d) to the record (%0d)",
-                i,
-                hn_tb_globals::first_lane_edge,
-                record_edge
-                ));
+  // Each cluster clock enable low from 64 cycles after the record response, used ones clocked
+  for (int i = 0; i < MAX_CLUSTERS; i++) begin
+    longint last_fall;
+    last_fall = hn_tb_globals::clock_fall[i].size() > 0 ? hn_tb_globals::clock_fall[i][$] : -1;
+    env.check(!hn_tb_globals::clock_on_within(i, record_edge + 64, hn_tb_edge()), $sformatf(
+              "idle: cluster %0d clock enable low from %0d cycles after the record (last fall %0d)",
+              i,
+              64,
+              last_fall < 0 ? -1 : last_fall - record_edge
+              ));
+  end
+  foreach (used[i]) begin
+    env.check(hn_tb_globals::clock_on_within(used[i], doorbell_edge, record_edge), $sformatf(
+              "idle: used cluster %0d clocked during the layer", used[i]));
   end
   expected.push_back(env.completion(env.next_job, env.ring_tail - 1, 1));
   env.next_job++;
@@ -228,6 +221,106 @@ task automatic test_idle();
   env.check_bus("idle resident");
   env.check_counters("idle resident");
   check_axil("idle");
+endtask
+
+// Run one job on part of the mesh while the clusters outside it are watched
+task automatic sys_partial_job(hn_tb_conv_case cases[$], bit [MAX_CLUSTERS-1:0] used, string what);
+  hn_tb_record_expect_t expected[$];
+  bit seen;
+  int first_index;
+  longint doorbell_edge;
+  longint record_edge;
+  first_index = env.ring_tail;
+  foreach (cases[i]) begin
+    env.prepare(cases[i], 0, 1'b0);
+    cases[i].predict_flits(env.flits);
+    $display("%s: %s", what, cases[i].describe());
+  end
+  env.knobs.clear_logs();
+  env.mark_counters();
+  env.doorbell();
+  doorbell_edge = env.axil.write_accept_edge;
+  hn_tb_globals::start_gate_watch(~used, doorbell_edge);
+  env.wait_irq(100000, seen);
+  hn_tb_globals::gate_watch = 1'b0;
+  env.check(seen, $sformatf("%s: interrupt", what));
+  if (!seen) return;
+  record_edge = env.knobs.last_edge(2, env.cq_base, env.cq_base + env.cq_size * RECORD_BYTES);
+
+  // Clusters outside the mapping gated after the doorbell wake and kept gated to the interrupt
+  for (int r = 0; r < MESH_DIM; r++) begin
+    for (int c = 0; c < MESH_DIM; c++) begin
+      int i;
+      longint arm;
+      i = r * 4 + c;
+      if (used[i]) begin
+        env.check(hn_tb_globals::clock_on_within(i, doorbell_edge, record_edge), $sformatf(
+                  "%s: used cluster %0d clocked during the job", what, i));
+        continue;
+      end
+      arm = hn_tb_globals::gate_armed[i] ? hn_tb_globals::gate_arm_edge[i] - doorbell_edge : -1;
+      env.check(arm >= 0 && arm <= 20, $sformatf(
+                "%s: unused cluster %0d gated %0d cycles after the doorbell", what, i, arm));
+      env.check(hn_tb_globals::gate_violations[i] == 0, $sformatf(
+                "%s: unused cluster %0d stays gated to the interrupt (%0d cycles high, first %0d cycles after the doorbell)",
+                what,
+                i,
+                hn_tb_globals::gate_violations[i],
+                hn_tb_globals::gate_first_violation[i] < 0 ? -1 :
+                    hn_tb_globals::gate_first_violation[i] - doorbell_edge
+                ));
+    end
+  end
+  expected.push_back(env.completion(
+                     env.next_job, (first_index + cases.size() - 1) % 65536, cases.size()));
+  env.next_job++;
+  env.check_records(expected, what);
+  env.clear_irq(32'h1 << IRQ_COMPLETION_BIT, what);
+  foreach (cases[i]) env.check_output(cases[i]);
+  env.check_flits(what);
+  env.check_bus(what);
+  env.check_idle(what);
+  env.check_counters(what);
+endtask
+
+// Directed layer on the top-left rows and columns of the mesh
+function automatic hn_tb_conv_case sys_corner_case(string name, int rows, int cols);
+  hn_tb_conv_case layer_case;
+  layer_case = new(name);
+  layer_case.set_directed(MESH_DIM);
+  layer_case.mesh_rows = rows;
+  layer_case.mesh_cols = cols;
+  layer_case.block_rows = 4;
+  layer_case.passes = 2;
+  env.check(layer_case.illegal() == "", $sformatf(
+            "%s: partial mapping legal: '%s'", name, layer_case.illegal()));
+  layer_case.fill(env.rng);
+  return layer_case;
+endfunction
+
+// Test: clusters that the mapping leaves out keep their clock enable low through the job
+task automatic test_idle_unused();
+  hn_tb_conv_case cases[$];
+  bit [MAX_CLUSTERS-1:0] used;
+  bit reached;
+  env.knobs.set_quiet();
+  env.configure(8, 16);
+  env.knobs.log_enable = 1'b1;
+  used = '0;
+  for (int r = 0; r < 2; r++) for (int c = 0; c < 2; c++) used[r*4+c] = 1'b1;
+
+  // One layer on four clusters
+  env.wait_power_down(2000, "idle unused: before the first job", reached);
+  cases.push_back(sys_corner_case("unused_single", 2, 2));
+  sys_partial_job(cases, used, "one layer");
+
+  // Two layers on the same four clusters, so the second configuration arrives in mid-job
+  cases.delete();
+  env.wait_power_down(4000, "idle unused: before the second job", reached);
+  cases.push_back(sys_corner_case("unused_first", 2, 2));
+  cases.push_back(sys_corner_case("unused_second", 2, 2));
+  sys_partial_job(cases, used, "two layers");
+  check_axil("idle unused");
 endtask
 
 // Test: doorbell to first MAC after sleep, doorbell into a gated block, a long memory stall
@@ -498,7 +591,7 @@ task automatic sys_illegal(int field);
   env.sample_fault(int'(FAULT_ILLEGAL_DESC));
 endtask
 
-// Test: read and write errors, each illegal field, an error beside an older store, abort
+// Test: read and write errors, and an error beside an older store
 task automatic test_faults_more();
   hn_tb_conv_case layer_case;
   hn_tb_conv_case older;
@@ -559,13 +652,6 @@ task automatic test_faults_more();
   sys_close_unpredicted("write DECERR");
   sys_clean_job("faults_clean_write_decerr");
 
-  // Every field class of the validation table; no legal scratchpad reaches the run limit
-  for (int field = FIELD_MAGIC; field <= FIELD_UNSUPPORTED; field++) begin
-    if (field == FIELD_RUN_LIMIT) continue;
-    sys_illegal(field);
-    sys_clean_job($sformatf("faults_clean_field%0d", field));
-  end
-
   // SLVERR on a younger load while the older descriptor stores
   env.knobs.set_quiet();
   env.knobs.write_latency_max = 150;
@@ -614,35 +700,130 @@ task automatic test_faults_more();
   env.knobs.set_quiet();
   sys_clean_job("faults_clean_younger");
 
-  // Abort in the middle of a layer
+  check_axil("faults more");
+endtask
+
+// Test: an illegal descriptor of every field class of the validation table
+task automatic test_faults_fields();
+  env.configure(8, 16);
+  env.knobs.log_enable = 1'b1;
+  env.knobs.set_stress(40);
+
+  // No legal scratchpad reaches the run limit, so that field is left out
+  for (int field = FIELD_MAGIC; field <= FIELD_UNSUPPORTED; field++) begin
+    if (field == FIELD_RUN_LIMIT) continue;
+    sys_illegal(field);
+    sys_clean_job($sformatf("faults_clean_field%0d", field));
+  end
+  check_axil("faults fields");
+endtask
+
+// Write ABORT once the trigger of a case is seen, and expect one abort record for the job
+task automatic sys_abort(int index, string trigger, longint threshold, string what);
+  hn_tb_record_expect_t expected[$];
+  hn_tb_directed_pkg::hn_tb_buffer_counts buffer;
+  longint start_lanes;
+  longint start_feeds;
+  longint start_posts;
+  longint start_spills;
+  longint posts_at_abort;
+  longint spills_at_abort;
+  longint trigger_edge;
+  bit fired;
+  int waited;
+  buffer = hn_tb_directed_pkg::hn_tb_directed_globals::buffer;
+  buffer.enabled = 1'b1;
+  start_lanes = env.flits.mac_lanes_total;
+  start_feeds = hn_tb_globals::probe_transfers("feeder_done");
+  start_posts = hn_tb_globals::probe_transfers("post_done");
+  start_spills = buffer.sum_of(gb_port_spill(0), gb_port_spill(MESH_DIM - 1));
+  env.mark_counters();
+  env.doorbell();
+
+  // Wait for the trigger
+  fired  = 1'b0;
+  waited = 0;
+  while (!fired && waited < 100000) begin
+    @(posedge clk);
+    waited++;
+    case (trigger)
+      "lanes": fired = env.flits.mac_lanes_total - start_lanes >= threshold;
+      "feed": fired = hn_tb_globals::probe_transfers("feeder_done") > start_feeds;
+      default:
+      fired = buffer.sum_of(gb_port_spill(0), gb_port_spill(MESH_DIM - 1)) - start_spills >=
+          threshold;
+    endcase
+  end
+  trigger_edge = hn_tb_edge();
+  env.check(fired, $sformatf("%s: trigger '%s' seen within 100000 cycles", what, trigger));
+  env.axil.write_ok(REG_ABORT, 32'h1);
+  posts_at_abort  = hn_tb_globals::probe_transfers("post_done") - start_posts;
+  spills_at_abort = buffer.sum_of(gb_port_spill(0), gb_port_spill(MESH_DIM - 1)) - start_spills;
+  $display(
+      "%s: trigger at edge %0d, abort accepted at edge %0d, %0d lanes, %0d spill words written",
+      what, trigger_edge, env.axil.write_accept_edge, env.flits.mac_lanes_total - start_lanes,
+      spills_at_abort);
+  env.check(posts_at_abort == 0, $sformatf(
+            "%s: the abort was accepted before post-processing reported the layer", what));
+  expected.push_back(env.fault_exact(env.next_job, index, FAULT_ABORT, 0, 0));
+  env.next_job++;
+  sys_finish(expected, 60000, what);
+  sys_close_unpredicted(what);
+  env.sample_fault(int'(FAULT_ABORT));
+  buffer.enabled = 1'b0;
+  buffer.clear();
+endtask
+
+// Test: an abort in the middle of a layer, while a chain drains and while a spill drains
+task automatic test_faults_abort();
+  hn_tb_conv_case layer_case;
+  hn_tb_directed_pkg::hn_tb_plan plan;
+  int cursor;
+  int index;
+  env.configure(8, 16);
+  env.knobs.log_enable = 1'b1;
+  env.knobs.set_quiet();
+
+  // Abort once the PEs have issued 2000 lanes of a 1x1 layer on every cluster
   layer_case = new("faults_abort");
   layer_case.set_directed(MESH_DIM);
   layer_case.fill(env.rng);
   env.flits.enabled = 1'b0;
   index = env.ring_tail;
   env.prepare(layer_case, 0, 1'b0);
-  begin
-    longint start;
-    int waited;
-    env.mark_counters();
-    start = env.flits.mac_lanes_total;
-    env.doorbell();
-    waited = 0;
-    while (env.flits.mac_lanes_total - start < 2000 && waited < 60000) begin
-      @(posedge clk);
-      waited++;
-    end
-    env.check(env.flits.mac_lanes_total - start >= 2000, "abort: layer running");
-    env.axil.write_ok(REG_ABORT, 32'h1);
-  end
-  expected.push_back(env.fault_exact(env.next_job, index, FAULT_ABORT, 0, 0));
-  env.next_job++;
-  sys_finish(expected, 60000, "abort");
-  expected.delete();
-  sys_close_unpredicted("abort");
-  env.sample_fault(int'(FAULT_ABORT));
+  $display("abort mid-layer: %s", layer_case.describe());
+  sys_abort(index, "lanes", 2000, "abort mid-layer");
   sys_clean_job("faults_clean_abort");
-  check_axil("faults more");
+
+  // Abort when the feeders finish a layer chained down every mesh column
+  cursor = 0;
+  plan   = long_run_plan("faults_abort_chain", 64 * MESH_DIM, 8 * MESH_DIM, 4, 1'b0);
+  plan.build_long_run(env.rng, MESH_DIM, 1, MESH_DIM, 4, 0);
+  if (stage_plan(plan, cursor)) begin
+    env.flits.enabled = 1'b0;
+    index = env.ring_tail;
+    submit_plan(plan, 1'b1, 1'b1, 1'b1);
+    $display("abort in chain drain: chain of %0d clusters, 4 outputs", MESH_DIM);
+    sys_abort(index, "feed", 0, "abort in chain drain");
+  end
+  sys_clean_job("faults_clean_abort_chain");
+
+  // Abort after the first spill words of a layer of two channel passes have reached the buffer
+  cursor = 0;
+  plan   = pointwise_plan("faults_abort_spill", 4, 128, 8 * MESH_DIM * MESH_DIM);
+  plan.fill(env.rng, 1'b0, 12, 18);
+  plan.model.run();
+  plan.build_long_run(env.rng, 1, 2, MESH_DIM, 4, MESH_DIM);
+  if (stage_plan(plan, cursor)) begin
+    env.flits.enabled = 1'b0;
+    index = env.ring_tail;
+    submit_plan(plan, 1'b1, 1'b1, 1'b1);
+    $display("abort in spill drain: %0d spill words a cluster and pass",
+             int'(plan.mapping.spill_words));
+    sys_abort(index, "spill", 4, "abort in spill drain");
+  end
+  sys_clean_job("faults_clean_abort_spill");
+  check_axil("faults abort");
 endtask
 
 // Test: store then load of one range, semaphores with a weight change, full completion queue

@@ -11,7 +11,7 @@ TOP_FILES := -f $(HN_FILES) -f $(MACRO_MODELS) -f $(HN_SVA_FILES) dv/top/tb.vlt 
 TOP_SOURCES = $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f rtl/*/sva/*.sv rtl/*/models/*.sv) \
 	$(wildcard dv/tb/*.sv dv/model/*.sv dv/top/*.sv dv/top/*.svh dv/top/top.f dv/top/tb.vlt)
 
-TOP_TESTS := model mapping fold-mapping tiny tiny-pair 1x1 random jobs reset faults pointwise-perf idle wake faults-more host mutate \
+TOP_TESTS := model mapping fold-mapping tiny tiny-pair 1x1 random jobs reset faults pointwise-perf idle idle-unused wake faults-more faults-fields faults-abort host mutate \
 	depthwise-perf conv-access modes corners fold-corners rs-random folds-random
 TOP_TESTS_2X2 := 1x1 random modes rs-random
 
