@@ -129,17 +129,20 @@ Tests
      - in ``make test``, fails (known issue): one folded mapping disagrees
        with the model
    * - ``test-top-tiny``, ``test-top-tiny-pair``
-     - One or two small 1x1 layers on one cluster.
+     - One pixel through one PE, and one pixel through one PE in each of
+       two clusters so that each weight packet reaches both.
      - in ``make test``
    * - ``test-top-1x1``
      - One 8x8, 64 to 64 channel 1x1 layer through all units and all 16
        clusters, bit-exact to the model, with the record, the interrupt, the
-       flit scoreboard and MAC_ACTIVE.
+       flit scoreboard and MAC_ACTIVE. Also run on the 2x2 build as
+       ``test-top-2x2-1x1``.
      - in ``make test``
    * - ``test-top-random``
      - Random 1x1 layers (INT8 and INT4, q of 4 or 8, residual, multi-pass
        mappings, random regions and transfer shapes) under backpressure and
-       up to 300 cycles of read latency.
+       up to 300 cycles of read latency. Also run on the 2x2 build as
+       ``test-top-2x2-random``.
      - in ``make test``
    * - ``test-top-rs-random``
      - Random row-stationary layers from constrained-random layer choices
@@ -155,45 +158,84 @@ Tests
        four channel passes with spill and reload, or both.
      - in ``make test``, fails (known issue)
    * - ``test-top-jobs``
-     - Four queued jobs, a refused doorbell, clear and ring again, record
-       count and order.
+     - Four queued jobs, a refused fifth doorbell with its overflow
+       interrupt, clear and ring again, and the five records in order. The
+       counters are compared over all five jobs.
      - in ``make test``
    * - ``test-top-reset``
-     - Reset in mid-traffic, ports closed during reset, and an access in
-       the first cycle after reset ends, then a clean job.
+     - A reset in mid-traffic followed by a read in the first cycle after
+       it ends, a second reset followed by a write in the first cycle after
+       it ends, the idle status and the completion queue index after reset,
+       then a clean job.
      - in ``make test``
    * - ``test-top-faults``
-     - A read SLVERR among outstanding reads, a bad magic, a spilling
-       cluster in a layer of one channel pass and an abort mid-layer. Each
-       writes a fault record, drains, and leaves the next job bit-exact.
+     - A read SLVERR on the eleventh input burst under 300 cycles of read
+       latency, a bad magic, and a spilling cluster in a layer of one
+       channel pass. Each writes a fault record that is compared field by
+       field, drains, and leaves the next job bit-exact, with the counters
+       compared around every job.
      - in ``make test``
    * - ``test-top-faults-more``
-     - A read SLVERR with at least 20 reads outstanding, a read DECERR,
-       SLVERR and DECERR on a store's write response, an illegal descriptor
-       of each field class, an SLVERR on a younger descriptor's load while an
-       older one stores, and an abort mid-layer, each with every record field
-       and the counters checked and a bit-exact job after it.
-     - in ``make test``, fails (known issue): a feeder outside the input
-       region is accepted, and the counters differ after the abort
-   * - ``test-top-idle``
-     - Every cluster clock enable low within 64 cycles of the last record's
-       write response, unused clusters gated for the layer, and a layer
-       that reads a tensor kept in banks that slept.
+     - A read SLVERR returned while at least 20 reads are outstanding (the
+       memory model counts them), a read DECERR on the weight stream, SLVERR
+       and DECERR on a store's write response, and an SLVERR on a younger
+       descriptor's load while the older descriptor stores. The older one
+       must complete and write its record. Each case is checked as in
+       ``test-top-faults``.
      - in ``make test``
+   * - ``test-top-faults-fields``
+     - An illegal descriptor for each field identifier except
+       ``FIELD_RUN_LIMIT``, which no legal scratchpad can reach. The
+       testbench's own rule model must find exactly that field broken, and
+       the record must name it. Each case is checked as in
+       ``test-top-faults``.
+     - in ``make test``, fails (known issue): a feeder program that reads
+       outside the input region is accepted
+   * - ``test-top-faults-abort``
+     - An abort after 2,000 lanes of a 1x1 layer on every cluster, an abort
+       when the feeders finish a layer chained down every mesh column, and
+       an abort after the first four spill words of a layer of two channel
+       passes. Each abort must be accepted before post-processing reports
+       the layer. Each case is checked as in ``test-top-faults``.
+     - in ``make test``, fails (known issue): ``MAC_ACTIVE`` and ``STALL``
+       differ from the testbench counts after an abort
+   * - ``test-top-idle``
+     - Every one of the 16 cluster clock enables low from 64 cycles after
+       the write response of the job's last record, on a layer that uses
+       four clusters. Then a tensor is loaded, every bank sleeps for at least
+       200 cycles, the tensor is overwritten in memory, and a layer that
+       reads it from the buffer must be bit-exact without reading memory.
+     - in ``make test``
+   * - ``test-top-idle-unused``
+     - A job of one layer and a job of two layers, each on four clusters.
+       Every other cluster must be gated within 20 cycles of the accepted
+       doorbell write, which covers the doorbell wake and the 16-cycle idle
+       count, and an assertion in the power probe then holds its clock
+       enable low until the interrupt.
+     - in ``make test``, fails (known issue): a left-out cluster wakes for
+       17 cycles when a layer's configuration is offered
    * - ``test-top-wake``
      - Doorbell to the first active lane after sleep against the 200-cycle
-       target, a doorbell into a fully gated block, and a memory stall
-       longer than the idle count in mid-layer.
+       target, with the input and parameters resident and a fixed read
+       latency of 64 cycles. A doorbell into a block whose clusters are all
+       gated and banks all asleep must raise every cluster clock enable
+       within two cycles. A memory stall of 400 cycles in the middle of a
+       two-pass layer must not gate a used cluster. No case may hang.
      - in ``make test``, fails (known issue): 209 cycles
    * - ``test-top-host``
-     - A store and a younger load of the same memory, semaphore wait and
-       signal with weights that change before the semaphore is set, and a
-       full completion queue.
+     - Three jobs into a completion queue of two entries, where the third
+       record must wait until software advances ``CQ_HEAD``. A store and a
+       younger load of the same memory range in one job, where the load's
+       first read must follow the store's last write response. A semaphore
+       wait polled at least 64 cycles apart while the weights change in
+       memory, with no load, weight read or product before the semaphore is
+       set, and a signal written after the store's last write response.
      - in ``make test``
    * - ``test-top-mutate``
-     - Thirty descriptors with one field changed at random, each refused
-       with a field that the validation table allows or completed
-       bit-exact, each followed by a bit-exact job.
+     - Thirty descriptors with one field changed at random. Each must be
+       refused with a field that the testbench's rule model finds broken,
+       and a bit-exact job follows, or its legal change must be followed by
+       the model and the layer completes bit-exact.
      - in ``make test``
    * - ``test-top-pointwise-perf``
      - MAC-active on the 28x28, 64 to 128 pointwise layer with the input
@@ -250,10 +292,14 @@ Every top-level run dumps its layers, and ``dv/scripts/check_accumulators.py``
 recomputes their 32-bit accumulators with onnxruntime's ConvInteger and with
 NumPy before the run counts as passed.
 
-Every job run through the top-level environment ends with the four counters
-(``CYCLES``, ``MAC_ACTIVE``, ``STALL`` and ``GB_ACCESS``) compared exactly
-with the testbench's own counts from the PE monitors, a probe at the buffer's
-requester ports and the layer phase.
+Every job of the system tests (``test-top-tiny`` to ``test-top-mutate``
+above, apart from the jobs cut short by ``test-top-reset``) ends with the
+four counters (``CYCLES``, ``MAC_ACTIVE``, ``STALL`` and ``GB_ACCESS``)
+compared exactly with the testbench's own counts. The counters are frozen
+while the block is idle before the doorbell and after the record, and the
+testbench counts the cycles between the two freeze writes, the lanes at the
+PE monitors, the accepted requests at the buffer's requester ports, and the
+cycles of the layer phase without an active lane.
 
 Cover points
 ============
