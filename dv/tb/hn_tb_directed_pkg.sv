@@ -702,6 +702,115 @@ package hn_tb_directed_pkg;
       build_stream();
     endfunction
 
+    // Grouped activations and interleaved weights: the clusters of each column pair take one
+    // pixel block, and a weight packet reaches every second mesh column, even columns holding
+    // filters 0 to 15 and odd columns filters 16 to 31
+    function void build_interleaved_weights(hn_tb_rng rng, int outputs);
+      int order[$];
+      int blocks;
+      blocks = mesh_dim / 2;
+      pointwise_common(4, outputs, 1);
+      mapping.act_col = formula(0, 0, 0, 3, 1, 1, 0);
+      mapping.w_col = formula(0, 0, 0, 0, 7, 1, 0);
+      mapping.out_ch = formula(0, 0, 0, 0, 7, 4, 0);
+      mapping.out_col = formula(2, 3, blocks * outputs, 3, 1, outputs, 0);
+      for (int r = 0; r < mesh_dim; r++) begin
+        for (int c = 0; c < mesh_dim; c++) begin
+          int index;
+          index = r * 4 + c;
+          mapping.cluster_enable[index] = 1'b1;
+          placement[index].lrow = 8'(4 * r);
+          placement[index].lcol = 8'(4 * c);
+          placement[index].dest = PSUM_DEST_POST;
+          act_route[index].local0 = ROUTE_FROM_WEST;
+          if (c < mesh_dim - 1) act_route[index].east = ROUTE_FROM_WEST;
+        end
+        feeder[r].enable = 1'b1;
+        feeder[r].row_all = 1'b1;
+        feeder[r].base = 16'(r * blocks * outputs);
+        feeder[r].count0 = 16'(blocks);
+        feeder[r].stride0 = 16'(outputs);
+        feeder[r].count1 = 16'(outputs);
+        feeder[r].stride1 = 16'd1;
+        feeder[r].count2 = 16'd1;
+        feeder[r].count3 = 16'd1;
+        feeder[r].x_start = 16'(r * blocks * outputs);
+        feeder[r].tag_col_select = 8'b0001;
+      end
+      broadcast_weight_routes();
+      for (int i = 0; i < 8; i++) order.push_back(i);
+      shuffle(rng, order);
+      foreach (order[n]) begin
+        bit [7:0] bytes[];
+        pointwise_bytes(0, 4 * order[n], 4, bytes);
+        add_packet(0, order[n], 1'b0, 1'b0, 0, bytes);
+      end
+      build_stream();
+    endfunction
+
+    // Pooled 1x1 layer with eight channels: PE (pr, pc) of cluster c takes row block pr + c, so
+    // its fmaps rows from row fmaps * (pr + c), and the outputs columns from outputs * pc. Every
+    // PE row is a chain of its own and every PE holds the same eight filters.
+    function void build_pooled(int pe_rows, int pe_cols, int fmaps, int outputs, int clusters);
+      bit [7:0] bytes[];
+      bit [7:0] part[];
+      int words;
+      words = model.in_width * in_groups();
+      image_input(0, 0, 0);
+      layer_from_model(0, 0, 0);
+      mapping.filters = 8'd8;
+      mapping.channels_per_flit = 8'd8;
+      mapping.group_log2 = 8'd0;
+      mapping.fmaps = 8'(fmaps);
+      mapping.outputs_per_pass = 16'(outputs);
+      mapping.passes = 16'd1;
+      mapping.chain_start_rows = 8'((1 << pe_rows) - 1);
+      mapping.chain_end_rows = 8'((1 << pe_rows) - 1);
+      mapping.pe_row_enable = 8'((1 << pe_rows) - 1);
+      mapping.pe_col_enable = 8'((1 << pe_cols) - 1);
+      mapping.act_row = formula(0, 3, 1, 2, 3, 1, 0);
+      mapping.act_col = formula(0, 0, 0, 0, 3, 1, 0);
+      mapping.act_col_match_shift = 8'($clog2(outputs));
+      mapping.w_row = '0;
+      mapping.w_col = '0;
+      mapping.out_ch = '0;
+      mapping.out_row = formula(0, 3, fmaps, 2, 3, fmaps, 0);
+      mapping.fmap_out_row_step = 16'd1;
+      mapping.out_col = formula(0, 0, 0, 0, 3, outputs, 0);
+
+      // Clusters along mesh row 0, fed from the west
+      for (int c = 0; c < clusters; c++) begin
+        mapping.cluster_enable[c] = 1'b1;
+        placement[c].lrow = 8'd0;
+        placement[c].lcol = 8'(4 * c);
+        placement[c].dest = PSUM_DEST_POST;
+        act_route[c].local0 = ROUTE_FROM_WEST;
+        if (c < clusters - 1) act_route[c].east = ROUTE_FROM_WEST;
+      end
+
+      // Fmap rows in l0, columns in l1, row blocks in l2
+      feeder[0].enable = 1'b1;
+      feeder[0].count0 = 16'(fmaps);
+      feeder[0].stride0 = 16'(words);
+      feeder[0].count1 = 16'(pe_cols * outputs);
+      feeder[0].stride1 = 16'(in_groups());
+      feeder[0].count2 = 16'(pe_rows * clusters);
+      feeder[0].stride2 = 16'(fmaps * words);
+      feeder[0].count3 = 16'd1;
+      feeder[0].tag_row_select = 8'b0100;
+      feeder[0].tag_col_select = 8'b0010;
+
+      // Two broadcast packets, so that the stream has an even word count
+      broadcast_weight_routes();
+      pointwise_bytes(0, 0, 8, bytes);
+      for (int half = 0; half < 2; half++) begin
+        part = new[bytes.size() / 2];
+        foreach (part[i]) part[i] = bytes[half*part.size()+i];
+        add_packet(0, 0, 1'b1, 1'b1, 0, part);
+      end
+      build_stream();
+    endfunction
+
     // Buffer image with channel groups outside the columns: word (y * G + g) * width + x,
     // with a zero border of one pixel all round
     function void image_group_rows();
@@ -806,7 +915,7 @@ package hn_tb_directed_pkg;
       broadcast_weight_routes();
       for (int p = 0; p < passes; p++) begin
         int order[$];
-        for (int i = 0; i < 3 * 16 * mesh_dim * mesh_dim; i++) order.push_back(i);
+        for (int i = 0; i < 3 * 4 * mesh_dim * mesh_dim; i++) order.push_back(i);
         shuffle(rng, order);
         foreach (order[n]) begin
           bit [7:0] bytes[];
@@ -1157,6 +1266,7 @@ package hn_tb_directed_pkg;
       int passes;
       int channel_passes;
       int outputs;
+      int fmaps;
       int stride;
       int taps;
       int weight_words;
@@ -1191,6 +1301,7 @@ package hn_tb_directed_pkg;
       passes = int'(mapping.passes);
       channel_passes = mapping.channel_passes > 1 ? int'(mapping.channel_passes) : 1;
       outputs = int'(mapping.outputs_per_pass);
+      fmaps = mapping.fmaps > 1 ? int'(mapping.fmaps) : 1;
       stride = int'(layer.stride);
       taps = int'(layer.filter_cols);
       if (depthwise) weight_words = int4 ? (groups * taps * q + 15) / 16 : (groups * taps * q + 7) / 8;
@@ -1256,9 +1367,9 @@ package hn_tb_directed_pkg;
                               pc, pe_weights[key].size(), passes * weight_words));
               continue;
             end
-            if (pe_acts[key].size() != passes * positions * groups) begin
+            if (pe_acts[key].size() != passes * fmaps * positions * groups) begin
               error($sformatf("cluster %0d pe %0d,%0d takes %0d activation flits, %0d needed", k,
-                              pr, pc, pe_acts[key].size(), passes * positions * groups));
+                              pr, pc, pe_acts[key].size(), passes * fmaps * positions * groups));
               continue;
             end
 
@@ -1266,34 +1377,36 @@ package hn_tb_directed_pkg;
             own_weights = pe_weights[key];
             for (int p = 0; p < passes; p++) begin
               int base;
-              base = p * positions * groups;
-              for (int x = 0; x < outputs; x++) begin
-                for (int f = 0; f < filters; f++) begin
-                  longint sum;
-                  sum = 0;
-                  for (int s = 0; s < taps; s++) begin
-                    for (int gi = 0; gi < groups; gi++) begin
-                      hn_map_flit_t flit;
-                      flit = pe_acts[key][base+(x*stride+s)*groups+gi];
-                      if (flit.tag.pass_parity != p[0]) error("activation pass parity");
-                      for (int c = 0; c < q; c++) begin
-                        int act;
-                        int weight;
-                        if (depthwise && gi * q + c != f) continue;
-                        act = int'($signed(flit.data[8*(c+(q==4 ? 4*half : 0))+:8]));
-                        if (depthwise)
-                          weight = weight_value(own_weights, p * weight_words,
-                                                (gi * taps + s) * q + c, int4);
-                        else
-                          weight = weight_value(own_weights, p * weight_words,
-                                                ((gi * taps + s) * q + c) * filters_padded + f,
-                                                int4);
-                        sum += act * weight;
-                        products++;
+              base = p * fmaps * positions * groups;
+              for (int fm = 0; fm < fmaps; fm++) begin
+                for (int x = 0; x < outputs; x++) begin
+                  for (int f = 0; f < filters; f++) begin
+                    longint sum;
+                    sum = 0;
+                    for (int s = 0; s < taps; s++) begin
+                      for (int gi = 0; gi < groups; gi++) begin
+                        hn_map_flit_t flit;
+                        flit = pe_acts[key][base+((x*stride+s)*fmaps+fm)*groups+gi];
+                        if (flit.tag.pass_parity != p[0]) error("activation pass parity");
+                        for (int c = 0; c < q; c++) begin
+                          int act;
+                          int weight;
+                          if (depthwise && gi * q + c != f) continue;
+                          act = int'($signed(flit.data[8*(c+(q==4 ? 4*half : 0))+:8]));
+                          if (depthwise)
+                            weight = weight_value(own_weights, p * weight_words,
+                                                  (gi * taps + s) * q + c, int4);
+                          else
+                            weight = weight_value(own_weights, p * weight_words,
+                                                  ((gi * taps + s) * q + c) * filters_padded + f,
+                                                  int4);
+                          sum += act * weight;
+                          products++;
+                        end
                       end
                     end
+                    pe_psum[(pr*4+pc)*16777216+p*256+fm*16+f][x] = sum;
                   end
-                  pe_psum[(pr*4+pc)*16777216+p*256+f][x] = sum;
                 end
               end
             end
@@ -1306,6 +1419,7 @@ package hn_tb_directed_pkg;
           for (int p = 0; p < passes; p++) begin
             int ko;
             ko = p / channel_passes;
+            for (int fm = 0; fm < fmaps; fm++) begin
             for (int f = 0; f < filters; f++) begin
               for (int x = 0; x < outputs; x++) begin
                 longint running;
@@ -1313,8 +1427,8 @@ package hn_tb_directed_pkg;
                 for (int pr = 0; pr < PE_DIM; pr++) begin
                   if (!mapping.pe_row_enable[pr]) continue;
                   if (mapping.chain_start_rows[pr]) running = 0;
-                  if (pe_psum.exists((pr * 4 + pc) * 16777216 + p * 256 + f))
-                    running += pe_psum[(pr*4+pc)*16777216+p*256+f][x];
+                  if (pe_psum.exists((pr * 4 + pc) * 16777216 + p * 256 + fm * 16 + f))
+                    running += pe_psum[(pr*4+pc)*16777216+p*256+fm*16+f][x];
                   if (mapping.chain_end_rows[pr]) begin
                     logic [7:0] lr;
                     logic [7:0] lc;
@@ -1327,7 +1441,8 @@ package hn_tb_directed_pkg;
                     channel = longint'(formula_eval(mapping.out_ch, lr, lc)) +
                         ko * longint'(mapping.out_ch_pass_step) + f;
                     row = longint'(formula_eval(mapping.out_row, lr, lc)) +
-                        ko * longint'(mapping.out_row_pass_step);
+                        ko * longint'(mapping.out_row_pass_step) +
+                        fm * longint'(mapping.fmap_out_row_step);
                     col = longint'(formula_eval(mapping.out_col, lr, lc)) +
                         ko * longint'(mapping.out_col_pass_step) + x;
                     out_key = ((row * longint'(layer.out_width) + col) << 16) + channel;
@@ -1337,6 +1452,7 @@ package hn_tb_directed_pkg;
                   end
                 end
               end
+            end
             end
           end
         end

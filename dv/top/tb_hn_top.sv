@@ -646,15 +646,22 @@ module tb_hn_top;
     int tile_rows[3] = '{10, 10, 8};
     int first_row;
     bit seen;
-    bit [31:0] lo;
-    bit [31:0] hi;
     longint cycles;
     longint macs;
     longint start_macs;
     longint first_index;
+    longint stalls;
+    longint accesses;
+    longint first_read;
+    longint last_write;
+    longint window;
+    longint products;
     real ratio;
+    hn_tb_directed_pkg::hn_tb_buffer_counts buffer;
     env.knobs.set_quiet();
     env.configure(8, 16);
+    buffer = hn_tb_directed_pkg::hn_tb_directed_globals::buffer;
+    products = longint'(28) * 28 * 64 * 128;
 
     // Whole layer in one model run
     full = new("perf_full");
@@ -755,22 +762,41 @@ module tb_hn_top;
     // Count from the doorbell to the interrupt
     env.axil.write_ok(REG_COUNTER_CTRL, 32'h1);
     start_macs = env.flits.mac_lanes_total;
+    buffer.clear();
+    buffer.enabled = 1'b1;
     env.doorbell();
     env.wait_irq(200000, seen);
+    buffer.enabled = 1'b0;
     env.axil.write_ok(REG_COUNTER_CTRL, 32'h2);
     env.check(seen, "perf: compute job interrupt");
     if (!seen) return;
-    env.axil.read_ok(REG_CYCLES_LO, lo);
-    env.axil.read_ok(REG_CYCLES_HI, hi);
-    cycles = longint'({hi, lo});
-    env.axil.read_ok(REG_MAC_ACTIVE_LO, lo);
-    env.axil.read_ok(REG_MAC_ACTIVE_HI, hi);
-    macs  = longint'({hi, lo});
-    ratio = cycles > 0 ? real'(macs) / (512.0 * real'(cycles)) : 0.0;
+    read_counter(REG_CYCLES_LO, cycles);
+    read_counter(REG_MAC_ACTIVE_LO, macs);
+    read_counter(REG_STALL_LO, stalls);
+    read_counter(REG_GB_ACCESS_LO, accesses);
+
+    // First flit to last output word, taken at the buffer ports
+    first_read =
+        buffer.first_of(gb_port_feeder(MESH_DIM, 0), gb_port_feeder(MESH_DIM, 2 * MESH_DIM - 1));
+    last_write =
+        buffer.last_of(gb_port_post_write(MESH_DIM, 0), gb_port_post_write(MESH_DIM, MESH_DIM - 1));
+    window = last_write - first_read + 1;
+    ratio = window > 0 ? real'(products) / (512.0 * real'(window)) : 0.0;
     $display(
-        "perf: CYCLES %0d MAC_ACTIVE %0d (PE monitors %0d), MAC-active %0.1f%% against the 75%% target",
-        cycles, macs, env.flits.mac_lanes_total - start_macs, 100.0 * ratio);
-    $display("perf: ideal 12544 cycles, target at most 16725 cycles");
+        "perf: first feeder read at %0d, last output write at %0d, %0d cycles, MAC-active %0.1f%% against the 75%% target (ideal 12544, at most 16725 cycles)",
+        first_read, last_write, window, 100.0 * ratio);
+    $display(
+        "perf: doorbell to interrupt CYCLES %0d MAC_ACTIVE %0d (PE monitors %0d) STALL %0d GB_ACCESS %0d",
+        cycles, macs, env.flits.mac_lanes_total - start_macs, stalls, accesses);
+    env.check(macs == products && env.flits.mac_lanes_total - start_macs == products, $sformatf(
+              "perf: MAC_ACTIVE %0d and the PE lanes %0d equal the %0d products",
+              macs,
+              env.flits.mac_lanes_total - start_macs,
+              products
+              ));
+    env.check(window > 0 && window <= 16725, $sformatf(
+              "perf: %0d cycles from the first flit to the last output word, at most 16725", window
+              ));
     expected.push_back(env.completion(env.next_job, int'(first_index) + 2, 3));
     env.next_job++;
     env.check_records(expected, "perf");
@@ -1075,6 +1101,8 @@ module tb_hn_top;
       "depthwise_perf": test_depthwise_perf();
       "modes": test_modes();
       "conv_access": test_conv_access();
+      "pool": test_pool();
+      "pool_limits": test_pool_limits();
       "corners": test_corners();
       "fold_corners": test_fold_corners();
       "rs_random": test_rs_random(6, 1'b0);

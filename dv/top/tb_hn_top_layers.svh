@@ -226,17 +226,19 @@ function automatic hn_tb_directed_pkg::hn_tb_plan pointwise_plan(string name, in
   return plan;
 endfunction
 
-// One layer of the mode sequence: grouped, broadcast, unicast or interleaved delivery
+// One layer of the mode sequence: grouped, broadcast, unicast, interleaved activations or
+// interleaved weights
 function automatic hn_tb_directed_pkg::hn_tb_plan mode_plan(int mode, int index);
   hn_tb_directed_pkg::hn_tb_plan plan;
-  string names[4] = '{"grouped", "reuse", "bandwidth", "interleaved"};
+  string names[5] = '{"grouped", "reuse", "bandwidth", "interleaved", "interleaved_weights"};
   string name;
   name = $sformatf("modes_%0d_%s", index, names[mode]);
   unique case (mode)
     0: plan = pointwise_plan(name, MESH_DIM * 8, 16, 16 * MESH_DIM);
     1: plan = pointwise_plan(name, 16, 16, 8 * MESH_DIM * MESH_DIM);
     2: plan = pointwise_plan(name, 2 * MESH_DIM * 32, 8, 8);
-    default: plan = pointwise_plan(name, 2 * MESH_DIM * 8, 8, 8 * MESH_DIM);
+    3: plan = pointwise_plan(name, 2 * MESH_DIM * 8, 8, 8 * MESH_DIM);
+    default: plan = pointwise_plan(name, MESH_DIM * (MESH_DIM / 2) * 8, 8, 32);
   endcase
   plan.fill(env.rng, 1'b0, 10, 16);
   plan.model.run();
@@ -244,7 +246,8 @@ function automatic hn_tb_directed_pkg::hn_tb_plan mode_plan(int mode, int index)
     0: plan.build_grouped(env.rng, 8);
     1: plan.build_broadcast(env.rng, 2);
     2: plan.build_unicast(env.rng, 8);
-    default: plan.build_interleaved(env.rng, 8);
+    3: plan.build_interleaved(env.rng, 8);
+    default: plan.build_interleaved_weights(env.rng, 8);
   endcase
   return plan;
 endfunction
@@ -253,8 +256,14 @@ endfunction
 task automatic test_modes();
   hn_tb_directed_pkg::hn_tb_plan plans[$];
   hn_tb_directed_pkg::hn_tb_buffer_counts buffer;
-  int layer_modes[7] = '{0, 1, 2, 3, 1, 0, 2};
-  string names[4] = '{"grouped multicast", "high reuse", "high bandwidth", "interleaved multicast"};
+  int layer_modes[7] = '{0, 1, 2, 3, 1, 4, 2};
+  string names[5] = '{
+      "grouped multicast",
+      "high reuse",
+      "high bandwidth",
+      "interleaved multicast",
+      "grouped activations, interleaved weights"
+  };
   longint reads[$];
   longint writes[$];
   int cursor;
@@ -683,4 +692,106 @@ task automatic test_fold_corners();
   plans.push_back(plan);
   run_plans(plans, 200000, "fold corners spill race");
   check_axil("fold corners");
+endtask
+
+// Pooled 1x1 layer of eight channels, laid out by build_pooled
+function automatic hn_tb_directed_pkg::hn_tb_plan pooled_plan(
+    string name, int pool_mode, int act_mode, int pe_rows, int pe_cols, int fmaps, int outputs,
+    int clusters);
+  hn_tb_directed_pkg::hn_tb_plan plan;
+  plan = pointwise_plan(name, pe_cols * outputs, 8, 8);
+  plan.model.in_height = fmaps * pe_rows * clusters;
+  plan.model.out_height = fmaps * pe_rows * clusters;
+  plan.model.pool_mode = pool_mode;
+  plan.model.act_mode = act_mode;
+  plan.fill(env.rng, 1'b0, 10, 16);
+  plan.model.run();
+  plan.build_pooled(pe_rows, pe_cols, fmaps, outputs, clusters);
+  $display("%s: %0dx%0d pooled to %0dx%0d, %0d PE rows, %0d PE columns, %0d fmaps, %0d clusters",
+           name, plan.model.out_height, plan.model.out_width, plan.model.result_height,
+           plan.model.result_width, pe_rows, pe_cols, fmaps, clusters);
+  return plan;
+endfunction
+
+// Gather-table field identifier; the shared package does not name it yet
+localparam int FIELD_GATHER_ID = 18;
+
+// Submit a plan that validation must refuse, and check the fault record names the field
+task automatic refuse_plan(hn_tb_directed_pkg::hn_tb_plan plan, int field, string what);
+  hn_tb_record_expect_t expected[$];
+  int index;
+  bit seen;
+  index = env.ring_tail;
+  submit_plan(plan, 1'b1, 1'b1, 1'b1);
+  env.doorbell();
+  env.wait_irq(40000, seen);
+  env.check(seen, $sformatf("%s: interrupt within 40000 cycles", what));
+  if (!seen) return;
+  expected.push_back(env.fault_exact(env.next_job, index, FAULT_ILLEGAL_DESC, 64'(field), 0));
+  env.next_job++;
+  env.check_records(expected, what);
+  env.clear_irq(32'h1 << IRQ_FAULT_BIT, what);
+  env.check_flits(what);
+  env.check_idle(what);
+endtask
+
+// Test: a 2x2 max-pooled and a 2x2 average-pooled layer
+task automatic test_pool();
+  hn_tb_directed_pkg::hn_tb_plan plans[$];
+  hn_tb_directed_pkg::hn_tb_plan plan;
+  int cursor;
+  env.knobs.set_quiet();
+  env.configure(8, 16);
+  cursor = 0;
+
+  // Max pooling after ReLU, window rows on two PE rows
+  plan   = pooled_plan("pool_max", POOL_MODE_MAX, ACT_MODE_RELU, 2, 4, 1, 4, 1);
+  if (!stage_plan(plan, cursor)) return;
+  plans.push_back(plan);
+
+  // Average pooling without an activation, so that negative sums are rounded
+  plan = pooled_plan("pool_average", POOL_MODE_AVG, ACT_MODE_NONE, 4, 2, 1, 8, 1);
+  if (!stage_plan(plan, cursor)) return;
+  plans.push_back(plan);
+  run_plans(plans, 60000, "pool");
+  check_axil("pool");
+endtask
+
+// Test: the gather table at its limit and one word past it, and a window split over clusters
+task automatic test_pool_limits();
+  hn_tb_directed_pkg::hn_tb_plan plans[$];
+  hn_tb_directed_pkg::hn_tb_plan plan;
+  int cursor;
+  env.knobs.set_quiet();
+  env.configure(8, 16);
+
+  // Eight PEs of two fmaps each: eight open pooled words for every two pixels
+  cursor = 0;
+  plan   = pooled_plan("pool_limit", POOL_MODE_AVG, ACT_MODE_NONE, 2, 4, 2, 4, 1);
+  if (!stage_plan(plan, cursor)) return;
+  plans.push_back(plan);
+  run_plans(plans, 60000, "pool limit");
+
+  // Nine PEs of two fmaps each: nine pooled words, refused and followed by a clean layer
+  plans.delete();
+  cursor = 0;
+  plan   = pooled_plan("pool_past_limit", POOL_MODE_AVG, ACT_MODE_NONE, 3, 3, 2, 4, 1);
+  if (!stage_plan(plan, cursor)) return;
+  refuse_plan(plan, FIELD_GATHER_ID, "pool past limit");
+  plan = pooled_plan("pool_after_limit", POOL_MODE_MAX, ACT_MODE_RELU, 2, 4, 1, 4, 1);
+  if (!stage_plan(plan, cursor)) return;
+  plans.push_back(plan);
+  run_plans(plans, 60000, "pool after limit");
+
+  // The two rows of every window in two clusters, refused and followed by a clean layer
+  plans.delete();
+  cursor = 0;
+  plan   = pooled_plan("pool_split", POOL_MODE_MAX, ACT_MODE_RELU, 1, 4, 1, 4, 2);
+  if (!stage_plan(plan, cursor)) return;
+  refuse_plan(plan, int'(FIELD_POOL_WINDOW), "pool split");
+  plan = pooled_plan("pool_after_split", POOL_MODE_AVG, ACT_MODE_NONE, 4, 2, 1, 8, 1);
+  if (!stage_plan(plan, cursor)) return;
+  plans.push_back(plan);
+  run_plans(plans, 60000, "pool after split");
+  check_axil("pool limits");
 endtask
