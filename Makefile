@@ -10,7 +10,7 @@ SHELL := bash
 .DELETE_ON_ERROR:
 
 BUILD_DIR ?= build
-NPROC := $(shell nproc)
+NPROC ?= $(shell nproc)
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -79,6 +79,10 @@ SIM_DIR := $(BUILD_DIR)
 need_files = for file in $(1); do \
 	test -f "$$file" || { echo "$(2): missing $$file"; exit 1; }; done
 
+# Sum the user and system time of the children from the second line of bash's times
+CPU_SECONDS = NR == 2 { total = 0; for (field = 1; field <= 2; field++) { split($$field, part, /[ms]/); \
+	total += part[1] * 60 + part[2] } printf "%d\n", total + 0.5 }
+
 # Build a Verilator testbench in build/NAME, where NAME is the test target:
 # $(call hn_vbuild,NAME,TOP,SOURCES)
 define hn_vbuild
@@ -124,52 +128,66 @@ tools-check:
 	@$(SYNTH_LINT_CHECK)
 	@echo "tools-check: found the synthesis linter"
 
-# Lint: Verilator and slang on each build
-lint: lint-lib lint-top
+# Lint: Verilator and slang on each build, one pass per target so the passes run side by side
+LINT_JOBS ?= $(NPROC)
+LINT_LIB_PASSES := $(addprefix lint-lib-verilator-,$(LIB_TOPS)) $(addprefix lint-lib-slang-,$(LIB_TOPS))
+LINT_TOP_PASSES := $(addprefix lint-top-verilator-,$(MESH_DIMS)) $(addprefix lint-top-checkers-,$(MESH_DIMS)) \
+	$(addprefix lint-top-slang-,$(MESH_DIMS))
+ELAB_LIB_PASSES := $(addprefix elab-lib-,$(ELAB_LIB_TOPS))
+ELAB_TOP_PASSES := $(addprefix elab-top-,$(MESH_DIMS))
 
-lint-lib:
-	@$(call need_files,$(LIB_FILES) $(LIB_SVA_FILES) $(MACRO_STUBS) $(VERILATOR_WAIVERS) $(VERILATOR_SVA_WAIVERS) $(SLANG_WAIVERS),lint)
-	@for top in $(LIB_TOPS); do \
-		echo "lint: verilator $$top"; \
-		$(VERILATOR) $(VLINT_SVA_FLAGS) --top-module $$top \
-			$(addprefix -f ,$(LIB_FILES) $(MACRO_STUBS) $(LIB_SVA_FILES)); \
-		echo "lint: slang $$top"; \
-		$(SLANG) $(SLANG_FLAGS) --top $$top \
-			$(addprefix -f ,$(LIB_FILES) $(MACRO_STUBS) $(LIB_SVA_FILES)); \
-	done
+.PHONY: lint-files elab-files $(LINT_LIB_PASSES) $(LINT_TOP_PASSES) $(ELAB_LIB_PASSES) $(ELAB_TOP_PASSES)
 
-lint-top:
-	@$(call need_files,$(HN_FILES) $(HN_SVA_FILES) $(MACRO_STUBS),lint)
-	@for dim in $(MESH_DIMS); do \
-		echo "lint: verilator $(HN_TOP) MESH_DIM=$$dim"; \
-		$(VERILATOR) $(VLINT_FLAGS) --top-module $(HN_TOP) -GMESH_DIM=$$dim \
-			-f $(HN_FILES) -f $(MACRO_STUBS); \
-		echo "lint: verilator $(HN_TOP) MESH_DIM=$$dim with checkers"; \
-		$(VERILATOR) $(VLINT_SVA_FLAGS) --top-module $(HN_TOP) -GMESH_DIM=$$dim \
-			-f $(HN_FILES) -f $(MACRO_STUBS) -f $(HN_SVA_FILES); \
-		echo "lint: slang $(HN_TOP) MESH_DIM=$$dim"; \
-		$(SLANG) $(SLANG_FLAGS) --top $(HN_TOP) -G MESH_DIM=$$dim \
-			-f $(HN_FILES) -f $(MACRO_STUBS); \
-	done
+lint:
+	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) --output-sync=target lint-lib lint-top
+
+lint-lib: $(LINT_LIB_PASSES)
+
+lint-top: $(LINT_TOP_PASSES)
+
+lint-files:
+	@$(call need_files,$(HN_FILES) $(HN_SVA_FILES) $(LIB_FILES) $(LIB_SVA_FILES) $(MACRO_STUBS) $(VERILATOR_WAIVERS) $(VERILATOR_SVA_WAIVERS) $(SLANG_WAIVERS),lint)
+
+$(addprefix lint-lib-verilator-,$(LIB_TOPS)): lint-lib-verilator-%: lint-files
+	@echo "lint: verilator $*"
+	@$(VERILATOR) $(VLINT_SVA_FLAGS) --top-module $* $(addprefix -f ,$(LIB_FILES) $(MACRO_STUBS) $(LIB_SVA_FILES))
+
+$(addprefix lint-lib-slang-,$(LIB_TOPS)): lint-lib-slang-%: lint-files
+	@echo "lint: slang $*"
+	@$(SLANG) $(SLANG_FLAGS) --top $* $(addprefix -f ,$(LIB_FILES) $(MACRO_STUBS) $(LIB_SVA_FILES))
+
+$(addprefix lint-top-verilator-,$(MESH_DIMS)): lint-top-verilator-%: lint-files
+	@echo "lint: verilator $(HN_TOP) MESH_DIM=$*"
+	@$(VERILATOR) $(VLINT_FLAGS) --top-module $(HN_TOP) -GMESH_DIM=$* -f $(HN_FILES) -f $(MACRO_STUBS)
+
+$(addprefix lint-top-checkers-,$(MESH_DIMS)): lint-top-checkers-%: lint-files
+	@echo "lint: verilator $(HN_TOP) MESH_DIM=$* with checkers"
+	@$(VERILATOR) $(VLINT_SVA_FLAGS) --top-module $(HN_TOP) -GMESH_DIM=$* \
+		-f $(HN_FILES) -f $(MACRO_STUBS) -f $(HN_SVA_FILES)
+
+$(addprefix lint-top-slang-,$(MESH_DIMS)): lint-top-slang-%: lint-files
+	@echo "lint: slang $(HN_TOP) MESH_DIM=$*"
+	@$(SLANG) $(SLANG_FLAGS) --top $(HN_TOP) -G MESH_DIM=$* -f $(HN_FILES) -f $(MACRO_STUBS)
 
 # Elaboration by the synthesis linter, with clock gate and macros as black boxes
-elab: elab-lib elab-top
+elab:
+	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) --output-sync=target elab-lib elab-top
 
-elab-lib:
-	@$(SYNTH_LINT_CHECK)
-	@$(call need_files,$(LIB_FILES) $(MACRO_STUBS),elab)
-	@for top in $(ELAB_LIB_TOPS); do \
-		echo "elab: $$top"; \
-		$(SYNTH_LINT) --top $$top $(addprefix -f ,$(LIB_FILES) $(MACRO_STUBS)); \
-	done
+elab-lib: $(ELAB_LIB_PASSES)
 
-elab-top:
+elab-top: $(ELAB_TOP_PASSES)
+
+elab-files:
 	@$(SYNTH_LINT_CHECK)
-	@$(call need_files,$(HN_FILES) $(MACRO_STUBS),elab)
-	@for dim in $(MESH_DIMS); do \
-		echo "elab: $(HN_TOP) MESH_DIM=$$dim"; \
-		$(SYNTH_LINT) --top $(HN_TOP) -G MESH_DIM=$$dim -f $(HN_FILES) -f $(MACRO_STUBS); \
-	done
+	@$(call need_files,$(HN_FILES) $(LIB_FILES) $(MACRO_STUBS),elab)
+
+$(ELAB_LIB_PASSES): elab-lib-%: elab-files
+	@echo "elab: $*"
+	@$(SYNTH_LINT) --top $* $(addprefix -f ,$(LIB_FILES) $(MACRO_STUBS))
+
+$(ELAB_TOP_PASSES): elab-top-%: elab-files
+	@echo "elab: $(HN_TOP) MESH_DIM=$*"
+	@$(SYNTH_LINT) --top $(HN_TOP) -G MESH_DIM=$* -f $(HN_FILES) -f $(MACRO_STUBS)
 
 # Tests: every fragment appends its targets to TEST_TARGETS. The targets run side by side, each
 # into its own log, and a test that is listed in the known-failing file does not fail the step.
@@ -177,12 +195,18 @@ TEST_JOBS ?= $(NPROC)
 TEST_TIMEOUT ?= 1800
 TEST_RESULTS := $(BUILD_DIR)/results
 
+# Start the longest targets first, so that short ones fill the cores at the end. The first two
+# start both top-level simulator builds.
+TEST_FIRST := test-top-rs-random test-top-2x2-rs-random test-cluster-folds test-cluster test-post \
+	test-noc test-psum
+TEST_ORDER = $(filter $(TEST_TARGETS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
+
 test:
 	@test -n "$(strip $(TEST_TARGETS))" || { echo "test: no test targets registered"; exit 1; }
 	@$(call need_files,$(KNOWN_FAILING),test)
 	@rm -rf $(TEST_RESULTS) && mkdir -p $(TEST_RESULTS)
 	@echo "test: running $(words $(TEST_TARGETS)) targets, $(TEST_JOBS) at a time"
-	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix result-,$(TEST_TARGETS)) || true
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix result-,$(TEST_ORDER)) || true
 	@passed=0; failed=0; known=0; failures=""; \
 	for target in $(TEST_TARGETS); do \
 		result=$$(cat $(TEST_RESULTS)/$$target.result 2>/dev/null || echo missing); \
@@ -193,25 +217,32 @@ test:
 		esac; \
 	done; \
 	test -z "$$failures" || echo "test: failing targets:$$failures"; \
+	echo "test: $$(cat $(TEST_RESULTS)/*.cpu 2>/dev/null | awk '{total += $$1} END {print total + 0}') s CPU in all targets"; \
 	echo "test: $$passed passed, $$failed failed, $$known failed as known issues"; \
 	test $$failed -eq 0
 
-# Run one test target into its log and record passed, known or failed. A target that runs past
-# TEST_TIMEOUT seconds (30 minutes) is stopped and counts as failed.
+# Run one test target into its log and record passed, known or failed, with the CPU time its
+# processes used. A target that runs past TEST_TIMEOUT seconds (30 minutes unless the target sets
+# its own) is stopped and counts as failed.
 define hn_result
 	@reason=$$(awk -F'\t' -v target="$(1)" '$$1 == target {print $$2}' $(KNOWN_FAILING)); \
-	log=$(TEST_RESULTS)/$(1).log; start=$$(date +%s); \
-	if timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $(1) > $$log 2>&1; then \
+	log=$(TEST_RESULTS)/$(1).log; start=$$(date +%s); status=0; \
+	timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $(1) > $$log 2>&1 || status=$$?; \
+	times > $(TEST_RESULTS)/$(1).times; \
+	cpu=$$(awk '$(CPU_SECONDS)' $(TEST_RESULTS)/$(1).times); echo "$$cpu" > $(TEST_RESULTS)/$(1).cpu; \
+	spent="$$(( $$(date +%s) - start )) s, $$cpu s CPU"; \
+	test $$status -ne 124 || echo "test: $(1) stopped after $(TEST_TIMEOUT) s" >> $$log; \
+	if test $$status -eq 0; then \
 		echo passed > $(TEST_RESULTS)/$(1).result; \
-		echo "test: $(1) passed in $$(( $$(date +%s) - start )) s"; \
+		echo "test: $(1) passed in $$spent"; \
 		test -z "$$reason" || echo "test: $(1) passes but is listed in $(KNOWN_FAILING)"; \
 	elif test -n "$$reason"; then \
 		echo known > $(TEST_RESULTS)/$(1).result; \
-		echo "test: $(1) failed, a known issue: $$reason"; \
+		echo "test: $(1) failed in $$spent, a known issue: $$reason"; \
 	else \
 		echo failed > $(TEST_RESULTS)/$(1).result; \
 		tail -n 30 $$log; \
-		echo "test: $(1) FAILED after $$(( $$(date +%s) - start )) s, log in $$log"; \
+		echo "test: $(1) FAILED in $$spent, log in $$log"; \
 	fi
 endef
 

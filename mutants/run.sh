@@ -30,7 +30,7 @@ mkdir -p "$work"
 # Run one row in its own copy and write its result line
 run_row() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 target=$7
-  local copy="$work/$id" log="$work/$id.log" result status current
+  local copy="$work/$id" log="$work/$id.log" result status current cpu=0
   mkdir -p "$copy"
   git ls-files -z | tar --null -T - -cf - | tar -C "$copy" -xf -
 
@@ -44,7 +44,7 @@ run_row() {
       line=$places
     else
       echo "mutants: row $id: line $file:$line is gone, not run"
-      printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "line-gone" "$target" > "$work/$id.result"
+      printf '%s\t%s\t%s\t%s\t0\n' "$id" "$unit" "line-gone" "$target" > "$work/$id.result"
       rm -rf "$copy"
       return
     fi
@@ -57,6 +57,9 @@ run_row() {
   status=0
   # shellcheck disable=SC2086
   timeout "$limit" make -C "$copy" --no-print-directory $target > "$log" 2>&1 || status=$?
+  times > "$work/$id.times"
+  cpu=$(awk 'NR == 2 {total = 0; for (field = 1; field <= 2; field++) {split($field, part, /[ms]/);
+    total += part[1] * 60 + part[2]} printf "%d\n", total + 0.5}' "$work/$id.times")
   if [ "$status" -eq 0 ]; then
     result=survived
     if awk -F'\t' -v id="$id" '$1 == id {found = 1} END {exit !found}' mutants/waived.tsv 2>/dev/null; then
@@ -70,8 +73,8 @@ run_row() {
   else
     result=no-build
   fi
-  echo "mutants: row $id: $result"
-  printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$result" "$target" > "$work/$id.result"
+  echo "mutants: row $id: $result, $cpu s CPU"
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$result" "$target" "$cpu" > "$work/$id.result"
   rm -rf "$copy"
 }
 
@@ -89,7 +92,7 @@ wait
 
 # Collect the results
 results="$work/results.tsv"
-printf 'id\tunit\tresult\ttarget\n' > "$results"
+printf 'id\tunit\tresult\ttarget\tcpu_s\n' > "$results"
 killed=0
 survived=0
 unbuilt=0
@@ -118,6 +121,7 @@ while IFS=$'\t' read -r id unit file line old new target; do
 done < "$table"
 
 test "$selected" -gt 0 || { echo "mutants: no row selected"; exit 1; }
+echo "mutants: $(awk -F'\t' 'NR > 1 {total += $5} END {print total + 0}' "$results") s CPU in all rows"
 echo "mutants: $killed killed, $survived survived, $waived survived and waived, $timedout timed out, $unbuilt did not build, $gone lines gone, $missing without result"
 echo "mutants: $((killed + waived)) passed, $((survived + timedout + unbuilt + gone + missing)) failed"
 test $((survived + timedout + unbuilt + gone + missing)) -eq 0

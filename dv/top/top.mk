@@ -46,3 +46,8 @@ $(addprefix test-top-2x2-,$(TOP_TESTS_2X2)): test-top-2x2-%: $(SIM_DIR)/top2x2/s
 	$(call top_run,$(SIM_DIR)/top2x2/sim_top2x2,$*,$(SIM_DIR)/top2x2/$*)
 
 TEST_TARGETS += $(addprefix test-top-,$(TOP_TESTS)) $(addprefix test-top-2x2-,$(TOP_TESTS_2X2))
+
+# Stop these runs after five minutes, where the cycle watchdog cannot fire because the generator's
+# constraint solving holds simulation time still. The stop counts as a failure, so raise the limit
+# before such a test leaves the known-failing list.
+result-test-top-rs-random result-test-top-folds-random result-test-top-2x2-rs-random: TEST_TIMEOUT = 300
