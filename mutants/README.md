@@ -4,7 +4,7 @@ Every row of `table.tsv` is a deliberate test bug: a one-line fault planted in a
 
 Rows 8 and 11 of the first draw left the table because their faults did not build. Row 21 follows its line from `hn_dma_write.sv` into `hn_dma_slots.sv`, where the DMA's command intake and slot table moved unchanged.
 
-`run.sh` copies the tree for each row, applies the fault and runs the row's test target. A failing test after a clean build is a kill, and so is the testbench's cycle watchdog. A build failure is no kill, and neither is a wall-clock time-out (`MUTANT_TIMEOUT`, 3,600 s by default), which fails the run. `make mutants` runs the rows of the units listed in `ci_units.txt`, which are the units whose own tests pass, and fails on any survivor that is not waived. `waived.tsv` lists the waived survivors, at most two, each with the reason it cannot be killed.
+`run.sh` copies the tree for each row, applies the fault and runs the row's test target, which is the narrowest existing test that was seen to kill the row. The target can carry make variables that select part of a testbench (for example `test-cluster CLUSTER_CASES=stride`), and every mutated testbench is built once per row. A failing test after a clean build is a kill, and so is the testbench's cycle watchdog. A build failure is no kill, and neither is a wall-clock time-out (`MUTANT_TIMEOUT`, 3,600 s by default), which fails the run. `make mutants` runs the rows of the units listed in `ci_units.txt`, which are the units whose own tests pass, and fails on any survivor that is not waived. `waived.tsv` lists the waived survivors, at most two, each with the reason it cannot be killed. Each row's result line in `build/mutants/results.tsv` gives the CPU time (user and system) that its build and run used.
 
 | Column | Meaning |
 |---|---|
@@ -12,4 +12,4 @@ Rows 8 and 11 of the first draw left the table because their faults did not buil
 | unit | RTL unit folder |
 | file, line | the line that is changed |
 | old, new | the line before and after the fault |
-| target | the test target that must catch it |
+| target | the test target that must catch it, with any make variables that narrow it |
