@@ -70,8 +70,11 @@ SLANG_FLAGS := -q -Wextra -Werror -f $(SLANG_WAIVERS)
 # Simulation settings shared by the test fragments
 VSIM_WARN ?=
 VSIM_EXTRA ?=
+# Verilator's slow files hold code that runs once at time zero, so they compile without
+# optimization. At -O1 they took about a fifth of the top-level build.
+VSIM_OPT ?= OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
 VSIM_FLAGS = --binary $(VSIM_WARN) --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
-	-j $(NPROC) -CFLAGS -O1 $(VERILATOR_WAIVERS) $(VERILATOR_SVA_WAIVERS) $(VSIM_EXTRA)
+	-j $(NPROC) $(addprefix -MAKEFLAGS ,$(VSIM_OPT)) $(VERILATOR_WAIVERS) $(VERILATOR_SVA_WAIVERS) $(VSIM_EXTRA)
 VSIM_RUN_FLAGS ?= +verilator+rand+reset+2
 SIM_DIR := $(BUILD_DIR)
 

@@ -280,7 +280,29 @@ Other checks
 ============
 
 ``make lint`` runs Verilator with ``-Wall`` and slang on both builds, and
-``make elab`` runs the synthesis linter on the whole design. ``make
-mutants`` runs the rows of ``mutants/table.tsv`` for the units whose own
-tests pass. Coverage and formal proofs join once the block is feature
-complete, and are not in place yet.
+``make elab`` runs the synthesis linter on the whole design. Both run their
+passes side by side, one per core. Coverage and formal proofs join once the
+block is feature complete, and are not in place yet.
+
+``make mutants`` runs the rows of ``mutants/table.tsv`` for the units whose
+own tests pass. Each row plants one fault in a copy of the tree, builds the
+mutated testbench once and runs the narrowest test that was seen to kill the
+row, which can be one case of a testbench (``test-cluster
+CLUSTER_CASES=stride``). A failed check or the testbench's cycle watchdog is a
+kill. A build failure or a wall-clock time-out is not.
+
+Continuous integration
+======================
+
+``.ci/run`` installs the packages that the flow needs and then runs ``make
+lint``, ``make test``, ``make elab`` and ``make mutants``. It runs every
+step even when an earlier one fails, and fails when any step fails. Each
+step, test target and mutant row prints the CPU time that its processes
+used, so you can judge the run time on a machine with fewer cores.
+
+``make test`` starts the longest targets first, beginning with the two
+top-level simulator builds. A target that runs longer than ``TEST_TIMEOUT``
+is stopped and counts as failed, never as passed. The limit is 1,800 s, and
+300 s for ``test-top-rs-random``, ``test-top-folds-random`` and
+``test-top-2x2-rs-random``, because their generator's constraint solving can
+hold simulation time still, so the cycle watchdog cannot end them.
