@@ -1181,6 +1181,9 @@ CQ_HEAD`` (modulo 2^16) equals ``CQ_SIZE``.
    * - 17
      - ``FIELD_UNSUPPORTED``
      - Features not in this version
+   * - 18
+     - ``FIELD_GATHER``
+     - Pooled words per gather table
 
 The rule behind each field identifier is given in the block specification,
 section Validation.

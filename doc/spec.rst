@@ -1052,7 +1052,16 @@ word. When a descriptor breaks several rules, the record names one of them.
        each aligned group of 8 channels it touches.
    * - ``FIELD_POOL_WINDOW``
      - 15
-     - In a pooled layer both rows of each 2x2 window come from one cluster.
+     - In a pooled layer, for each output pass and each cluster that sends to
+       post-processing: every row and column that a chain-end PE produces
+       lies inside the output tile before pooling, taken without wrap. Every
+       chain-end PE produces an even column at pixel x = 0, and when F is odd
+       its pixel F-1 lies in the last column of a tile with an odd
+       ``out_width``. For every kept value at row r, column c and a channel
+       below ``out_channels``, the value at row ``r xor 1``, column c and the
+       same channel is produced at the same pixel x by the same cluster in
+       the same pass. With more than one output pass, ``out_row_pass_step``
+       and ``out_col_pass_step`` are even.
    * - ``FIELD_FEEDER``
      - 16
      - Each enabled feeder exists in the build, has nonzero counts, and
@@ -1061,6 +1070,15 @@ word. When a descriptor breaks several rules, the record names one of them.
      - 17
      - No enabled cluster lies outside the build, and the layer is not
        pooled.
+   * - ``FIELD_GATHER``
+     - 18
+     - In a pooled layer, the kept values below ``out_channels`` that one
+       cluster produces for pixels x = 2j and x = 2j + 1 of one output pass
+       fall in at most 8 pooled words (row / 2, column / 2, channel / 8).
+
+A value of a pooled layer is kept when its row is below ``2 * floor(out_height
+/ 2)`` and its column below ``2 * floor(out_width / 2)``. Post-processing
+drops every other value before it reaches the gather table.
 
 The 24-bit run limits follow from the largest product magnitude:
 511 x 128 x 128 and 8,191 x 8 x 128 both stay below 2^23.

@@ -53,7 +53,7 @@ module hn_cmd_decode
   localparam int FeederLastBeat = DESC_OFF_ACT_ROUTES / AXI_BEAT_BYTES - 1;
   localparam int XferLastBeat = XFER_FIRST_BEAT + XFERS * XFER_BEATS - 1;
   localparam int FeederBeats = DESC_FEEDER_BYTES / AXI_BEAT_BYTES;
-  localparam int Fields = 18;
+  localparam int Fields = 19;
   localparam int XferIndexW = $clog2(XFERS);
 
   // Bit of each field in the failure vectors
@@ -71,8 +71,10 @@ module hn_cmd_decode
   localparam int FailRoute = int'(FIELD_ROUTE);
   localparam int FailChannelBlock = int'(FIELD_CHANNEL_BLOCK);
   localparam int FailOutputGroup = int'(FIELD_OUTPUT_GROUP);
+  localparam int FailPoolWindow = int'(FIELD_POOL_WINDOW);
   localparam int FailFeeder = int'(FIELD_FEEDER);
   localparam int FailUnsupported = int'(FIELD_UNSUPPORTED);
+  localparam int FailGather = 18;
 
   typedef enum logic [1:0] {
     DECODE_IDLE,
@@ -358,6 +360,10 @@ module hn_cmd_decode
   logic fold_done_q;
   logic fail_psum_route;
   logic fail_spill_region;
+  logic pool_done;
+  logic pool_done_q;
+  logic fail_pool_window;
+  logic fail_gather;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,16 +421,36 @@ module hn_cmd_decode
       .fail_spill_region(fail_spill_region)
   );
 
+  hn_cmd_pool_check #(
+      .MESH_DIM(MESH_DIM)
+  ) u_pool_check (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear),
+      .start           (late_start_q),
+      .layer           (layer),
+      .mapping         (mapping),
+      .placements      (placements),
+      .done            (pool_done),
+      .fail_pool_window(fail_pool_window),
+      .fail_gather     (fail_gather)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       layer_done_q <= 1'b0;
       map_done_q   <= 1'b0;
       fold_done_q  <= 1'b0;
+      pool_done_q  <= 1'b0;
     end else if (clear || start_decode) begin
       layer_done_q <= 1'b0;
       map_done_q   <= 1'b0;
       fold_done_q  <= 1'b0;
+      pool_done_q  <= 1'b0;
     end else begin
+      if (pool_done) begin
+        pool_done_q <= 1'b1;
+      end
       if (layer_done) begin
         layer_done_q <= 1'b1;
       end
@@ -531,7 +557,8 @@ module hn_cmd_decode
 
   assign compute = flags_q.compute;
   assign xfer_used = {flags_q.store, flags_q.load_param, flags_q.load_residual, flags_q.load_input};
-  assign checks_done = (pipe_valid_q == '0) && !weight_end_check_q && (xfer_done_q == '1) && layer_done_q && map_done_q && fold_done_q;
+  assign checks_done = (pipe_valid_q == '0) && !weight_end_check_q && (xfer_done_q == '1) && layer_done_q && map_done_q && fold_done_q &&
+      pool_done_q;
 
   always_comb begin
     fail_all = fail_q;
@@ -550,6 +577,8 @@ module hn_cmd_decode
     fail_all[FailRunLimit] = compute && fail_run_limit;
     fail_all[FailChannelBlock] = compute && fail_channel_block;
     fail_all[FailOutputGroup] = compute && fail_output_group;
+    fail_all[FailPoolWindow] = compute && fail_pool_window;
+    fail_all[FailGather] = compute && fail_gather;
     fail_all[FailUnsupported] = compute && fail_unsupported;
     fail_all[0] = 1'b0;
   end

@@ -8,7 +8,9 @@ module tb_hn_cmd_rules;
   localparam int MeshDim = 4;
   localparam int Clusters = MeshDim * MeshDim;
   localparam int RandomCases = 400;
-  localparam int VerdictLimit = 400;
+  localparam int VerdictLimit = 700;
+  localparam int FieldGather = 18;
+  localparam int GatherWords = 8;
 
   // Features this build still refuses with FIELD_UNSUPPORTED
   localparam bit RefuseChain = 0;
@@ -551,6 +553,97 @@ module tb_hn_cmd_rules;
     return {group_bad, block_bad};
   endfunction
 
+  // Pooling windows and gather words of every output pass, value by value
+  function automatic longint value_key(int x, int row, int col, int channel);
+    /* verilator no_inline_task */
+    return (longint'(x) << 48) | (longint'(row) << 32) | (longint'(col) << 16) | longint'(channel);
+  endfunction
+
+  function automatic bit [1:0] pool_rules_bad(desc_t desc);
+    /* verilator no_inline_task */
+    bit window_bad;
+    bit gather_bad;
+    int height;
+    int width;
+    int outputs;
+    int fmaps;
+    int filters;
+    height = int'(desc.layer.out_height);
+    width = int'(desc.layer.out_width);
+    outputs = int'(desc.mapping.outputs_per_pass);
+    fmaps = ((desc.mapping.fmaps == 2) || (desc.mapping.fmaps == 4)) ? int'(desc.mapping.fmaps) : 1;
+    filters = psums_per_pixel(desc);
+    if (desc.layer.pool_mode == POOL_NONE) return 2'b00;
+    window_bad = (output_passes(desc) > 1) &&
+        (desc.mapping.out_row_pass_step[0] || desc.mapping.out_col_pass_step[0]);
+    gather_bad = 0;
+    for (int pass = 0; pass < output_passes(desc); pass++) begin
+      for (int cluster = 0; cluster < 16; cluster++) begin
+        bit values[longint];
+        bit words [longint];
+        if (!enabled(desc, cluster)) continue;
+        if ((desc.placements[cluster].dest != PSUM_DEST_POST) &&
+            (desc.placements[cluster].dest != PSUM_DEST_SPILL))
+          continue;
+        for (int pr = 0; pr < 4; pr++) begin
+          for (int pc = 0; pc < 4; pc++) begin
+            int lrow;
+            int lcol;
+            int first;
+            int row_first;
+            int col_first;
+            if (!pe_enabled(desc, pr, pc) || !desc.mapping.chain_end_rows[pr]) continue;
+            lrow = int'(desc.placements[cluster].lrow) + pr;
+            lcol = int'(desc.placements[cluster].lcol) + pc;
+            first = formula_value(desc.mapping.out_ch, lrow, lcol) +
+                pass * int'(desc.mapping.out_ch_pass_step);
+            row_first = formula_value(desc.mapping.out_row, lrow, lcol) +
+                pass * int'(desc.mapping.out_row_pass_step);
+            col_first = formula_value(desc.mapping.out_col, lrow, lcol) +
+                pass * int'(desc.mapping.out_col_pass_step);
+            if ((col_first % 2) != 0) window_bad = 1;
+            if (((outputs % 2) != 0) && ((col_first + outputs - 1 != width - 1) || ((width % 2) == 0)))
+              window_bad = 1;
+            for (int fmap = 0; fmap < fmaps; fmap++) begin
+              int row;
+              row = row_first + fmap * int'(desc.mapping.fmap_out_row_step);
+              for (int x = 0; x < outputs; x++) begin
+                if ((row >= height) || (col_first + x >= width)) window_bad = 1;
+                for (int channel = first; channel < first + filters; channel++) begin
+                  if (channel < int'(desc.layer.out_channels)) begin
+                    values[value_key(x, row, col_first+x, channel)] = 1;
+                  end
+                end
+              end
+            end
+          end
+        end
+        foreach (values[key]) begin
+          int x;
+          int row;
+          int col;
+          int channel;
+          x = int'(key >> 48);
+          row = int'((key >> 32) & 64'hffff);
+          col = int'((key >> 16) & 64'hffff);
+          channel = int'(key & 64'hffff);
+          if ((row >= height / 2 * 2) || (col >= width / 2 * 2)) continue;
+          if (!values.exists(value_key(x, row ^ 1, col, channel))) window_bad = 1;
+          words[value_key(x/2, row/2, col/2, channel/8)] = 1;
+        end
+        for (int pair = 0; pair < (outputs + 1) / 2; pair++) begin
+          int count;
+          count = 0;
+          foreach (words[key]) begin
+            if (int'(key >> 48) == pair) count++;
+          end
+          if (count > GatherWords) gather_bad = 1;
+        end
+      end
+    end
+    return {gather_bad, window_bad};
+  endfunction
+
   function automatic bit unsupported(desc_t desc);
     /* verilator no_inline_task */
     bit refuse;
@@ -570,6 +663,7 @@ module tb_hn_cmd_rules;
   function automatic int expected_field(desc_t desc);
     /* verilator no_inline_task */
     bit [1:0] channel_bad;
+    bit [1:0] pool_bad;
     if (spill_region_bad(desc)) return int'(FIELD_REGION);
     if (scratchpad_bad(desc)) return int'(FIELD_SCRATCHPAD);
     if (run_limit_bad(desc)) return int'(FIELD_RUN_LIMIT);
@@ -577,7 +671,10 @@ module tb_hn_cmd_rules;
     channel_bad = channel_rules_bad(desc);
     if (channel_bad[0]) return int'(FIELD_CHANNEL_BLOCK);
     if (channel_bad[1]) return int'(FIELD_OUTPUT_GROUP);
+    pool_bad = pool_rules_bad(desc);
+    if (pool_bad[0]) return int'(FIELD_POOL_WINDOW);
     if (unsupported(desc)) return int'(FIELD_UNSUPPORTED);
+    if (pool_bad[1]) return FieldGather;
     return 0;
   endfunction
 
@@ -694,6 +791,133 @@ module tb_hn_cmd_rules;
   function automatic int feature(bit refused);
     return refused ? int'(FIELD_UNSUPPORTED) : 0;
   endfunction
+
+  // Pooled 4x4 output in cluster 0: PE column c produces row c, and pass k adds two rows
+  function automatic desc_t pool_desc();
+    /* verilator no_inline_task */
+    desc_t desc;
+    desc = base_desc();
+    desc.layer.pool_mode = POOL_MAX;
+    desc.layer.out_channels = 16'd8;
+    desc.mapping.pe_col_enable = 8'h3;
+    desc.mapping.out_row.col_mask = 8'hff;
+    desc.mapping.out_row.col_mult = 8'd1;
+    desc.mapping.passes = 16'd2;
+    desc.mapping.out_row_pass_step = 16'd2;
+    return route_to_listeners(desc);
+  endfunction
+
+  // Pooled layer whose PEs each produce one whole window over two fmaps, one gather word a PE
+  function automatic desc_t gather_desc(int pe_rows, int pe_cols);
+    /* verilator no_inline_task */
+    desc_t desc;
+    desc = base_desc();
+    desc.layer.pool_mode = POOL_AVG;
+    desc.layer.out_channels = 16'd16;
+    desc.layer.out_height = 16'd12;
+    desc.mapping.fmaps = 8'd2;
+    desc.mapping.fmap_out_row_step = 16'd1;
+    desc.mapping.pe_row_enable = 8'((1 << pe_rows) - 1);
+    desc.mapping.pe_col_enable = 8'((1 << pe_cols) - 1);
+    desc.mapping.chain_start_rows = desc.mapping.pe_row_enable;
+    desc.mapping.chain_end_rows = desc.mapping.pe_row_enable;
+    desc.mapping.out_ch.row_mask = 8'd1;
+    desc.mapping.out_ch.row_mult = 8'd8;
+    desc.mapping.out_row.row_shift = 8'd1;
+    desc.mapping.out_row.row_mask = 8'd1;
+    desc.mapping.out_row.row_mult = 8'd6;
+    desc.mapping.out_row.col_mask = 8'hff;
+    desc.mapping.out_row.col_mult = 8'd2;
+    return route_to_listeners(desc);
+  endfunction
+
+  task automatic pool_cases();
+    desc_t desc;
+    $display("tb_hn_cmd_rules: pooling windows");
+    run_case("pooled rows from two PE columns", pool_desc(), feature(RefusePool));
+    desc = pool_desc();
+    desc.layer.pool_mode = POOL_AVG;
+    run_case("average pooling, rows from two PE columns", desc, feature(RefusePool));
+    desc = pool_desc();
+    desc.mapping.pe_col_enable = 8'h1;
+    desc.mapping.fmaps = 8'd2;
+    desc.mapping.fmap_out_row_step = 16'd1;
+    desc = route_to_listeners(desc);
+    run_case("pooled rows from two fmaps of one PE", desc, feature(RefusePool));
+    desc.mapping.fmap_out_row_step = 16'd2;
+    desc.mapping.passes = 16'd1;
+    run_case("fmaps two rows apart", desc, int'(FIELD_POOL_WINDOW));
+    desc = pool_desc();
+    desc.mapping.pe_col_enable = 8'h1;
+    desc.mapping.cluster_enable = 16'h0003;
+    desc.placements[1].lcol = 8'd1;
+    desc = route_to_listeners(desc);
+    run_case("window rows from two clusters", desc, int'(FIELD_POOL_WINDOW));
+    desc = pool_desc();
+    desc.mapping.out_row.offset = 16'd1;
+    desc.mapping.passes = 16'd1;
+    run_case("window rows 1 and 2", desc, int'(FIELD_POOL_WINDOW));
+    desc = pool_desc();
+    desc.mapping.passes = 16'd3;
+    run_case("third pass below the tile", desc, int'(FIELD_POOL_WINDOW));
+    desc.layer.out_height = 16'd6;
+    run_case("third pass on the last rows", desc, feature(RefusePool));
+    desc.layer.out_height = 16'd5;
+    run_case("third pass on the last rows, one row short", desc, int'(FIELD_POOL_WINDOW));
+    desc = pool_desc();
+    desc.mapping.out_row_pass_step = 16'd1;
+    desc.layer.out_height = 16'd3;
+    run_case("odd row step", desc, int'(FIELD_POOL_WINDOW));
+    desc = pool_desc();
+    desc.mapping.pe_col_enable = 8'h7;
+    desc.mapping.passes = 16'd1;
+    desc.layer.out_height = 16'd3;
+    desc = route_to_listeners(desc);
+    run_case("odd height, last row without a partner", desc, feature(RefusePool));
+    desc.layer.out_height = 16'd4;
+    run_case("even height, last row without a partner", desc, int'(FIELD_POOL_WINDOW));
+
+    $display("tb_hn_cmd_rules: pooling columns");
+    desc = pool_desc();
+    desc.layer.out_width = 16'd6;
+    desc.mapping.out_col.offset = 16'd1;
+    run_case("odd column at the first pixel", desc, int'(FIELD_POOL_WINDOW));
+    desc.mapping.out_col.offset = 16'd2;
+    run_case("even column at the first pixel", desc, feature(RefusePool));
+    desc.mapping.out_col.offset = 16'd3;
+    desc.layer.out_width = 16'd7;
+    run_case("odd first column on the last pixels of the tile", desc, int'(FIELD_POOL_WINDOW));
+    desc = pool_desc();
+    desc.layer.out_width = 16'd5;
+    desc.mapping.outputs_per_pass = 16'd5;
+    run_case("five pixels over an odd width of five", desc, feature(RefusePool));
+    desc.mapping.outputs_per_pass = 16'd3;
+    run_case("three pixels over an odd width of five", desc, int'(FIELD_POOL_WINDOW));
+    desc.layer.out_width = 16'd4;
+    desc.mapping.outputs_per_pass = 16'd5;
+    run_case("five pixels over a width of four", desc, int'(FIELD_POOL_WINDOW));
+    desc = pool_desc();
+    desc.mapping.out_col_pass_step = 16'd2;
+    desc.layer.out_width = 16'd6;
+    run_case("column step of two, tile wide enough", desc, feature(RefusePool));
+    desc.layer.out_width = 16'd5;
+    run_case("column step of two, one column short", desc, int'(FIELD_POOL_WINDOW));
+    desc.mapping.out_col_pass_step = 16'd3;
+    desc.layer.out_width = 16'd8;
+    run_case("odd column step", desc, int'(FIELD_POOL_WINDOW));
+
+    $display("tb_hn_cmd_rules: gather table");
+    run_case("eight gather words", gather_desc(2, 4), feature(RefusePool));
+    run_case("nine gather words", gather_desc(3, 3),
+             RefusePool ? int'(FIELD_UNSUPPORTED) : FieldGather);
+    desc = gather_desc(3, 3);
+    desc.layer.out_channels = 16'd8;
+    run_case("nine PEs, eight words below out_channels", desc, feature(RefusePool));
+    desc = gather_desc(2, 4);
+    desc.mapping.filters = 8'd12;
+    desc.layer.out_channels = 16'd12;
+    run_case("twelve filters, groups shared by two PE rows", desc, -1);
+  endtask
 
   task automatic directed_cases();
     desc_t desc;
@@ -915,6 +1139,8 @@ module tb_hn_cmd_rules;
     run_case("one output pass of two channel passes", desc, 0);
     desc.mapping.passes = 16'd4;
     run_case("two output passes of two channel passes", desc, int'(FIELD_OUTPUT_GROUP));
+
+    pool_cases();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -961,6 +1187,14 @@ module tb_hn_cmd_rules;
       desc.placements[cluster].lrow = 8'($urandom_range(0, 15));
       desc.placements[cluster].lcol = 8'($urandom_range(0, 15));
       desc.placements[cluster].dest = ($urandom_range(0, 9) == 0) ? PSUM_DEST_NONE : PSUM_DEST_POST;
+    end
+    if ($urandom_range(0, 3) == 0) begin
+      desc.layer.pool_mode = ($urandom_range(0, 1) == 0) ? POOL_MAX : POOL_AVG;
+      desc.layer.out_height = 16'($urandom_range(2, 8));
+      desc.layer.out_width = 16'($urandom_range(2, 8));
+      desc.mapping.outputs_per_pass = 16'($urandom_range(1, 5));
+      desc.mapping.out_row_pass_step = 16'($urandom_range(0, 4));
+      desc.mapping.out_col_pass_step = 16'($urandom_range(0, 2));
     end
     if ($urandom_range(0, 3) == 0) desc.layer.kind = LAYER_DEPTHWISE;
     if (desc.layer.kind == LAYER_DEPTHWISE) begin

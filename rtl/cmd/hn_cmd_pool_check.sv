@@ -1,0 +1,614 @@
+// Pooling window and gather table rules
+
+module hn_cmd_pool_check
+  import hn_pkg::*;
+  import hn_cmd_pkg::*;
+#(
+    parameter int MESH_DIM = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    input logic                             start,
+    // Each check reads only some fields of the sections
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hn_layer_t                        layer,
+    input hn_mapping_t                      mapping,
+    input hn_placement_t [MAX_CLUSTERS-1:0] placements,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic done,
+    output logic fail_pool_window,
+    output logic fail_gather
+);
+
+  localparam int Clusters = MESH_DIM * MESH_DIM;
+  localparam int ClusterW = $clog2(Clusters + 1);
+  localparam int DimW = (MESH_DIM > 1) ? $clog2(MESH_DIM) : 1;
+  localparam int Pes = PES_PER_CLUSTER;
+  localparam int Fmaps = 4;
+  localparam int FmapW = 2;
+  localparam int ValueW = 16;
+  localparam int RowW = ValueW + 2;
+  localparam int BlockChannels = 2 * CHANNELS_PER_WORD;
+  localparam int Groups = BlockChannels / CHANNELS_PER_WORD;
+  localparam int Formulas = 3;
+  localparam int FormulaChannel = 0;
+  localparam int FormulaRow = 1;
+  localparam int FormulaCol = 2;
+  localparam int EntryWordsW = $clog2(Pes * Groups + 1);
+  localparam int ClusterWordsW = $clog2(Fmaps * Pes * Groups + 1);
+  localparam int ExtentW = 2 * ValueW + 3;
+  localparam int GatherWords = 8;
+
+  // Per-step stages: placement, terms, products, identifiers, fmap rows, comparisons
+  localparam int Stages = 6;
+  localparam int StagePlace = 0;
+  localparam int StageTerms = 1;
+  localparam int StageProducts = 2;
+  localparam int StageIds = 3;
+  localparam int StageRows = 4;
+  localparam int StageCompare = 5;
+
+  typedef enum logic {
+    CHECK_IDLE,
+    CHECK_WALK
+  } check_state_e;
+
+  // One step of the walk: fmap fa of each PE against fmap fb of each PE
+  typedef struct packed {
+    logic [FmapW-1:0] fmap_a;
+    logic [FmapW-1:0] fmap_b;
+    logic cluster_end;
+    logic walk_end;
+  } pool_step_t;
+
+  // Entry of one PE and fmap, gathered over the steps of a cluster
+  typedef struct packed {
+    logic active;
+    logic kept;
+    logic column_bad;
+    logic [BlockChannels-1:0] lanes;
+    logic [Groups-1:0] groups;
+  } pool_entry_t;
+
+  // Layer constants
+  logic pooled_q;
+  logic [FmapW-1:0] fmap_last_q;
+  logic [ValueW-1:0] fmap_step_q;
+  logic [BlockChannels-1:0] produced_mask_q;
+  logic [ValueW:0] kept_rows_q;
+  logic [ValueW:0] kept_cols_q;
+  logic outputs_odd_q;
+  logic [ValueW:0] last_start_q;
+  logic steps_bad_q;
+  logic [ValueW-1:0] channel_passes_q;
+  logic [ValueW-1:0] later_passes_q;
+  logic [ValueW-1:0] outputs_less_one_q;
+  logic [ExtentW-1:0] row_shift_q;
+  logic [ExtentW-1:0] col_shift_q;
+  logic [ExtentW-1:0] tile_rows_q;
+  logic [ExtentW-1:0] tile_cols_q;
+
+  logic depthwise;
+  logic [3:0] groups;
+  logic [7:0] produced;
+  logic [ValueW-1:0] channel_passes;
+  logic several_passes;
+
+  assign depthwise = (layer.kind == LAYER_DEPTHWISE);
+  assign groups = 4'd1 << mapping.group_log2[1:0];
+  assign produced = depthwise ? 8'(mapping.channels_per_flit[3:0] * groups) : mapping.filters;
+  assign channel_passes = (mapping.channel_passes == '0) ? ValueW'(1) : mapping.channel_passes;
+  assign several_passes = (mapping.passes > channel_passes);
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      pooled_q <= (layer.pool_mode != POOL_NONE);
+      case (mapping.fmaps)
+        8'd2: fmap_last_q <= 2'd1;
+        8'd4: fmap_last_q <= 2'd3;
+        default: fmap_last_q <= 2'd0;
+      endcase
+      fmap_step_q <= mapping.fmap_out_row_step;
+      produced_mask_q <= (produced >= 8'(BlockChannels)) ? '1 :
+          BlockChannels'((32'(1) << produced) - 1);
+      kept_rows_q <= (ValueW + 1)'(layer.out_height) & ~(ValueW + 1)'(1);
+      kept_cols_q <= (ValueW + 1)'(layer.out_width) & ~(ValueW + 1)'(1);
+      outputs_odd_q <= mapping.outputs_per_pass[0];
+      last_start_q <= (ValueW + 1)'(layer.out_width) - (ValueW + 1)'(mapping.outputs_per_pass);
+      steps_bad_q <= several_passes &&
+          (mapping.out_row_pass_step[0] || mapping.out_col_pass_step[0]);
+      channel_passes_q <= channel_passes;
+      later_passes_q <= several_passes ? (mapping.passes - channel_passes) : '0;
+      outputs_less_one_q <= mapping.outputs_per_pass - 1'b1;
+    end
+  end
+
+  // Work out the pass shifts and the tile bounds, all scaled by the channel passes
+  logic start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= start && !clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_q) begin
+      row_shift_q <= ExtentW'(later_passes_q) * ExtentW'(mapping.out_row_pass_step);
+      col_shift_q <= ExtentW'(later_passes_q) * ExtentW'(mapping.out_col_pass_step);
+      tile_rows_q <= ExtentW'(channel_passes_q) * ExtentW'(layer.out_height);
+      tile_cols_q <= ExtentW'(channel_passes_q) * ExtentW'(layer.out_width);
+    end
+  end
+
+  // Walk every cluster, and in each cluster every pair of fmaps
+  check_state_e state_q;
+  logic [ClusterW-1:0] cluster_q;
+  logic [FmapW-1:0] fmap_a_q;
+  logic [FmapW-1:0] fmap_b_q;
+  logic cluster_end;
+  logic walk_end;
+
+  assign cluster_end = (fmap_a_q == fmap_last_q) && (fmap_b_q == fmap_last_q);
+  assign walk_end = cluster_end && (cluster_q == ClusterW'(Clusters - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q   <= CHECK_IDLE;
+      cluster_q <= '0;
+      fmap_a_q  <= '0;
+      fmap_b_q  <= '0;
+    end else if (clear) begin
+      state_q   <= CHECK_IDLE;
+      cluster_q <= '0;
+      fmap_a_q  <= '0;
+      fmap_b_q  <= '0;
+    end else begin
+      case (state_q)
+        CHECK_IDLE: begin
+          if (start_q && pooled_q) begin
+            state_q   <= CHECK_WALK;
+            cluster_q <= '0;
+            fmap_a_q  <= '0;
+            fmap_b_q  <= '0;
+          end
+        end
+        CHECK_WALK: begin
+          if (walk_end) begin
+            state_q <= CHECK_IDLE;
+          end
+          if (fmap_b_q != fmap_last_q) begin
+            fmap_b_q <= fmap_b_q + 1'b1;
+          end else begin
+            fmap_b_q <= '0;
+            if (fmap_a_q != fmap_last_q) begin
+              fmap_a_q <= fmap_a_q + 1'b1;
+            end else begin
+              fmap_a_q  <= '0;
+              cluster_q <= cluster_q + 1'b1;
+            end
+          end
+        end
+        default: state_q <= CHECK_IDLE;
+      endcase
+    end
+  end
+
+  // Stage valids and step markers
+  logic [Stages-1:0] valid_q;
+  pool_step_t [Stages-1:0] step_q;
+  pool_step_t walk_step;
+
+  assign walk_step = '{
+          fmap_a: fmap_a_q,
+          fmap_b: fmap_b_q,
+          cluster_end: cluster_end,
+          walk_end: walk_end
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (clear) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-2:0], (state_q == CHECK_WALK)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    step_q <= {step_q[Stages-2:0], walk_step};
+  end
+
+  // Pick the cluster's placement
+  logic [$clog2(MAX_CLUSTERS)-1:0] cluster_index;
+  logic [7:0] lrow_q;
+  logic [7:0] lcol_q;
+  logic cluster_used_q;
+
+  assign cluster_index = $clog2(
+      MAX_CLUSTERS
+  )'((32'(cluster_q >> DimW) << $clog2(
+      MAX_MESH_DIM
+  )) | 32'(cluster_q & ClusterW'(MESH_DIM - 1)));
+
+  always_ff @(posedge clk) begin
+    if (state_q == CHECK_WALK) begin
+      lrow_q <= placements[cluster_index].lrow;
+      lcol_q <= placements[cluster_index].lcol;
+      cluster_used_q <= mapping.cluster_enable[cluster_index] &&
+          ((placements[cluster_index].dest == PSUM_DEST_POST) ||
+           (placements[cluster_index].dest == PSUM_DEST_SPILL));
+    end
+  end
+
+  // Shift and mask the logical positions of each formula
+  hn_formula_t [Formulas-1:0] formulas;
+  logic [Formulas-1:0][PE_DIM-1:0][7:0] row_term_q;
+  logic [Formulas-1:0][PE_DIM-1:0][7:0] col_term_q;
+  logic [Pes-1:0] active_terms_q;
+
+  assign formulas[FormulaChannel] = mapping.out_ch;
+  assign formulas[FormulaRow] = mapping.out_row;
+  assign formulas[FormulaCol] = mapping.out_col;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[StagePlace]) begin
+      for (int formula = 0; formula < Formulas; formula++) begin
+        for (int position = 0; position < PE_DIM; position++) begin
+          row_term_q[formula][position] <=
+              ((lrow_q + 8'(position)) >> formulas[formula].row_shift[2:0]) &
+              formulas[formula].row_mask;
+          col_term_q[formula][position] <=
+              ((lcol_q + 8'(position)) >> formulas[formula].col_shift[2:0]) &
+              formulas[formula].col_mask;
+        end
+      end
+      for (int pe = 0; pe < Pes; pe++) begin
+        active_terms_q[pe] <= cluster_used_q && mapping.pe_row_enable[pe/PE_DIM] &&
+            mapping.pe_col_enable[pe%PE_DIM] && mapping.chain_end_rows[pe/PE_DIM];
+      end
+    end
+  end
+
+  // Multiply the terms, and take the row offsets of both fmaps
+  logic [Formulas-1:0][PE_DIM-1:0][ValueW-1:0] row_product_q;
+  logic [Formulas-1:0][PE_DIM-1:0][ValueW-1:0] col_product_q;
+  logic [Pes-1:0] active_products_q;
+  logic [RowW-1:0] offset_a_q;
+  logic [RowW-1:0] offset_b_q;
+
+  function automatic logic [RowW-1:0] fmap_offset(logic [FmapW-1:0] fmap, logic [ValueW-1:0] step);
+    return (fmap[0] ? RowW'(step) : '0) + (fmap[1] ? (RowW'(step) << 1) : '0);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (valid_q[StageTerms]) begin
+      for (int formula = 0; formula < Formulas; formula++) begin
+        for (int position = 0; position < PE_DIM; position++) begin
+          row_product_q[formula][position] <=
+              ValueW'(row_term_q[formula][position] * formulas[formula].row_mult);
+          col_product_q[formula][position] <=
+              ValueW'(col_term_q[formula][position] * formulas[formula].col_mult);
+        end
+      end
+      active_products_q <= active_terms_q;
+      offset_a_q <= fmap_offset(step_q[StageTerms].fmap_a, fmap_step_q);
+      offset_b_q <= fmap_offset(step_q[StageTerms].fmap_b, fmap_step_q);
+    end
+  end
+
+  // Sum the pass-0 channel, row and column of every chain-end PE
+  logic [Pes-1:0] active_ids_q;
+  logic [Pes-1:0][ValueW-1:0] channel_q;
+  logic [Pes-1:0][ValueW-1:0] row_q;
+  logic [Pes-1:0][ValueW-1:0] col_q;
+  logic [RowW-1:0] offset_ids_a_q;
+  logic [RowW-1:0] offset_ids_b_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[StageProducts]) begin
+      for (int pe = 0; pe < Pes; pe++) begin
+        channel_q[pe] <= row_product_q[FormulaChannel][pe/PE_DIM] +
+            col_product_q[FormulaChannel][pe%PE_DIM] + formulas[FormulaChannel].offset;
+        row_q[pe] <= row_product_q[FormulaRow][pe/PE_DIM] +
+            col_product_q[FormulaRow][pe%PE_DIM] + formulas[FormulaRow].offset;
+        col_q[pe] <= row_product_q[FormulaCol][pe/PE_DIM] +
+            col_product_q[FormulaCol][pe%PE_DIM] + formulas[FormulaCol].offset;
+      end
+      active_ids_q   <= active_products_q;
+      offset_ids_a_q <= offset_a_q;
+      offset_ids_b_q <= offset_b_q;
+    end
+  end
+
+  // Add the fmap rows, and keep the lanes below out_channels
+  logic [Pes-1:0] active_rows_q;
+  logic [Pes-1:0][RowW-1:0] row_a_q;
+  logic [Pes-1:0][RowW-1:0] row_b_q;
+  logic [Pes-1:0][ValueW-1:0] col_rows_q;
+  logic [Pes-1:0][ValueW-5:0] block_q;
+  logic [Pes-1:0][BlockChannels-1:0] lanes_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[StageIds]) begin
+      for (int pe = 0; pe < Pes; pe++) begin
+        logic [ValueW:0] below;
+        logic [BlockChannels-1:0] below_mask;
+        below = (ValueW + 1)'(layer.out_channels) - (ValueW + 1)'({channel_q[pe][ValueW-1:4], 4'd0});
+        if (below[ValueW]) begin
+          below_mask = '0;
+        end else if (below >= (ValueW + 1)'(BlockChannels)) begin
+          below_mask = '1;
+        end else begin
+          below_mask = BlockChannels'((32'(1) << below[4:0]) - 1);
+        end
+        row_a_q[pe] <= RowW'(row_q[pe]) + offset_ids_a_q;
+        row_b_q[pe] <= RowW'(row_q[pe]) + offset_ids_b_q;
+        col_rows_q[pe] <= col_q[pe];
+        block_q[pe] <= channel_q[pe][ValueW-1:4];
+        lanes_q[pe] <= (produced_mask_q << channel_q[pe][3:0]) & below_mask;
+      end
+      active_rows_q <= active_ids_q;
+    end
+  end
+
+  // Compare fmap fa of each PE with fmap fb of each other PE of the cluster
+  logic [Pes-1:0][BlockChannels-1:0] partner_q;
+  logic [Pes-1:0][Groups-1:0] earlier_q;
+  pool_entry_t [Pes-1:0] entry_q;
+  logic [RowW-1:0] row_most_q;
+  logic [ValueW-1:0] col_most_q;
+  logic any_active_q;
+
+  function automatic logic [Groups-1:0] groups_of(logic [BlockChannels-1:0] lanes);
+    logic [Groups-1:0] result;
+    for (int group = 0; group < Groups; group++) begin
+      result[group] = (lanes[group*CHANNELS_PER_WORD+:CHANNELS_PER_WORD] != '0);
+    end
+    return result;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (valid_q[StageRows]) begin
+      logic [  RowW-1:0] row_most;
+      logic [ValueW-1:0] col_most;
+      row_most = '0;
+      col_most = '0;
+      for (int pe = 0; pe < Pes; pe++) begin
+        logic [BlockChannels-1:0] partner;
+        logic [Groups-1:0] earlier;
+        logic kept;
+        partner = '0;
+        earlier = '0;
+        for (int other = 0; other < Pes; other++) begin
+          logic same_place;
+          logic ahead;
+          same_place = active_rows_q[other] && (col_rows_q[other] == col_rows_q[pe]) &&
+              (block_q[other] == block_q[pe]);
+          ahead = (step_q[StageRows].fmap_b < step_q[StageRows].fmap_a) ||
+              ((step_q[StageRows].fmap_b == step_q[StageRows].fmap_a) && (other < pe));
+          if (same_place && (row_b_q[other] == (row_a_q[pe] ^ RowW'(1)))) begin
+            partner |= lanes_q[other];
+          end
+          if (same_place && ahead && (row_b_q[other][RowW-1:1] == row_a_q[pe][RowW-1:1])) begin
+            earlier |= groups_of(lanes_q[other]);
+          end
+        end
+        kept = (row_a_q[pe] < RowW'(kept_rows_q)) && ((ValueW + 1)'(col_rows_q[pe]) < kept_cols_q);
+        partner_q[pe] <= partner;
+        earlier_q[pe] <= earlier;
+        entry_q[pe].active <= active_rows_q[pe];
+        entry_q[pe].kept <= active_rows_q[pe] && kept;
+        entry_q[pe].column_bad <= active_rows_q[pe] && (col_rows_q[pe][0] ||
+            (outputs_odd_q && ((ValueW + 1)'(col_rows_q[pe]) != last_start_q)));
+        entry_q[pe].lanes <= lanes_q[pe];
+        entry_q[pe].groups <= groups_of(lanes_q[pe]);
+        if (active_rows_q[pe] && (row_a_q[pe] > row_most)) begin
+          row_most = row_a_q[pe];
+        end
+        if (active_rows_q[pe] && (col_rows_q[pe] > col_most)) begin
+          col_most = col_rows_q[pe];
+        end
+      end
+      row_most_q   <= row_most;
+      col_most_q   <= col_most;
+      any_active_q <= (active_rows_q != '0);
+    end
+  end
+
+  // Gather the comparisons of each entry over the steps of the cluster
+  pool_entry_t [Fmaps-1:0][Pes-1:0] entries_q;
+  logic [Fmaps-1:0][Pes-1:0][BlockChannels-1:0] partners_q;
+  logic [Fmaps-1:0][Pes-1:0][Groups-1:0] earliers_q;
+  logic gathered_q;
+  logic gathered_end_q;
+  pool_step_t gather_step;
+
+  assign gather_step = step_q[StageCompare];
+
+  always_ff @(posedge clk) begin
+    if (valid_q[StageCompare]) begin
+      if (gather_step.fmap_b == '0) begin
+        entries_q[gather_step.fmap_a]  <= entry_q;
+        partners_q[gather_step.fmap_a] <= partner_q;
+        earliers_q[gather_step.fmap_a] <= earlier_q;
+      end else begin
+        for (int pe = 0; pe < Pes; pe++) begin
+          partners_q[gather_step.fmap_a][pe] <= partners_q[gather_step.fmap_a][pe] | partner_q[pe];
+          earliers_q[gather_step.fmap_a][pe] <= earliers_q[gather_step.fmap_a][pe] | earlier_q[pe];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gathered_q <= 1'b0;
+      gathered_end_q <= 1'b0;
+    end else if (clear) begin
+      gathered_q <= 1'b0;
+      gathered_end_q <= 1'b0;
+    end else begin
+      gathered_q <= valid_q[StageCompare] && gather_step.cluster_end;
+      gathered_end_q <= valid_q[StageCompare] && gather_step.walk_end;
+    end
+  end
+
+  // Keep the highest row and column of any chain-end PE, over every cluster and fmap
+  logic [RowW-1:0] row_highest_q;
+  logic [ValueW-1:0] col_highest_q;
+  logic any_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_highest_q <= '0;
+      col_highest_q <= '0;
+      any_q <= 1'b0;
+    end else if (start) begin
+      row_highest_q <= '0;
+      col_highest_q <= '0;
+      any_q <= 1'b0;
+    end else if (valid_q[StageCompare] && (gather_step.fmap_b == '0) && any_active_q) begin
+      any_q <= 1'b1;
+      if (row_most_q > row_highest_q) begin
+        row_highest_q <= row_most_q;
+      end
+      if (col_most_q > col_highest_q) begin
+        col_highest_q <= col_most_q;
+      end
+    end
+  end
+
+  // Judge each fmap's entries once the cluster is gathered
+  logic [Fmaps-1:0] fmap_window_bad_q;
+  logic [Fmaps-1:0][EntryWordsW-1:0] fmap_words_q;
+  logic judged_q;
+  logic judged_end_q;
+
+  function automatic logic [1:0] count_groups(logic [Groups-1:0] bits);
+    return 2'(bits[0]) + 2'(bits[1]);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (gathered_q) begin
+      for (int fmap = 0; fmap < Fmaps; fmap++) begin
+        logic bad;
+        logic [EntryWordsW-1:0] words;
+        bad   = 1'b0;
+        words = '0;
+        for (int pe = 0; pe < Pes; pe++) begin
+          pool_entry_t entry;
+          entry = entries_q[fmap][pe];
+          if (FmapW'(fmap) <= fmap_last_q) begin
+            bad |= entry.column_bad ||
+                (entry.kept && ((entry.lanes & ~partners_q[fmap][pe]) != '0));
+            if (entry.kept) begin
+              words += EntryWordsW'(count_groups(entry.groups & ~earliers_q[fmap][pe]));
+            end
+          end
+        end
+        fmap_window_bad_q[fmap] <= bad;
+        fmap_words_q[fmap] <= words;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      judged_q <= 1'b0;
+      judged_end_q <= 1'b0;
+    end else if (clear) begin
+      judged_q <= 1'b0;
+      judged_end_q <= 1'b0;
+    end else begin
+      judged_q <= gathered_q;
+      judged_end_q <= gathered_end_q;
+    end
+  end
+
+  // Fold the cluster verdicts
+  logic window_bad_q;
+  logic gather_bad_q;
+  logic [ClusterWordsW-1:0] cluster_words;
+
+  always_comb begin
+    cluster_words = '0;
+    for (int fmap = 0; fmap < Fmaps; fmap++) begin
+      cluster_words += ClusterWordsW'(fmap_words_q[fmap]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_bad_q <= 1'b0;
+      gather_bad_q <= 1'b0;
+    end else if (start) begin
+      window_bad_q <= 1'b0;
+      gather_bad_q <= 1'b0;
+    end else if (judged_q) begin
+      window_bad_q <= window_bad_q || (fmap_window_bad_q != '0);
+      gather_bad_q <= gather_bad_q || (cluster_words > ClusterWordsW'(GatherWords));
+    end
+  end
+
+  // Check the last pass against the tile: the last column first, then the scaled extents
+  logic [2:0] final_q;
+  logic [ValueW:0] col_last_q;
+  logic [ExtentW-1:0] row_extent_q;
+  logic [ExtentW-1:0] col_extent_q;
+  logic outside_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_q <= '0;
+    end else if (clear) begin
+      final_q <= '0;
+    end else begin
+      final_q <= {final_q[1:0], judged_end_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (judged_end_q) begin
+      col_last_q <= (ValueW + 1)'(col_highest_q) + (ValueW + 1)'(outputs_less_one_q);
+    end
+    if (final_q[0]) begin
+      row_extent_q <= ExtentW'(channel_passes_q) * ExtentW'(row_highest_q);
+      col_extent_q <= ExtentW'(channel_passes_q) * ExtentW'(col_last_q);
+    end
+    if (final_q[1]) begin
+      outside_q <= any_q && ((row_extent_q + row_shift_q >= tile_rows_q) ||
+                             (col_extent_q + col_shift_q >= tile_cols_q));
+    end
+  end
+
+  // Report, at once for a layer without pooling
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done <= 1'b0;
+      fail_pool_window <= 1'b0;
+      fail_gather <= 1'b0;
+    end else if (clear) begin
+      done <= 1'b0;
+      fail_pool_window <= 1'b0;
+      fail_gather <= 1'b0;
+    end else if (start_q && !pooled_q) begin
+      done <= 1'b1;
+      fail_pool_window <= 1'b0;
+      fail_gather <= 1'b0;
+    end else if (final_q[2]) begin
+      done <= 1'b1;
+      fail_pool_window <= steps_bad_q || window_bad_q || outside_q;
+      fail_gather <= gather_bad_q;
+    end else begin
+      done <= 1'b0;
+    end
+  end
+
+endmodule
