@@ -1068,8 +1068,7 @@ word. When a descriptor breaks several rules, the record names one of them.
        reads only words inside the input region.
    * - ``FIELD_UNSUPPORTED``
      - 17
-     - No enabled cluster lies outside the build, and the layer is not
-       pooled.
+     - No enabled cluster lies outside the build.
    * - ``FIELD_GATHER``
      - 18
      - In a pooled layer, the kept values below ``out_channels`` that one

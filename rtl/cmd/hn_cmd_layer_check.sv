@@ -65,7 +65,6 @@ module hn_cmd_layer_check
   // Stage 1: simple field rules and the first products
   logic shape_bad_q;
   logic unsupported_build_q;
-  logic unsupported_pool_q;
   logic scratch_simple_bad_q;
   hn_cmd_sat_operands_t in_pixels_operands_q;
   hn_cmd_sat_operands_t out_pixels_operands_q;
@@ -125,9 +124,8 @@ module hn_cmd_layer_check
           (layer.int4 > 8'd1) || (layer.act_mode > ACT_RELU6) || (layer.pool_mode > POOL_AVG) ||
           (layer.residual_enable > 8'd1);
 
-      // Features this build does not run, each a term of its own
+      // Clusters this build does not have
       unsupported_build_q <= ((mapping.cluster_enable & ~BuildClusters) != '0);
-      unsupported_pool_q <= (layer.pool_mode != POOL_NONE);
 
       scratch_simple_bad_q <= !((channels_per_flit == 8'd4) || (channels_per_flit == 8'd8)) ||
           (groups == '0) || !fmaps_legal || (mapping.outputs_per_pass == '0) ||
@@ -246,7 +244,7 @@ module hn_cmd_layer_check
       fail_region <= region_bad_q;
       fail_scratchpad <= scratch_bad3_q;
       fail_run_limit <= run_bad_q;
-      fail_unsupported <= unsupported_build_q || unsupported_pool_q;
+      fail_unsupported <= unsupported_build_q;
     end
   end
 

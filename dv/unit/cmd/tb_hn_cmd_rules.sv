@@ -17,7 +17,7 @@ module tb_hn_cmd_rules;
   localparam bit RefuseSpill = 0;
   localparam bit RefuseReload = 0;
   localparam bit RefuseFmaps = 0;
-  localparam bit RefusePool = 1;
+  localparam bit RefusePool = 0;
 
   typedef logic [DESC_BYTES*8-1:0] desc_bits_t;
 
