@@ -1065,7 +1065,7 @@ word. When a descriptor breaks several rules, the record names one of them.
    * - ``FIELD_FEEDER``
      - 16
      - Each enabled feeder exists in the build, has nonzero counts, and
-       reads only words inside the input region.
+       reads only words inside the input region, as bounded below.
    * - ``FIELD_UNSUPPORTED``
      - 17
      - No enabled cluster lies outside the build.
@@ -1078,6 +1078,27 @@ word. When a descriptor breaks several rules, the record names one of them.
 A value of a pooled layer is kept when its row is below ``2 * floor(out_height
 / 2)`` and its column below ``2 * floor(out_width / 2)``. Post-processing
 drops every other value before it reaches the gather table.
+
+The feeder bound counts only the taps that read the buffer, so a padded walk
+from a negative ``base`` is legal. With ``L = count3 - 1`` and every sum
+taken without wrap, the columns read lie from ``x_first = max(0, x_start +
+min(0, L * x_pass_step))`` to ``x_last = min(in_width - 1, x_start + count1 -
+1 + max(0, L * x_pass_step))``, and the rows from ``y_first`` to ``y_last``
+likewise with ``y_start``, ``y_pass_step``, ``count2`` and ``in_height``. A
+program with ``x_first > x_last`` or ``y_first > y_last`` reads nothing and
+passes. Otherwise the word index is written as::
+
+    base - x_start*stride1 - y_start*stride2 + l0*stride0 + x*stride1
+         + y*stride2 + l3*(stride3 - x_pass_step*stride1 - y_pass_step*stride2)
+
+Its smallest value ``lo`` and largest value ``hi`` are taken over ``l0 <
+count0``, ``x_first <= x <= x_last``, ``y_first <= y <= y_last`` and ``l3 <
+count3``, each term at one end of its range. The program is legal when ``hi
+- lo`` is below 2^16 and ``(lo mod 2^16) + hi - lo`` is below the words of
+the input region. The bound treats the columns, rows and passes as
+independent, so it can refuse a program whose passes read different tile
+windows and whose address does not follow them, even when every read lies
+inside the region.
 
 The 24-bit run limits follow from the largest product magnitude:
 511 x 128 x 128 and 8,191 x 8 x 128 both stay below 2^23.

@@ -49,10 +49,7 @@ module hn_cmd_decode
       AXI_BEAT_BYTES - 1;
   localparam int LayerFirstBeat = DESC_OFF_LAYER / AXI_BEAT_BYTES;
   localparam int PlacementLastBeat = DESC_OFF_FEEDERS / AXI_BEAT_BYTES - 1;
-  localparam int FeederFirstBeat = DESC_OFF_FEEDERS / AXI_BEAT_BYTES;
-  localparam int FeederLastBeat = DESC_OFF_ACT_ROUTES / AXI_BEAT_BYTES - 1;
   localparam int XferLastBeat = XFER_FIRST_BEAT + XFERS * XFER_BEATS - 1;
-  localparam int FeederBeats = DESC_FEEDER_BYTES / AXI_BEAT_BYTES;
   localparam int Fields = 19;
   localparam int XferIndexW = $clog2(XFERS);
 
@@ -100,21 +97,6 @@ module hn_cmd_decode
   endfunction
 
   localparam logic [MAX_CLUSTERS-1:0] BuildClusters = build_clusters();
-
-  // Check one feeder program; only the enable and the loop counts are checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic feeder_bad(logic [AXI_DATA_W-1:0] low_half, int index);
-    hn_feeder_prog_t feeder_program;
-    int row;
-    feeder_program = $bits(hn_feeder_prog_t)'(low_half);
-    row = index % MAX_MESH_DIM;
-    if (!feeder_program.enable) begin
-      return 1'b0;
-    end
-    return (row >= MESH_DIM) || (feeder_program.count0 == '0) || (feeder_program.count1 == '0) ||
-        (feeder_program.count2 == '0) || (feeder_program.count3 == '0);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   decode_state_e state_q;
   logic [SLOT_W-1:0] slot_q;
@@ -501,6 +483,24 @@ module hn_cmd_decode
       .beat_fail (route_beat_fail)
   );
 
+  // Feeder programs against the build and the input region
+  logic feeder_fail;
+  logic feeder_busy;
+
+  hn_cmd_feeder_check #(
+      .MESH_DIM(MESH_DIM)
+  ) u_feeder_check (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .layer     (layer),
+      .beat_valid(data_valid),
+      .beat_index(data_beat),
+      .beat_data (beat_data_q),
+      .beat_fail (feeder_fail),
+      .busy      (feeder_busy)
+  );
+
   // Rules checked on the beats as they pass
   logic [Fields-1:0] beat_fail;
 
@@ -526,14 +526,9 @@ module hn_cmd_decode
         beat_fail[FailSemaphore] = (data_sem_address[1:0] != '0) ||
             (data_sem_address[63:AXI_ADDR_W] != '0);
       end
-      // Enable and loop counts sit in the first beat of each program
-      if ((data_beat >= DESC_BEAT_W'(FeederFirstBeat)) &&
-          (data_beat <= DESC_BEAT_W'(FeederLastBeat)) && !data_beat[0]) begin
-        beat_fail[FailFeeder] =
-            feeder_bad(beat_data_q, (int'(data_beat) - FeederFirstBeat) / FeederBeats);
-      end
       beat_fail[FailRoute] = route_beat_fail;
     end
+    beat_fail[FailFeeder] = feeder_fail;
     if (weight_end_check_q && flags_q.weights) begin
       beat_fail[FailWeightStream] = beat_fail[FailWeightStream] ||
           (weight_end_q[AXI_ADDR_W] && (weight_end_q[AXI_ADDR_W-1:0] != '0));
@@ -557,7 +552,7 @@ module hn_cmd_decode
 
   assign compute = flags_q.compute;
   assign xfer_used = {flags_q.store, flags_q.load_param, flags_q.load_residual, flags_q.load_input};
-  assign checks_done = (pipe_valid_q == '0) && !weight_end_check_q && (xfer_done_q == '1) && layer_done_q && map_done_q && fold_done_q &&
+  assign checks_done = (pipe_valid_q == '0) && !weight_end_check_q && !feeder_busy && (xfer_done_q == '1) && layer_done_q && map_done_q && fold_done_q &&
       pool_done_q;
 
   always_comb begin

@@ -180,6 +180,7 @@ module tb_hn_cmd_rules;
     hn_placement_t placements[MAX_CLUSTERS];
     hn_route_t act_routes[MAX_CLUSTERS];
     hn_route_t weight_routes[MAX_CLUSTERS];
+    hn_feeder_prog_t feeders[MAX_FEEDERS];
   } desc_t;
 
   function automatic hn_region_t region(int first_bank, int bank_log2, int base_row, int rows);
@@ -248,13 +249,20 @@ module tb_hn_cmd_rules;
       desc.act_routes[cluster] = '0;
       desc.weight_routes[cluster] = '0;
     end
+    for (int feeder = 0; feeder < MAX_FEEDERS; feeder++) begin
+      desc.feeders[feeder] = '0;
+    end
+    desc.feeders[0].enable = 1'b1;
+    desc.feeders[0].count0 = 16'd1;
+    desc.feeders[0].count1 = 16'd4;
+    desc.feeders[0].count2 = 16'd4;
+    desc.feeders[0].count3 = 16'd1;
     return desc;
   endfunction
 
   function automatic desc_bits_t pack(desc_t desc);
     /* verilator no_inline_task */
     desc_bits_t bits;
-    hn_feeder_prog_t feeder;
     bits = '0;
     bits[DESC_OFF_WEIGHT_ADDR*8+:64] = 64'h4_0000;
     bits[DESC_OFF_WEIGHT_BYTES*8+:32] = 32'd256;
@@ -266,13 +274,10 @@ module tb_hn_cmd_rules;
       bits[(DESC_OFF_ACT_ROUTES+cluster*DESC_ROUTE_BYTES)*8+:32] = desc.act_routes[cluster];
       bits[(DESC_OFF_WEIGHT_ROUTES+cluster*DESC_ROUTE_BYTES)*8+:32] = desc.weight_routes[cluster];
     end
-    feeder = '0;
-    feeder.enable = 1'b1;
-    feeder.count0 = 16'd1;
-    feeder.count1 = 16'd4;
-    feeder.count2 = 16'd4;
-    feeder.count3 = 16'd1;
-    bits[DESC_OFF_FEEDERS*8+:$bits(hn_feeder_prog_t)] = feeder;
+    for (int feeder = 0; feeder < MAX_FEEDERS; feeder++) begin
+      bits[(DESC_OFF_FEEDERS+feeder*DESC_FEEDER_BYTES)*8+:$bits(hn_feeder_prog_t)] =
+          desc.feeders[feeder];
+    end
     return bits;
   endfunction
 
@@ -553,6 +558,102 @@ module tb_hn_cmd_rules;
     return {group_bad, block_bad};
   endfunction
 
+  // Word bounds of the reads of one feeder program, taps outside the tile excluded
+  function automatic longint signed16(logic [15:0] value);
+    /* verilator no_inline_task */
+    return longint'($signed(value));
+  endfunction
+
+  function automatic longint lowest(longint left, longint right);
+    /* verilator no_inline_task */
+    return (left < right) ? left : right;
+  endfunction
+
+  function automatic longint highest(longint left, longint right);
+    /* verilator no_inline_task */
+    return (left > right) ? left : right;
+  endfunction
+
+  function automatic bit feeder_bad(desc_t desc, int index);
+    /* verilator no_inline_task */
+    hn_feeder_prog_t feeder_program;
+    longint last_pass;
+    longint x_first;
+    longint x_last;
+    longint y_first;
+    longint y_last;
+    longint origin;
+    longint pass_words;
+    longint low;
+    longint high;
+    longint low_word;
+    feeder_program = desc.feeders[index];
+    if (!feeder_program.enable) return 0;
+    if ((index % 4) >= MeshDim) return 1;
+    if ((feeder_program.count0 == 0) || (feeder_program.count1 == 0) || (feeder_program.count2 == 0) ||
+        (feeder_program.count3 == 0))
+      return 1;
+    last_pass = longint'(feeder_program.count3) - 1;
+    x_first = highest(
+        0,
+        signed16(
+            feeder_program.x_start
+        ) + lowest(
+            0, last_pass * signed16(feeder_program.x_pass_step))
+    );
+    x_last = lowest(
+        longint'(desc.layer.in_width) - 1,
+        signed16(
+            feeder_program.x_start
+        ) + longint'(feeder_program.count1) - 1 + highest(
+            0, last_pass * signed16(feeder_program.x_pass_step))
+    );
+    y_first = highest(
+        0,
+        signed16(
+            feeder_program.y_start
+        ) + lowest(
+            0, last_pass * signed16(feeder_program.y_pass_step))
+    );
+    y_last = lowest(
+        longint'(desc.layer.in_height) - 1,
+        signed16(
+            feeder_program.y_start
+        ) + longint'(feeder_program.count2) - 1 + highest(
+            0, last_pass * signed16(feeder_program.y_pass_step))
+    );
+    if ((x_first > x_last) || (y_first > y_last)) return 0;
+    origin = signed16(feeder_program.base) -
+        signed16(feeder_program.x_start) * signed16(feeder_program.stride1) -
+        signed16(feeder_program.y_start) * signed16(feeder_program.stride2);
+    pass_words = last_pass *
+        (signed16(feeder_program.stride3) -
+         signed16(feeder_program.x_pass_step) * signed16(feeder_program.stride1) -
+         signed16(feeder_program.y_pass_step) * signed16(feeder_program.stride2));
+    low = origin +
+        lowest(0, (longint'(feeder_program.count0) - 1) * signed16(feeder_program.stride0)) +
+        lowest(x_first * signed16(feeder_program.stride1), x_last * signed16(feeder_program.stride1)
+        ) + lowest(y_first * signed16(feeder_program.stride2),
+                   y_last * signed16(feeder_program.stride2)) + lowest(0, pass_words);
+    high = origin + highest(
+        0, (longint'(feeder_program.count0) - 1) * signed16(feeder_program.stride0)) + highest(
+        x_first * signed16(feeder_program.stride1), x_last * signed16(feeder_program.stride1)) +
+        highest(y_first * signed16(feeder_program.stride2),
+                y_last * signed16(feeder_program.stride2)) + highest(0, pass_words);
+    low_word = ((low % 65536) + 65536) % 65536;
+    return (high - low >= 65536) || (low_word + high - low >= longint'(region_words(
+        desc.layer.input_region
+    )));
+  endfunction
+
+  function automatic bit feeders_bad(desc_t desc);
+    /* verilator no_inline_task */
+    for (int index = 0; index < MAX_FEEDERS; index++) begin
+      if (feeder_bad(desc, index)) return 1;
+    end
+    return 0;
+  endfunction
+
   // Pooling windows and gather words of every output pass, value by value
   function automatic longint value_key(int x, int row, int col, int channel);
     /* verilator no_inline_task */
@@ -673,6 +774,7 @@ module tb_hn_cmd_rules;
     if (channel_bad[1]) return int'(FIELD_OUTPUT_GROUP);
     pool_bad = pool_rules_bad(desc);
     if (pool_bad[0]) return int'(FIELD_POOL_WINDOW);
+    if (feeders_bad(desc)) return int'(FIELD_FEEDER);
     if (unsupported(desc)) return int'(FIELD_UNSUPPORTED);
     if (pool_bad[1]) return FieldGather;
     return 0;
@@ -919,6 +1021,78 @@ module tb_hn_cmd_rules;
     run_case("twelve filters, groups shared by two PE rows", desc, -1);
   endtask
 
+  // Tile reader over the 4x4 input of the base layer, in a 128-word region
+  function automatic desc_t feeder_desc(int base);
+    /* verilator no_inline_task */
+    desc_t desc;
+    desc = route_to_listeners(base_desc());
+    desc.feeders[0].base = 16'(base);
+    desc.feeders[0].stride1 = 16'd1;
+    desc.feeders[0].stride2 = 16'd4;
+    return desc;
+  endfunction
+
+  task automatic feeder_cases();
+    desc_t desc;
+    $display("tb_hn_cmd_rules: feeder reads");
+    run_case("tile read from word 0", feeder_desc(0), 0);
+    run_case("tile read ending on the last region word", feeder_desc(112), 0);
+    run_case("tile read one word past the region", feeder_desc(113), int'(FIELD_FEEDER));
+    desc = feeder_desc(-5);
+    desc.feeders[0].x_start = -16'sd1;
+    desc.feeders[0].y_start = -16'sd1;
+    desc.feeders[0].count1 = 16'd6;
+    desc.feeders[0].count2 = 16'd6;
+    run_case("padded read from a negative base", desc, 0);
+    desc.feeders[0].base = -16'sd6;
+    run_case("padded read one word below the region", desc, int'(FIELD_FEEDER));
+    desc.feeders[0].base   = -16'sd5;
+    desc.feeders[0].count1 = 16'd200;
+    desc.feeders[0].count2 = 16'd200;
+    run_case("long padded walk, reads inside the tile", desc, 0);
+    desc = feeder_desc(0);
+    desc.feeders[0].count2 = 16'd2;
+    desc.feeders[0].count3 = 16'd2;
+    desc.feeders[0].y_pass_step = 16'd2;
+    desc.feeders[0].stride3 = 16'd8;
+    run_case("two passes of two rows", desc, 0);
+    desc.feeders[0].stride3 = 16'd9;
+    desc.feeders[0].base = 16'd111;
+    run_case("pass stride one above the rows, at the region end", desc, 0);
+    desc.feeders[0].base = 16'd112;
+    run_case("pass stride one above the rows, one past", desc, int'(FIELD_FEEDER));
+    desc = feeder_desc(3);
+    desc.feeders[0].stride1 = -16'sd1;
+    run_case("columns read backwards down to word 0", desc, 0);
+    desc.feeders[0].base = 16'd2;
+    run_case("columns read backwards one word below", desc, int'(FIELD_FEEDER));
+    desc = feeder_desc(0);
+    desc.feeders[0].count0 = 16'd2;
+    desc.feeders[0].stride0 = 16'd64;
+    desc.feeders[0].base = 16'd48;
+    run_case("two channel groups up to the region end", desc, 0);
+    desc.feeders[0].base = 16'd49;
+    run_case("two channel groups one past", desc, int'(FIELD_FEEDER));
+    desc = feeder_desc(0);
+    desc.feeders[0].stride2 = 16'd30000;
+    desc.feeders[0].stride1 = 16'd0;
+    desc.feeders[0].base = 16'd0;
+    run_case("row stride that wraps the index", desc, int'(FIELD_FEEDER));
+    desc = feeder_desc(500);
+    desc.feeders[0].x_start = 16'd4;
+    run_case("walk wholly right of the tile reads nothing", desc, 0);
+    desc = feeder_desc(0);
+    desc.feeders[5] = desc.feeders[0];
+    desc.feeders[5].base = 16'd200;
+    run_case("east feeder of row 1 past the region", desc, int'(FIELD_FEEDER));
+    desc.feeders[5].enable = 1'b0;
+    run_case("the same program disabled", desc, 0);
+    desc.feeders[5].enable = 1'b1;
+    desc.feeders[5].base   = 16'd0;
+    desc.feeders[5].count3 = 16'd0;
+    run_case("east feeder with a zero count", desc, int'(FIELD_FEEDER));
+  endtask
+
   task automatic directed_cases();
     desc_t desc;
 
@@ -1141,6 +1315,7 @@ module tb_hn_cmd_rules;
     run_case("two output passes of two channel passes", desc, int'(FIELD_OUTPUT_GROUP));
 
     pool_cases();
+    feeder_cases();
   endtask
 
   // ---------------------------------------------------------------------------
