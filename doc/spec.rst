@@ -366,6 +366,13 @@ own chain, the first cluster at or below it in its mesh column whose
 destination is not ``PSUM_DEST_CHAIN``, and that cluster must be enabled and
 spill. Spill and reload need at least two channel passes.
 
+The clusters of a chain add their psums pair by pair, so they must produce
+the same outputs. Every chain-end PE of a cluster whose destination is
+``PSUM_DEST_CHAIN`` must have the same ``out_ch``, ``out_row`` and
+``out_col`` identifiers as the PE at the same position in the cluster below.
+A spilled stream must be reloaded, so a cluster that spills must itself
+have ``reload_in`` set, or a cluster above it in its chain must.
+
 Feeder programs
 ===============
 

@@ -344,6 +344,9 @@ module hn_cmd_decode
   logic fail_spill_region;
   logic pool_done;
   logic pool_done_q;
+  logic chain_done;
+  logic chain_done_q;
+  logic fail_chain;
   logic fail_pool_window;
   logic fail_gather;
 
@@ -418,18 +421,36 @@ module hn_cmd_decode
       .fail_gather     (fail_gather)
   );
 
+  hn_cmd_chain_check #(
+      .MESH_DIM(MESH_DIM)
+  ) u_chain_check (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .start     (late_start_q),
+      .mapping   (mapping),
+      .placements(placements),
+      .done      (chain_done),
+      .fail_chain(fail_chain)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       layer_done_q <= 1'b0;
       map_done_q   <= 1'b0;
       fold_done_q  <= 1'b0;
       pool_done_q  <= 1'b0;
+      chain_done_q <= 1'b0;
     end else if (clear || start_decode) begin
       layer_done_q <= 1'b0;
       map_done_q   <= 1'b0;
       fold_done_q  <= 1'b0;
       pool_done_q  <= 1'b0;
+      chain_done_q <= 1'b0;
     end else begin
+      if (chain_done) begin
+        chain_done_q <= 1'b1;
+      end
       if (pool_done) begin
         pool_done_q <= 1'b1;
       end
@@ -553,7 +574,7 @@ module hn_cmd_decode
   assign compute = flags_q.compute;
   assign xfer_used = {flags_q.store, flags_q.load_param, flags_q.load_residual, flags_q.load_input};
   assign checks_done = (pipe_valid_q == '0) && !weight_end_check_q && !feeder_busy && (xfer_done_q == '1) && layer_done_q && map_done_q && fold_done_q &&
-      pool_done_q;
+      pool_done_q && chain_done_q;
 
   always_comb begin
     fail_all = fail_q;
@@ -566,7 +587,7 @@ module hn_cmd_decode
     fail_all[FailXferParam] = xfer_used[XFER_PARAM] && !xfer_legal_q[XFER_PARAM];
     fail_all[FailXferStore] = xfer_used[XFER_STORE] && !xfer_legal_q[XFER_STORE];
     fail_all[FailLayerShape] = compute && fail_shape;
-    fail_all[FailRoute] = compute && (fail_q[FailRoute] || fail_psum_route);
+    fail_all[FailRoute] = compute && (fail_q[FailRoute] || fail_psum_route || fail_chain);
     fail_all[FailRegion] = compute && (fail_region || fail_spill_region);
     fail_all[FailScratchpad] = compute && fail_scratchpad;
     fail_all[FailRunLimit] = compute && fail_run_limit;

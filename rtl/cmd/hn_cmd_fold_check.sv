@@ -115,6 +115,30 @@ module hn_cmd_fold_check
     end
   end
 
+  // Every spill is reloaded by its own cluster or by a cluster above it in the same chain
+  logic spill_bad;
+
+  always_comb begin
+    spill_bad = 1'b0;
+    for (int row = 0; row < MAX_MESH_DIM; row++) begin
+      for (int col = 0; col < MAX_MESH_DIM; col++) begin
+        logic linked;
+        logic reloaded;
+        linked   = 1'b1;
+        reloaded = reload_in[index_of(row, col)];
+        for (int above = row - 1; above >= 0; above--) begin
+          linked = linked && to_chain[index_of(above, col)];
+          if (linked && reload_in[index_of(above, col)]) begin
+            reloaded = 1'b1;
+          end
+        end
+        if (to_spill[index_of(row, col)] && !reloaded) begin
+          spill_bad = 1'b1;
+        end
+      end
+    end
+  end
+
   // Pairs one cluster's output stage emits per output pixel
   logic [EndsW-1:0] end_columns;
   logic [EndsW-1:0] end_rows;
@@ -146,7 +170,7 @@ module hn_cmd_fold_check
   always_ff @(posedge clk) begin
     if (start) begin
       uses_spill_q <= (to_spill != '0) || (reload_in != '0);
-      psum_route_bad_q <= chain_bad || reload_bad ||
+      psum_route_bad_q <= chain_bad || reload_bad || spill_bad ||
           (((to_spill | reload_in) != '0) && (channel_passes < PassW'(2)));
       region_legal_q <= region_legal(layer.spill_region);
       spill_clusters_q <= spill_clusters;

@@ -367,6 +367,22 @@ module tb_hn_cmd_rules;
     return enabled(desc, row * 4 + col) && (desc.placements[row*4+col].dest == dest);
   endfunction
 
+  // Output channel, row and column identifiers of one PE
+  function automatic longint chain_ids(desc_t desc, int cluster, int pr, int pc);
+    /* verilator no_inline_task */
+    int lrow;
+    int lcol;
+    lrow = int'(desc.placements[cluster].lrow) + pr;
+    lcol = int'(desc.placements[cluster].lcol) + pc;
+    return (longint'(formula_value(
+        desc.mapping.out_ch, lrow, lcol
+    )) << 32) | (longint'(formula_value(
+        desc.mapping.out_row, lrow, lcol
+    )) << 16) | longint'(formula_value(
+        desc.mapping.out_col, lrow, lcol
+    ));
+  endfunction
+
   function automatic bit psum_routes_bad(desc_t desc);
     /* verilator no_inline_task */
     int channel_passes;
@@ -388,7 +404,30 @@ module tb_hn_cmd_rules;
         if (desc.placements[cluster].chain_in) begin
           if ((row == 0) || !dest_is(desc, row - 1, col, PSUM_DEST_CHAIN)) return 1;
         end
-        if (dest_is(desc, row, col, PSUM_DEST_SPILL)) spills = 1;
+        if (dest_is(desc, row, col, PSUM_DEST_CHAIN) && (row + 1 < MeshDim)) begin
+          for (int pr = 0; pr < 4; pr++) begin
+            for (int pc = 0; pc < 4; pc++) begin
+              if (!pe_enabled(desc, pr, pc) || !desc.mapping.chain_end_rows[pr]) continue;
+              if ((chain_ids(desc, cluster, pr, pc) != chain_ids(desc, cluster + 4, pr, pc))) begin
+                return 1;
+              end
+            end
+          end
+        end
+        if (dest_is(desc, row, col, PSUM_DEST_SPILL)) begin
+          bit reloaded;
+          int above;
+          spills = 1;
+          reloaded = desc.placements[cluster].reload_in;
+          above = row - 1;
+          while ((above >= 0) && dest_is(
+              desc, above, col, PSUM_DEST_CHAIN
+          )) begin
+            if (desc.placements[above*4+col].reload_in) reloaded = 1;
+            above--;
+          end
+          if (!reloaded) return 1;
+        end
         if (desc.placements[cluster].reload_in) begin
           int below;
           if (channel_passes < 2) return 1;
@@ -1163,7 +1202,35 @@ module tb_hn_cmd_rules;
     desc = route_to_listeners(desc);
     run_case("chain that changes column", desc, int'(FIELD_ROUTE));
 
+    desc = chain_desc(2);
+    desc.mapping.out_row.col_mask = 8'hff;
+    desc.mapping.out_row.col_mult = 8'd1;
+    run_case("chain of two on the same output rows", desc, 0);
+    desc.placements[0].lcol = 8'd1;
+    run_case("chain whose upper cluster produces the next row", desc, int'(FIELD_ROUTE));
+    desc.placements[0].lcol = 8'd0;
+    desc.placements[0].lrow = 8'd4;
+    run_case("chain clusters apart in a position the outputs ignore", desc, 0);
+    desc.mapping.out_ch.row_mask = 8'hff;
+    desc.mapping.out_ch.row_mult = 8'd8;
+    desc.layer.out_channels = 16'd64;
+    run_case("chain clusters on different channel groups", desc, int'(FIELD_ROUTE));
+
     $display("tb_hn_cmd_rules: spill and reload");
+    desc = spill_desc(2);
+    desc.placements[0].reload_in = 1'b0;
+    run_case("spill that no cluster reloads", desc, int'(FIELD_ROUTE));
+    desc.placements[4].reload_in = 1'b1;
+    run_case("spill reloaded by the spilling cluster", desc, 0);
+    desc = spill_desc(2);
+    desc.mapping.cluster_enable = 16'h0111;
+    desc.placements[4].dest = PSUM_DEST_CHAIN;
+    desc.placements[8].dest = PSUM_DEST_SPILL;
+    desc.placements[8].chain_in = 1'b1;
+    desc = route_to_listeners(desc);
+    run_case("spill reloaded two clusters up its chain", desc, 0);
+    desc.placements[0].reload_in = 1'b0;
+    run_case("three-cluster chain with a spill no cluster reloads", desc, int'(FIELD_ROUTE));
     run_case("spill over two channel passes", spill_desc(2), feature(RefuseSpill));
     run_case("spill over one channel pass", spill_desc(1), int'(FIELD_ROUTE));
     desc = spill_desc(2);
