@@ -83,7 +83,10 @@ module hn_cmd_feeder_check
   endfunction
 
   // Take the pass shifts and the products of the start coordinates and the steps
+  // The tag fields are not checked
+  /* verilator lint_off UNUSEDSIGNAL */
   hn_feeder_prog_t program_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic simple_bad_q;
   sum_t x_shift_q;
   sum_t y_shift_q;
@@ -120,7 +123,10 @@ module hn_cmd_feeder_check
   sum_t pass_step_q;
   sum_t channel_low_q;
   sum_t channel_high_q;
-  hn_feeder_prog_t program2_q;
+  logic enable2_q;
+  logic [IndexW-1:0] count3_q;
+  logic [IndexW-1:0] stride1_q;
+  logic [IndexW-1:0] stride2_q;
   logic simple_bad2_q;
 
   always_ff @(posedge clk) begin
@@ -141,7 +147,10 @@ module hn_cmd_feeder_check
       pass_step_q <= widen(program_q.stride3) - x_pass_words_q - y_pass_words_q;
       channel_low_q <= least(channel_span_q, '0);
       channel_high_q <= most(channel_span_q, '0);
-      program2_q <= program_q;
+      enable2_q <= program_q.enable;
+      count3_q <= program_q.count3;
+      stride1_q <= program_q.stride1;
+      stride2_q <= program_q.stride2;
       simple_bad2_q <= simple_bad_q;
     end
   end
@@ -155,7 +164,8 @@ module hn_cmd_feeder_check
   sum_t fixed_low_q;
   sum_t fixed_high_q;
   logic reads_q;
-  hn_feeder_prog_t program3_q;
+  logic [IndexW-1:0] stride1_3_q;
+  logic [IndexW-1:0] stride2_3_q;
   logic simple_bad3_q;
 
   always_ff @(posedge clk) begin
@@ -172,11 +182,12 @@ module hn_cmd_feeder_check
       x_last_q <= x_last;
       y_first_q <= y_first;
       y_last_q <= y_last;
-      reads_q <= program2_q.enable && (x_first <= x_last) && (y_first <= y_last);
-      pass_words_q <= (sum_t'(program2_q.count3) - sum_t'(1)) * pass_step_q;
+      reads_q <= enable2_q && (x_first <= x_last) && (y_first <= y_last);
+      pass_words_q <= (sum_t'(count3_q) - sum_t'(1)) * pass_step_q;
       fixed_low_q <= origin_q + channel_low_q;
       fixed_high_q <= origin_q + channel_high_q;
-      program3_q <= program2_q;
+      stride1_3_q <= stride1_q;
+      stride2_3_q <= stride2_q;
       simple_bad3_q <= simple_bad2_q;
     end
   end
@@ -197,10 +208,10 @@ module hn_cmd_feeder_check
       sum_t column_last;
       sum_t row_first;
       sum_t row_last;
-      column_first = x_first_q * widen(program3_q.stride1);
-      column_last = x_last_q * widen(program3_q.stride1);
-      row_first = y_first_q * widen(program3_q.stride2);
-      row_last = y_last_q * widen(program3_q.stride2);
+      column_first = x_first_q * widen(stride1_3_q);
+      column_last = x_last_q * widen(stride1_3_q);
+      row_first = y_first_q * widen(stride2_3_q);
+      row_last = y_last_q * widen(stride2_3_q);
       column_low_q <= least(column_first, column_last);
       column_high_q <= most(column_first, column_last);
       row_low_q <= least(row_first, row_last);

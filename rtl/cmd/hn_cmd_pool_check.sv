@@ -66,7 +66,6 @@ module hn_cmd_pool_check
 
   // Entry of one PE and fmap, gathered over the steps of a cluster
   typedef struct packed {
-    logic active;
     logic kept;
     logic column_bad;
     logic [BlockChannels-1:0] lanes;
@@ -403,7 +402,6 @@ module hn_cmd_pool_check
         kept = (row_a_q[pe] < RowW'(kept_rows_q)) && ((ValueW + 1)'(col_rows_q[pe]) < kept_cols_q);
         partner_q[pe] <= partner;
         earlier_q[pe] <= earlier;
-        entry_q[pe].active <= active_rows_q[pe];
         entry_q[pe].kept <= active_rows_q[pe] && kept;
         entry_q[pe].column_bad <= active_rows_q[pe] && (col_rows_q[pe][0] ||
             (outputs_odd_q && ((ValueW + 1)'(col_rows_q[pe]) != last_start_q)));
