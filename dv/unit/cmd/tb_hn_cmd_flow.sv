@@ -351,6 +351,7 @@ module tb_hn_cmd_flow;
     mapping.spill_words = 16'd16;
     placement = '0;
     placement.dest = PSUM_DEST_SPILL;
+    placement.reload_in = 1'b1;
     bits[DESC_OFF_LAYER*8+:$bits(hn_layer_t)] = layer;
     bits[DESC_OFF_MAPPING*8+:$bits(hn_mapping_t)] = mapping;
     bits[DESC_OFF_PLACEMENT*8+:32] = placement;
