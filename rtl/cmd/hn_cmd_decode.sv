@@ -49,11 +49,8 @@ module hn_cmd_decode
       AXI_BEAT_BYTES - 1;
   localparam int LayerFirstBeat = DESC_OFF_LAYER / AXI_BEAT_BYTES;
   localparam int PlacementLastBeat = DESC_OFF_FEEDERS / AXI_BEAT_BYTES - 1;
-  localparam int FeederFirstBeat = DESC_OFF_FEEDERS / AXI_BEAT_BYTES;
-  localparam int FeederLastBeat = DESC_OFF_ACT_ROUTES / AXI_BEAT_BYTES - 1;
   localparam int XferLastBeat = XFER_FIRST_BEAT + XFERS * XFER_BEATS - 1;
-  localparam int FeederBeats = DESC_FEEDER_BYTES / AXI_BEAT_BYTES;
-  localparam int Fields = 18;
+  localparam int Fields = 19;
   localparam int XferIndexW = $clog2(XFERS);
 
   // Bit of each field in the failure vectors
@@ -71,8 +68,10 @@ module hn_cmd_decode
   localparam int FailRoute = int'(FIELD_ROUTE);
   localparam int FailChannelBlock = int'(FIELD_CHANNEL_BLOCK);
   localparam int FailOutputGroup = int'(FIELD_OUTPUT_GROUP);
+  localparam int FailPoolWindow = int'(FIELD_POOL_WINDOW);
   localparam int FailFeeder = int'(FIELD_FEEDER);
   localparam int FailUnsupported = int'(FIELD_UNSUPPORTED);
+  localparam int FailGather = 18;
 
   typedef enum logic [1:0] {
     DECODE_IDLE,
@@ -98,21 +97,6 @@ module hn_cmd_decode
   endfunction
 
   localparam logic [MAX_CLUSTERS-1:0] BuildClusters = build_clusters();
-
-  // Check one feeder program; only the enable and the loop counts are checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic feeder_bad(logic [AXI_DATA_W-1:0] low_half, int index);
-    hn_feeder_prog_t feeder_program;
-    int row;
-    feeder_program = $bits(hn_feeder_prog_t)'(low_half);
-    row = index % MAX_MESH_DIM;
-    if (!feeder_program.enable) begin
-      return 1'b0;
-    end
-    return (row >= MESH_DIM) || (feeder_program.count0 == '0) || (feeder_program.count1 == '0) ||
-        (feeder_program.count2 == '0) || (feeder_program.count3 == '0);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   decode_state_e state_q;
   logic [SLOT_W-1:0] slot_q;
@@ -358,6 +342,13 @@ module hn_cmd_decode
   logic fold_done_q;
   logic fail_psum_route;
   logic fail_spill_region;
+  logic pool_done;
+  logic pool_done_q;
+  logic chain_done;
+  logic chain_done_q;
+  logic fail_chain;
+  logic fail_pool_window;
+  logic fail_gather;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,16 +406,54 @@ module hn_cmd_decode
       .fail_spill_region(fail_spill_region)
   );
 
+  hn_cmd_pool_check #(
+      .MESH_DIM(MESH_DIM)
+  ) u_pool_check (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear),
+      .start           (late_start_q),
+      .layer           (layer),
+      .mapping         (mapping),
+      .placements      (placements),
+      .done            (pool_done),
+      .fail_pool_window(fail_pool_window),
+      .fail_gather     (fail_gather)
+  );
+
+  hn_cmd_chain_check #(
+      .MESH_DIM(MESH_DIM)
+  ) u_chain_check (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .start     (late_start_q),
+      .mapping   (mapping),
+      .placements(placements),
+      .done      (chain_done),
+      .fail_chain(fail_chain)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       layer_done_q <= 1'b0;
       map_done_q   <= 1'b0;
       fold_done_q  <= 1'b0;
+      pool_done_q  <= 1'b0;
+      chain_done_q <= 1'b0;
     end else if (clear || start_decode) begin
       layer_done_q <= 1'b0;
       map_done_q   <= 1'b0;
       fold_done_q  <= 1'b0;
+      pool_done_q  <= 1'b0;
+      chain_done_q <= 1'b0;
     end else begin
+      if (chain_done) begin
+        chain_done_q <= 1'b1;
+      end
+      if (pool_done) begin
+        pool_done_q <= 1'b1;
+      end
       if (layer_done) begin
         layer_done_q <= 1'b1;
       end
@@ -475,6 +504,24 @@ module hn_cmd_decode
       .beat_fail (route_beat_fail)
   );
 
+  // Feeder programs against the build and the input region
+  logic feeder_fail;
+  logic feeder_busy;
+
+  hn_cmd_feeder_check #(
+      .MESH_DIM(MESH_DIM)
+  ) u_feeder_check (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .layer     (layer),
+      .beat_valid(data_valid),
+      .beat_index(data_beat),
+      .beat_data (beat_data_q),
+      .beat_fail (feeder_fail),
+      .busy      (feeder_busy)
+  );
+
   // Rules checked on the beats as they pass
   logic [Fields-1:0] beat_fail;
 
@@ -500,14 +547,9 @@ module hn_cmd_decode
         beat_fail[FailSemaphore] = (data_sem_address[1:0] != '0) ||
             (data_sem_address[63:AXI_ADDR_W] != '0);
       end
-      // Enable and loop counts sit in the first beat of each program
-      if ((data_beat >= DESC_BEAT_W'(FeederFirstBeat)) &&
-          (data_beat <= DESC_BEAT_W'(FeederLastBeat)) && !data_beat[0]) begin
-        beat_fail[FailFeeder] =
-            feeder_bad(beat_data_q, (int'(data_beat) - FeederFirstBeat) / FeederBeats);
-      end
       beat_fail[FailRoute] = route_beat_fail;
     end
+    beat_fail[FailFeeder] = feeder_fail;
     if (weight_end_check_q && flags_q.weights) begin
       beat_fail[FailWeightStream] = beat_fail[FailWeightStream] ||
           (weight_end_q[AXI_ADDR_W] && (weight_end_q[AXI_ADDR_W-1:0] != '0));
@@ -531,7 +573,8 @@ module hn_cmd_decode
 
   assign compute = flags_q.compute;
   assign xfer_used = {flags_q.store, flags_q.load_param, flags_q.load_residual, flags_q.load_input};
-  assign checks_done = (pipe_valid_q == '0) && !weight_end_check_q && (xfer_done_q == '1) && layer_done_q && map_done_q && fold_done_q;
+  assign checks_done = (pipe_valid_q == '0) && !weight_end_check_q && !feeder_busy && (xfer_done_q == '1) && layer_done_q && map_done_q && fold_done_q &&
+      pool_done_q && chain_done_q;
 
   always_comb begin
     fail_all = fail_q;
@@ -544,12 +587,14 @@ module hn_cmd_decode
     fail_all[FailXferParam] = xfer_used[XFER_PARAM] && !xfer_legal_q[XFER_PARAM];
     fail_all[FailXferStore] = xfer_used[XFER_STORE] && !xfer_legal_q[XFER_STORE];
     fail_all[FailLayerShape] = compute && fail_shape;
-    fail_all[FailRoute] = compute && (fail_q[FailRoute] || fail_psum_route);
+    fail_all[FailRoute] = compute && (fail_q[FailRoute] || fail_psum_route || fail_chain);
     fail_all[FailRegion] = compute && (fail_region || fail_spill_region);
     fail_all[FailScratchpad] = compute && fail_scratchpad;
     fail_all[FailRunLimit] = compute && fail_run_limit;
     fail_all[FailChannelBlock] = compute && fail_channel_block;
     fail_all[FailOutputGroup] = compute && fail_output_group;
+    fail_all[FailPoolWindow] = compute && fail_pool_window;
+    fail_all[FailGather] = compute && fail_gather;
     fail_all[FailUnsupported] = compute && fail_unsupported;
     fail_all[0] = 1'b0;
   end

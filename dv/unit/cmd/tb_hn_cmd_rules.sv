@@ -8,14 +8,16 @@ module tb_hn_cmd_rules;
   localparam int MeshDim = 4;
   localparam int Clusters = MeshDim * MeshDim;
   localparam int RandomCases = 400;
-  localparam int VerdictLimit = 400;
+  localparam int VerdictLimit = 700;
+  localparam int FieldGather = 18;
+  localparam int GatherWords = 8;
 
   // Features this build still refuses with FIELD_UNSUPPORTED
   localparam bit RefuseChain = 0;
   localparam bit RefuseSpill = 0;
   localparam bit RefuseReload = 0;
   localparam bit RefuseFmaps = 0;
-  localparam bit RefusePool = 1;
+  localparam bit RefusePool = 0;
 
   typedef logic [DESC_BYTES*8-1:0] desc_bits_t;
 
@@ -178,6 +180,7 @@ module tb_hn_cmd_rules;
     hn_placement_t placements[MAX_CLUSTERS];
     hn_route_t act_routes[MAX_CLUSTERS];
     hn_route_t weight_routes[MAX_CLUSTERS];
+    hn_feeder_prog_t feeders[MAX_FEEDERS];
   } desc_t;
 
   function automatic hn_region_t region(int first_bank, int bank_log2, int base_row, int rows);
@@ -246,13 +249,20 @@ module tb_hn_cmd_rules;
       desc.act_routes[cluster] = '0;
       desc.weight_routes[cluster] = '0;
     end
+    for (int feeder = 0; feeder < MAX_FEEDERS; feeder++) begin
+      desc.feeders[feeder] = '0;
+    end
+    desc.feeders[0].enable = 1'b1;
+    desc.feeders[0].count0 = 16'd1;
+    desc.feeders[0].count1 = 16'd4;
+    desc.feeders[0].count2 = 16'd4;
+    desc.feeders[0].count3 = 16'd1;
     return desc;
   endfunction
 
   function automatic desc_bits_t pack(desc_t desc);
     /* verilator no_inline_task */
     desc_bits_t bits;
-    hn_feeder_prog_t feeder;
     bits = '0;
     bits[DESC_OFF_WEIGHT_ADDR*8+:64] = 64'h4_0000;
     bits[DESC_OFF_WEIGHT_BYTES*8+:32] = 32'd256;
@@ -264,13 +274,10 @@ module tb_hn_cmd_rules;
       bits[(DESC_OFF_ACT_ROUTES+cluster*DESC_ROUTE_BYTES)*8+:32] = desc.act_routes[cluster];
       bits[(DESC_OFF_WEIGHT_ROUTES+cluster*DESC_ROUTE_BYTES)*8+:32] = desc.weight_routes[cluster];
     end
-    feeder = '0;
-    feeder.enable = 1'b1;
-    feeder.count0 = 16'd1;
-    feeder.count1 = 16'd4;
-    feeder.count2 = 16'd4;
-    feeder.count3 = 16'd1;
-    bits[DESC_OFF_FEEDERS*8+:$bits(hn_feeder_prog_t)] = feeder;
+    for (int feeder = 0; feeder < MAX_FEEDERS; feeder++) begin
+      bits[(DESC_OFF_FEEDERS+feeder*DESC_FEEDER_BYTES)*8+:$bits(hn_feeder_prog_t)] =
+          desc.feeders[feeder];
+    end
     return bits;
   endfunction
 
@@ -360,6 +367,22 @@ module tb_hn_cmd_rules;
     return enabled(desc, row * 4 + col) && (desc.placements[row*4+col].dest == dest);
   endfunction
 
+  // Output channel, row and column identifiers of one PE
+  function automatic longint chain_ids(desc_t desc, int cluster, int pr, int pc);
+    /* verilator no_inline_task */
+    int lrow;
+    int lcol;
+    lrow = int'(desc.placements[cluster].lrow) + pr;
+    lcol = int'(desc.placements[cluster].lcol) + pc;
+    return (longint'(formula_value(
+        desc.mapping.out_ch, lrow, lcol
+    )) << 32) | (longint'(formula_value(
+        desc.mapping.out_row, lrow, lcol
+    )) << 16) | longint'(formula_value(
+        desc.mapping.out_col, lrow, lcol
+    ));
+  endfunction
+
   function automatic bit psum_routes_bad(desc_t desc);
     /* verilator no_inline_task */
     int channel_passes;
@@ -381,7 +404,30 @@ module tb_hn_cmd_rules;
         if (desc.placements[cluster].chain_in) begin
           if ((row == 0) || !dest_is(desc, row - 1, col, PSUM_DEST_CHAIN)) return 1;
         end
-        if (dest_is(desc, row, col, PSUM_DEST_SPILL)) spills = 1;
+        if (dest_is(desc, row, col, PSUM_DEST_CHAIN) && (row + 1 < MeshDim)) begin
+          for (int pr = 0; pr < 4; pr++) begin
+            for (int pc = 0; pc < 4; pc++) begin
+              if (!pe_enabled(desc, pr, pc) || !desc.mapping.chain_end_rows[pr]) continue;
+              if ((chain_ids(desc, cluster, pr, pc) != chain_ids(desc, cluster + 4, pr, pc))) begin
+                return 1;
+              end
+            end
+          end
+        end
+        if (dest_is(desc, row, col, PSUM_DEST_SPILL)) begin
+          bit reloaded;
+          int above;
+          spills = 1;
+          reloaded = desc.placements[cluster].reload_in;
+          above = row - 1;
+          while ((above >= 0) && dest_is(
+              desc, above, col, PSUM_DEST_CHAIN
+          )) begin
+            if (desc.placements[above*4+col].reload_in) reloaded = 1;
+            above--;
+          end
+          if (!reloaded) return 1;
+        end
         if (desc.placements[cluster].reload_in) begin
           int below;
           if (channel_passes < 2) return 1;
@@ -551,6 +597,193 @@ module tb_hn_cmd_rules;
     return {group_bad, block_bad};
   endfunction
 
+  // Word bounds of the reads of one feeder program, taps outside the tile excluded
+  function automatic longint signed16(logic [15:0] value);
+    /* verilator no_inline_task */
+    return longint'($signed(value));
+  endfunction
+
+  function automatic longint lowest(longint left, longint right);
+    /* verilator no_inline_task */
+    return (left < right) ? left : right;
+  endfunction
+
+  function automatic longint highest(longint left, longint right);
+    /* verilator no_inline_task */
+    return (left > right) ? left : right;
+  endfunction
+
+  function automatic bit feeder_bad(desc_t desc, int index);
+    /* verilator no_inline_task */
+    hn_feeder_prog_t feeder_program;
+    longint last_pass;
+    longint x_first;
+    longint x_last;
+    longint y_first;
+    longint y_last;
+    longint origin;
+    longint pass_words;
+    longint low;
+    longint high;
+    longint low_word;
+    feeder_program = desc.feeders[index];
+    if (!feeder_program.enable) return 0;
+    if ((index % 4) >= MeshDim) return 1;
+    if ((feeder_program.count0 == 0) || (feeder_program.count1 == 0) || (feeder_program.count2 == 0) ||
+        (feeder_program.count3 == 0))
+      return 1;
+    last_pass = longint'(feeder_program.count3) - 1;
+    x_first = highest(
+        0,
+        signed16(
+            feeder_program.x_start
+        ) + lowest(
+            0, last_pass * signed16(feeder_program.x_pass_step))
+    );
+    x_last = lowest(
+        longint'(desc.layer.in_width) - 1,
+        signed16(
+            feeder_program.x_start
+        ) + longint'(feeder_program.count1) - 1 + highest(
+            0, last_pass * signed16(feeder_program.x_pass_step))
+    );
+    y_first = highest(
+        0,
+        signed16(
+            feeder_program.y_start
+        ) + lowest(
+            0, last_pass * signed16(feeder_program.y_pass_step))
+    );
+    y_last = lowest(
+        longint'(desc.layer.in_height) - 1,
+        signed16(
+            feeder_program.y_start
+        ) + longint'(feeder_program.count2) - 1 + highest(
+            0, last_pass * signed16(feeder_program.y_pass_step))
+    );
+    if ((x_first > x_last) || (y_first > y_last)) return 0;
+    origin = signed16(feeder_program.base) -
+        signed16(feeder_program.x_start) * signed16(feeder_program.stride1) -
+        signed16(feeder_program.y_start) * signed16(feeder_program.stride2);
+    pass_words = last_pass *
+        (signed16(feeder_program.stride3) -
+         signed16(feeder_program.x_pass_step) * signed16(feeder_program.stride1) -
+         signed16(feeder_program.y_pass_step) * signed16(feeder_program.stride2));
+    low = origin +
+        lowest(0, (longint'(feeder_program.count0) - 1) * signed16(feeder_program.stride0)) +
+        lowest(x_first * signed16(feeder_program.stride1), x_last * signed16(feeder_program.stride1)
+        ) + lowest(y_first * signed16(feeder_program.stride2),
+                   y_last * signed16(feeder_program.stride2)) + lowest(0, pass_words);
+    high = origin + highest(
+        0, (longint'(feeder_program.count0) - 1) * signed16(feeder_program.stride0)) + highest(
+        x_first * signed16(feeder_program.stride1), x_last * signed16(feeder_program.stride1)) +
+        highest(y_first * signed16(feeder_program.stride2),
+                y_last * signed16(feeder_program.stride2)) + highest(0, pass_words);
+    low_word = ((low % 65536) + 65536) % 65536;
+    return (high - low >= 65536) || (low_word + high - low >= longint'(region_words(
+        desc.layer.input_region
+    )));
+  endfunction
+
+  function automatic bit feeders_bad(desc_t desc);
+    /* verilator no_inline_task */
+    for (int index = 0; index < MAX_FEEDERS; index++) begin
+      if (feeder_bad(desc, index)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Pooling windows and gather words of every output pass, value by value
+  function automatic longint value_key(int x, int row, int col, int channel);
+    /* verilator no_inline_task */
+    return (longint'(x) << 48) | (longint'(row) << 32) | (longint'(col) << 16) | longint'(channel);
+  endfunction
+
+  function automatic bit [1:0] pool_rules_bad(desc_t desc);
+    /* verilator no_inline_task */
+    bit window_bad;
+    bit gather_bad;
+    int height;
+    int width;
+    int outputs;
+    int fmaps;
+    int filters;
+    height = int'(desc.layer.out_height);
+    width = int'(desc.layer.out_width);
+    outputs = int'(desc.mapping.outputs_per_pass);
+    fmaps = ((desc.mapping.fmaps == 2) || (desc.mapping.fmaps == 4)) ? int'(desc.mapping.fmaps) : 1;
+    filters = psums_per_pixel(desc);
+    if (desc.layer.pool_mode == POOL_NONE) return 2'b00;
+    window_bad = (output_passes(desc) > 1) &&
+        (desc.mapping.out_row_pass_step[0] || desc.mapping.out_col_pass_step[0]);
+    gather_bad = 0;
+    for (int pass = 0; pass < output_passes(desc); pass++) begin
+      for (int cluster = 0; cluster < 16; cluster++) begin
+        bit values[longint];
+        bit words [longint];
+        if (!enabled(desc, cluster)) continue;
+        if ((desc.placements[cluster].dest != PSUM_DEST_POST) &&
+            (desc.placements[cluster].dest != PSUM_DEST_SPILL))
+          continue;
+        for (int pr = 0; pr < 4; pr++) begin
+          for (int pc = 0; pc < 4; pc++) begin
+            int lrow;
+            int lcol;
+            int first;
+            int row_first;
+            int col_first;
+            if (!pe_enabled(desc, pr, pc) || !desc.mapping.chain_end_rows[pr]) continue;
+            lrow = int'(desc.placements[cluster].lrow) + pr;
+            lcol = int'(desc.placements[cluster].lcol) + pc;
+            first = formula_value(desc.mapping.out_ch, lrow, lcol) +
+                pass * int'(desc.mapping.out_ch_pass_step);
+            row_first = formula_value(desc.mapping.out_row, lrow, lcol) +
+                pass * int'(desc.mapping.out_row_pass_step);
+            col_first = formula_value(desc.mapping.out_col, lrow, lcol) +
+                pass * int'(desc.mapping.out_col_pass_step);
+            if ((col_first % 2) != 0) window_bad = 1;
+            if (((outputs % 2) != 0) && ((col_first + outputs - 1 != width - 1) || ((width % 2) == 0)))
+              window_bad = 1;
+            for (int fmap = 0; fmap < fmaps; fmap++) begin
+              int row;
+              row = row_first + fmap * int'(desc.mapping.fmap_out_row_step);
+              for (int x = 0; x < outputs; x++) begin
+                if ((row >= height) || (col_first + x >= width)) window_bad = 1;
+                for (int channel = first; channel < first + filters; channel++) begin
+                  if (channel < int'(desc.layer.out_channels)) begin
+                    values[value_key(x, row, col_first+x, channel)] = 1;
+                  end
+                end
+              end
+            end
+          end
+        end
+        foreach (values[key]) begin
+          int x;
+          int row;
+          int col;
+          int channel;
+          x = int'(key >> 48);
+          row = int'((key >> 32) & 64'hffff);
+          col = int'((key >> 16) & 64'hffff);
+          channel = int'(key & 64'hffff);
+          if ((row >= height / 2 * 2) || (col >= width / 2 * 2)) continue;
+          if (!values.exists(value_key(x, row ^ 1, col, channel))) window_bad = 1;
+          words[value_key(x/2, row/2, col/2, channel/8)] = 1;
+        end
+        for (int pair = 0; pair < (outputs + 1) / 2; pair++) begin
+          int count;
+          count = 0;
+          foreach (words[key]) begin
+            if (int'(key >> 48) == pair) count++;
+          end
+          if (count > GatherWords) gather_bad = 1;
+        end
+      end
+    end
+    return {gather_bad, window_bad};
+  endfunction
+
   function automatic bit unsupported(desc_t desc);
     /* verilator no_inline_task */
     bit refuse;
@@ -570,6 +803,7 @@ module tb_hn_cmd_rules;
   function automatic int expected_field(desc_t desc);
     /* verilator no_inline_task */
     bit [1:0] channel_bad;
+    bit [1:0] pool_bad;
     if (spill_region_bad(desc)) return int'(FIELD_REGION);
     if (scratchpad_bad(desc)) return int'(FIELD_SCRATCHPAD);
     if (run_limit_bad(desc)) return int'(FIELD_RUN_LIMIT);
@@ -577,7 +811,11 @@ module tb_hn_cmd_rules;
     channel_bad = channel_rules_bad(desc);
     if (channel_bad[0]) return int'(FIELD_CHANNEL_BLOCK);
     if (channel_bad[1]) return int'(FIELD_OUTPUT_GROUP);
+    pool_bad = pool_rules_bad(desc);
+    if (pool_bad[0]) return int'(FIELD_POOL_WINDOW);
+    if (feeders_bad(desc)) return int'(FIELD_FEEDER);
     if (unsupported(desc)) return int'(FIELD_UNSUPPORTED);
+    if (pool_bad[1]) return FieldGather;
     return 0;
   endfunction
 
@@ -695,6 +933,205 @@ module tb_hn_cmd_rules;
     return refused ? int'(FIELD_UNSUPPORTED) : 0;
   endfunction
 
+  // Pooled 4x4 output in cluster 0: PE column c produces row c, and pass k adds two rows
+  function automatic desc_t pool_desc();
+    /* verilator no_inline_task */
+    desc_t desc;
+    desc = base_desc();
+    desc.layer.pool_mode = POOL_MAX;
+    desc.layer.out_channels = 16'd8;
+    desc.mapping.pe_col_enable = 8'h3;
+    desc.mapping.out_row.col_mask = 8'hff;
+    desc.mapping.out_row.col_mult = 8'd1;
+    desc.mapping.passes = 16'd2;
+    desc.mapping.out_row_pass_step = 16'd2;
+    return route_to_listeners(desc);
+  endfunction
+
+  // Pooled layer whose PEs each produce one whole window over two fmaps, one gather word a PE
+  function automatic desc_t gather_desc(int pe_rows, int pe_cols);
+    /* verilator no_inline_task */
+    desc_t desc;
+    desc = base_desc();
+    desc.layer.pool_mode = POOL_AVG;
+    desc.layer.out_channels = 16'd16;
+    desc.layer.out_height = 16'd12;
+    desc.mapping.fmaps = 8'd2;
+    desc.mapping.fmap_out_row_step = 16'd1;
+    desc.mapping.pe_row_enable = 8'((1 << pe_rows) - 1);
+    desc.mapping.pe_col_enable = 8'((1 << pe_cols) - 1);
+    desc.mapping.chain_start_rows = desc.mapping.pe_row_enable;
+    desc.mapping.chain_end_rows = desc.mapping.pe_row_enable;
+    desc.mapping.out_ch.row_mask = 8'd1;
+    desc.mapping.out_ch.row_mult = 8'd8;
+    desc.mapping.out_row.row_shift = 8'd1;
+    desc.mapping.out_row.row_mask = 8'd1;
+    desc.mapping.out_row.row_mult = 8'd6;
+    desc.mapping.out_row.col_mask = 8'hff;
+    desc.mapping.out_row.col_mult = 8'd2;
+    return route_to_listeners(desc);
+  endfunction
+
+  task automatic pool_cases();
+    desc_t desc;
+    $display("tb_hn_cmd_rules: pooling windows");
+    run_case("pooled rows from two PE columns", pool_desc(), feature(RefusePool));
+    desc = pool_desc();
+    desc.layer.pool_mode = POOL_AVG;
+    run_case("average pooling, rows from two PE columns", desc, feature(RefusePool));
+    desc = pool_desc();
+    desc.mapping.pe_col_enable = 8'h1;
+    desc.mapping.fmaps = 8'd2;
+    desc.mapping.fmap_out_row_step = 16'd1;
+    desc = route_to_listeners(desc);
+    run_case("pooled rows from two fmaps of one PE", desc, feature(RefusePool));
+    desc.mapping.fmap_out_row_step = 16'd2;
+    desc.mapping.passes = 16'd1;
+    run_case("fmaps two rows apart", desc, int'(FIELD_POOL_WINDOW));
+    desc = pool_desc();
+    desc.mapping.pe_col_enable = 8'h1;
+    desc.mapping.cluster_enable = 16'h0003;
+    desc.placements[1].lcol = 8'd1;
+    desc = route_to_listeners(desc);
+    run_case("window rows from two clusters", desc, int'(FIELD_POOL_WINDOW));
+    desc = pool_desc();
+    desc.mapping.out_row.offset = 16'd1;
+    desc.mapping.passes = 16'd1;
+    run_case("window rows 1 and 2", desc, int'(FIELD_POOL_WINDOW));
+    desc = pool_desc();
+    desc.mapping.passes = 16'd3;
+    run_case("third pass below the tile", desc, int'(FIELD_POOL_WINDOW));
+    desc.layer.out_height = 16'd6;
+    run_case("third pass on the last rows", desc, feature(RefusePool));
+    desc.layer.out_height = 16'd5;
+    run_case("third pass on the last rows, one row short", desc, int'(FIELD_POOL_WINDOW));
+    desc = pool_desc();
+    desc.mapping.out_row_pass_step = 16'd1;
+    desc.layer.out_height = 16'd3;
+    run_case("odd row step", desc, int'(FIELD_POOL_WINDOW));
+    desc = pool_desc();
+    desc.mapping.pe_col_enable = 8'h7;
+    desc.mapping.passes = 16'd1;
+    desc.layer.out_height = 16'd3;
+    desc = route_to_listeners(desc);
+    run_case("odd height, last row without a partner", desc, feature(RefusePool));
+    desc.layer.out_height = 16'd4;
+    run_case("even height, last row without a partner", desc, int'(FIELD_POOL_WINDOW));
+
+    $display("tb_hn_cmd_rules: pooling columns");
+    desc = pool_desc();
+    desc.layer.out_width = 16'd6;
+    desc.mapping.out_col.offset = 16'd1;
+    run_case("odd column at the first pixel", desc, int'(FIELD_POOL_WINDOW));
+    desc.mapping.out_col.offset = 16'd2;
+    run_case("even column at the first pixel", desc, feature(RefusePool));
+    desc.mapping.out_col.offset = 16'd3;
+    desc.layer.out_width = 16'd7;
+    run_case("odd first column on the last pixels of the tile", desc, int'(FIELD_POOL_WINDOW));
+    desc = pool_desc();
+    desc.layer.out_width = 16'd5;
+    desc.mapping.outputs_per_pass = 16'd5;
+    run_case("five pixels over an odd width of five", desc, feature(RefusePool));
+    desc.mapping.outputs_per_pass = 16'd3;
+    run_case("three pixels over an odd width of five", desc, int'(FIELD_POOL_WINDOW));
+    desc.layer.out_width = 16'd4;
+    desc.mapping.outputs_per_pass = 16'd5;
+    run_case("five pixels over a width of four", desc, int'(FIELD_POOL_WINDOW));
+    desc = pool_desc();
+    desc.mapping.out_col_pass_step = 16'd2;
+    desc.layer.out_width = 16'd6;
+    run_case("column step of two, tile wide enough", desc, feature(RefusePool));
+    desc.layer.out_width = 16'd5;
+    run_case("column step of two, one column short", desc, int'(FIELD_POOL_WINDOW));
+    desc.mapping.out_col_pass_step = 16'd3;
+    desc.layer.out_width = 16'd8;
+    run_case("odd column step", desc, int'(FIELD_POOL_WINDOW));
+
+    $display("tb_hn_cmd_rules: gather table");
+    run_case("eight gather words", gather_desc(2, 4), feature(RefusePool));
+    run_case("nine gather words", gather_desc(3, 3),
+             RefusePool ? int'(FIELD_UNSUPPORTED) : FieldGather);
+    desc = gather_desc(3, 3);
+    desc.layer.out_channels = 16'd8;
+    run_case("nine PEs, eight words below out_channels", desc, feature(RefusePool));
+    desc = gather_desc(2, 4);
+    desc.mapping.filters = 8'd12;
+    desc.layer.out_channels = 16'd12;
+    run_case("twelve filters, groups shared by two PE rows", desc, -1);
+  endtask
+
+  // Tile reader over the 4x4 input of the base layer, in a 128-word region
+  function automatic desc_t feeder_desc(int base);
+    /* verilator no_inline_task */
+    desc_t desc;
+    desc = route_to_listeners(base_desc());
+    desc.feeders[0].base = 16'(base);
+    desc.feeders[0].stride1 = 16'd1;
+    desc.feeders[0].stride2 = 16'd4;
+    return desc;
+  endfunction
+
+  task automatic feeder_cases();
+    desc_t desc;
+    $display("tb_hn_cmd_rules: feeder reads");
+    run_case("tile read from word 0", feeder_desc(0), 0);
+    run_case("tile read ending on the last region word", feeder_desc(112), 0);
+    run_case("tile read one word past the region", feeder_desc(113), int'(FIELD_FEEDER));
+    desc = feeder_desc(-5);
+    desc.feeders[0].x_start = -16'sd1;
+    desc.feeders[0].y_start = -16'sd1;
+    desc.feeders[0].count1 = 16'd6;
+    desc.feeders[0].count2 = 16'd6;
+    run_case("padded read from a negative base", desc, 0);
+    desc.feeders[0].base = -16'sd6;
+    run_case("padded read one word below the region", desc, int'(FIELD_FEEDER));
+    desc.feeders[0].base   = -16'sd5;
+    desc.feeders[0].count1 = 16'd200;
+    desc.feeders[0].count2 = 16'd200;
+    run_case("long padded walk, reads inside the tile", desc, 0);
+    desc = feeder_desc(0);
+    desc.feeders[0].count2 = 16'd2;
+    desc.feeders[0].count3 = 16'd2;
+    desc.feeders[0].y_pass_step = 16'd2;
+    desc.feeders[0].stride3 = 16'd8;
+    run_case("two passes of two rows", desc, 0);
+    desc.feeders[0].stride3 = 16'd9;
+    desc.feeders[0].base = 16'd111;
+    run_case("pass stride one above the rows, at the region end", desc, 0);
+    desc.feeders[0].base = 16'd112;
+    run_case("pass stride one above the rows, one past", desc, int'(FIELD_FEEDER));
+    desc = feeder_desc(3);
+    desc.feeders[0].stride1 = -16'sd1;
+    run_case("columns read backwards down to word 0", desc, 0);
+    desc.feeders[0].base = 16'd2;
+    run_case("columns read backwards one word below", desc, int'(FIELD_FEEDER));
+    desc = feeder_desc(0);
+    desc.feeders[0].count0 = 16'd2;
+    desc.feeders[0].stride0 = 16'd64;
+    desc.feeders[0].base = 16'd48;
+    run_case("two channel groups up to the region end", desc, 0);
+    desc.feeders[0].base = 16'd49;
+    run_case("two channel groups one past", desc, int'(FIELD_FEEDER));
+    desc = feeder_desc(0);
+    desc.feeders[0].stride2 = 16'd30000;
+    desc.feeders[0].stride1 = 16'd0;
+    desc.feeders[0].base = 16'd0;
+    run_case("row stride that wraps the index", desc, int'(FIELD_FEEDER));
+    desc = feeder_desc(500);
+    desc.feeders[0].x_start = 16'd4;
+    run_case("walk wholly right of the tile reads nothing", desc, 0);
+    desc = feeder_desc(0);
+    desc.feeders[5] = desc.feeders[0];
+    desc.feeders[5].base = 16'd200;
+    run_case("east feeder of row 1 past the region", desc, int'(FIELD_FEEDER));
+    desc.feeders[5].enable = 1'b0;
+    run_case("the same program disabled", desc, 0);
+    desc.feeders[5].enable = 1'b1;
+    desc.feeders[5].base   = 16'd0;
+    desc.feeders[5].count3 = 16'd0;
+    run_case("east feeder with a zero count", desc, int'(FIELD_FEEDER));
+  endtask
+
   task automatic directed_cases();
     desc_t desc;
 
@@ -765,7 +1202,35 @@ module tb_hn_cmd_rules;
     desc = route_to_listeners(desc);
     run_case("chain that changes column", desc, int'(FIELD_ROUTE));
 
+    desc = chain_desc(2);
+    desc.mapping.out_row.col_mask = 8'hff;
+    desc.mapping.out_row.col_mult = 8'd1;
+    run_case("chain of two on the same output rows", desc, 0);
+    desc.placements[0].lcol = 8'd1;
+    run_case("chain whose upper cluster produces the next row", desc, int'(FIELD_ROUTE));
+    desc.placements[0].lcol = 8'd0;
+    desc.placements[0].lrow = 8'd4;
+    run_case("chain clusters apart in a position the outputs ignore", desc, 0);
+    desc.mapping.out_ch.row_mask = 8'hff;
+    desc.mapping.out_ch.row_mult = 8'd8;
+    desc.layer.out_channels = 16'd64;
+    run_case("chain clusters on different channel groups", desc, int'(FIELD_ROUTE));
+
     $display("tb_hn_cmd_rules: spill and reload");
+    desc = spill_desc(2);
+    desc.placements[0].reload_in = 1'b0;
+    run_case("spill that no cluster reloads", desc, int'(FIELD_ROUTE));
+    desc.placements[4].reload_in = 1'b1;
+    run_case("spill reloaded by the spilling cluster", desc, 0);
+    desc = spill_desc(2);
+    desc.mapping.cluster_enable = 16'h0111;
+    desc.placements[4].dest = PSUM_DEST_CHAIN;
+    desc.placements[8].dest = PSUM_DEST_SPILL;
+    desc.placements[8].chain_in = 1'b1;
+    desc = route_to_listeners(desc);
+    run_case("spill reloaded two clusters up its chain", desc, 0);
+    desc.placements[0].reload_in = 1'b0;
+    run_case("three-cluster chain with a spill no cluster reloads", desc, int'(FIELD_ROUTE));
     run_case("spill over two channel passes", spill_desc(2), feature(RefuseSpill));
     run_case("spill over one channel pass", spill_desc(1), int'(FIELD_ROUTE));
     desc = spill_desc(2);
@@ -915,6 +1380,9 @@ module tb_hn_cmd_rules;
     run_case("one output pass of two channel passes", desc, 0);
     desc.mapping.passes = 16'd4;
     run_case("two output passes of two channel passes", desc, int'(FIELD_OUTPUT_GROUP));
+
+    pool_cases();
+    feeder_cases();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -961,6 +1429,14 @@ module tb_hn_cmd_rules;
       desc.placements[cluster].lrow = 8'($urandom_range(0, 15));
       desc.placements[cluster].lcol = 8'($urandom_range(0, 15));
       desc.placements[cluster].dest = ($urandom_range(0, 9) == 0) ? PSUM_DEST_NONE : PSUM_DEST_POST;
+    end
+    if ($urandom_range(0, 3) == 0) begin
+      desc.layer.pool_mode = ($urandom_range(0, 1) == 0) ? POOL_MAX : POOL_AVG;
+      desc.layer.out_height = 16'($urandom_range(2, 8));
+      desc.layer.out_width = 16'($urandom_range(2, 8));
+      desc.mapping.outputs_per_pass = 16'($urandom_range(1, 5));
+      desc.mapping.out_row_pass_step = 16'($urandom_range(0, 4));
+      desc.mapping.out_col_pass_step = 16'($urandom_range(0, 2));
     end
     if ($urandom_range(0, 3) == 0) desc.layer.kind = LAYER_DEPTHWISE;
     if (desc.layer.kind == LAYER_DEPTHWISE) begin
