@@ -289,6 +289,7 @@ module hn_cmd_phase
   logic weight_ready;
   logic weight_skip;
   logic weight_sem_clear;
+  logic [SLOTS-1:0] weight_handled_q;
 
   always_comb begin
     weight_older_legal = 1'b1;
@@ -304,6 +305,7 @@ module hn_cmd_phase
     weight_sem_clear = !head_flags[weight_slot_q].sem_wait ||
         ((state_q[weight_slot_q] != SLOT_FETCH) && (state_q[weight_slot_q] != SLOT_SEM_WAIT));
     weight_ready = slot_used[weight_slot_q] && head_arrived[weight_slot_q] &&
+        !weight_handled_q[weight_slot_q] &&
         !slot_blocked[weight_slot_q] && weight_older_legal && !fault_active &&
         !(verdict_valid && (verdict_slot == weight_slot_q)) &&
         !(verdict_done_q[weight_slot_q] && !legal_q[weight_slot_q]);
@@ -325,6 +327,25 @@ module hn_cmd_phase
       weight_slot_q <= restart_slot;
     end else if (weight_skip || (weights_request && weights_grant)) begin
       weight_slot_q <= weight_slot_q + 1'b1;
+    end
+  end
+
+  // Hold a slot's weights as handled until the slot takes its next descriptor. The pointer
+  // wraps to a slot that may still hold a running descriptor, whose stream must not be read again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_handled_q <= '0;
+    end else if (clear) begin
+      weight_handled_q <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (!head_arrived[slot]) begin
+          weight_handled_q[slot] <= 1'b0;
+        end else if ((weight_skip || (weights_request && weights_grant)) &&
+                     (weight_slot_q == SLOT_W'(slot))) begin
+          weight_handled_q[slot] <= 1'b1;
+        end
+      end
     end
   end
 
