@@ -208,15 +208,13 @@ module hn_cluster
       .busy           (out_busy)
   );
 
-  // Sum the lane counts over two registered stages
+  // Sum the lane counts over two registered stages. A flush leaves them alone, because they count
+  // products already issued, and they drain to zero once the flushed PEs report no lanes.
   logic [PE_DIM-1:0][PartialW-1:0] lane_partial_q;
   logic [MAC_COUNT_W-1:0] mac_lanes_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_partial_q <= '0;
-      mac_lanes_q <= '0;
-    end else if (flush) begin
       lane_partial_q <= '0;
       mac_lanes_q <= '0;
     end else begin
