@@ -449,11 +449,13 @@ module tb_hn_dma;
       xfer.count1 = 16'($urandom_range(1, 6));
       xfer.count2 = 16'($urandom_range(1, 5));
       xfer.count3 = 16'($urandom_range(1, 3));
+
+      // Give stores padding fields too, which a store must ignore
+      xfer.pad_before1 = 8'($urandom_range(2));
+      xfer.pad_after1 = 8'($urandom_range(2));
+      xfer.pad_before2 = 8'($urandom_range(2));
+      xfer.pad_after2 = 8'($urandom_range(2));
       if (load) begin
-        xfer.pad_before1 = 8'($urandom_range(2));
-        xfer.pad_after1 = 8'($urandom_range(2));
-        xfer.pad_before2 = 8'($urandom_range(2));
-        xfer.pad_after2 = 8'($urandom_range(2));
         xfer.stride1 = ($urandom_range(1) == 0) ? 32'(8 * run_words) :
             32'(8 * $urandom_range(1, 2 * run_words + 8));
         xfer.stride2 = 32'(8 * $urandom_range(1, 600));
@@ -463,8 +465,7 @@ module tb_hn_dma;
         xfer.stride2 = xfer.stride1 * xfer.count1 + 32'(8 * $urandom_range(0, 40));
         xfer.stride3 = xfer.stride2 * xfer.count2 + 32'(8 * $urandom_range(0, 40));
       end
-      total = int'(xfer.count3) * (int'(xfer.count2) + int'(xfer.pad_before2) + int'(xfer.pad_after2))
-          * (int'(xfer.count1) + int'(xfer.pad_before1) + int'(xfer.pad_after1)) * run_words;
+      total = tile_words(xfer, load);
     end while (total > max_words);
     xfer.address = 64'(base);
     xfer.region  = new_region(total);
