@@ -68,6 +68,7 @@ module hn_cmd_layer_check
   logic scratch_simple_bad_q;
   hn_cmd_sat_operands_t in_pixels_operands_q;
   hn_cmd_sat_operands_t out_pixels_operands_q;
+  hn_cmd_sat_operands_t pooled_pixels_operands_q;
   logic [12:0] in_groups_q;
   logic [12:0] out_groups_q;
   logic [7:0] window_q;
@@ -139,6 +140,9 @@ module hn_cmd_layer_check
       out_pixels_operands_q <= sat_operands(
           SAT_OPERAND_W'(layer.out_height), SAT_OPERAND_W'(layer.out_width)
       );
+      pooled_pixels_operands_q <= sat_operands(
+          SAT_OPERAND_W'(layer.out_height >> 1), SAT_OPERAND_W'(layer.out_width >> 1)
+      );
       in_groups_q <= 13'((17'(layer.in_channels) + 17'd7) >> 3);
       out_groups_q <= 13'((17'(layer.out_channels) + 17'd7) >> 3);
       window_q <= layer.filter_cols[1:0] * channels_per_flit[3:0] * groups[3:0];
@@ -167,6 +171,7 @@ module hn_cmd_layer_check
   // Stage 2: pixels of each tile, scratchpad and run totals
   logic [WordsW:0] in_pixels_q;
   logic [WordsW:0] out_pixels_q;
+  logic [WordsW:0] pooled_pixels_q;
   logic [WordsW:0] param_words_q;
   logic [12:0] weight_units_q;
   logic [13:0] run_q;
@@ -176,6 +181,7 @@ module hn_cmd_layer_check
     if (valid_q[0]) begin
       in_pixels_q <= sat_product(in_pixels_operands_q);
       out_pixels_q <= sat_product(out_pixels_operands_q);
+      pooled_pixels_q <= sat_product(pooled_pixels_operands_q);
       param_words_q <= saturate(64'(out_groups_q) << 4);
       weight_units_q <= 13'(window_q) * 13'(weight_filters_q);
       run_q <= 14'(products_q) * 14'(chain_rows_q);
@@ -188,6 +194,7 @@ module hn_cmd_layer_check
   // Stage 3: operands of the word counts
   hn_cmd_sat_operands_t in_words_operands_q;
   hn_cmd_sat_operands_t out_words_operands_q;
+  hn_cmd_sat_operands_t pooled_words_operands_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
@@ -195,19 +202,28 @@ module hn_cmd_layer_check
       out_words_operands_q <= sat_operands(
           SAT_OPERAND_W'(out_pixels_q), SAT_OPERAND_W'(out_groups_q)
       );
+      pooled_words_operands_q <= sat_operands(
+          SAT_OPERAND_W'(pooled_pixels_q), SAT_OPERAND_W'(out_groups_q)
+      );
     end
   end
 
   // Stage 4: words each region needs
   logic [WordsW:0] in_words_q;
   logic [WordsW:0] out_words_q;
+  logic [WordsW:0] pooled_words_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      in_words_q  <= sat_product(in_words_operands_q);
+      in_words_q <= sat_product(in_words_operands_q);
       out_words_q <= sat_product(out_words_operands_q);
+      pooled_words_q <= sat_product(pooled_words_operands_q);
     end
   end
+
+  // Size the output region for the tile after pooling; the residual is added before it
+  logic [WordsW:0] store_words;
+  assign store_words = (layer.pool_mode == POOL_NONE) ? out_words_q : pooled_words_q;
 
   // Stage 5: compare against capacities and limits
   logic region_bad_q;
@@ -218,7 +234,7 @@ module hn_cmd_layer_check
     if (valid_q[3]) begin
       region_bad_q <= !region_legal_q || (17'(in_words_q) > 17'(region_words(
           layer.input_region
-      ))) || (17'(out_words_q) > 17'(region_words(
+      ))) || (17'(store_words) > 17'(region_words(
           layer.output_region
       ))) || (17'(param_words_q) > 17'(region_words(
           layer.param_region
