@@ -450,17 +450,22 @@ module tb_hn_dma;
       xfer.count2 = 16'($urandom_range(1, 5));
       xfer.count3 = 16'($urandom_range(1, 3));
 
-      // Give stores padding fields too, which a store must ignore
-      xfer.pad_before1 = 8'($urandom_range(2));
-      xfer.pad_after1 = 8'($urandom_range(2));
-      xfer.pad_before2 = 8'($urandom_range(2));
-      xfer.pad_after2 = 8'($urandom_range(2));
       if (load) begin
+        xfer.pad_before1 = 8'($urandom_range(2));
+        xfer.pad_after1 = 8'($urandom_range(2));
+        xfer.pad_before2 = 8'($urandom_range(2));
+        xfer.pad_after2 = 8'($urandom_range(2));
         xfer.stride1 = ($urandom_range(1) == 0) ? 32'(8 * run_words) :
             32'(8 * $urandom_range(1, 2 * run_words + 8));
         xfer.stride2 = 32'(8 * $urandom_range(1, 600));
         xfer.stride3 = 32'(8 * $urandom_range(1, 4000));
       end else begin
+        // Give stores padding fields, which a store must ignore. They come from the counts, so
+        // that the random stream and with it every later transfer stay as before.
+        xfer.pad_before1 = 8'(xfer.count1 % 3);
+        xfer.pad_after1 = 8'(xfer.count2 % 3);
+        xfer.pad_before2 = 8'(xfer.count3 % 3);
+        xfer.pad_after2 = 8'((32'(xfer.count1) + 32'(xfer.count2)) % 3);
         xfer.stride1 = 32'(8 * (run_words + (($urandom_range(1) == 0) ? 0 : $urandom_range(1, 5))));
         xfer.stride2 = xfer.stride1 * xfer.count1 + 32'(8 * $urandom_range(0, 40));
         xfer.stride3 = xfer.stride2 * xfer.count2 + 32'(8 * $urandom_range(0, 40));
