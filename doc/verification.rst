@@ -126,8 +126,7 @@ Tests
    * - ``test-top-fold-mapping``
      - Folded row-stationary mappings from the generator through the
        mapping interpreter, without the design.
-     - in ``make test``, fails (known issue): one folded mapping disagrees
-       with the model
+     - in ``make test``
    * - ``test-top-tiny``, ``test-top-tiny-pair``
      - One pixel through one PE, and one pixel through one PE in each of
        two clusters so that each weight packet reaches both.
@@ -182,23 +181,26 @@ Tests
        descriptor's load while the older descriptor stores. The older one
        must complete and write its record. Each case is checked as in
        ``test-top-faults``.
-     - in ``make test``
+     - in ``make test``, fails (known issue): the command processor's
+       load-hold assertion fires in the read DECERR case
    * - ``test-top-faults-fields``
      - An illegal descriptor for each field identifier except
        ``FIELD_RUN_LIMIT``, which no legal scratchpad can reach. The
        testbench's own rule model must find exactly that field broken, and
        the record must name it. Each case is checked as in
        ``test-top-faults``.
-     - in ``make test``, fails (known issue): a feeder program that reads
-       outside the input region is accepted
+     - in ``make test``, fails (known issue): its ``FIELD_UNSUPPORTED``
+       case is a pooled layer, which the command processor now accepts
+       and refuses with ``FIELD_SCRATCHPAD`` instead
    * - ``test-top-faults-abort``
      - An abort after 2,000 lanes of a 1x1 layer on every cluster, an abort
        when the feeders finish a layer chained down every mesh column, and
        an abort after the first four spill words of a layer of two channel
        passes. Each abort must be accepted before post-processing reports
        the layer. Each case is checked as in ``test-top-faults``.
-     - in ``make test``, fails (known issue): ``MAC_ACTIVE`` and ``STALL``
-       differ from the testbench counts after an abort
+     - in ``make test``, fails (known issue): the testbench still counts
+       stall cycles while an aborted layer drains, where the counter
+       counts none (``STALL`` 13 against 50)
    * - ``test-top-idle``
      - Every one of the 16 cluster clock enables low from 64 cycles after
        the write response of the job's last record, on a layer that uses
@@ -212,8 +214,7 @@ Tests
        doorbell write, which covers the doorbell wake and the 16-cycle idle
        count, and an assertion in the power probe then holds its clock
        enable low until the interrupt.
-     - in ``make test``, fails (known issue): a left-out cluster wakes for
-       17 cycles when a layer's configuration is offered
+     - in ``make test``
    * - ``test-top-wake``
      - Doorbell to the first active lane after sleep against the 200-cycle
        target, with the input and parameters resident and a fixed read
@@ -221,7 +222,8 @@ Tests
        gated and banks all asleep must raise every cluster clock enable
        within two cycles. A memory stall of 400 cycles in the middle of a
        two-pass layer must not gate a used cluster. No case may hang.
-     - in ``make test``, fails (known issue): 209 cycles
+     - in ``make test``, fails (known issue): 205 cycles, and the cluster
+       clock enables rise three cycles after a doorbell into a gated block
    * - ``test-top-host``
      - Three jobs into a completion queue of two entries, where the third
        record must wait until software advances ``CQ_HEAD``. A store and a
@@ -240,7 +242,11 @@ Tests
    * - ``test-top-pointwise-perf``
      - MAC-active on the 28x28, 64 to 128 pointwise layer with the input
        resident and the output in three ping-pong row tiles, against the
-       75% target.
+       75% target, from the first feeder read to the last output word
+       written to the buffer (at most 16,725 cycles), as for the depthwise
+       layer. The test also prints the figure from doorbell to interrupt,
+       which adds the descriptor, the weight load and the store of the
+       three tiles to memory.
      - in ``make test``
    * - ``test-top-depthwise-perf``
      - MAC-active on the 28x28x64 depthwise 3x3 layer (stride 1, padding 1)
@@ -248,14 +254,13 @@ Tests
        output word written, against the 40% target (2,205 cycles). The
        output is bit-exact, and ``MAC_ACTIVE`` and ``GB_ACCESS`` must equal
        the testbench's own counts at the PEs and at the buffer ports.
-     - in ``make test``, fails (known issue): 3,451 cycles, 25.6%
+     - in ``make test``, fails (known issue): 3,389 cycles, 26.0%
    * - ``test-top-conv-access``
      - Buffer accesses per MAC on the 14x14, 64 to 64 3x3 convolution, folded
        over four channel passes with chains down each mesh column, spill and
        reload, against the 0.1 target (722,534 accesses). ``GB_ACCESS`` must
        equal the count taken at the buffer ports.
-     - in ``make test``, fails (known issue): does not finish within the
-       time limit
+     - in ``make test``
    * - ``test-top-modes``, ``test-top-2x2-modes``
      - One job of seven layers whose consecutive layers change the delivery
        mode of both networks (grouped multicast, high reuse, high bandwidth
@@ -263,8 +268,9 @@ Tests
        weight packets). The feed of each layer must start before the layer
        ahead writes its last output word, and the flit scoreboard checks
        every flit at every PE.
-     - in ``make test``, fails (known issue): the first layer does not
-       finish on either build
+     - in ``make test``, fails (known issue): the first two layers finish
+       and the third (high-bandwidth activations, broadcast weights) stops
+       after a few hundred products on both builds
    * - ``test-top-corners``
      - Two column tiles of a stride-2 depthwise layer of odd width, the left
        tile padded by the DMA and the right tile's edge by the feeders, a
@@ -278,6 +284,20 @@ Tests
        two channel passes in which each cluster spills eight psums a pass,
        under 300 cycles of read latency.
      - in ``make test``
+   * - ``test-top-pool``
+     - A 2x2 max-pooled layer after ReLU and a 2x2 average-pooled layer
+       without an activation, so that negative sums are rounded, each
+       bit-exact to the model.
+     - in ``make test``, fails (known issue): both layers are refused with
+       ``FIELD_REGION``
+   * - ``test-top-pool-limits``
+     - A pooled layer with exactly 8 open pooled words for every two pixels,
+       which must complete bit-exact, one with 9, which must be refused with
+       ``FIELD_GATHER``, and one whose windows are split over two clusters,
+       which must be refused with ``FIELD_POOL_WINDOW``. Each refusal is
+       followed by a bit-exact pooled layer.
+     - in ``make test``, fails (known issue): the layer at the limit is
+       refused with ``FIELD_REGION``
 
 Each directed layer is written out field by field in
 ``dv/tb/hn_tb_directed_pkg.sv`` and is run through that package's own

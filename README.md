@@ -35,7 +35,7 @@ The specification is in `doc/spec.rst`, the ports, registers and memory formats 
 These work today and are exercised by `make test`:
 
 - Descriptor ring with doorbell, a four-entry job queue, refusal of every doorbell while the sticky overflow error is set, completion records, a full completion queue that holds the block until software frees a record, and the interrupt.
-- Descriptor fetch and validation of every field, with a fault record that names the failing field. Validation covers cluster chains, spill and reload placements, several fmaps per PE, the route listener rule and every legal PE output width, and ends within the 64 descriptor beats. Up to four descriptors are in flight, retire in order, and pass through the buffer hazard scoreboard.
+- Descriptor fetch and validation of every field, with a fault record that names the failing field. Validation covers cluster chains (whose clusters must agree on output coordinates), spill and reload placements (every spill must be reloaded), several fmaps per PE, the route listener rule, every legal PE output width, feeder reads bounded to the input region, and the pooling window and gather-table rules of pooled layers, and ends within the 64 descriptor beats. Up to four descriptors are in flight, retire in order, and pass through the buffer hazard scoreboard.
 - Semaphore wait and signal, and a younger load that waits for an older store's last write response.
 - Precise faults for AXI read and write errors (SLVERR and DECERR), illegal descriptors and abort, with a drain and no reset.
 - AXI4 manager with 32 read and 16 write tags sharing one slot-table design, read data landing by tag in any order, 4-D strided tile loads with edge padding and tile stores.
@@ -44,11 +44,11 @@ These work today and are exercised by `make test`:
 - Activation and weight meshes with multicast route tables, active and shadow tables, and layer switching on the last-of-layer flag. Eight activation feeders with zero padding. The four delivery modes are specified as route tables and identifier formulas.
 - Row-stationary PEs with INT8 and INT4 weights, one, two or four fmaps per PE, channel interleaving and zero-activation operand gating.
 - Psum chains down each cluster column, chaining from cluster to cluster down a mesh column, and spill to and reload from the buffer across channel passes, through one spill writer and one reload reader per cluster row.
-- Post-processing lanes with bias, per-channel scale with rounding shift, residual add, saturation, ReLU and ReLU6, and packers that write whole words.
-- Cluster clock gating with idle hysteresis, bank sleep, and buffer contents kept through sleep.
-- Register file with the 64-bit cycle, MAC-active, stall and buffer-access counters, which every top-level job checks exactly against the testbench's own counts.
+- Post-processing lanes with bias, per-channel scale with rounding shift, residual add, saturation, ReLU and ReLU6, 2x2 max and average pooling, and packers that write whole words.
+- Cluster clock gating with idle hysteresis, bank sleep, and buffer contents kept through sleep. A layer's configuration is offered only to the clusters it uses, so clusters that a mapping leaves out stay gated for the whole layer.
+- Register file with the 64-bit cycle, MAC-active, stall and buffer-access counters. No stall cycle is counted while an aborted layer drains.
 
-The top-level tests run 1x1, strided and padded depthwise, three-channel first layers, fully connected layers folded over two channel passes, and chains down a mesh column followed at once by a layer on other routes, each bit-exact to the reference model and recomputed by ConvInteger and NumPy. The constrained-random row-stationary generator and its folded layers do not pass yet (see Known issues).
+The top-level tests run 1x1, strided and padded depthwise, three-channel first layers, fully connected layers folded over two channel passes, a 3x3 convolution folded over four channel passes with chains, spill and reload, and chains down a mesh column followed at once by a layer on other routes, each bit-exact to the reference model and recomputed by ConvInteger and NumPy. The counters are checked exactly against the testbench's own counts around the jobs of the system tests. The constrained-random row-stationary generator, the pooled layers at the top level and the delivery-mode sequence do not pass yet (see Known issues).
 
 ## Running
 
@@ -61,7 +61,7 @@ The top-level tests run 1x1, strided and padded depthwise, three-channel first l
 | `make synth` | Synthesis and timing of the full 4x4 build at the slow corner (not in CI) |
 | `make pnr`, `make equiv` | Layout of the 2x2 build and its equivalence check (release steps, not in CI) |
 
-`make test` runs the targets side by side (`TEST_JOBS`, the core count by default) and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default), which then counts as failed. Tests listed in `dv/known_failing.txt` are run and reported but do not fail the step. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make elab` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
+`make test` runs the targets side by side (`TEST_JOBS`, the core count by default), longest first, and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default, 300 for the three row-stationary generator tests), which then counts as failed. Every target prints the CPU time it used. Tests listed in `dv/known_failing.txt` are run and reported but do not fail the step. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make elab` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -69,36 +69,35 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| MAC-active, 28x28 pointwise, 64 to 128 channels, input resident | at least 75% | 70.9% (17,694 cycles) | `make test-top-pointwise-perf` |
-| MAC-active, 28x28x64 depthwise 3x3, stride 1, padding 1, tensors resident | at least 40% (2,205 cycles) | 25.6% (3,451 cycles from the first feeder read to the last output word) | `make test-top-depthwise-perf` |
-| Buffer accesses per MAC, 14x14 3x3, 64 to 64 | at most 0.1 | not measured: the run did not finish | `make test-top-conv-access` |
-| Doorbell to first MAC, after sleep, input resident, 64-cycle read latency | at most 200 cycles | 209 cycles | `make test-top-wake` |
-| Cluster clock enables low after the last completion record | within 64 cycles | every enable was already low when the record's write response arrived; the power manager alone lowers an enable 17 cycles after its last reason to run | `make test-top-idle`, `make test-power` |
-| Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack +3.5 ps, no failing endpoint (3,029,789 cells, 682,667 flops, 502,314 um2), measured on the previous revision, before the psum spill and reload unit, the split PE and pooling | `make synth` |
+| MAC-active, 28x28 pointwise, 64 to 128 channels, input resident | at least 75% | 89.7% (13,992 cycles from the first feeder read to the last output word written to the buffer); 73.0% over the whole job from doorbell to interrupt (17,172 cycles), which adds the descriptor, the weight load and the store of the three output tiles to memory | `make test-top-pointwise-perf` |
+| MAC-active, 28x28x64 depthwise 3x3, stride 1, padding 1, tensors resident | at least 40% (2,205 cycles) | 26.0% (3,389 cycles from the first feeder read to the last output word) | `make test-top-depthwise-perf` |
+| Buffer accesses per MAC, 14x14 3x3, 64 to 64 | at most 0.1 | 0.0069 (50,078 accesses over 7,225,344 products, folded over four channel passes with chains, spill and reload) | `make test-top-conv-access` |
+| Doorbell to first MAC, after sleep, input resident, 64-cycle read latency | at most 200 cycles | 205 cycles | `make test-top-wake` |
+| Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
+| Clusters that a mapping leaves out | gated for the whole layer | gated within 20 cycles of the doorbell and held low until the interrupt, in a one-layer and a two-layer job | `make test-top-idle-unused` |
+| Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack +3.5 ps, no failing endpoint (3,029,789 cells, 682,667 flops, 502,314 um2), measured on an earlier revision, before the psum spill and reload unit, the split PE, pooling and the new validation checks | `make synth` |
 | Clock, 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold | not measured: the run was stopped at clock-tree synthesis | `make pnr` |
 
-The synthesis figure is the synthesis tool's own estimate before placement, and it has not been taken again for this revision. The layout flow and the equivalence check have been run only on the global buffer alone (`make pnr PNR_TOP=hn_gbuf`, then `make equiv`), where it routed with no DRC violation and proved equivalent to its RTL, but missed setup by 173 ps at the slow corner on its own port budgets. The gate-level test has not been run. The specification's performance section breaks the pointwise cycles down by cause.
+The synthesis figure is the synthesis tool's own estimate before placement. It has not been taken again for this revision, because the two runs tried were stopped when the shared machine ran out of memory, so the cell count of each unit is not given yet. The layout flow and the equivalence check have been run only on the global buffer alone (`make pnr PNR_TOP=hn_gbuf`, then `make equiv`), where it routed with no DRC violation and proved equivalent to its RTL, but missed setup by 173 ps at the slow corner on its own port budgets. The gate-level test has not been run. The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) before the PE learned to start a pixel once the first window group it reads has landed; the specification's performance section breaks those cycles down by cause.
 
 ## Known issues
 
-- The pointwise MAC-active figure is 70.9%, short of the 75% target. The breakdown in the specification puts about 2,280 cycles on the PE's per-pixel window wait, 1,810 on the last tile's store and 840 on weights that a PE takes only after its layer switch. None of these is fixed yet.
-- The depthwise MAC-active figure is 25.6%, short of the 40% target (`test-top-depthwise-perf`). The output stage sends one pair a cycle, which alone needs about 1,568 of the 2,205 cycles, and about 1,860 cycles are not yet explained.
-- Doorbell to first MAC takes 209 cycles against the 200-cycle target (`test-top-wake`).
-- The buffer-access target has no figure: `test-top-conv-access` folds the layer over channel passes with chains and spill, and did not finish within its time limit.
-- `test-top-modes` and `test-top-2x2-modes`, which change delivery mode between back-to-back layers, do not finish: in the first layer (grouped multicast) no PE of cluster 0 takes its flits. Whether the design or the test's mapping is at fault is not yet known.
-- The constrained-random row-stationary tests (`test-top-rs-random`, `test-top-2x2-rs-random`, `test-top-folds-random`) do not pass, and the generator's folded mappings disagree with the reference model in the mapping interpreter (`test-top-fold-mapping`), so the generator itself is at fault there.
-- Pooling is built in the post-processing lanes and tested in `test-post`, but the command processor still refuses pooled layers with `FIELD_UNSUPPORTED`, because the pool window rule and the gather-table rule of the specification are not checked yet. A mapping past the gather-table rule would hang a lane pair until a flush.
-- The command processor does not check that a feeder reads only words inside the input region (`FIELD_FEEDER`), so such a descriptor runs and reads other data (`test-top-faults-more`).
-- After an abort in mid-layer, `MAC_ACTIVE` and `STALL` differ from the testbench's counts (`test-top-faults-more`).
+- The depthwise MAC-active figure is 26.0%, short of the 40% target (`test-top-depthwise-perf`). The output stage sends one pair a cycle and each cluster row's post-processing write port has the same floor, about 1,568 cycles of the 2,205, and the buffer banks serve about 9,744 feeder reads, 6,272 output writes and 504 parameter reads in the layer, so bank conflicts stall the write ports. A feeder row cache that would serve the rows shared by consecutive passes from a register file is designed but not built into this revision.
+- The pointwise target is met over the layer's own window, but over the whole job, from doorbell to interrupt with the descriptor, the weight load and the store of the output tiles to memory, the figure is 73.0%. The next layer's weights are not yet taken into the idle half of the weight scratchpad before the layer switch.
+- Doorbell to first MAC takes 205 cycles against the 200-cycle target, and a doorbell into a gated block raises the cluster clock enables after three cycles, where the test expects two (`test-top-wake`). Waking the clusters and banks of a descriptor while it is still being validated is proposed and not built.
+- `test-top-modes` and `test-top-2x2-modes`, which change delivery mode between back-to-back layers, do not finish. The command processor used to read the weight streams of descriptors still in their slots again once its weight pointer wrapped, which filled the weight ring; that is fixed, and the first two layers now finish, but the third layer (high-bandwidth activations, broadcast weights) stops after a few hundred products on both builds. The cause is not yet found.
+- The constrained-random row-stationary tests do not pass. The generator finds no legal layer for some positions of its chained jobs, so `test-top-rs-random` runs 6 bit-exact layers instead of the required 10; `test-top-folds-random` is stopped by its 300-second limit in constraint solving; and on the 2x2 build the first job stops after 2,688 products with flits waiting at the cluster ports (`test-top-2x2-rs-random`).
+- Two fault tests disagree with the design because their testbench models are older than the design's rules: `test-top-faults-fields` still expects a pooled layer to be refused with `FIELD_UNSUPPORTED`, and `test-top-faults-abort` still counts stall cycles while an aborted layer drains. In `test-top-faults-more` the command processor's load-hold assertion fires in the read DECERR case, where a load request is withdrawn before its grant; the cause is not yet found.
+- Pooled layers are accepted by validation and pooled in post-processing (`test-post`), but at the top level both pooled layers of `test-top-pool` and the layer at the gather-table limit of `test-top-pool-limits` are refused with `FIELD_REGION`. Sizing the output region for the tile after pooling, as the specification gives it, did not remove the refusal.
 - `FIELD_RUN_LIMIT` can never fire. The scratchpad rule limits a 24-bit run to 64 products (16 per PE times four PE rows), far below the 511 and 8,191 limits, so the longest legal runs are tested bit-exact instead of a run one product too long.
-- A cluster that a mapping leaves unused wakes for about 17 cycles whenever the next layer's configuration is offered, so the promise that unused clusters stay gated for the whole layer does not hold at the top level.
-- The command processor does not check that chained clusters produce the same output coordinates, and it does not refuse a spill that no cluster reloads.
-- `hn_cmd_phase.sv` (682 lines) and `hn_cmd_decode.sv` (628 lines) are above the 600-line guide.
+- In a layer without pooling, the rule of at most 8 distinct output words per pixel is not checked by the command processor, although the specification refuses it with `FIELD_OUTPUT_GROUP`. The pooling check takes up to 256 cycles for a pooled layer with four fmaps.
+- The feeder bound treats columns, rows and passes as independent, so it can refuse an unusual program that moves its tile window between passes without moving its address.
+- The psum unit takes one layer at a time, so back-to-back spilling layers lose overlap. A weight read whose ring reservation cannot be met blocks every DMA read behind it.
 - `make pnr` has not run to completion on the 2x2 build, so routing, DRC, hold and the corners are unchecked, and the routed netlist has not been through `make equiv` or the gate-level test. `make synth` has not been run on this revision.
 - Coverage and formal proofs are not in place.
 - The synthesis linter in `make elab` warns that the gated cluster clocks drive flops that read registers of the ungated clock on the same edge. The warning does not fail the step and is left for the layout run to confirm with real clock skew.
 - Two mutants survive as waived, because they are equivalent (`mutants/waived.tsv`). Neither has been proved equivalent by a tool; the reasons are worked by hand.
-- The CI steps were last run on an 8-core machine, where lint took 5 minutes, the tests 21 minutes before the four longest top-level tests were stopped by hand, and the mutants 23 minutes. With the 30-minute limit per test target a whole run is expected to take about 65 minutes there. It has not been timed on two cores, where the simulator builds, the cluster tests and the mutant rows of the command processor and cluster may take it past its time limit.
+- The last `.ci/run` on an 8-core machine took 43 minutes. Its processes used about 254 CPU-minutes (lint 5, test 132, elaboration under 1, mutants 117), so on a two-core machine it is expected to take about two hours, past its 120-minute limit. It has not been run pinned to two cores.
 
 ## Repository
 
