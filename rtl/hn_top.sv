@@ -221,7 +221,6 @@ module hn_top
   logic              [          NC-1:0]                  cluster_power_busy;
   logic              [          NC-1:0]                  port_power_waiting;
   logic              [          NC-1:0]                  cmd_cluster_used;
-  logic              [          NC-1:0]                  cmd_cluster_used_q1;
   logic              [          NC-1:0][MAC_COUNT_W-1:0] cluster_regs_mac_lanes;
   logic              [          NC-1:0]                  cluster_post_valid;
   logic              [          NC-1:0]                  post_cluster_ready;
@@ -629,21 +628,12 @@ module hn_top
       .flush      (cmd_flush)
   );
 
-  // Clusters used by the offered layer
+  // Clusters used by the offered layer, read from the offered configuration, which holds while
+  // any cluster's offer is pending
   always_comb begin
     for (int cluster = 0; cluster < NC; cluster++) begin
       cmd_cluster_used[cluster] = cmd_cluster_cfg[cluster].mapping.cluster_enable[
           (cluster/MESH_DIM)*MAX_MESH_DIM+cluster%MESH_DIM];
-    end
-  end
-
-  // Load the mask only between offers, so it is stable while one is pending. The layer fields
-  // settle many cycles before validation ends, so the mask is ready when the offer rises.
-  always_ff @(posedge clk or negedge rst_n_sync) begin
-    if (!rst_n_sync) begin
-      cmd_cluster_used_q1 <= '0;
-    end else if (cmd_cluster_cfg_valid == '0) begin
-      cmd_cluster_used_q1 <= cmd_cluster_used;
     end
   end
 
@@ -677,7 +667,7 @@ module hn_top
     // uses it whatever its parity.
     logic cfg_offer;
 
-    assign cfg_offer = cmd_cluster_cfg_valid[cluster] & cmd_cluster_used_q1[cluster];
+    assign cfg_offer = cmd_cluster_cfg_valid[cluster] & cmd_cluster_used[cluster];
 
     hn_cluster u_cluster (
         .clk            (power_cluster_clk[cluster]),
@@ -712,7 +702,7 @@ module hn_top
     );
 
     // Qualify the boundary with the clock enable
-    assign cluster_cmd_cfg_ready[cluster] = ~cmd_cluster_used_q1[cluster] | (cfg_ready & clk_on);
+    assign cluster_cmd_cfg_ready[cluster] = ~cmd_cluster_used[cluster] | (cfg_ready & clk_on);
     assign act_mesh_local_ready[cluster] = act_ready & {2{clk_on}};
     assign weight_mesh_local_ready[cluster][0] = weight_ready & clk_on;
     assign chain_in_ready[cluster] = chain_ready & clk_on;
@@ -801,7 +791,7 @@ module hn_top
       .cluster_power_busy     (cluster_power_busy),
       .port_power_waiting     (port_power_waiting),
       .cmd_power_cluster_offer(cmd_cluster_cfg_valid),
-      .cmd_power_cluster_used (cmd_cluster_used_q1),
+      .cmd_power_cluster_used (cmd_cluster_used),
       .cmd_power_wake         (cmd_power_wake),
       .cmd_flush              (cmd_flush),
       .power_cluster_clk      (power_cluster_clk),
