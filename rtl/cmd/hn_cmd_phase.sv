@@ -289,6 +289,7 @@ module hn_cmd_phase
   logic weight_ready;
   logic weight_skip;
   logic weight_sem_clear;
+  logic weight_advance;
   logic [SLOTS-1:0] weight_handled_q;
 
   always_comb begin
@@ -313,6 +314,7 @@ module hn_cmd_phase
   end
 
   assign weights_request = weight_ready && head_weight_ok[weight_slot_q] && weight_sem_clear;
+  assign weight_advance = weight_skip || (weights_request && weights_grant);
   assign weights_seq = '{
           job: seq_q[weight_slot_q].job,
           desc: {seq_q[weight_slot_q].desc[DESC_SEQ_W-1:PURPOSE_W], READ_WEIGHTS}
@@ -325,7 +327,7 @@ module hn_cmd_phase
       weight_slot_q <= '0;
     end else if (clear) begin
       weight_slot_q <= restart_slot;
-    end else if (weight_skip || (weights_request && weights_grant)) begin
+    end else if (weight_advance) begin
       weight_slot_q <= weight_slot_q + 1'b1;
     end
   end
@@ -341,8 +343,7 @@ module hn_cmd_phase
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (!head_arrived[slot]) begin
           weight_handled_q[slot] <= 1'b0;
-        end else if ((weight_skip || (weights_request && weights_grant)) &&
-                     (weight_slot_q == SLOT_W'(slot))) begin
+        end else if (weight_advance && (weight_slot_q == SLOT_W'(slot))) begin
           weight_handled_q[slot] <= 1'b1;
         end
       end
