@@ -227,6 +227,31 @@ A transfer is legal when ``address`` and ``run_bytes`` are multiples of 8,
 touched lies below 2^40, and its region is legal and holds at least the
 words transferred.
 
+DMA
+===
+
+The DMA has a read engine and a write engine, which work independently.
+The read engine holds up to 8 commands (tile loads, descriptor fetches,
+weight reads and semaphore reads) and the write engine up to 4 (tile
+stores, records and semaphore writes). Each engine cuts its runs into
+bursts that end on a 256-byte boundary for reads and a 512-byte boundary
+for writes. A command is answered when its last beat has landed in the
+buffer, the weight ring or the command processor, or when its last write
+response has arrived. Answers of different commands can come in any order.
+
+Read order
+----------
+
+Reads leave in command order, with one exception for the weight stream.
+Each weight burst reserves its beats in the weight ring before its address
+is issued. While the ring has no room for the burst, the weight read waits,
+and the reads that need no ring space (tile loads, descriptor fetches and
+semaphore reads) pass it in their own command order. Weight reads never
+pass each other, so the ring fills in stream order. Up to five weight reads
+can wait in this way, one being issued and four queued (``DESC_IN_FLIGHT``).
+A sixth weight read waits at the command port, and the commands behind it
+wait with it.
+
 Layer semantics
 ===============
 

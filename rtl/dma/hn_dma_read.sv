@@ -63,96 +63,122 @@ module hn_dma_read
   localparam int Tags = DMA_READ_TAGS;
   localparam int TagW = DMA_READ_TAG_W;
   localparam int RunW = SlotW + $bits(hn_dma_run_t);
+  localparam int WeightW = SlotW + AXI_ADDR_W + DMA_RUN_WORDS_W;
   localparam int ArW = AXI_ID_W + AXI_ADDR_W + 8;
 
   // ---------------------------------------------------------------------------
   // Command slots
   // ---------------------------------------------------------------------------
 
-  hn_dma_read_slot_t [       Slots-1:0]                 slot_info;
-  hn_seq_t           [       Slots-1:0]                 slot_seq;
-  logic                                                 engine_active;
-  logic                                                 cmd_take;
-  logic              [       SlotW-1:0]                 slot_alloc;
+  hn_dma_read_slot_t [           Slots-1:0]                 slot_info;
+  hn_seq_t           [           Slots-1:0]                 slot_seq;
+  logic                                                     engine_active;
+  logic                                                     cmd_take;
+  logic              [           SlotW-1:0]                 slot_alloc;
   // The slot table reads the sequence number
   /* verilator lint_off UNUSEDSIGNAL */
-  hn_dma_read_cmd_t                                     command_q;
+  hn_dma_read_cmd_t                                         command_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  hn_dma_read_slot_t                                    take_info;
+  hn_dma_read_slot_t                                        take_info;
 
   // Events from the pipeline
-  logic                                                 count_valid;
-  logic              [       SlotW-1:0]                 count_slot;
-  logic                                                 direct_retire_valid;
-  logic              [       SlotW-1:0]                 direct_retire_slot;
-  logic                                                 issued_valid;
-  logic              [       SlotW-1:0]                 issued_slot;
-  logic                                                 error_valid;
-  logic              [       SlotW-1:0]                 error_slot;
-  axi_resp_e                                            error_resp;
-  logic              [  AXI_ADDR_W-1:0]                 error_address;
+  logic              [                 1:0]                 count_valid;
+  logic              [                 1:0][     SlotW-1:0] count_slot;
+  logic                                                     direct_retire_valid;
+  logic              [           SlotW-1:0]                 direct_retire_slot;
+  logic              [                 1:0]                 issued_valid;
+  logic              [                 1:0][     SlotW-1:0] issued_slot;
+  logic                                                     error_valid;
+  logic              [           SlotW-1:0]                 error_slot;
+  axi_resp_e                                                error_resp;
+  logic              [      AXI_ADDR_W-1:0]                 error_address;
 
   // Walker and splitter
-  logic                                                 walk_job_ready;
-  hn_dma_walk_job_t                                     walk_job;
-  logic              [       SlotW-1:0]                 walk_slot;
-  logic                                                 run_valid;
-  logic                                                 run_ready;
-  logic              [       SlotW-1:0]                 run_slot;
-  hn_dma_run_t                                          run;
-  logic                                                 split_run_valid;
-  logic                                                 split_run_ready;
-  logic              [        RunW-1:0]                 split_run_data;
-  logic                                                 queue_in_valid;
-  logic                                                 queue_in_ready;
-  logic                                                 queue_out_valid;
-  logic              [        RunW-1:0]                 queue_out_data;
-  logic                                                 run_bypass;
-  logic              [       SlotW-1:0]                 split_slot;
-  logic                                                 item_valid;
-  logic                                                 item_ready;
-  logic              [       SlotW-1:0]                 item_slot;
+  logic                                                     take_weights;
+  logic                                                     take_ready;
+  logic                                                     walk_job_valid;
+  logic                                                     walk_job_ready;
+  hn_dma_walk_job_t                                         walk_job;
+  logic              [           SlotW-1:0]                 walk_slot;
+  logic                                                     run_valid;
+  logic                                                     run_ready;
+  logic              [           SlotW-1:0]                 run_slot;
+  hn_dma_run_t                                              run;
+  logic                                                     split_run_valid;
+  logic                                                     split_run_ready;
+  logic              [            RunW-1:0]                 split_run_data;
+  logic                                                     queue_in_valid;
+  logic                                                     queue_in_ready;
+  logic                                                     queue_out_valid;
+  logic              [            RunW-1:0]                 queue_out_data;
+  logic                                                     run_bypass;
+  logic              [           SlotW-1:0]                 split_slot;
+  logic                                                     item_valid;
+  logic                                                     item_ready;
+  logic              [           SlotW-1:0]                 item_slot;
   // The splitter reports the last item itself
   /* verilator lint_off UNUSEDSIGNAL */
-  hn_dma_item_t                                         item;
+  hn_dma_item_t                                             item;
   /* verilator lint_on UNUSEDSIGNAL */
-  hn_dma_dest_e                                         item_dest;
+  hn_dma_dest_e                                             item_dest;
+  logic                                                     item_burst;
+
+  // Weight lane
+  logic                                                     weight_in_valid;
+  logic                                                     weight_in_ready;
+  logic              [         WeightW-1:0]                 weight_in_data;
+  logic                                                     weight_run_valid;
+  logic                                                     weight_run_ready;
+  logic              [         WeightW-1:0]                 weight_run_data;
+  hn_dma_run_t                                              weight_run;
+  logic              [           SlotW-1:0]                 weight_split_slot;
+  logic                                                     weight_item_valid;
+  logic              [           SlotW-1:0]                 weight_item_slot;
+  // The splitter reports the last item itself, and weight runs have no padding
+  /* verilator lint_off UNUSEDSIGNAL */
+  hn_dma_item_t                                             weight_item;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                     weight_issue;
+  logic              [           SlotW-1:0]                 issue_slot;
+  logic              [      AXI_ADDR_W-1:2]                 issue_address;
+  logic              [DMA_ITEM_WORDS_W-1:0]                 issue_words;
+  hn_dma_dest_e                                             issue_dest;
 
   // Tags
-  logic              [        Tags-1:0]                 tag_busy_q;
-  hn_dma_read_tag_t  [        Tags-1:0]                 tag_entry_q;
-  logic              [        Tags-1:0][AXI_ADDR_W-1:4] tag_address_q;
-  logic              [        Tags-1:0][           3:0] tag_beat_q;
-  logic              [        Tags-1:0]                 tag_free_onehot;
-  logic              [        TagW-1:0]                 tag_alloc;
-  logic                                                 tag_available;
-  hn_dma_read_tag_t                                     tag_new;
+  logic              [            Tags-1:0]                 tag_busy_q;
+  hn_dma_read_tag_t  [            Tags-1:0]                 tag_entry_q;
+  logic              [            Tags-1:0][AXI_ADDR_W-1:4] tag_address_q;
+  logic              [            Tags-1:0][           3:0] tag_beat_q;
+  logic              [            Tags-1:0]                 tag_free_onehot;
+  logic              [            TagW-1:0]                 tag_alloc;
+  logic                                                     tag_available;
+  hn_dma_read_tag_t                                         tag_new;
 
   // Read address
-  logic                                                 ar_in_valid;
-  logic                                                 ar_in_ready;
-  logic              [         ArW-1:0]                 ar_in_data;
-  logic              [         ArW-1:0]                 ar_out_data;
-  logic                                                 burst_ready;
-  logic                                                 burst_issue;
-  logic                                                 reserved_q;
-  logic              [WRING_SLOT_W-1:0]                 reserved_slot_q;
+  logic                                                     ar_in_valid;
+  logic                                                     ar_in_ready;
+  logic              [             ArW-1:0]                 ar_in_data;
+  logic              [             ArW-1:0]                 ar_out_data;
+  logic                                                     burst_ready;
+  logic                                                     burst_issue;
+  logic                                                     reserved_q;
+  logic              [    WRING_SLOT_W-1:0]                 reserved_slot_q;
 
   // Read data
-  logic                                                 r_valid_q;
-  logic              [        TagW-1:0]                 r_tag_q;
-  logic              [  AXI_DATA_W-1:0]                 r_data_q;
-  axi_resp_e                                            r_resp_q;
-  logic                                                 r_last_q;
-  logic                                                 r_take;
-  logic                                                 r_advance;
-  hn_dma_read_tag_t                                     r_entry;
-  logic              [             3:0]                 r_beat;
-  logic                                                 r_cancelled;
-  logic                                                 r_error;
-  logic              [             5:0]                 r_half;
-  logic                                                 r_low_valid;
-  logic                                                 r_high_valid;
+  logic                                                     r_valid_q;
+  logic              [            TagW-1:0]                 r_tag_q;
+  logic              [      AXI_DATA_W-1:0]                 r_data_q;
+  axi_resp_e                                                r_resp_q;
+  logic                                                     r_last_q;
+  logic                                                     r_take;
+  logic                                                     r_advance;
+  hn_dma_read_tag_t                                         r_entry;
+  logic              [                 3:0]                 r_beat;
+  logic                                                     r_cancelled;
+  logic                                                     r_error;
+  logic              [                 5:0]                 r_half;
+  logic                                                     r_low_valid;
+  logic                                                     r_high_valid;
 
   // Command intake and slot table
   assign take_info.kind   = command_q.kind;
@@ -173,7 +199,7 @@ module hn_dma_read
       .cancel_valid  (cmd_dma_cancel_valid),
       .cancel_seq    (cmd_dma_cancel_seq),
       .command       (command_q),
-      .take_ready    (walk_job_ready),
+      .take_ready    (take_ready),
       .take          (cmd_take),
       .take_slot     (slot_alloc),
       .take_info     (take_info),
@@ -206,13 +232,21 @@ module hn_dma_read
   // Address generation
   // ---------------------------------------------------------------------------
 
+  // Send weight reads to their own lane, so that one waiting for ring space holds back no other read
+  assign take_weights = (command_q.kind == DMA_READ_WEIGHTS);
+  assign take_ready = take_weights ? weight_in_ready : walk_job_ready;
+  assign walk_job_valid = cmd_take & ~take_weights;
+  assign weight_in_valid = cmd_take & take_weights;
+  assign weight_in_data = {
+    slot_alloc, command_q.xfer.address[AXI_ADDR_W-1:0], command_q.bytes[31:3]
+  };
+
   // Shape the walk from the command
   always_comb begin
     walk_job = tile_job(command_q.xfer, 1'b1);
     case (command_q.kind)
       DMA_READ_TILE: walk_job = tile_job(command_q.xfer, 1'b1);
       DMA_READ_DESC: walk_job.run_words = DMA_RUN_WORDS_W'(DMA_DESC_WORDS);
-      DMA_READ_WEIGHTS: walk_job.run_words = command_q.bytes[31:3];
       default: walk_job.run_words = DMA_RUN_WORDS_W'(1);
     endcase
     if (command_q.kind != DMA_READ_TILE) begin
@@ -232,7 +266,7 @@ module hn_dma_read
   ) u_walk (
       .clk        (clk),
       .rst_n      (rst_n),
-      .job_valid  (cmd_take),
+      .job_valid  (walk_job_valid),
       .job_ready  (walk_job_ready),
       .job_slot   (slot_alloc),
       .job        (walk_job),
@@ -288,8 +322,54 @@ module hn_dma_read
       .item_slot   (item_slot),
       .item        (item),
       .item_cancel (slot_cancelled[item_slot]),
-      .issued_valid(issued_valid),
-      .issued_slot (issued_slot)
+      .issued_valid(issued_valid[0]),
+      .issued_slot (issued_slot[0])
+  );
+
+  // Queue weight reads in command order behind the one being split
+  // The queue level has no use here
+  /* verilator lint_off PINCONNECTEMPTY */
+  hn_fifo #(
+      .WIDTH(WeightW),
+      .DEPTH(DMA_WEIGHT_QUEUE)
+  ) u_weight_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (weight_in_valid),
+      .in_ready (weight_in_ready),
+      .in_data  (weight_in_data),
+      .out_valid(weight_run_valid),
+      .out_ready(weight_run_ready),
+      .out_data (weight_run_data),
+      .level    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign weight_run.pad     = 1'b0;
+  assign weight_run.last    = 1'b1;
+  assign weight_run.address = weight_run_data[DMA_RUN_WORDS_W+:AXI_ADDR_W];
+  assign weight_run.words   = weight_run_data[DMA_RUN_WORDS_W-1:0];
+  assign weight_run.index   = '0;
+
+  hn_dma_split #(
+      .SLOT_W     (SlotW),
+      .BURST_WORDS(DMA_READ_BURST_WORDS)
+  ) u_weight_split (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .run_valid   (weight_run_valid),
+      .run_ready   (weight_run_ready),
+      .run_slot    (weight_run_data[WeightW-1-:SlotW]),
+      .run         (weight_run),
+      .split_slot  (weight_split_slot),
+      .split_cancel(slot_cancelled[weight_split_slot]),
+      .item_valid  (weight_item_valid),
+      .item_ready  (weight_issue),
+      .item_slot   (weight_item_slot),
+      .item        (weight_item),
+      .item_cancel (slot_cancelled[weight_item_slot]),
+      .issued_valid(issued_valid[1]),
+      .issued_slot (issued_slot[1])
   );
 
   // ---------------------------------------------------------------------------
@@ -299,7 +379,6 @@ module hn_dma_read
   always_comb begin
     case (slot_info[item_slot].kind)
       DMA_READ_DESC: item_dest = DMA_DEST_DESC;
-      DMA_READ_WEIGHTS: item_dest = DMA_DEST_WEIGHTS;
       DMA_READ_SEM: item_dest = DMA_DEST_SEM;
       default: item_dest = DMA_DEST_TILE;
     endcase
@@ -320,14 +399,18 @@ module hn_dma_read
 
   // Reserve ring slots for a weight burst one cycle ahead of its address, so the ring handshake stays off the issue path
   assign burst_ready = tag_available & ar_in_ready;
-  assign dma_wpath_reserve_valid = item_valid & ~item.pad & (item_dest == DMA_DEST_WEIGHTS) & ~reserved_q;
-  assign dma_wpath_reserve_beats = 5'(item_beats(item.address[3], item.words));
-  assign burst_issue = item_valid & ~item.pad & burst_ready & ((item_dest != DMA_DEST_WEIGHTS) | reserved_q);
+  assign dma_wpath_reserve_valid = weight_item_valid & ~reserved_q;
+  assign dma_wpath_reserve_beats = 5'(item_beats(weight_item.address[3], weight_item.words));
+
+  // Give a reserved weight burst the address channel first; it cannot take two cycles in a row
+  assign weight_issue = weight_item_valid & reserved_q & burst_ready;
+  assign item_burst = item_valid & ~item.pad & burst_ready & ~weight_issue;
+  assign burst_issue = weight_issue | item_burst;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reserved_q <= 1'b0;
-    end else if (burst_issue || !item_valid) begin
+    end else if (weight_issue || !weight_item_valid) begin
       reserved_q <= 1'b0;
     end else if (dma_wpath_reserve_valid && wpath_dma_reserve_ready) begin
       reserved_q <= 1'b1;
@@ -349,22 +432,29 @@ module hn_dma_read
   assign land_pad_op.index = item.index;
   assign land_pad_op.data = '0;
 
-  assign item_ready = item.pad ? land_pad_ready : burst_issue;
+  assign item_ready = item.pad ? land_pad_ready : item_burst;
 
   // Count every issued item against its slot
-  assign count_valid = item_valid & item_ready;
-  assign count_slot = item_slot;
+  assign count_valid = {weight_issue, item_valid & item_ready};
+  assign count_slot = {weight_item_slot, item_slot};
+
+  // Select the burst to issue
+  assign issue_slot = weight_issue ? weight_item_slot : item_slot;
+  assign issue_address = weight_issue ? weight_item.address[AXI_ADDR_W-1:2]
+                                      : item.address[AXI_ADDR_W-1:2];
+  assign issue_words = weight_issue ? weight_item.words : item.words;
+  assign issue_dest = weight_issue ? DMA_DEST_WEIGHTS : item_dest;
 
   // Fill the tag entry
   always_comb begin
-    tag_new.slot       = item_slot;
-    tag_new.dest       = item_dest;
-    tag_new.first_half = item.address[3];
-    tag_new.words      = 6'(item.words);
-    case (item_dest)
-      DMA_DEST_DESC: tag_new.base = GB_INDEX_W'(item.address[DESC_BEAT_W+3:4]);
+    tag_new.slot       = issue_slot;
+    tag_new.dest       = issue_dest;
+    tag_new.first_half = issue_address[3];
+    tag_new.words      = 6'(issue_words);
+    case (issue_dest)
+      DMA_DEST_DESC: tag_new.base = GB_INDEX_W'(issue_address[DESC_BEAT_W+3:4]);
       DMA_DEST_WEIGHTS: tag_new.base = GB_INDEX_W'(reserved_slot_q);
-      DMA_DEST_SEM: tag_new.base = GB_INDEX_W'(item.address[3:2]);
+      DMA_DEST_SEM: tag_new.base = GB_INDEX_W'(issue_address[3:2]);
       default: tag_new.base = item.index;
     endcase
   end
@@ -387,7 +477,7 @@ module hn_dma_read
     always_ff @(posedge clk) begin
       if (burst_issue && tag_alloc == TagW'(tag)) begin
         tag_entry_q[tag]   <= tag_new;
-        tag_address_q[tag] <= item.address[AXI_ADDR_W-1:4];
+        tag_address_q[tag] <= issue_address[AXI_ADDR_W-1:4];
       end
     end
 
@@ -404,9 +494,9 @@ module hn_dma_read
   assign ar_in_valid = burst_issue;
   assign ar_in_data = {
     AXI_ID_W'(tag_alloc),
-    item.address[AXI_ADDR_W-1:4],
+    issue_address[AXI_ADDR_W-1:4],
     4'b0000,
-    8'(item_beats(item.address[3], item.words) - 1'b1)
+    8'(item_beats(issue_address[3], issue_words) - 1'b1)
   };
 
   hn_skid #(

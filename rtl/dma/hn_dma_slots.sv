@@ -28,12 +28,12 @@ module hn_dma_slots
     input  INFO_T              take_info,
 
     // Item accounting
-    input logic                          count_valid,
-    input logic [SLOT_W-1:0]             count_slot,
-    input logic [       1:0]             retire_valid,
-    input logic [       1:0][SLOT_W-1:0] retire_slot,
-    input logic                          issued_valid,
-    input logic [SLOT_W-1:0]             issued_slot,
+    input logic [1:0]             count_valid,
+    input logic [1:0][SLOT_W-1:0] count_slot,
+    input logic [1:0]             retire_valid,
+    input logic [1:0][SLOT_W-1:0] retire_slot,
+    input logic [1:0]             issued_valid,
+    input logic [1:0][SLOT_W-1:0] issued_slot,
 
     // First error of a slot
     input logic                       error_valid,
@@ -153,10 +153,10 @@ module hn_dma_slots
       for (int slot = 0; slot < SLOTS; slot++) begin
         logic [PENDING_W-1:0] pending;
         pending = slot_pending_q[slot];
-        if (count_valid && count_slot == SLOT_W'(slot)) begin
-          pending = pending + 1'b1;
-        end
         for (int source = 0; source < 2; source++) begin
+          if (count_valid[source] && count_slot[source] == SLOT_W'(slot)) begin
+            pending = pending + 1'b1;
+          end
           if (retire_valid[source] && retire_slot[source] == SLOT_W'(slot)) begin
             pending = pending - 1'b1;
           end
@@ -177,8 +177,10 @@ module hn_dma_slots
               )) begin
             slot_cancelled_q[slot] <= 1'b1;
           end
-          if (issued_valid && issued_slot == SLOT_W'(slot)) begin
-            slot_issued_q[slot] <= 1'b1;
+          for (int source = 0; source < 2; source++) begin
+            if (issued_valid[source] && issued_slot[source] == SLOT_W'(slot)) begin
+              slot_issued_q[slot] <= 1'b1;
+            end
           end
           if (error_valid && error_slot == SLOT_W'(slot) && !slot_error_q[slot]) begin
             slot_error_q[slot] <= 1'b1;

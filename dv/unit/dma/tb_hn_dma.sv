@@ -202,6 +202,7 @@ module tb_hn_dma;
   int write_gap_pct = 20;
   int interfere_pct = 0;
   int reserve_ready_pct = 80;
+  bit ring_closed = 0;
   int next_row = 0;
   longint unsigned next_store = StoreArea;
   int unsigned next_job = 0;
@@ -669,7 +670,7 @@ module tb_hn_dma;
     if (!rst_n) begin
       wpath_dma_reserve_ready <= 1'b0;
     end else begin
-      wpath_dma_reserve_ready <= ($urandom_range(99) < reserve_ready_pct) &&
+      wpath_dma_reserve_ready <= !ring_closed && ($urandom_range(99) < reserve_ready_pct) &&
           (ring_used + 16 <= WRING_SLOTS);
     end
   end
@@ -1338,6 +1339,49 @@ module tb_hn_dma;
     compare_memory("after reset");
   endtask
 
+  // Count reads from an index on that have not finished, weight reads apart
+  function automatic int reads_open(int first, bit weights);
+    int open = 0;
+    for (int i = first; i < recs.size(); i++) begin
+      if (!recs[i].is_write && (recs[i].kind == int'(DMA_READ_WEIGHTS)) == weights && !recs[i].done)
+        open++;
+    end
+    return open;
+  endfunction
+
+  task automatic phase_ring_wait();
+    int first;
+    longint unsigned start;
+    $display("tb_hn_dma: reads pass weight reads that wait for ring space");
+    set_knobs(100, 100, 0);
+    ring_closed = 1;
+    first = recs.size();
+    queue_weights(40);
+    queue_tile_load(300);
+    queue_weights(24);
+    queue_desc();
+    queue_weights(8);
+    queue_sem_read();
+    queue_weights(33);
+    queue_tile_load(300);
+    queue_weights(16);
+    queue_tile_load(300);
+
+    // Every read that needs no ring space finishes while the ring stays closed
+    start = cycle;
+    while (reads_open(first, 0) > 0 && cycle - start < 20_000) @(posedge clk);
+    $display("tb_hn_dma: %0d other reads open after %0d cycles with the ring closed", reads_open(
+             first, 0), cycle - start);
+    check(reads_open(first, 0) == 0, "reads held behind a weight read that waits for ring space");
+    check(reads_open(first, 1) == 5, $sformatf(
+          "%0d of 5 weight reads open with the ring closed", reads_open(first, 1)));
+
+    // The weight reads then fill the ring in command order
+    ring_closed = 0;
+    wait_all("ring wait");
+    compare_buffer("ring wait");
+  endtask
+
   initial begin
     cmd_dma_cancel_valid = 1'b0;
     cmd_dma_cancel_seq = '0;
@@ -1363,6 +1407,7 @@ module tb_hn_dma;
     write_gap_pct = 0;
     phase_throughput();
     phase_reset();
+    phase_ring_wait();
 
     $display("tb_hn_dma: %0d passed, %0d failed", passed, failed);
     $finish;

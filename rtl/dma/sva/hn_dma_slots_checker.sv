@@ -14,12 +14,12 @@ module hn_dma_slots_checker
     input logic                             cmd_ready,
     input logic                             take,
     input logic [SLOT_W-1:0]                take_slot,
-    input logic                             count_valid,
-    input logic [SLOT_W-1:0]                count_slot,
+    input logic [       1:0]                count_valid,
+    input logic [       1:0][   SLOT_W-1:0] count_slot,
     input logic [       1:0]                retire_valid,
     input logic [       1:0][   SLOT_W-1:0] retire_slot,
-    input logic                             issued_valid,
-    input logic [SLOT_W-1:0]                issued_slot,
+    input logic [       1:0]                issued_valid,
+    input logic [       1:0][   SLOT_W-1:0] issued_slot,
     input logic                             done_valid,
     input logic                             idle,
     input logic [ SLOTS-1:0]                slot_busy_q,
@@ -35,6 +35,7 @@ module hn_dma_slots_checker
   localparam logic [PENDING_W-1:0] PendingMax = '1;
 
   logic [SLOTS-1:0][1:0] retire_hits;
+  logic [SLOTS-1:0][1:0] count_hits;
   logic close_live;
 
   assign close_live = close_valid && !slot_cancelled_q[slot_close];
@@ -43,6 +44,7 @@ module hn_dma_slots_checker
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int source = 0; source < 2; source++) begin
         retire_hits[slot][source] = retire_valid[source] && retire_slot[source] == SLOT_W'(slot);
+        count_hits[slot][source]  = count_valid[source] && count_slot[source] == SLOT_W'(slot);
       end
     end
   end
@@ -66,32 +68,43 @@ module hn_dma_slots_checker
   else $error("hn_dma_slots: new command accepted over a held one");
 
   // Check item events name busy slots
-  a_count_busy :
-  assert property (count_valid |-> slot_busy_q[count_slot] && !slot_issued_q[count_slot])
-  else $error("hn_dma_slots: item counted on slot %0d after its last item", count_slot);
-
-  a_issued_busy :
-  assert property (issued_valid |-> slot_busy_q[issued_slot] && !slot_issued_q[issued_slot])
-  else $error("hn_dma_slots: slot %0d issued twice", issued_slot);
-
   for (genvar source = 0; source < 2; source++) begin : gen_source
+    a_count_busy :
+    assert property (count_valid[source]
+                     |-> slot_busy_q[count_slot[source]] && !slot_issued_q[count_slot[source]])
+    else $error("hn_dma_slots: item counted on slot %0d after its last item", count_slot[source]);
+
+    a_issued_busy :
+    assert property (issued_valid[source]
+                     |-> slot_busy_q[issued_slot[source]] && !slot_issued_q[issued_slot[source]])
+    else $error("hn_dma_slots: slot %0d issued twice", issued_slot[source]);
+
     a_retire_busy :
     assert property (retire_valid[source] |-> slot_busy_q[retire_slot[source]])
     else $error("hn_dma_slots: retire on idle slot %0d", retire_slot[source]);
   end
 
+  // Check both sources never name one slot in the same cycle
+  a_count_apart :
+  assert property (count_valid == 2'b11 |-> count_slot[0] != count_slot[1])
+  else $error("hn_dma_slots: both item sources counted on slot %0d", count_slot[0]);
+
+  a_issued_apart :
+  assert property (issued_valid == 2'b11 |-> issued_slot[0] != issued_slot[1])
+  else $error("hn_dma_slots: both item sources closed slot %0d", issued_slot[0]);
+
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
     // Check the pending count neither wraps below zero nor past its width
     a_pending_floor :
-    assert property (retire_hits[slot] != '0 |-> 32'(slot_pending_q[slot])
-                     + ((count_valid && count_slot == SLOT_W'(slot)) ? 1 : 0)
-                     >= 32'($countones(
+    assert property (retire_hits[slot] != '0 |-> 32'(slot_pending_q[slot]) + 32'($countones(
+        count_hits[slot]
+    )) >= 32'($countones(
         retire_hits[slot]
     )))
     else $error("hn_dma_slots: slot %0d retires more items than it issued", slot);
 
     a_pending_ceiling :
-    assert property (count_valid && count_slot == SLOT_W'(slot) |-> slot_pending_q[slot] != PendingMax)
+    assert property (count_hits[slot] != '0 |-> slot_pending_q[slot] != PendingMax)
     else $error("hn_dma_slots: slot %0d pending count overflows", slot);
 
     // Check a closed slot was busy, issued and empty
