@@ -95,3 +95,13 @@ define gate_sim_run
 		$(addprefix -v ,$(ASAP7_CELL_MODELS)) $(1) $(3) $(4) > $(5) 2>&1 \
 		|| { tail -n 40 $(5); echo "gate-sim: the simulation failed, log in $(5)"; exit 1; }
 endef
+
+# Synthesis of each unit on its own, one at a time, and a table of cells, registers, area and
+# slack per unit. SYNTH_UNITS names some of them; by default all run.
+SYNTH_UNITS_DIR ?= $(BUILD_DIR)/synth_units
+SYNTH_UNITS ?=
+
+.PHONY: synth-units
+synth-units:
+	@$(SYNTH_CHECK)
+	@MAKE='$(MAKE)' tools/synth_units.sh $(SYNTH_UNITS_DIR) $(SYNTH_UNITS)
