@@ -63,6 +63,7 @@ set dont_use [optional_setting HN_SYNTH_DONT_USE ""]
 set threads [optional_setting HN_SYNTH_THREADS 1]
 set path_count [optional_setting HN_SYNTH_PATHS 20]
 set reset_input [optional_setting HN_SYNTH_RESET ""]
+set keep_modules [optional_setting HN_SYNTH_KEEP_MODULES 0]
 
 file mkdir $out_dir
 file mkdir $out_dir/stages
@@ -98,6 +99,11 @@ if {$reset_input ne ""} {
   set_reset_inputs $reset_input
 }
 
+# Group the cells by module for per-unit counts; logic is still optimised across the borders
+if {$keep_modules} {
+  set_keep_hierarchy -all -across
+}
+
 # Keep register polarity, so that equivalence holds register for register
 set_design_rules -same_polarity
 set_thread_count $threads
@@ -108,6 +114,9 @@ synthesize -stages $out_dir/stages
 
 # Write the netlist and reports
 write_netlist $out_dir/$top.v
+if {$keep_modules} {
+  write_netlist -flat -paths $out_dir/${top}_paths.v
+}
 report_results > $out_dir/results.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_design_area > $out_dir/area.rpt

@@ -58,12 +58,14 @@ SYNTH_DEFINES := HN_SYNTH_ASAP7_ICG
 SYNTH_THREADS ?= $(NPROC)
 SYNTH_PATHS ?= 20
 SYNTH_RESET := rst_n
+SYNTH_KEEP_MODULES ?= 0
 SYNTH_CHECK = $(call tool_require,$(GATESYN),synth)
 define synth_run
 	@mkdir -p $(4)
 	@HN_SYNTH_TOP='$(1)' HN_SYNTH_PARAMS='$(2)' HN_SYNTH_FILE_LISTS='$(3)' HN_SYNTH_OUT='$(4)' \
 	HN_SYNTH_LIBS='$(SYNTH_LIBS)' HN_SYNTH_DONT_USE='$(SYNTH_DONT_USE)' HN_SYNTH_SDC='$(SYNTH_SDC)' \
 	HN_SYNTH_DEFINES='$(SYNTH_DEFINES)' HN_SYNTH_THREADS='$(SYNTH_THREADS)' HN_SYNTH_PATHS='$(SYNTH_PATHS)' HN_SYNTH_RESET='$(SYNTH_RESET)' \
+	HN_SYNTH_KEEP_MODULES='$(SYNTH_KEEP_MODULES)' \
 	$(GATESYN) --run-record $(4)/run.json $(SYNTH_SCRIPT) > $(4)/synth.log 2>&1 \
 		|| { tail -n 40 $(4)/synth.log; echo "synth: $(1) failed, log in $(4)/synth.log"; exit 1; }
 endef
