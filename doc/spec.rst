@@ -247,10 +247,10 @@ Each weight burst reserves its beats in the weight ring before its address
 is issued. While the ring has no room for the burst, the weight read waits,
 and the reads that need no ring space (tile loads, descriptor fetches and
 semaphore reads) pass it in their own command order. Weight reads never
-pass each other, so the ring fills in stream order. Up to five weight reads
-can wait in this way, one being issued and four queued (``DESC_IN_FLIGHT``).
-A sixth weight read waits at the command port, and the commands behind it
-wait with it.
+pass each other, so the ring fills in stream order. At least five weight
+reads can wait in this way, one being cut into bursts and four queued
+(``DESC_IN_FLIGHT``). A weight read beyond those waits at the command port,
+and the commands behind it wait with it.
 
 Layer semantics
 ===============

@@ -63,7 +63,8 @@ Tests
      - Tile loads with padding, stores, weight stream reservation, record
        and semaphore traffic, 4 KB boundaries, out-of-order and interleaved
        read data with up to 300 cycles of latency, error responses, cancel
-       and reset under traffic.
+       and reset under traffic, and other reads passing five weight reads
+       that wait for ring space.
      - in ``make test``
    * - ``test-gbuf``
      - Bank swizzle, per-bank arbitration of every requester port, read
