@@ -200,26 +200,7 @@ module hn_cmd_phase
 
   // Route DMA responses to their slots
   logic [SLOT_W-1:0] read_slot;
-  logic [PURPOSE_W-1:0] read_purpose;
-  logic read_match;
   logic [SLOT_W-1:0] write_slot;
-  logic [PURPOSE_W-1:0] write_purpose;
-  logic write_match;
-
-  assign read_slot = dma_cmd_read_done.seq.desc[PURPOSE_W+:SLOT_W];
-  assign read_purpose = dma_cmd_read_done.seq.desc[PURPOSE_W-1:0];
-  assign read_match = dma_cmd_read_done_valid && !fault_active && slot_used[read_slot] &&
-      (dma_cmd_read_done.seq.job == seq_q[read_slot].job) &&
-      (dma_cmd_read_done.seq.desc[DESC_SEQ_W-1:PURPOSE_W] ==
-       seq_q[read_slot].desc[DESC_SEQ_W-1:PURPOSE_W]);
-  assign write_slot = dma_cmd_write_done.seq.desc[PURPOSE_W+:SLOT_W];
-  assign write_purpose = dma_cmd_write_done.seq.desc[PURPOSE_W-1:0];
-  assign write_match = dma_cmd_write_done_valid && !fault_active && slot_used[write_slot] &&
-      ((write_purpose == WRITE_STORE) || (write_purpose == WRITE_SIGNAL)) &&
-      (dma_cmd_write_done.seq.job == seq_q[write_slot].job) &&
-      (dma_cmd_write_done.seq.desc[DESC_SEQ_W-1:PURPOSE_W] ==
-       seq_q[write_slot].desc[DESC_SEQ_W-1:PURPOSE_W]);
-
   logic read_error;
   logic write_error;
   logic desc_done_event;
@@ -229,22 +210,26 @@ module hn_cmd_phase
   logic store_done_event;
   logic signal_done_event;
 
-  always_comb begin
-    read_error = read_match && dma_cmd_read_done.error;
-    write_error = write_match && dma_cmd_write_done.error;
-    desc_done_event = read_match && !read_error && (read_purpose == READ_MAIN) &&
-        (state_q[read_slot] == SLOT_FETCH);
-    sem_done_event = read_match && !read_error && (read_purpose == READ_MAIN) &&
-        (state_q[read_slot] == SLOT_SEM_WAIT);
-    weights_done_event = read_match && !read_error && (read_purpose == READ_WEIGHTS);
-    load_done_event = '0;
-    load_done_event[XFER_INPUT] = read_match && !read_error && (read_purpose == READ_MAIN) &&
-        (state_q[read_slot] != SLOT_FETCH) && (state_q[read_slot] != SLOT_SEM_WAIT);
-    load_done_event[XFER_RESIDUAL] = read_match && !read_error && (read_purpose == READ_RESIDUAL);
-    load_done_event[XFER_PARAM] = read_match && !read_error && (read_purpose == READ_PARAM);
-    store_done_event = write_match && !write_error && (write_purpose == WRITE_STORE);
-    signal_done_event = write_match && !write_error && (write_purpose == WRITE_SIGNAL);
-  end
+  hn_cmd_responses u_responses (
+      .fault_active            (fault_active),
+      .slot_used               (slot_used),
+      .slot_state              (state_q),
+      .slot_seq                (seq_q),
+      .dma_cmd_read_done_valid (dma_cmd_read_done_valid),
+      .dma_cmd_read_done       (dma_cmd_read_done),
+      .dma_cmd_write_done_valid(dma_cmd_write_done_valid),
+      .dma_cmd_write_done      (dma_cmd_write_done),
+      .read_slot               (read_slot),
+      .write_slot              (write_slot),
+      .read_error              (read_error),
+      .write_error             (write_error),
+      .desc_done_event         (desc_done_event),
+      .sem_done_event          (sem_done_event),
+      .weights_done_event      (weights_done_event),
+      .load_done_event         (load_done_event),
+      .store_done_event        (store_done_event),
+      .signal_done_event       (signal_done_event)
+  );
 
   // Semaphore engine serves the oldest waiting slot
   logic [SLOTS-1:0] sem_waiting;
