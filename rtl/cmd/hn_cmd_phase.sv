@@ -381,20 +381,33 @@ module hn_cmd_phase
   logic [PURPOSE_W-1:0] load_purpose;
 
   always_comb begin
-    case (load_xfer_now)
+    case (load_xfer)
       LoadW'(XFER_RESIDUAL): load_purpose = READ_RESIDUAL;
       LoadW'(XFER_PARAM): load_purpose = READ_PARAM;
       default: load_purpose = READ_MAIN;
     endcase
   end
 
-  assign load_request = load_requested_q && load_active;
+  // Keep a requested load until its grant. The issue unit starts building the transfer from the
+  // request and grants it later without looking back, and a younger slot blocked by a fault or an
+  // older slot entering its load phase must not take over the grant meanwhile.
+  logic [SLOT_W-1:0] load_held_slot_q;
+  logic [ LoadW-1:0] load_held_xfer_q;
+
+  always_ff @(posedge clk) begin
+    if (!load_requested_q) begin
+      load_held_slot_q <= load_slot_now;
+      load_held_xfer_q <= load_xfer_now;
+    end
+  end
+
+  assign load_request = load_requested_q && !fault_active;
+  assign load_slot = load_requested_q ? load_held_slot_q : load_slot_now;
+  assign load_xfer = load_requested_q ? load_held_xfer_q : load_xfer_now;
   assign load_seq = '{
-          job: seq_q[load_slot_now].job,
-          desc: {seq_q[load_slot_now].desc[DESC_SEQ_W-1:PURPOSE_W], load_purpose}
+          job: seq_q[load_slot].job,
+          desc: {seq_q[load_slot].desc[DESC_SEQ_W-1:PURPOSE_W], load_purpose}
       };
-  assign load_slot = load_slot_now;
-  assign load_xfer = load_xfer_now;
 
   // Compute phases start in layer order
   logic [SLOTS-1:0] compute_waiting;
@@ -475,7 +488,8 @@ module hn_cmd_phase
     end
   end
 
-  assign store_request = store_requested_q && head_storing;
+  // Keep a requested store until its grant, like a load
+  assign store_request = store_requested_q && !fault_active;
   assign store_seq = '{
           job: seq_q[head_q].job,
           desc: {seq_q[head_q].desc[DESC_SEQ_W-1:PURPOSE_W], WRITE_STORE}
@@ -634,8 +648,8 @@ module hn_cmd_phase
       .weights_issue     (weights_request && weights_grant),
       .weight_slot       (weight_slot_q),
       .load_grant        (load_grant),
-      .load_slot_now     (load_slot_now),
-      .load_xfer_now     (load_xfer_now),
+      .load_slot         (load_slot),
+      .load_xfer         (load_xfer),
       .compute_start     (compute_start),
       .compute_slot      (compute_candidate[SLOT_W-1:0]),
       .feeder_event      (feeder_event),

@@ -45,8 +45,8 @@ module hn_cmd_slots
     input logic                     weights_issue,
     input logic [       SLOT_W-1:0] weight_slot,
     input logic                     load_grant,
-    input logic [       SLOT_W-1:0] load_slot_now,
-    input logic [$clog2(LOADS)-1:0] load_xfer_now,
+    input logic [       SLOT_W-1:0] load_slot,
+    input logic [$clog2(LOADS)-1:0] load_xfer,
     input logic                     compute_start,
     input logic [       SLOT_W-1:0] compute_slot,
     input logic                     feeder_event,
@@ -292,11 +292,11 @@ module hn_cmd_slots
             verdict_summary.flags.load_residual,
             verdict_summary.flags.load_input
           };
-        end else if (load_grant && (load_slot_now == Slot)) begin
-          load_todo_q[slot][load_xfer_now] <= 1'b0;
+        end else if (load_grant && (load_slot == Slot)) begin
+          load_todo_q[slot][load_xfer] <= 1'b0;
         end
         for (int xfer = 0; xfer < LOADS; xfer++) begin
-          if (load_grant && (load_slot_now == Slot) && (load_xfer_now == LoadW'(xfer))) begin
+          if (load_grant && (load_slot == Slot) && (load_xfer == LoadW'(xfer))) begin
             load_pending_q[slot][xfer] <= 1'b1;
           end else if (load_done_event[xfer] && read_here) begin
             load_pending_q[slot][xfer] <= 1'b0;
