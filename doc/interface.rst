@@ -1179,7 +1179,7 @@ CQ_HEAD`` (modulo 2^16) equals ``CQ_SIZE``.
      - Aligned 16-channel blocks
    * - 14
      - ``FIELD_OUTPUT_GROUP``
-     - Complete 8-channel output groups
+     - Complete 8-channel output groups and shared output words
    * - 15
      - ``FIELD_POOL_WINDOW``
      - Pooling windows in one cluster

@@ -1063,7 +1063,11 @@ word. When a descriptor breaks several rules, the record names one of them.
      - 14
      - In each output pass, each cluster that sends to post-processing
        produces, for each pixel, every channel below ``out_channels`` of
-       each aligned group of 8 channels it touches.
+       each aligned group of 8 channels it touches. In a layer without
+       pooling, the values below ``out_channels`` that such a cluster
+       produces for one pixel x of one output pass fall in at most 8 words
+       (row, column, channel / 8) that two or more chain-end PEs or fmaps
+       share.
    * - ``FIELD_POOL_WINDOW``
      - 15
      - In a pooled layer, for each output pass and each cluster that sends to

@@ -349,6 +349,7 @@ module hn_cmd_decode
   logic fail_chain;
   logic fail_pool_window;
   logic fail_gather;
+  logic fail_shared_words;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -409,16 +410,17 @@ module hn_cmd_decode
   hn_cmd_pool_check #(
       .MESH_DIM(MESH_DIM)
   ) u_pool_check (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .clear           (clear),
-      .start           (late_start_q),
-      .layer           (layer),
-      .mapping         (mapping),
-      .placements      (placements),
-      .done            (pool_done),
-      .fail_pool_window(fail_pool_window),
-      .fail_gather     (fail_gather)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .start            (late_start_q),
+      .layer            (layer),
+      .mapping          (mapping),
+      .placements       (placements),
+      .done             (pool_done),
+      .fail_pool_window (fail_pool_window),
+      .fail_gather      (fail_gather),
+      .fail_shared_words(fail_shared_words)
   );
 
   hn_cmd_chain_check #(
@@ -592,7 +594,7 @@ module hn_cmd_decode
     fail_all[FailScratchpad] = compute && fail_scratchpad;
     fail_all[FailRunLimit] = compute && fail_run_limit;
     fail_all[FailChannelBlock] = compute && fail_channel_block;
-    fail_all[FailOutputGroup] = compute && fail_output_group;
+    fail_all[FailOutputGroup] = compute && (fail_output_group || fail_shared_words);
     fail_all[FailPoolWindow] = compute && fail_pool_window;
     fail_all[FailGather] = compute && fail_gather;
     fail_all[FailUnsupported] = compute && fail_unsupported;

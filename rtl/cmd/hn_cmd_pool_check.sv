@@ -1,4 +1,4 @@
-// Pooling window and gather table rules
+// Pooling window, gather table and shared output word rules
 
 module hn_cmd_pool_check
   import hn_pkg::*;
@@ -20,7 +20,8 @@ module hn_cmd_pool_check
 
     output logic done,
     output logic fail_pool_window,
-    output logic fail_gather
+    output logic fail_gather,
+    output logic fail_shared_words
 );
 
   localparam int Clusters = MESH_DIM * MESH_DIM;
@@ -170,7 +171,7 @@ module hn_cmd_pool_check
     end else begin
       case (state_q)
         CHECK_IDLE: begin
-          if (start_q && pooled_q) begin
+          if (start_q) begin
             state_q   <= CHECK_WALK;
             cluster_q <= '0;
             fmap_a_q  <= '0;
@@ -357,9 +358,14 @@ module hn_cmd_pool_check
     end
   end
 
-  // Compare fmap fa of each PE with fmap fb of each other PE of the cluster
+  // Compare fmap fa of each PE with fmap fb of each other PE of the cluster. A pooled word
+  // covers two rows, a word without pooling one.
   logic [Pes-1:0][BlockChannels-1:0] partner_q;
   logic [Pes-1:0][Groups-1:0] earlier_q;
+  logic [Pes-1:0][Groups-1:0] shared_q;
+  logic [RowW-1:0] word_rows;
+
+  assign word_rows = pooled_q ? ~RowW'(1) : '1;
   pool_entry_t [Pes-1:0] entry_q;
   logic [RowW-1:0] row_most_q;
   logic [ValueW-1:0] col_most_q;
@@ -382,9 +388,11 @@ module hn_cmd_pool_check
       for (int pe = 0; pe < Pes; pe++) begin
         logic [BlockChannels-1:0] partner;
         logic [Groups-1:0] earlier;
+        logic [Groups-1:0] shared;
         logic kept;
         partner = '0;
         earlier = '0;
+        shared  = '0;
         for (int other = 0; other < Pes; other++) begin
           logic same_place;
           logic ahead;
@@ -395,13 +403,20 @@ module hn_cmd_pool_check
           if (same_place && (row_b_q[other] == (row_a_q[pe] ^ RowW'(1)))) begin
             partner |= lanes_q[other];
           end
-          if (same_place && ahead && (row_b_q[other][RowW-1:1] == row_a_q[pe][RowW-1:1])) begin
-            earlier |= groups_of(lanes_q[other]);
+          if (same_place && ((row_b_q[other] & word_rows) == (row_a_q[pe] & word_rows))) begin
+            if (ahead) begin
+              earlier |= groups_of(lanes_q[other]);
+            end
+            if ((other != pe) || (step_q[StageRows].fmap_b != step_q[StageRows].fmap_a)) begin
+              shared |= groups_of(lanes_q[other]);
+            end
           end
         end
-        kept = (row_a_q[pe] < RowW'(kept_rows_q)) && ((ValueW + 1)'(col_rows_q[pe]) < kept_cols_q);
+        kept = !pooled_q ||
+            ((row_a_q[pe] < RowW'(kept_rows_q)) && ((ValueW + 1)'(col_rows_q[pe]) < kept_cols_q));
         partner_q[pe] <= partner;
         earlier_q[pe] <= earlier;
+        shared_q[pe] <= shared;
         entry_q[pe].kept <= active_rows_q[pe] && kept;
         entry_q[pe].column_bad <= active_rows_q[pe] && (col_rows_q[pe][0] ||
             (outputs_odd_q && ((ValueW + 1)'(col_rows_q[pe]) != last_start_q)));
@@ -424,6 +439,7 @@ module hn_cmd_pool_check
   pool_entry_t [Fmaps-1:0][Pes-1:0] entries_q;
   logic [Fmaps-1:0][Pes-1:0][BlockChannels-1:0] partners_q;
   logic [Fmaps-1:0][Pes-1:0][Groups-1:0] earliers_q;
+  logic [Fmaps-1:0][Pes-1:0][Groups-1:0] shareds_q;
   logic gathered_q;
   logic gathered_end_q;
   pool_step_t gather_step;
@@ -436,10 +452,12 @@ module hn_cmd_pool_check
         entries_q[gather_step.fmap_a]  <= entry_q;
         partners_q[gather_step.fmap_a] <= partner_q;
         earliers_q[gather_step.fmap_a] <= earlier_q;
+        shareds_q[gather_step.fmap_a]  <= shared_q;
       end else begin
         for (int pe = 0; pe < Pes; pe++) begin
           partners_q[gather_step.fmap_a][pe] <= partners_q[gather_step.fmap_a][pe] | partner_q[pe];
           earliers_q[gather_step.fmap_a][pe] <= earliers_q[gather_step.fmap_a][pe] | earlier_q[pe];
+          shareds_q[gather_step.fmap_a][pe]  <= shareds_q[gather_step.fmap_a][pe] | shared_q[pe];
         end
       end
     end
@@ -483,7 +501,8 @@ module hn_cmd_pool_check
     end
   end
 
-  // Judge each fmap's entries once the cluster is gathered
+  // Judge each fmap's entries once the cluster is gathered. Without pooling only the words
+  // that two producers share are counted, because a word of one producer closes before its next.
   logic [Fmaps-1:0] fmap_window_bad_q;
   logic [Fmaps-1:0][EntryWordsW-1:0] fmap_words_q;
   logic judged_q;
@@ -506,8 +525,11 @@ module hn_cmd_pool_check
           if (FmapW'(fmap) <= fmap_last_q) begin
             bad |= entry.column_bad ||
                 (entry.kept && ((entry.lanes & ~partners_q[fmap][pe]) != '0));
-            if (entry.kept) begin
+            if (entry.kept && pooled_q) begin
               words += EntryWordsW'(count_groups(entry.groups & ~earliers_q[fmap][pe]));
+            end else if (entry.kept) begin
+              words += EntryWordsW
+                  '(count_groups(entry.groups & ~earliers_q[fmap][pe] & shareds_q[fmap][pe]));
             end
           end
         end
@@ -532,7 +554,7 @@ module hn_cmd_pool_check
 
   // Fold the cluster verdicts
   logic window_bad_q;
-  logic gather_bad_q;
+  logic words_bad_q;
   logic [ClusterWordsW-1:0] cluster_words;
 
   always_comb begin
@@ -545,13 +567,13 @@ module hn_cmd_pool_check
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_bad_q <= 1'b0;
-      gather_bad_q <= 1'b0;
+      words_bad_q  <= 1'b0;
     end else if (start) begin
       window_bad_q <= 1'b0;
-      gather_bad_q <= 1'b0;
+      words_bad_q  <= 1'b0;
     end else if (judged_q) begin
       window_bad_q <= window_bad_q || (fmap_window_bad_q != '0);
-      gather_bad_q <= gather_bad_q || (cluster_words > ClusterWordsW'(GatherWords));
+      words_bad_q  <= words_bad_q || (cluster_words > ClusterWordsW'(GatherWords));
     end
   end
 
@@ -586,24 +608,23 @@ module hn_cmd_pool_check
     end
   end
 
-  // Report, at once for a layer without pooling
+  // Report the pooled rules, or the shared words of a layer without pooling
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done <= 1'b0;
       fail_pool_window <= 1'b0;
       fail_gather <= 1'b0;
+      fail_shared_words <= 1'b0;
     end else if (clear) begin
       done <= 1'b0;
       fail_pool_window <= 1'b0;
       fail_gather <= 1'b0;
-    end else if (start_q && !pooled_q) begin
-      done <= 1'b1;
-      fail_pool_window <= 1'b0;
-      fail_gather <= 1'b0;
+      fail_shared_words <= 1'b0;
     end else if (final_q[2]) begin
       done <= 1'b1;
-      fail_pool_window <= steps_bad_q || window_bad_q || outside_q;
-      fail_gather <= gather_bad_q;
+      fail_pool_window <= pooled_q && (steps_bad_q || window_bad_q || outside_q);
+      fail_gather <= pooled_q && words_bad_q;
+      fail_shared_words <= !pooled_q && words_bad_q;
     end else begin
       done <= 1'b0;
     end

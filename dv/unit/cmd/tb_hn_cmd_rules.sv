@@ -542,14 +542,18 @@ module tb_hn_cmd_rules;
     bit block_bad;
     bit group_bad;
     int filters;
+    int fmaps;
     block_bad = 0;
     group_bad = 0;
-    filters   = psums_per_pixel(desc);
+    filters = psums_per_pixel(desc);
+    fmaps = ((desc.mapping.fmaps == 2) || (desc.mapping.fmaps == 4)) ? int'(desc.mapping.fmaps) : 1;
     for (int pass = 0; pass < output_passes(desc); pass++) begin
       for (int cluster = 0; cluster < 16; cluster++) begin
         int lowest;
         int highest;
+        int shared;
         bit [7:0] lanes[string];
+        int producers[string];
         if (!enabled(desc, cluster)) continue;
         if ((desc.placements[cluster].dest != PSUM_DEST_POST) &&
             (desc.placements[cluster].dest != PSUM_DEST_SPILL))
@@ -578,8 +582,31 @@ module tb_hn_cmd_rules;
               if ((lowest < 0) || (channel < lowest)) lowest = channel;
               if (channel > highest) highest = channel;
             end
+
+            // Count the producers of each word below out_channels, one per PE and fmap
+            for (int fmap = 0; fmap < fmaps; fmap++) begin
+              bit seen[string];
+              for (int channel = first; channel < first + filters; channel++) begin
+                string key;
+                if (channel >= int'(desc.layer.out_channels)) continue;
+                key = $sformatf(
+                    "%0d.%0d.%0d",
+                    row + pass * int'(desc.mapping.out_row_pass_step) +
+                                    fmap * int'(desc.mapping.fmap_out_row_step),
+                    col + pass * int'(desc.mapping.out_col_pass_step),
+                    channel / 8
+                );
+                if (seen.exists(key)) continue;
+                seen[key] = 1;
+                if (!producers.exists(key)) producers[key] = 0;
+                producers[key]++;
+              end
+            end
           end
         end
+        shared = 0;
+        foreach (producers[key]) if (producers[key] > 1) shared++;
+        if ((desc.layer.pool_mode == POOL_NONE) && (shared > GatherWords)) group_bad = 1;
         if ((lowest >= 0) && ((lowest / 16) != (highest / 16))) block_bad = 1;
         foreach (lanes[key]) begin
           int row;
@@ -971,6 +998,51 @@ module tb_hn_cmd_rules;
     desc.mapping.out_row.col_mult = 8'd2;
     return route_to_listeners(desc);
   endfunction
+
+  // Words of eight channels, each completed by two neighbouring PE columns. PE (pr, pc) gives
+  // channels 4 * (pc mod 2) of row pr + 4 * (pc / 2), and fmap 1 adds one row, so pe_rows of 3
+  // cover rows 0 to 7 and pe_rows of 4 rows 0 to 8.
+  function automatic desc_t shared_desc(int pe_rows);
+    /* verilator no_inline_task */
+    desc_t desc;
+    desc = base_desc();
+    desc.layer.out_channels = 16'd8;
+    desc.layer.out_height = 16'd12;
+    desc.mapping.filters = 8'd4;
+    desc.mapping.fmaps = 8'd2;
+    desc.mapping.fmap_out_row_step = 16'd1;
+    desc.mapping.pe_row_enable = 8'((1 << pe_rows) - 1);
+    desc.mapping.pe_col_enable = 8'hf;
+    desc.mapping.chain_start_rows = desc.mapping.pe_row_enable;
+    desc.mapping.chain_end_rows = desc.mapping.pe_row_enable;
+    desc.mapping.out_ch.col_mask = 8'd1;
+    desc.mapping.out_ch.col_mult = 8'd4;
+    desc.mapping.out_row.row_mask = 8'hff;
+    desc.mapping.out_row.row_mult = 8'd1;
+    desc.mapping.out_row.col_shift = 8'd1;
+    desc.mapping.out_row.col_mask = 8'd1;
+    desc.mapping.out_row.col_mult = 8'd4;
+    return route_to_listeners(desc);
+  endfunction
+
+  task automatic shared_cases();
+    desc_t desc;
+    $display("tb_hn_cmd_rules: shared output words");
+    run_case("eight shared words", shared_desc(3), feature(RefuseFmaps));
+    run_case("nine shared words", shared_desc(4), int'(FIELD_OUTPUT_GROUP));
+    desc = shared_desc(4);
+    desc.layer.out_channels = 16'd4;
+    run_case("nine words, upper halves past out_channels", desc, feature(RefuseFmaps));
+    desc = shared_desc(4);
+    desc.mapping.fmaps = 8'd1;
+    desc.mapping.passes = 16'd2;
+    desc.mapping.out_row_pass_step = 16'd8;
+    run_case("eight words in each of two passes", desc, 0);
+    desc.layer.pool_mode = POOL_MAX;
+    desc.mapping.fmaps   = 8'd2;
+    desc.mapping.passes  = 16'd1;
+    run_case("nine words of a pooled layer", desc, -1);
+  endtask
 
   task automatic pool_cases();
     desc_t desc;
@@ -1381,6 +1453,7 @@ module tb_hn_cmd_rules;
     desc.mapping.passes = 16'd4;
     run_case("two output passes of two channel passes", desc, int'(FIELD_OUTPUT_GROUP));
 
+    shared_cases();
     pool_cases();
     feeder_cases();
   endtask
