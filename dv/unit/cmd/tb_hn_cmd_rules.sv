@@ -1044,8 +1044,75 @@ module tb_hn_cmd_rules;
     run_case("nine words of a pooled layer", desc, -1);
   endtask
 
+  // Pooled 1x1 layer of eight channels in cluster 0 as the top-level pool tests lay it out:
+  // PE row pr takes fmap rows from fmaps * pr, PE column pc the outputs columns from
+  // outputs * pc, and the regions follow each other in eight banks
+  function automatic desc_t top_pool_desc(hn_pool_mode_e mode, int pe_rows, int pe_cols, int fmaps,
+                                          int outputs);
+    /* verilator no_inline_task */
+    desc_t desc;
+    int height;
+    int width;
+    int input_rows;
+    desc = base_desc();
+    height = fmaps * pe_rows;
+    width = pe_cols * outputs;
+    input_rows = (height * width + 7) / 8;
+    desc.layer.in_height = 16'(height);
+    desc.layer.in_width = 16'(width);
+    desc.layer.out_height = 16'(height);
+    desc.layer.out_width = 16'(width);
+    desc.layer.out_channels = 16'd8;
+    desc.layer.act_mode = ACT_RELU;
+    desc.layer.pool_mode = mode;
+    desc.layer.input_region = region(0, 3, 0, input_rows);
+    desc.layer.output_region = region(0, 3, input_rows, (height / 2 * width / 2 + 7) / 8);
+    desc.layer.param_region =
+        region(0, 3, input_rows + int'(desc.layer.output_region.row_count), 2);
+    desc.mapping.fmaps = 8'(fmaps);
+    desc.mapping.outputs_per_pass = 16'(outputs);
+    desc.mapping.pe_row_enable = 8'((1 << pe_rows) - 1);
+    desc.mapping.pe_col_enable = 8'((1 << pe_cols) - 1);
+    desc.mapping.chain_start_rows = desc.mapping.pe_row_enable;
+    desc.mapping.chain_end_rows = desc.mapping.pe_row_enable;
+    desc.mapping.act_row.row_mask = 8'd3;
+    desc.mapping.act_row.row_mult = 8'd1;
+    desc.mapping.act_row.col_shift = 8'd2;
+    desc.mapping.act_row.col_mask = 8'd3;
+    desc.mapping.act_row.col_mult = 8'd1;
+    desc.mapping.act_col.col_mask = 8'd3;
+    desc.mapping.act_col.col_mult = 8'd1;
+    desc.mapping.act_col_match_shift = 8'($clog2(outputs));
+    desc.mapping.out_row.row_mask = 8'd3;
+    desc.mapping.out_row.row_mult = 8'(fmaps);
+    desc.mapping.out_row.col_shift = 8'd2;
+    desc.mapping.out_row.col_mask = 8'd3;
+    desc.mapping.out_row.col_mult = 8'(fmaps);
+    desc.mapping.fmap_out_row_step = 16'd1;
+    desc.mapping.out_col.col_mask = 8'd3;
+    desc.mapping.out_col.col_mult = 8'(outputs);
+    desc.placements[0].dest = PSUM_DEST_POST;
+    desc.feeders[0].count0 = 16'(fmaps);
+    desc.feeders[0].stride0 = 16'(width);
+    desc.feeders[0].count1 = 16'(width);
+    desc.feeders[0].stride1 = 16'd1;
+    desc.feeders[0].count2 = 16'(pe_rows);
+    desc.feeders[0].stride2 = 16'(fmaps * width);
+    desc.feeders[0].tag_row_select = 8'b0100;
+    desc.feeders[0].tag_col_select = 8'b0010;
+    return route_to_listeners(desc);
+  endfunction
+
   task automatic pool_cases();
     desc_t desc;
+    $display("tb_hn_cmd_rules: pooled layers of the top-level tests");
+    run_case("max pooling, two PE rows of four outputs", top_pool_desc(POOL_MAX, 2, 4, 1, 4), 0);
+    run_case("average pooling, four PE rows of eight outputs", top_pool_desc(POOL_AVG, 4, 2, 1, 8),
+             0);
+    run_case("average pooling at the gather limit", top_pool_desc(POOL_AVG, 2, 4, 2, 4), 0);
+    run_case("average pooling past the gather limit", top_pool_desc(POOL_AVG, 3, 3, 2, 4),
+             FieldGather);
+
     $display("tb_hn_cmd_rules: pooling windows");
     run_case("pooled rows from two PE columns", pool_desc(), feature(RefusePool));
     desc = pool_desc();
