@@ -200,26 +200,7 @@ module hn_cmd_phase
 
   // Route DMA responses to their slots
   logic [SLOT_W-1:0] read_slot;
-  logic [PURPOSE_W-1:0] read_purpose;
-  logic read_match;
   logic [SLOT_W-1:0] write_slot;
-  logic [PURPOSE_W-1:0] write_purpose;
-  logic write_match;
-
-  assign read_slot = dma_cmd_read_done.seq.desc[PURPOSE_W+:SLOT_W];
-  assign read_purpose = dma_cmd_read_done.seq.desc[PURPOSE_W-1:0];
-  assign read_match = dma_cmd_read_done_valid && !fault_active && slot_used[read_slot] &&
-      (dma_cmd_read_done.seq.job == seq_q[read_slot].job) &&
-      (dma_cmd_read_done.seq.desc[DESC_SEQ_W-1:PURPOSE_W] ==
-       seq_q[read_slot].desc[DESC_SEQ_W-1:PURPOSE_W]);
-  assign write_slot = dma_cmd_write_done.seq.desc[PURPOSE_W+:SLOT_W];
-  assign write_purpose = dma_cmd_write_done.seq.desc[PURPOSE_W-1:0];
-  assign write_match = dma_cmd_write_done_valid && !fault_active && slot_used[write_slot] &&
-      ((write_purpose == WRITE_STORE) || (write_purpose == WRITE_SIGNAL)) &&
-      (dma_cmd_write_done.seq.job == seq_q[write_slot].job) &&
-      (dma_cmd_write_done.seq.desc[DESC_SEQ_W-1:PURPOSE_W] ==
-       seq_q[write_slot].desc[DESC_SEQ_W-1:PURPOSE_W]);
-
   logic read_error;
   logic write_error;
   logic desc_done_event;
@@ -229,22 +210,26 @@ module hn_cmd_phase
   logic store_done_event;
   logic signal_done_event;
 
-  always_comb begin
-    read_error = read_match && dma_cmd_read_done.error;
-    write_error = write_match && dma_cmd_write_done.error;
-    desc_done_event = read_match && !read_error && (read_purpose == READ_MAIN) &&
-        (state_q[read_slot] == SLOT_FETCH);
-    sem_done_event = read_match && !read_error && (read_purpose == READ_MAIN) &&
-        (state_q[read_slot] == SLOT_SEM_WAIT);
-    weights_done_event = read_match && !read_error && (read_purpose == READ_WEIGHTS);
-    load_done_event = '0;
-    load_done_event[XFER_INPUT] = read_match && !read_error && (read_purpose == READ_MAIN) &&
-        (state_q[read_slot] != SLOT_FETCH) && (state_q[read_slot] != SLOT_SEM_WAIT);
-    load_done_event[XFER_RESIDUAL] = read_match && !read_error && (read_purpose == READ_RESIDUAL);
-    load_done_event[XFER_PARAM] = read_match && !read_error && (read_purpose == READ_PARAM);
-    store_done_event = write_match && !write_error && (write_purpose == WRITE_STORE);
-    signal_done_event = write_match && !write_error && (write_purpose == WRITE_SIGNAL);
-  end
+  hn_cmd_responses u_responses (
+      .fault_active            (fault_active),
+      .slot_used               (slot_used),
+      .slot_state              (state_q),
+      .slot_seq                (seq_q),
+      .dma_cmd_read_done_valid (dma_cmd_read_done_valid),
+      .dma_cmd_read_done       (dma_cmd_read_done),
+      .dma_cmd_write_done_valid(dma_cmd_write_done_valid),
+      .dma_cmd_write_done      (dma_cmd_write_done),
+      .read_slot               (read_slot),
+      .write_slot              (write_slot),
+      .read_error              (read_error),
+      .write_error             (write_error),
+      .desc_done_event         (desc_done_event),
+      .sem_done_event          (sem_done_event),
+      .weights_done_event      (weights_done_event),
+      .load_done_event         (load_done_event),
+      .store_done_event        (store_done_event),
+      .signal_done_event       (signal_done_event)
+  );
 
   // Semaphore engine serves the oldest waiting slot
   logic [SLOTS-1:0] sem_waiting;
@@ -396,20 +381,33 @@ module hn_cmd_phase
   logic [PURPOSE_W-1:0] load_purpose;
 
   always_comb begin
-    case (load_xfer_now)
+    case (load_xfer)
       LoadW'(XFER_RESIDUAL): load_purpose = READ_RESIDUAL;
       LoadW'(XFER_PARAM): load_purpose = READ_PARAM;
       default: load_purpose = READ_MAIN;
     endcase
   end
 
-  assign load_request = load_requested_q && load_active;
+  // Keep a requested load until its grant. The issue unit starts building the transfer from the
+  // request and grants it later without looking back, and a younger slot blocked by a fault or an
+  // older slot entering its load phase must not take over the grant meanwhile.
+  logic [SLOT_W-1:0] load_held_slot_q;
+  logic [ LoadW-1:0] load_held_xfer_q;
+
+  always_ff @(posedge clk) begin
+    if (!load_requested_q) begin
+      load_held_slot_q <= load_slot_now;
+      load_held_xfer_q <= load_xfer_now;
+    end
+  end
+
+  assign load_request = load_requested_q && !fault_active;
+  assign load_slot = load_requested_q ? load_held_slot_q : load_slot_now;
+  assign load_xfer = load_requested_q ? load_held_xfer_q : load_xfer_now;
   assign load_seq = '{
-          job: seq_q[load_slot_now].job,
-          desc: {seq_q[load_slot_now].desc[DESC_SEQ_W-1:PURPOSE_W], load_purpose}
+          job: seq_q[load_slot].job,
+          desc: {seq_q[load_slot].desc[DESC_SEQ_W-1:PURPOSE_W], load_purpose}
       };
-  assign load_slot = load_slot_now;
-  assign load_xfer = load_xfer_now;
 
   // Compute phases start in layer order
   logic [SLOTS-1:0] compute_waiting;
@@ -490,7 +488,8 @@ module hn_cmd_phase
     end
   end
 
-  assign store_request = store_requested_q && head_storing;
+  // Keep a requested store until its grant, like a load
+  assign store_request = store_requested_q && !fault_active;
   assign store_seq = '{
           job: seq_q[head_q].job,
           desc: {seq_q[head_q].desc[DESC_SEQ_W-1:PURPOSE_W], WRITE_STORE}
@@ -649,8 +648,8 @@ module hn_cmd_phase
       .weights_issue     (weights_request && weights_grant),
       .weight_slot       (weight_slot_q),
       .load_grant        (load_grant),
-      .load_slot_now     (load_slot_now),
-      .load_xfer_now     (load_xfer_now),
+      .load_slot         (load_slot),
+      .load_xfer         (load_xfer),
       .compute_start     (compute_start),
       .compute_slot      (compute_candidate[SLOT_W-1:0]),
       .feeder_event      (feeder_event),

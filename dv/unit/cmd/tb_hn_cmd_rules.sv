@@ -542,14 +542,18 @@ module tb_hn_cmd_rules;
     bit block_bad;
     bit group_bad;
     int filters;
+    int fmaps;
     block_bad = 0;
     group_bad = 0;
-    filters   = psums_per_pixel(desc);
+    filters = psums_per_pixel(desc);
+    fmaps = ((desc.mapping.fmaps == 2) || (desc.mapping.fmaps == 4)) ? int'(desc.mapping.fmaps) : 1;
     for (int pass = 0; pass < output_passes(desc); pass++) begin
       for (int cluster = 0; cluster < 16; cluster++) begin
         int lowest;
         int highest;
+        int shared;
         bit [7:0] lanes[string];
+        int producers[string];
         if (!enabled(desc, cluster)) continue;
         if ((desc.placements[cluster].dest != PSUM_DEST_POST) &&
             (desc.placements[cluster].dest != PSUM_DEST_SPILL))
@@ -578,8 +582,31 @@ module tb_hn_cmd_rules;
               if ((lowest < 0) || (channel < lowest)) lowest = channel;
               if (channel > highest) highest = channel;
             end
+
+            // Count the producers of each word below out_channels, one per PE and fmap
+            for (int fmap = 0; fmap < fmaps; fmap++) begin
+              bit seen[string];
+              for (int channel = first; channel < first + filters; channel++) begin
+                string key;
+                if (channel >= int'(desc.layer.out_channels)) continue;
+                key = $sformatf(
+                    "%0d.%0d.%0d",
+                    row + pass * int'(desc.mapping.out_row_pass_step) +
+                                    fmap * int'(desc.mapping.fmap_out_row_step),
+                    col + pass * int'(desc.mapping.out_col_pass_step),
+                    channel / 8
+                );
+                if (seen.exists(key)) continue;
+                seen[key] = 1;
+                if (!producers.exists(key)) producers[key] = 0;
+                producers[key]++;
+              end
+            end
           end
         end
+        shared = 0;
+        foreach (producers[key]) if (producers[key] > 1) shared++;
+        if ((desc.layer.pool_mode == POOL_NONE) && (shared > GatherWords)) group_bad = 1;
         if ((lowest >= 0) && ((lowest / 16) != (highest / 16))) block_bad = 1;
         foreach (lanes[key]) begin
           int row;
@@ -972,8 +999,120 @@ module tb_hn_cmd_rules;
     return route_to_listeners(desc);
   endfunction
 
+  // Words of eight channels, each completed by two neighbouring PE columns. PE (pr, pc) gives
+  // channels 4 * (pc mod 2) of row pr + 4 * (pc / 2), and fmap 1 adds one row, so pe_rows of 3
+  // cover rows 0 to 7 and pe_rows of 4 rows 0 to 8.
+  function automatic desc_t shared_desc(int pe_rows);
+    /* verilator no_inline_task */
+    desc_t desc;
+    desc = base_desc();
+    desc.layer.out_channels = 16'd8;
+    desc.layer.out_height = 16'd12;
+    desc.mapping.filters = 8'd4;
+    desc.mapping.fmaps = 8'd2;
+    desc.mapping.fmap_out_row_step = 16'd1;
+    desc.mapping.pe_row_enable = 8'((1 << pe_rows) - 1);
+    desc.mapping.pe_col_enable = 8'hf;
+    desc.mapping.chain_start_rows = desc.mapping.pe_row_enable;
+    desc.mapping.chain_end_rows = desc.mapping.pe_row_enable;
+    desc.mapping.out_ch.col_mask = 8'd1;
+    desc.mapping.out_ch.col_mult = 8'd4;
+    desc.mapping.out_row.row_mask = 8'hff;
+    desc.mapping.out_row.row_mult = 8'd1;
+    desc.mapping.out_row.col_shift = 8'd1;
+    desc.mapping.out_row.col_mask = 8'd1;
+    desc.mapping.out_row.col_mult = 8'd4;
+    return route_to_listeners(desc);
+  endfunction
+
+  task automatic shared_cases();
+    desc_t desc;
+    $display("tb_hn_cmd_rules: shared output words");
+    run_case("eight shared words", shared_desc(3), feature(RefuseFmaps));
+    run_case("nine shared words", shared_desc(4), int'(FIELD_OUTPUT_GROUP));
+    desc = shared_desc(4);
+    desc.layer.out_channels = 16'd4;
+    run_case("nine words, upper halves past out_channels", desc, feature(RefuseFmaps));
+    desc = shared_desc(4);
+    desc.mapping.fmaps = 8'd1;
+    desc.mapping.passes = 16'd2;
+    desc.mapping.out_row_pass_step = 16'd8;
+    run_case("eight words in each of two passes", desc, 0);
+    desc.layer.pool_mode = POOL_MAX;
+    desc.mapping.fmaps   = 8'd2;
+    desc.mapping.passes  = 16'd1;
+    run_case("nine words of a pooled layer", desc, -1);
+  endtask
+
+  // Pooled 1x1 layer of eight channels in cluster 0 as the top-level pool tests lay it out:
+  // PE row pr takes fmap rows from fmaps * pr, PE column pc the outputs columns from
+  // outputs * pc, and the regions follow each other in eight banks
+  function automatic desc_t top_pool_desc(hn_pool_mode_e mode, int pe_rows, int pe_cols, int fmaps,
+                                          int outputs);
+    /* verilator no_inline_task */
+    desc_t desc;
+    int height;
+    int width;
+    int input_rows;
+    desc = base_desc();
+    height = fmaps * pe_rows;
+    width = pe_cols * outputs;
+    input_rows = (height * width + 7) / 8;
+    desc.layer.in_height = 16'(height);
+    desc.layer.in_width = 16'(width);
+    desc.layer.out_height = 16'(height);
+    desc.layer.out_width = 16'(width);
+    desc.layer.out_channels = 16'd8;
+    desc.layer.act_mode = ACT_RELU;
+    desc.layer.pool_mode = mode;
+    desc.layer.input_region = region(0, 3, 0, input_rows);
+    desc.layer.output_region = region(0, 3, input_rows, (height / 2 * width / 2 + 7) / 8);
+    desc.layer.param_region =
+        region(0, 3, input_rows + int'(desc.layer.output_region.row_count), 2);
+    desc.mapping.fmaps = 8'(fmaps);
+    desc.mapping.outputs_per_pass = 16'(outputs);
+    desc.mapping.pe_row_enable = 8'((1 << pe_rows) - 1);
+    desc.mapping.pe_col_enable = 8'((1 << pe_cols) - 1);
+    desc.mapping.chain_start_rows = desc.mapping.pe_row_enable;
+    desc.mapping.chain_end_rows = desc.mapping.pe_row_enable;
+    desc.mapping.act_row.row_mask = 8'd3;
+    desc.mapping.act_row.row_mult = 8'd1;
+    desc.mapping.act_row.col_shift = 8'd2;
+    desc.mapping.act_row.col_mask = 8'd3;
+    desc.mapping.act_row.col_mult = 8'd1;
+    desc.mapping.act_col.col_mask = 8'd3;
+    desc.mapping.act_col.col_mult = 8'd1;
+    desc.mapping.act_col_match_shift = 8'($clog2(outputs));
+    desc.mapping.out_row.row_mask = 8'd3;
+    desc.mapping.out_row.row_mult = 8'(fmaps);
+    desc.mapping.out_row.col_shift = 8'd2;
+    desc.mapping.out_row.col_mask = 8'd3;
+    desc.mapping.out_row.col_mult = 8'(fmaps);
+    desc.mapping.fmap_out_row_step = 16'd1;
+    desc.mapping.out_col.col_mask = 8'd3;
+    desc.mapping.out_col.col_mult = 8'(outputs);
+    desc.placements[0].dest = PSUM_DEST_POST;
+    desc.feeders[0].count0 = 16'(fmaps);
+    desc.feeders[0].stride0 = 16'(width);
+    desc.feeders[0].count1 = 16'(width);
+    desc.feeders[0].stride1 = 16'd1;
+    desc.feeders[0].count2 = 16'(pe_rows);
+    desc.feeders[0].stride2 = 16'(fmaps * width);
+    desc.feeders[0].tag_row_select = 8'b0100;
+    desc.feeders[0].tag_col_select = 8'b0010;
+    return route_to_listeners(desc);
+  endfunction
+
   task automatic pool_cases();
     desc_t desc;
+    $display("tb_hn_cmd_rules: pooled layers of the top-level tests");
+    run_case("max pooling, two PE rows of four outputs", top_pool_desc(POOL_MAX, 2, 4, 1, 4), 0);
+    run_case("average pooling, four PE rows of eight outputs", top_pool_desc(POOL_AVG, 4, 2, 1, 8),
+             0);
+    run_case("average pooling at the gather limit", top_pool_desc(POOL_AVG, 2, 4, 2, 4), 0);
+    run_case("average pooling past the gather limit", top_pool_desc(POOL_AVG, 3, 3, 2, 4),
+             FieldGather);
+
     $display("tb_hn_cmd_rules: pooling windows");
     run_case("pooled rows from two PE columns", pool_desc(), feature(RefusePool));
     desc = pool_desc();
@@ -1381,6 +1520,7 @@ module tb_hn_cmd_rules;
     desc.mapping.passes = 16'd4;
     run_case("two output passes of two channel passes", desc, int'(FIELD_OUTPUT_GROUP));
 
+    shared_cases();
     pool_cases();
     feeder_cases();
   endtask
