@@ -32,6 +32,12 @@ module hn_post_front
     logic [OUT_CH_W-1:0] word_channel;
     logic [OUT_ROW_W-1:0] row;
     logic [OUT_COL_W-1:0] col;
+    logic [GB_INDEX_W-1:0] store_row;
+    logic [GB_INDEX_W-1:0] store_col;
+    logic [15:0] out_channels;
+    logic [GB_INDEX_W-1:0] out_width;
+    logic [GB_INDEX_W-1:0] out_w_eff;
+    logic [GB_INDEX_W-1:0] cgroups;
     logic [1:0][PSUM_W-1:0] value;
   } filtered_t;
 
@@ -46,6 +52,7 @@ module hn_post_front
     logic [WORD_BYTES-1:0] need_mask;
     logic [GB_INDEX_W-1:0] pixel;
     logic [GB_INDEX_W-1:0] residual_pixel;
+    logic [GB_INDEX_W-1:0] cgroups;
     logic [1:0][PSUM_W-1:0] value;
   } pixel_t;
 
@@ -71,6 +78,11 @@ module hn_post_front
   // Filter, split and gate the incoming pair
   logic in_open;
   logic [15:0] in_out_channels;
+  logic [GB_INDEX_W-1:0] in_out_width;
+  logic [GB_INDEX_W-1:0] in_out_w_eff;
+  logic [GB_INDEX_W-1:0] in_cgroups;
+  logic [15:0] in_pooled_rows;
+  logic in_pooled;
   logic [15:0] in_channel0;
   logic [15:0] in_channel1;
   logic [1:0] in_lanes;
@@ -95,7 +107,14 @@ module hn_post_front
   logic head_free;
   hn_post_head_t head_q;
 
+  // Read the fields of the pair's layer
   assign in_out_channels = layer[skid_psum.layer_parity].out_channels;
+  assign in_out_width = layer[skid_psum.layer_parity].out_width;
+  assign in_out_w_eff = layer[skid_psum.layer_parity].out_w_eff;
+  assign in_cgroups = layer[skid_psum.layer_parity].cgroups;
+  assign in_pooled_rows = layer[skid_psum.layer_parity].pooled_rows;
+  assign in_pooled = layer[skid_psum.layer_parity].pooled;
+
   // A pair waits while its parity's slot holds an older layer this cluster has no part in
   assign in_open = layer_valid[skid_psum.layer_parity] & layer_member[skid_psum.layer_parity]
       & ~ended_q[skid_psum.layer_parity];
@@ -103,9 +122,9 @@ module hn_post_front
   assign in_channel1 = in_channel0 + 16'd1;
 
   // Drop the last row and column of an odd-sized pooled tile, which belong to no window
-  assign in_outside = layer[skid_psum.layer_parity].pooled
-      & ((16'(skid_psum.row[OUT_ROW_W-1:1]) >= layer[skid_psum.layer_parity].pooled_rows)
-         | (16'(skid_psum.col[OUT_COL_W-1:1]) >= 16'(layer[skid_psum.layer_parity].out_w_eff)));
+  assign in_outside = in_pooled
+      & ((16'(skid_psum.row[OUT_ROW_W-1:1]) >= in_pooled_rows)
+         | (16'(skid_psum.col[OUT_COL_W-1:1]) >= 16'(in_out_w_eff)));
   assign in_lanes[0] = skid_psum.lane_valid[0] & (in_channel0 < in_out_channels) & ~in_outside;
   assign in_lanes[1] = skid_psum.lane_valid[1] & (in_channel1 < in_out_channels) & ~in_outside;
 
@@ -151,6 +170,14 @@ module hn_post_front
     filtered_next.word_channel = emit_lanes[0] ? skid_psum.channel : in_channel1[OUT_CH_W-1:0];
     filtered_next.row = skid_psum.row;
     filtered_next.col = skid_psum.col;
+    filtered_next.store_row = in_pooled ? GB_INDEX_W'(skid_psum.row[OUT_ROW_W-1:1])
+        : GB_INDEX_W'(skid_psum.row);
+    filtered_next.store_col = in_pooled ? GB_INDEX_W'(skid_psum.col[OUT_COL_W-1:1])
+        : GB_INDEX_W'(skid_psum.col);
+    filtered_next.out_channels = in_out_channels;
+    filtered_next.out_width = in_out_width;
+    filtered_next.out_w_eff = in_out_w_eff;
+    filtered_next.cgroups = in_cgroups;
     filtered_next.value = skid_psum.value;
   end
 
@@ -173,27 +200,14 @@ module hn_post_front
     end
   end
 
-  // Compute the pixel number and the word's channel group
-  logic [15:0] filtered_out_channels;
-  logic [GB_INDEX_W-1:0] filtered_out_width;
-  logic [GB_INDEX_W-1:0] filtered_out_w_eff;
-  logic [GB_INDEX_W-1:0] store_row;
-  logic [GB_INDEX_W-1:0] store_col;
+  // Compute the pixel number and the word's channel group. The layer fields were registered
+  // with the pair, so the multiplies start from flops and not from the parity select.
   pixel_t pixel_next;
   logic [15:0] group_first;
   logic [15:0] group_left;
 
-  assign filtered_out_channels = layer[filtered_q.parity].out_channels;
-  assign filtered_out_width = layer[filtered_q.parity].out_width;
-  assign filtered_out_w_eff = layer[filtered_q.parity].out_w_eff;
-
-  // Select the pooled coordinates of the window the pair falls in
-  assign store_row = layer[filtered_q.parity].pooled ? GB_INDEX_W'(filtered_q.row[OUT_ROW_W-1:1])
-      : GB_INDEX_W'(filtered_q.row);
-  assign store_col = layer[filtered_q.parity].pooled ? GB_INDEX_W'(filtered_q.col[OUT_COL_W-1:1])
-      : GB_INDEX_W'(filtered_q.col);
   assign group_first = {4'b0, filtered_q.word_channel[OUT_CH_W-1:3], 3'b000};
-  assign group_left = filtered_out_channels - group_first;
+  assign group_left  = filtered_q.out_channels - group_first;
 
   always_comb begin
     pixel_next.parity = filtered_q.parity;
@@ -203,9 +217,10 @@ module hn_post_front
     pixel_next.group = filtered_q.word_channel[OUT_CH_W-1:3];
     pixel_next.block = filtered_q.word_channel[OUT_CH_W-1:4];
     pixel_next.need_mask = (group_left >= 16'd8) ? '1 : (8'd1 << group_left[2:0]) - 8'd1;
-    pixel_next.pixel = store_row * filtered_out_w_eff + store_col;
-    pixel_next.residual_pixel = GB_INDEX_W'(filtered_q.row) * filtered_out_width
+    pixel_next.pixel = filtered_q.store_row * filtered_q.out_w_eff + filtered_q.store_col;
+    pixel_next.residual_pixel = GB_INDEX_W'(filtered_q.row) * filtered_q.out_width
         + GB_INDEX_W'(filtered_q.col);
+    pixel_next.cgroups = filtered_q.cgroups;
     pixel_next.value = filtered_q.value;
   end
 
@@ -230,10 +245,7 @@ module hn_post_front
   // Compute the output word index
   assign head_free = ~head_valid_q | head_ready;
 
-  logic [GB_INDEX_W-1:0] pixel_cgroups;
   hn_post_head_t head_next;
-
-  assign pixel_cgroups = layer[pixel_q.parity].cgroups;
 
   always_comb begin
     head_next.parity = pixel_q.parity;
@@ -241,8 +253,8 @@ module hn_post_front
     head_next.lane_valid = pixel_q.lane_valid;
     head_next.channel = pixel_q.channel;
     head_next.block = pixel_q.block;
-    head_next.index = pixel_q.pixel * pixel_cgroups + GB_INDEX_W'(pixel_q.group);
-    head_next.residual_index = pixel_q.residual_pixel * pixel_cgroups + GB_INDEX_W'(pixel_q.group);
+    head_next.index = pixel_q.pixel * pixel_q.cgroups + GB_INDEX_W'(pixel_q.group);
+    head_next.residual_index = pixel_q.residual_pixel * pixel_q.cgroups + GB_INDEX_W'(pixel_q.group);
     head_next.need_mask = pixel_q.need_mask;
     head_next.value = pixel_q.value;
   end
