@@ -783,6 +783,16 @@ as the local pair, so the cluster above must produce its pairs in the same
 order. A reload pair carries only its values and the layer parity, which
 must equal the local pair's, and the stage keeps its own coordinates.
 
+Because the stage waits for pixel x of every chain-end PE before it takes
+pixel x + 1 of any, the activations must reach the PEs of a cluster in the
+same pixel order. On each local port, a flit that a PE first needs for
+pixel x + 1 must not come before a flit that another PE listening on that
+port needs for pixel x. A PE that runs further ahead fills its two-entry
+drain queue and its activation window, and the port then stalls with the
+other PE's flits behind the head. A feeder program meets the rule when it
+walks the PEs that share a port in an inner loop and the pixels in an outer
+one. The command processor does not check this rule.
+
 The stage sends at most one pair a cycle, fully pipelined and with
 ready/valid flow control on every port. The destination follows the
 placement and the channel pass:
