@@ -783,16 +783,6 @@ as the local pair, so the cluster above must produce its pairs in the same
 order. A reload pair carries only its values and the layer parity, which
 must equal the local pair's, and the stage keeps its own coordinates.
 
-Because the stage waits for pixel x of every chain-end PE before it takes
-pixel x + 1 of any, the activations must reach the PEs of a cluster in the
-same pixel order. On each local port, a flit that a PE first needs for
-pixel x + 1 must not come before a flit that another PE listening on that
-port needs for pixel x. A PE that runs further ahead fills its two-entry
-drain queue and its activation window, and the port then stalls with the
-other PE's flits behind the head. A feeder program meets the rule when it
-walks the PEs that share a port in an inner loop and the pixels in an outer
-one. The command processor does not check this rule.
-
 The stage sends at most one pair a cycle, fully pipelined and with
 ready/valid flow control on every port. The destination follows the
 placement and the channel pass:
@@ -831,6 +821,47 @@ each cluster row writes them through the row's write port. A lane pair
 takes one pair a cycle. The post-processing unit reports the end of a layer
 once all clusters that send to it have delivered their end markers and all
 words of the layer are written.
+
+Look-ahead between PEs
+----------------------
+
+Because the output stage takes pixel x of every chain-end PE before pixel
+x + 1 of any, and a PE in a chain passes a pair down only with the pair of
+the PE below, a PE can run only a short way ahead of the others. Count the
+input positions of a PE (groups of n*G flits, see `Activation order`_) from
+the first position of the first pixel that has not yet left it. The PE takes
+at least L positions before it can stall its port, with W = 16 / (n*q*G)
+window positions:
+
+.. list-table:: Look-ahead of a PE
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Psums
+     - L
+   * - Double-buffered (``n*Pp`` at most 8)
+     - 2*U + W, two pixels in the drain queue and a full window
+   * - Single-buffered
+     - U + W, one pixel in the drain queue and a full window
+
+The activations must therefore reach the PEs in nearly the order in which
+the output stage takes their pixels. Among the PEs that take flits from one
+feeder program, a flit that one PE takes for its position p in a pass must
+not come before a flit that another PE needs for pixel x of the same pass
+when p >= x*U + L, and no flit of pass k + 1 may come before a flit of pass
+k. A PE that runs further ahead fills its drain queue and its window, and
+the stream stops with the other PE's flits behind the head.
+
+A feeder program meets the rule when the PEs that it serves are selected by
+a loop inside the loop that advances the position, so that position p
+reaches every PE before position p + 1 reaches any. For example, a 1x1
+layer with q = 8, G = 1, n = 1 and P = 8 has L = 2 + 2 = 4. A program that
+sends the 8 positions of PE 0 before the first position of PE 1 breaks the
+rule, because position 7 of PE 0 comes before pixel 0 of PE 1 and 7 >= 4.
+A program whose innermost loop walks the PEs meets it. A 3x3 layer whose
+PE rows take different input rows likewise needs the rows walked inside
+the columns (the fmap or window rows in ``l0``), not one whole row after
+another.
 
 Gathering and pooling
 ---------------------
