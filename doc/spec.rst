@@ -1214,7 +1214,11 @@ Faults and abort
 
 A fault is charged to the descriptor that issued the failing request.
 Issue stops at that descriptor, and the older descriptors finish and
-retire. The command processor then drains the block without a reset:
+retire. A tile load or store that was already requested when the fault is
+seen can still be handed to the DMA until the sequence below starts, and
+its data is then discarded. The start of the sequence withdraws a request
+that has not yet been taken for issue. The command processor then drains
+the block without a reset:
 
 1. It stops the feeders and the weight parser.
 2. It asserts the flush for 32 cycles (``FLUSH_CYCLES``). Each unit

@@ -75,16 +75,18 @@ module hn_cmd_phase_checker
   assert property (record_valid |-> state_q[head_q] == SLOT_RETIRE)
   else $error("hn_cmd_phase: record before retire");
 
-  // Requests hold until granted
+  // Requests hold until granted. Issue stops when the fault sequence starts, which withdraws
+  // a request that the issue unit has not taken.
   a_load_hold :
   assert property (load_request && !load_grant && !clear && !fault_active |=>
-                   load_request && $stable(
+                   (load_request && $stable(
       load_slot
-  ))
+  )) || fault_active)
   else $error("hn_cmd_phase: load request dropped");
 
   a_store_hold :
-  assert property (store_request && !store_grant && !clear && !fault_active |=> store_request)
+  assert property (store_request && !store_grant && !clear && !fault_active |=>
+                   store_request || fault_active)
   else $error("hn_cmd_phase: store request dropped");
 
   c_four_in_flight :
