@@ -3,6 +3,8 @@ rtl/cmd/hn_cmd_jobs.sv
 rtl/cmd/hn_cmd_fetch.sv
 rtl/cmd/hn_cmd_xfer_check.sv
 rtl/cmd/hn_cmd_layer_check.sv
+rtl/cmd/hn_cmd_cluster_walk.sv
+rtl/cmd/hn_cmd_end_ids.sv
 rtl/cmd/hn_cmd_map_check.sv
 rtl/cmd/hn_cmd_fold_check.sv
 rtl/cmd/hn_cmd_pool_check.sv

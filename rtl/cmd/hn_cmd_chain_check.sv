@@ -26,47 +26,32 @@ module hn_cmd_chain_check
   localparam int DimW = (MESH_DIM > 1) ? $clog2(MESH_DIM) : 1;
   localparam int ClusterIndexW = $clog2(MAX_CLUSTERS);
   localparam int Pes = PES_PER_CLUSTER;
-  localparam int Formulas = 3;
   localparam int Sides = 2;
-
-  typedef enum logic {
-    CHECK_IDLE,
-    CHECK_WALK
-  } check_state_e;
+  localparam int Stages = 5;
+  localparam int StageTerms = 0;
+  localparam int StageProducts = 1;
+  localparam int StageIds = 2;
+  localparam int StageCompare = 3;
+  localparam int StageGather = 4;
 
   // Walk every cluster that has a cluster below it
-  check_state_e state_q;
+  logic walking;
   logic [LinkW-1:0] link_q;
   logic walk_last;
 
-  assign walk_last = (link_q == LinkW'(Links - 1));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= CHECK_IDLE;
-      link_q  <= '0;
-    end else if (clear) begin
-      state_q <= CHECK_IDLE;
-      link_q  <= '0;
-    end else begin
-      case (state_q)
-        CHECK_IDLE: begin
-          if (start) begin
-            state_q <= CHECK_WALK;
-            link_q  <= '0;
-          end
-        end
-        CHECK_WALK: begin
-          if (walk_last) begin
-            state_q <= CHECK_IDLE;
-          end else begin
-            link_q <= link_q + 1'b1;
-          end
-        end
-        default: state_q <= CHECK_IDLE;
-      endcase
-    end
-  end
+  hn_cmd_cluster_walk #(
+      .COUNT  (Links),
+      .INDEX_W(LinkW)
+  ) u_walk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (clear),
+      .start  (start),
+      .advance(1'b1),
+      .walking(walking),
+      .index  (link_q),
+      .last   (walk_last)
+  );
 
   // Pick the upper cluster of the link and the cluster below it
   logic [ClusterIndexW-1:0] upper_index;
@@ -74,8 +59,8 @@ module hn_cmd_chain_check
   logic [Sides-1:0][7:0] lrow_q;
   logic [Sides-1:0][7:0] lcol_q;
   logic linked_q;
-  logic [2:0] valid_q;
-  logic [2:0] last_q;
+  logic [Stages-1:0] valid_q;
+  logic [Stages-1:0] last_q;
 
   assign upper_index = ClusterIndexW'((32'(link_q >> DimW) << $clog2(
       MAX_MESH_DIM
@@ -90,13 +75,13 @@ module hn_cmd_chain_check
       valid_q <= '0;
       last_q  <= '0;
     end else begin
-      valid_q <= {valid_q[1:0], (state_q == CHECK_WALK)};
-      last_q  <= {last_q[1:0], (state_q == CHECK_WALK) && walk_last};
+      valid_q <= {valid_q[Stages-2:0], walking};
+      last_q  <= {last_q[Stages-2:0], walking && walk_last};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == CHECK_WALK) begin
+    if (walking) begin
       lrow_q[0] <= placements[upper_index].lrow;
       lcol_q[0] <= placements[upper_index].lcol;
       lrow_q[1] <= placements[lower_index].lrow;
@@ -106,48 +91,46 @@ module hn_cmd_chain_check
     end
   end
 
-  // Evaluate the output formulas of every chain-end PE on both sides
-  hn_formula_t [Formulas-1:0] formulas;
-  logic [Sides-1:0][Pes-1:0][Formulas-1:0][15:0] ids_q;
-  logic [Pes-1:0] ends;
-  logic linked_ids_q;
+  // Evaluate the output formulas of every chain-end PE on both sides, checked only for a link
+  logic [Sides-1:0][Pes-1:0] active;
+  logic [Sides-1:0][Pes-1:0][15:0] channel;
+  logic [Sides-1:0][Pes-1:0][15:0] row;
+  logic [Sides-1:0][Pes-1:0][15:0] col;
 
-  assign formulas = {mapping.out_col, mapping.out_row, mapping.out_ch};
-
-  always_comb begin
-    for (int pe = 0; pe < Pes; pe++) begin
-      ends[pe] = mapping.pe_row_enable[pe/PE_DIM] && mapping.pe_col_enable[pe%PE_DIM] &&
-          mapping.chain_end_rows[pe/PE_DIM];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[0]) begin
-      for (int side = 0; side < Sides; side++) begin
-        for (int pe = 0; pe < Pes; pe++) begin
-          for (int formula = 0; formula < Formulas; formula++) begin
-            ids_q[side][pe][formula] <= formula_eval(
-                formulas[formula], lrow_q[side] + 8'(pe / PE_DIM), lcol_q[side] + 8'(pe % PE_DIM));
-          end
-        end
-      end
-      linked_ids_q <= linked_q;
-    end
+  for (genvar side = 0; side < Sides; side++) begin : g_side
+    hn_cmd_end_ids u_end_ids (
+        .clk            (clk),
+        .terms_enable   (valid_q[StageTerms]),
+        .products_enable(valid_q[StageProducts]),
+        .ids_enable     (valid_q[StageIds]),
+        .lrow           (lrow_q[side]),
+        .lcol           (lcol_q[side]),
+        .used           (linked_q),
+        .mapping        (mapping),
+        .active         (active[side]),
+        .channel        (channel[side]),
+        .row            (row[side]),
+        .col            (col[side])
+    );
   end
 
   // Compare the two sides
   logic link_bad_q;
 
   always_ff @(posedge clk) begin
-    if (valid_q[1]) begin
+    if (valid_q[StageCompare]) begin
       logic bad;
       bad = 1'b0;
       for (int pe = 0; pe < Pes; pe++) begin
-        bad |= ends[pe] && (ids_q[0][pe] != ids_q[1][pe]);
+        bad |= active[0][pe] && ((channel[0][pe] != channel[1][pe]) ||
+                                 (row[0][pe] != row[1][pe]) || (col[0][pe] != col[1][pe]));
       end
-      link_bad_q <= linked_ids_q && bad;
+      link_bad_q <= bad;
     end
   end
+
+  logic unused_signals;
+  assign unused_signals = ^active[1];
 
   // Gather the links
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,10 +141,10 @@ module hn_cmd_chain_check
       fail_chain <= 1'b0;
       done <= 1'b0;
     end else begin
-      if (valid_q[2]) begin
+      if (valid_q[StageGather]) begin
         fail_chain <= fail_chain || link_bad_q;
       end
-      done <= valid_q[2] && last_q[2];
+      done <= valid_q[StageGather] && last_q[StageGather];
     end
   end
 

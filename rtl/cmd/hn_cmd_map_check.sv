@@ -30,10 +30,6 @@ module hn_cmd_map_check
   localparam int SpanW = ValueW + 1;
   localparam int GroupChannels = CHANNELS_PER_WORD;
   localparam int BlockChannels = 2 * CHANNELS_PER_WORD;
-  localparam int Formulas = 3;
-  localparam int FormulaChannel = 0;
-  localparam int FormulaRow = 1;
-  localparam int FormulaCol = 2;
   localparam int Quads = Pes / 4;
 
   // Per-cluster stages after the walk: terms, products, identifiers, pairs, coverage and span,
@@ -49,44 +45,24 @@ module hn_cmd_map_check
   localparam int Residues = BlockChannels;
   localparam int ResidueW = $clog2(BlockChannels);
 
-  typedef enum logic {
-    CHECK_IDLE,
-    CHECK_WALK
-  } check_state_e;
-
-  check_state_e state_q;
+  logic walking;
   logic [ClusterW-1:0] cluster_q;
   logic walk_last;
 
-  assign walk_last = (cluster_q == ClusterW'(Clusters - 1));
-
   // Walk the clusters one a cycle; every pass of a cluster is judged at once from pass 0
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q   <= CHECK_IDLE;
-      cluster_q <= '0;
-    end else if (clear) begin
-      state_q   <= CHECK_IDLE;
-      cluster_q <= '0;
-    end else begin
-      case (state_q)
-        CHECK_IDLE: begin
-          if (start) begin
-            state_q   <= CHECK_WALK;
-            cluster_q <= '0;
-          end
-        end
-        CHECK_WALK: begin
-          if (walk_last) begin
-            state_q <= CHECK_IDLE;
-          end else begin
-            cluster_q <= cluster_q + 1'b1;
-          end
-        end
-        default: state_q <= CHECK_IDLE;
-      endcase
-    end
-  end
+  hn_cmd_cluster_walk #(
+      .COUNT  (Clusters),
+      .INDEX_W(ClusterW)
+  ) u_walk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (clear),
+      .start  (start),
+      .advance(1'b1),
+      .walking(walking),
+      .index  (cluster_q),
+      .last   (walk_last)
+  );
 
   // Output passes present: a later residue of the channel step is checked only when the layer
   // has that many output passes, which is the passes over the channel passes
@@ -118,13 +94,6 @@ module hn_cmd_map_check
   assign produced_mask = (produced >= 8'(BlockChannels)) ? '1 :
       BlockChannels'((32'(1) << produced) - 1);
 
-  // Formulas in stage order
-  hn_formula_t [Formulas-1:0] formulas;
-
-  assign formulas[FormulaChannel] = mapping.out_ch;
-  assign formulas[FormulaRow] = mapping.out_row;
-  assign formulas[FormulaCol] = mapping.out_col;
-
   // Stage valids and the last-cluster marker
   logic walk_q;
   logic walk_last_q;
@@ -143,8 +112,8 @@ module hn_cmd_map_check
       valid_q <= '0;
       last_q <= '0;
     end else begin
-      walk_q <= (state_q == CHECK_WALK);
-      walk_last_q <= (state_q == CHECK_WALK) && walk_last;
+      walk_q <= walking;
+      walk_last_q <= walking && walk_last;
       valid_q <= {valid_q[Stages-2:0], walk_q};
       last_q <= {last_q[Stages-2:0], walk_last_q};
     end
@@ -171,89 +140,34 @@ module hn_cmd_map_check
        (placements[cluster_index].dest == PSUM_DEST_SPILL));
 
   always_ff @(posedge clk) begin
-    if (state_q == CHECK_WALK) begin
+    if (walking) begin
       lrow_q <= placements[cluster_index].lrow;
       lcol_q <= placements[cluster_index].lcol;
       cluster_used_q <= walk_used;
     end
   end
 
-  // Terms stage: shifted and masked logical rows and columns of each formula
-  logic [Formulas-1:0][PE_DIM-1:0][7:0] row_term_q;
-  logic [Formulas-1:0][PE_DIM-1:0][7:0] col_term_q;
-  logic [Pes-1:0] active_terms_q;
-
-  always_ff @(posedge clk) begin
-    if (walk_q) begin
-      for (int formula = 0; formula < Formulas; formula++) begin
-        for (int position = 0; position < PE_DIM; position++) begin
-          row_term_q[formula][position] <=
-              ((lrow_q + 8'(position)) >> formulas[formula].row_shift[2:0]) &
-              formulas[formula].row_mask;
-          col_term_q[formula][position] <=
-              ((lcol_q + 8'(position)) >> formulas[formula].col_shift[2:0]) &
-              formulas[formula].col_mask;
-        end
-      end
-      for (int pe = 0; pe < Pes; pe++) begin
-        active_terms_q[pe] <= cluster_used_q && mapping.pe_row_enable[pe/PE_DIM] &&
-            mapping.pe_col_enable[pe%PE_DIM] && mapping.chain_end_rows[pe/PE_DIM];
-      end
-    end
-  end
-
-  // Products stage: row and column products of each formula
-  logic [Formulas-1:0][PE_DIM-1:0][ValueW-1:0] row_product_q;
-  logic [Formulas-1:0][PE_DIM-1:0][ValueW-1:0] col_product_q;
-  logic [Pes-1:0] active_products_q;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[StageTerms]) begin
-      for (int formula = 0; formula < Formulas; formula++) begin
-        for (int position = 0; position < PE_DIM; position++) begin
-          row_product_q[formula][position] <=
-              ValueW'(row_term_q[formula][position] * formulas[formula].row_mult);
-          col_product_q[formula][position] <=
-              ValueW'(col_term_q[formula][position] * formulas[formula].col_mult);
-        end
-      end
-      active_products_q <= active_terms_q;
-    end
-  end
-
-  // Identifiers stage: pass-0 output channel, row and column of every chain-end PE
+  // Terms, products and identifiers stages: pass-0 output channel, row and column of every
+  // chain-end PE
   logic [Pes-1:0] active_q;
   logic [Pes-1:0][ValueW-1:0] channel_q;
   logic [Pes-1:0][ValueW-1:0] row_q;
   logic [Pes-1:0][ValueW-1:0] col_q;
 
-  function automatic logic [ValueW-1:0] formula_sum(
-      logic [ValueW-1:0] row_product, logic [ValueW-1:0] col_product, logic [ValueW-1:0] offset);
-    return row_product + col_product + offset;
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (valid_q[StageProducts]) begin
-      for (int pe = 0; pe < Pes; pe++) begin
-        channel_q[pe] <= formula_sum(
-            row_product_q[FormulaChannel][pe/PE_DIM],
-            col_product_q[FormulaChannel][pe%PE_DIM],
-            formulas[FormulaChannel].offset
-        );
-        row_q[pe] <= formula_sum(
-            row_product_q[FormulaRow][pe/PE_DIM],
-            col_product_q[FormulaRow][pe%PE_DIM],
-            formulas[FormulaRow].offset
-        );
-        col_q[pe] <= formula_sum(
-            row_product_q[FormulaCol][pe/PE_DIM],
-            col_product_q[FormulaCol][pe%PE_DIM],
-            formulas[FormulaCol].offset
-        );
-      end
-      active_q <= active_products_q;
-    end
-  end
+  hn_cmd_end_ids u_end_ids (
+      .clk            (clk),
+      .terms_enable   (walk_q),
+      .products_enable(valid_q[StageTerms]),
+      .ids_enable     (valid_q[StageProducts]),
+      .lrow           (lrow_q),
+      .lcol           (lcol_q),
+      .used           (cluster_used_q),
+      .mapping        (mapping),
+      .active         (active_q),
+      .channel        (channel_q),
+      .row            (row_q),
+      .col            (col_q)
+  );
 
   // Pairs stage: span ends, same-pixel matches, and lanes within the aligned block per PE.
   // Lanes pushed past the block are dropped here, because the block rule refuses them.

@@ -34,10 +34,6 @@ module hn_cmd_pool_check
   localparam int RowW = ValueW + 2;
   localparam int BlockChannels = 2 * CHANNELS_PER_WORD;
   localparam int Groups = BlockChannels / CHANNELS_PER_WORD;
-  localparam int Formulas = 3;
-  localparam int FormulaChannel = 0;
-  localparam int FormulaRow = 1;
-  localparam int FormulaCol = 2;
   localparam int EntryWordsW = $clog2(Pes * Groups + 1);
   localparam int ClusterWordsW = $clog2(Fmaps * Pes * Groups + 1);
   localparam int ExtentW = 2 * ValueW + 3;
@@ -51,11 +47,6 @@ module hn_cmd_pool_check
   localparam int StageIds = 3;
   localparam int StageRows = 4;
   localparam int StageCompare = 5;
-
-  typedef enum logic {
-    CHECK_IDLE,
-    CHECK_WALK
-  } check_state_e;
 
   // One step of the walk: fmap fa of each PE against fmap fb of each PE
   typedef struct packed {
@@ -147,55 +138,43 @@ module hn_cmd_pool_check
   end
 
   // Walk every cluster, and in each cluster every pair of fmaps
-  check_state_e state_q;
+  logic walking;
   logic [ClusterW-1:0] cluster_q;
+  logic cluster_last;
   logic [FmapW-1:0] fmap_a_q;
   logic [FmapW-1:0] fmap_b_q;
   logic cluster_end;
   logic walk_end;
 
   assign cluster_end = (fmap_a_q == fmap_last_q) && (fmap_b_q == fmap_last_q);
-  assign walk_end = cluster_end && (cluster_q == ClusterW'(Clusters - 1));
+  assign walk_end = cluster_end && cluster_last;
+
+  hn_cmd_cluster_walk #(
+      .COUNT  (Clusters),
+      .INDEX_W(ClusterW)
+  ) u_walk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (clear),
+      .start  (start_q),
+      .advance(cluster_end),
+      .walking(walking),
+      .index  (cluster_q),
+      .last   (cluster_last)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q   <= CHECK_IDLE;
-      cluster_q <= '0;
-      fmap_a_q  <= '0;
-      fmap_b_q  <= '0;
-    end else if (clear) begin
-      state_q   <= CHECK_IDLE;
-      cluster_q <= '0;
-      fmap_a_q  <= '0;
-      fmap_b_q  <= '0;
+      fmap_a_q <= '0;
+      fmap_b_q <= '0;
+    end else if (clear || !walking) begin
+      fmap_a_q <= '0;
+      fmap_b_q <= '0;
+    end else if (fmap_b_q != fmap_last_q) begin
+      fmap_b_q <= fmap_b_q + 1'b1;
     end else begin
-      case (state_q)
-        CHECK_IDLE: begin
-          if (start_q) begin
-            state_q   <= CHECK_WALK;
-            cluster_q <= '0;
-            fmap_a_q  <= '0;
-            fmap_b_q  <= '0;
-          end
-        end
-        CHECK_WALK: begin
-          if (walk_end) begin
-            state_q <= CHECK_IDLE;
-          end
-          if (fmap_b_q != fmap_last_q) begin
-            fmap_b_q <= fmap_b_q + 1'b1;
-          end else begin
-            fmap_b_q <= '0;
-            if (fmap_a_q != fmap_last_q) begin
-              fmap_a_q <= fmap_a_q + 1'b1;
-            end else begin
-              fmap_a_q  <= '0;
-              cluster_q <= cluster_q + 1'b1;
-            end
-          end
-        end
-        default: state_q <= CHECK_IDLE;
-      endcase
+      fmap_b_q <= '0;
+      fmap_a_q <= (fmap_a_q != fmap_last_q) ? (fmap_a_q + 1'b1) : '0;
     end
   end
 
@@ -217,7 +196,7 @@ module hn_cmd_pool_check
     end else if (clear) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[Stages-2:0], (state_q == CHECK_WALK)};
+      valid_q <= {valid_q[Stages-2:0], walking};
     end
   end
 
@@ -238,7 +217,7 @@ module hn_cmd_pool_check
   )) | 32'(cluster_q & ClusterW'(MESH_DIM - 1)));
 
   always_ff @(posedge clk) begin
-    if (state_q == CHECK_WALK) begin
+    if (walking) begin
       lrow_q <= placements[cluster_index].lrow;
       lcol_q <= placements[cluster_index].lcol;
       cluster_used_q <= mapping.cluster_enable[cluster_index] &&
@@ -247,41 +226,30 @@ module hn_cmd_pool_check
     end
   end
 
-  // Shift and mask the logical positions of each formula
-  hn_formula_t [Formulas-1:0] formulas;
-  logic [Formulas-1:0][PE_DIM-1:0][7:0] row_term_q;
-  logic [Formulas-1:0][PE_DIM-1:0][7:0] col_term_q;
-  logic [Pes-1:0] active_terms_q;
-
-  assign formulas[FormulaChannel] = mapping.out_ch;
-  assign formulas[FormulaRow] = mapping.out_row;
-  assign formulas[FormulaCol] = mapping.out_col;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[StagePlace]) begin
-      for (int formula = 0; formula < Formulas; formula++) begin
-        for (int position = 0; position < PE_DIM; position++) begin
-          row_term_q[formula][position] <=
-              ((lrow_q + 8'(position)) >> formulas[formula].row_shift[2:0]) &
-              formulas[formula].row_mask;
-          col_term_q[formula][position] <=
-              ((lcol_q + 8'(position)) >> formulas[formula].col_shift[2:0]) &
-              formulas[formula].col_mask;
-        end
-      end
-      for (int pe = 0; pe < Pes; pe++) begin
-        active_terms_q[pe] <= cluster_used_q && mapping.pe_row_enable[pe/PE_DIM] &&
-            mapping.pe_col_enable[pe%PE_DIM] && mapping.chain_end_rows[pe/PE_DIM];
-      end
-    end
-  end
-
-  // Multiply the terms, and take the row offsets of both fmaps
-  logic [Formulas-1:0][PE_DIM-1:0][ValueW-1:0] row_product_q;
-  logic [Formulas-1:0][PE_DIM-1:0][ValueW-1:0] col_product_q;
-  logic [Pes-1:0] active_products_q;
+  // Output identifiers of every chain-end PE, and the row offsets of both fmaps
+  logic [Pes-1:0] active_ids_q;
+  logic [Pes-1:0][ValueW-1:0] channel_q;
+  logic [Pes-1:0][ValueW-1:0] row_q;
+  logic [Pes-1:0][ValueW-1:0] col_q;
   logic [RowW-1:0] offset_a_q;
   logic [RowW-1:0] offset_b_q;
+  logic [RowW-1:0] offset_ids_a_q;
+  logic [RowW-1:0] offset_ids_b_q;
+
+  hn_cmd_end_ids u_end_ids (
+      .clk            (clk),
+      .terms_enable   (valid_q[StagePlace]),
+      .products_enable(valid_q[StageTerms]),
+      .ids_enable     (valid_q[StageProducts]),
+      .lrow           (lrow_q),
+      .lcol           (lcol_q),
+      .used           (cluster_used_q),
+      .mapping        (mapping),
+      .active         (active_ids_q),
+      .channel        (channel_q),
+      .row            (row_q),
+      .col            (col_q)
+  );
 
   function automatic logic [RowW-1:0] fmap_offset(logic [FmapW-1:0] fmap, logic [ValueW-1:0] step);
     return (fmap[0] ? RowW'(step) : '0) + (fmap[1] ? (RowW'(step) << 1) : '0);
@@ -289,39 +257,10 @@ module hn_cmd_pool_check
 
   always_ff @(posedge clk) begin
     if (valid_q[StageTerms]) begin
-      for (int formula = 0; formula < Formulas; formula++) begin
-        for (int position = 0; position < PE_DIM; position++) begin
-          row_product_q[formula][position] <=
-              ValueW'(row_term_q[formula][position] * formulas[formula].row_mult);
-          col_product_q[formula][position] <=
-              ValueW'(col_term_q[formula][position] * formulas[formula].col_mult);
-        end
-      end
-      active_products_q <= active_terms_q;
       offset_a_q <= fmap_offset(step_q[StageTerms].fmap_a, fmap_step_q);
       offset_b_q <= fmap_offset(step_q[StageTerms].fmap_b, fmap_step_q);
     end
-  end
-
-  // Sum the pass-0 channel, row and column of every chain-end PE
-  logic [Pes-1:0] active_ids_q;
-  logic [Pes-1:0][ValueW-1:0] channel_q;
-  logic [Pes-1:0][ValueW-1:0] row_q;
-  logic [Pes-1:0][ValueW-1:0] col_q;
-  logic [RowW-1:0] offset_ids_a_q;
-  logic [RowW-1:0] offset_ids_b_q;
-
-  always_ff @(posedge clk) begin
     if (valid_q[StageProducts]) begin
-      for (int pe = 0; pe < Pes; pe++) begin
-        channel_q[pe] <= row_product_q[FormulaChannel][pe/PE_DIM] +
-            col_product_q[FormulaChannel][pe%PE_DIM] + formulas[FormulaChannel].offset;
-        row_q[pe] <= row_product_q[FormulaRow][pe/PE_DIM] +
-            col_product_q[FormulaRow][pe%PE_DIM] + formulas[FormulaRow].offset;
-        col_q[pe] <= row_product_q[FormulaCol][pe/PE_DIM] +
-            col_product_q[FormulaCol][pe%PE_DIM] + formulas[FormulaCol].offset;
-      end
-      active_ids_q   <= active_products_q;
       offset_ids_a_q <= offset_a_q;
       offset_ids_b_q <= offset_b_q;
     end
