@@ -74,6 +74,15 @@ module hn_cmd_feeder_check
     return sum_t'($signed(value));
   endfunction
 
+  // Multiply a 17-bit count or coordinate by a 16-bit field at their own widths. The sum width
+  // would otherwise set the width of the multiplier.
+  function automatic sum_t narrow_product(logic signed [IndexW:0] left,
+                                          logic signed [IndexW-1:0] right);
+    logic signed [2*IndexW:0] result;
+    result = left * right;
+    return sum_t'(result);
+  endfunction
+
   function automatic sum_t least(sum_t left, sum_t right);
     return (right < left) ? right : left;
   endfunction
@@ -98,19 +107,29 @@ module hn_cmd_feeder_check
 
   always_ff @(posedge clk) begin
     if (program_push) begin
-      sum_t last_pass;
-      last_pass = sum_t'(program_now.count3) - sum_t'(1);
+      logic signed [IndexW:0] last_pass;
+      logic signed [IndexW:0] last_channel;
+      last_pass = $signed({1'b0, program_now.count3}) - (IndexW + 1)'(1);
+      last_channel = $signed({1'b0, program_now.count0}) - (IndexW + 1)'(1);
       program_q <= program_now;
       simple_bad_q <= program_now.enable && ((32'(program_number % 3'(MAX_MESH_DIM)) >= MESH_DIM) ||
           (program_now.count0 == '0) || (program_now.count1 == '0) ||
           (program_now.count2 == '0) || (program_now.count3 == '0));
-      x_shift_q <= last_pass * widen(program_now.x_pass_step);
-      y_shift_q <= last_pass * widen(program_now.y_pass_step);
-      x_origin_q <= widen(program_now.x_start) * widen(program_now.stride1);
-      y_origin_q <= widen(program_now.y_start) * widen(program_now.stride2);
-      x_pass_words_q <= widen(program_now.x_pass_step) * widen(program_now.stride1);
-      y_pass_words_q <= widen(program_now.y_pass_step) * widen(program_now.stride2);
-      channel_span_q <= (sum_t'(program_now.count0) - sum_t'(1)) * widen(program_now.stride0);
+      x_shift_q <= narrow_product(last_pass, program_now.x_pass_step);
+      y_shift_q <= narrow_product(last_pass, program_now.y_pass_step);
+      x_origin_q <= narrow_product(
+          (IndexW + 1)'($signed(program_now.x_start)), program_now.stride1
+      );
+      y_origin_q <= narrow_product(
+          (IndexW + 1)'($signed(program_now.y_start)), program_now.stride2
+      );
+      x_pass_words_q <= narrow_product(
+          (IndexW + 1)'($signed(program_now.x_pass_step)), program_now.stride1
+      );
+      y_pass_words_q <= narrow_product(
+          (IndexW + 1)'($signed(program_now.y_pass_step)), program_now.stride2
+      );
+      channel_span_q <= narrow_product(last_channel, program_now.stride0);
     end
   end
 

@@ -38,6 +38,7 @@ module hn_cmd_pool_check
   localparam int ClusterWordsW = $clog2(Fmaps * Pes * Groups + 1);
   localparam int ExtentW = 2 * ValueW + 3;
   localparam int GatherWords = 8;
+  localparam int Quads = Pes / 4;
 
   // Per-step stages: placement, terms, products, identifiers, fmap rows, comparisons
   localparam int Stages = 6;
@@ -77,6 +78,10 @@ module hn_cmd_pool_check
   logic [ValueW-1:0] channel_passes_q;
   logic [ValueW-1:0] later_passes_q;
   logic [ValueW-1:0] outputs_less_one_q;
+  logic [ValueW-1:0] row_pass_step_q;
+  logic [ValueW-1:0] col_pass_step_q;
+  logic [ValueW-1:0] out_height_q;
+  logic [ValueW-1:0] out_width_q;
   logic [ExtentW-1:0] row_shift_q;
   logic [ExtentW-1:0] col_shift_q;
   logic [ExtentW-1:0] tile_rows_q;
@@ -114,6 +119,10 @@ module hn_cmd_pool_check
       channel_passes_q <= channel_passes;
       later_passes_q <= several_passes ? (mapping.passes - channel_passes) : '0;
       outputs_less_one_q <= mapping.outputs_per_pass - 1'b1;
+      row_pass_step_q <= mapping.out_row_pass_step;
+      col_pass_step_q <= mapping.out_col_pass_step;
+      out_height_q <= layer.out_height;
+      out_width_q <= layer.out_width;
     end
   end
 
@@ -130,10 +139,10 @@ module hn_cmd_pool_check
 
   always_ff @(posedge clk) begin
     if (start_q) begin
-      row_shift_q <= ExtentW'(later_passes_q) * ExtentW'(mapping.out_row_pass_step);
-      col_shift_q <= ExtentW'(later_passes_q) * ExtentW'(mapping.out_col_pass_step);
-      tile_rows_q <= ExtentW'(channel_passes_q) * ExtentW'(layer.out_height);
-      tile_cols_q <= ExtentW'(channel_passes_q) * ExtentW'(layer.out_width);
+      row_shift_q <= ExtentW'(later_passes_q) * ExtentW'(row_pass_step_q);
+      col_shift_q <= ExtentW'(later_passes_q) * ExtentW'(col_pass_step_q);
+      tile_rows_q <= ExtentW'(channel_passes_q) * ExtentW'(out_height_q);
+      tile_cols_q <= ExtentW'(channel_passes_q) * ExtentW'(out_width_q);
     end
   end
 
@@ -306,9 +315,17 @@ module hn_cmd_pool_check
 
   assign word_rows = pooled_q ? ~RowW'(1) : '1;
   pool_entry_t [Pes-1:0] entry_q;
-  logic [RowW-1:0] row_most_q;
-  logic [ValueW-1:0] col_most_q;
+  logic [Quads-1:0][RowW-1:0] row_most_q;
+  logic [Quads-1:0][ValueW-1:0] col_most_q;
   logic any_active_q;
+
+  function automatic logic [RowW-1:0] row_max(logic [RowW-1:0] left, logic [RowW-1:0] right);
+    return (right > left) ? right : left;
+  endfunction
+
+  function automatic logic [ValueW-1:0] col_max(logic [ValueW-1:0] left, logic [ValueW-1:0] right);
+    return (right > left) ? right : left;
+  endfunction
 
   function automatic logic [Groups-1:0] groups_of(logic [BlockChannels-1:0] lanes);
     logic [Groups-1:0] result;
@@ -320,10 +337,8 @@ module hn_cmd_pool_check
 
   always_ff @(posedge clk) begin
     if (valid_q[StageRows]) begin
-      logic [  RowW-1:0] row_most;
-      logic [ValueW-1:0] col_most;
-      row_most = '0;
-      col_most = '0;
+      logic [Pes-1:0][  RowW-1:0] rows;
+      logic [Pes-1:0][ValueW-1:0] cols;
       for (int pe = 0; pe < Pes; pe++) begin
         logic [BlockChannels-1:0] partner;
         logic [Groups-1:0] earlier;
@@ -361,15 +376,19 @@ module hn_cmd_pool_check
             (outputs_odd_q && ((ValueW + 1)'(col_rows_q[pe]) != last_start_q)));
         entry_q[pe].lanes <= lanes_q[pe];
         entry_q[pe].groups <= groups_of(lanes_q[pe]);
-        if (active_rows_q[pe] && (row_a_q[pe] > row_most)) begin
-          row_most = row_a_q[pe];
-        end
-        if (active_rows_q[pe] && (col_rows_q[pe] > col_most)) begin
-          col_most = col_rows_q[pe];
-        end
+        rows[pe] = active_rows_q[pe] ? row_a_q[pe] : '0;
+        cols[pe] = active_rows_q[pe] ? col_rows_q[pe] : '0;
       end
-      row_most_q   <= row_most;
-      col_most_q   <= col_most;
+
+      // Take the largest row and column of each group of four PEs as a tree
+      for (int quad = 0; quad < Quads; quad++) begin
+        row_most_q[quad] <= row_max(
+            row_max(rows[4*quad], rows[4*quad+1]), row_max(rows[4*quad+2], rows[4*quad+3])
+        );
+        col_most_q[quad] <= col_max(
+            col_max(cols[4*quad], cols[4*quad+1]), col_max(cols[4*quad+2], cols[4*quad+3])
+        );
+      end
       any_active_q <= (active_rows_q != '0);
     end
   end
@@ -430,12 +449,18 @@ module hn_cmd_pool_check
       col_highest_q <= '0;
       any_q <= 1'b0;
     end else if (valid_q[StageCompare] && (gather_step.fmap_b == '0) && any_active_q) begin
+      logic [  RowW-1:0] row_most;
+      logic [ValueW-1:0] col_most;
+      row_most =
+          row_max(row_max(row_most_q[0], row_most_q[1]), row_max(row_most_q[2], row_most_q[3]));
+      col_most =
+          col_max(col_max(col_most_q[0], col_most_q[1]), col_max(col_most_q[2], col_most_q[3]));
       any_q <= 1'b1;
-      if (row_most_q > row_highest_q) begin
-        row_highest_q <= row_most_q;
+      if (row_most > row_highest_q) begin
+        row_highest_q <= row_most;
       end
-      if (col_most_q > col_highest_q) begin
-        col_highest_q <= col_most_q;
+      if (col_most > col_highest_q) begin
+        col_highest_q <= col_most;
       end
     end
   end
