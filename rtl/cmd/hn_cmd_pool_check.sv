@@ -34,14 +34,11 @@ module hn_cmd_pool_check
   localparam int RowW = ValueW + 2;
   localparam int BlockChannels = 2 * CHANNELS_PER_WORD;
   localparam int Groups = BlockChannels / CHANNELS_PER_WORD;
-  localparam int Formulas = 3;
-  localparam int FormulaChannel = 0;
-  localparam int FormulaRow = 1;
-  localparam int FormulaCol = 2;
   localparam int EntryWordsW = $clog2(Pes * Groups + 1);
   localparam int ClusterWordsW = $clog2(Fmaps * Pes * Groups + 1);
   localparam int ExtentW = 2 * ValueW + 3;
   localparam int GatherWords = 8;
+  localparam int Quads = Pes / 4;
 
   // Per-step stages: placement, terms, products, identifiers, fmap rows, comparisons
   localparam int Stages = 6;
@@ -51,11 +48,6 @@ module hn_cmd_pool_check
   localparam int StageIds = 3;
   localparam int StageRows = 4;
   localparam int StageCompare = 5;
-
-  typedef enum logic {
-    CHECK_IDLE,
-    CHECK_WALK
-  } check_state_e;
 
   // One step of the walk: fmap fa of each PE against fmap fb of each PE
   typedef struct packed {
@@ -86,6 +78,10 @@ module hn_cmd_pool_check
   logic [ValueW-1:0] channel_passes_q;
   logic [ValueW-1:0] later_passes_q;
   logic [ValueW-1:0] outputs_less_one_q;
+  logic [ValueW-1:0] row_pass_step_q;
+  logic [ValueW-1:0] col_pass_step_q;
+  logic [ValueW-1:0] out_height_q;
+  logic [ValueW-1:0] out_width_q;
   logic [ExtentW-1:0] row_shift_q;
   logic [ExtentW-1:0] col_shift_q;
   logic [ExtentW-1:0] tile_rows_q;
@@ -123,6 +119,10 @@ module hn_cmd_pool_check
       channel_passes_q <= channel_passes;
       later_passes_q <= several_passes ? (mapping.passes - channel_passes) : '0;
       outputs_less_one_q <= mapping.outputs_per_pass - 1'b1;
+      row_pass_step_q <= mapping.out_row_pass_step;
+      col_pass_step_q <= mapping.out_col_pass_step;
+      out_height_q <= layer.out_height;
+      out_width_q <= layer.out_width;
     end
   end
 
@@ -139,63 +139,51 @@ module hn_cmd_pool_check
 
   always_ff @(posedge clk) begin
     if (start_q) begin
-      row_shift_q <= ExtentW'(later_passes_q) * ExtentW'(mapping.out_row_pass_step);
-      col_shift_q <= ExtentW'(later_passes_q) * ExtentW'(mapping.out_col_pass_step);
-      tile_rows_q <= ExtentW'(channel_passes_q) * ExtentW'(layer.out_height);
-      tile_cols_q <= ExtentW'(channel_passes_q) * ExtentW'(layer.out_width);
+      row_shift_q <= ExtentW'(later_passes_q) * ExtentW'(row_pass_step_q);
+      col_shift_q <= ExtentW'(later_passes_q) * ExtentW'(col_pass_step_q);
+      tile_rows_q <= ExtentW'(channel_passes_q) * ExtentW'(out_height_q);
+      tile_cols_q <= ExtentW'(channel_passes_q) * ExtentW'(out_width_q);
     end
   end
 
   // Walk every cluster, and in each cluster every pair of fmaps
-  check_state_e state_q;
+  logic walking;
   logic [ClusterW-1:0] cluster_q;
+  logic cluster_last;
   logic [FmapW-1:0] fmap_a_q;
   logic [FmapW-1:0] fmap_b_q;
   logic cluster_end;
   logic walk_end;
 
   assign cluster_end = (fmap_a_q == fmap_last_q) && (fmap_b_q == fmap_last_q);
-  assign walk_end = cluster_end && (cluster_q == ClusterW'(Clusters - 1));
+  assign walk_end = cluster_end && cluster_last;
+
+  hn_cmd_cluster_walk #(
+      .COUNT  (Clusters),
+      .INDEX_W(ClusterW)
+  ) u_walk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (clear),
+      .start  (start_q),
+      .advance(cluster_end),
+      .walking(walking),
+      .index  (cluster_q),
+      .last   (cluster_last)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q   <= CHECK_IDLE;
-      cluster_q <= '0;
-      fmap_a_q  <= '0;
-      fmap_b_q  <= '0;
-    end else if (clear) begin
-      state_q   <= CHECK_IDLE;
-      cluster_q <= '0;
-      fmap_a_q  <= '0;
-      fmap_b_q  <= '0;
+      fmap_a_q <= '0;
+      fmap_b_q <= '0;
+    end else if (clear || !walking) begin
+      fmap_a_q <= '0;
+      fmap_b_q <= '0;
+    end else if (fmap_b_q != fmap_last_q) begin
+      fmap_b_q <= fmap_b_q + 1'b1;
     end else begin
-      case (state_q)
-        CHECK_IDLE: begin
-          if (start_q) begin
-            state_q   <= CHECK_WALK;
-            cluster_q <= '0;
-            fmap_a_q  <= '0;
-            fmap_b_q  <= '0;
-          end
-        end
-        CHECK_WALK: begin
-          if (walk_end) begin
-            state_q <= CHECK_IDLE;
-          end
-          if (fmap_b_q != fmap_last_q) begin
-            fmap_b_q <= fmap_b_q + 1'b1;
-          end else begin
-            fmap_b_q <= '0;
-            if (fmap_a_q != fmap_last_q) begin
-              fmap_a_q <= fmap_a_q + 1'b1;
-            end else begin
-              fmap_a_q  <= '0;
-              cluster_q <= cluster_q + 1'b1;
-            end
-          end
-        end
-        default: state_q <= CHECK_IDLE;
-      endcase
+      fmap_b_q <= '0;
+      fmap_a_q <= (fmap_a_q != fmap_last_q) ? (fmap_a_q + 1'b1) : '0;
     end
   end
 
@@ -217,7 +205,7 @@ module hn_cmd_pool_check
     end else if (clear) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[Stages-2:0], (state_q == CHECK_WALK)};
+      valid_q <= {valid_q[Stages-2:0], walking};
     end
   end
 
@@ -238,7 +226,7 @@ module hn_cmd_pool_check
   )) | 32'(cluster_q & ClusterW'(MESH_DIM - 1)));
 
   always_ff @(posedge clk) begin
-    if (state_q == CHECK_WALK) begin
+    if (walking) begin
       lrow_q <= placements[cluster_index].lrow;
       lcol_q <= placements[cluster_index].lcol;
       cluster_used_q <= mapping.cluster_enable[cluster_index] &&
@@ -247,41 +235,30 @@ module hn_cmd_pool_check
     end
   end
 
-  // Shift and mask the logical positions of each formula
-  hn_formula_t [Formulas-1:0] formulas;
-  logic [Formulas-1:0][PE_DIM-1:0][7:0] row_term_q;
-  logic [Formulas-1:0][PE_DIM-1:0][7:0] col_term_q;
-  logic [Pes-1:0] active_terms_q;
-
-  assign formulas[FormulaChannel] = mapping.out_ch;
-  assign formulas[FormulaRow] = mapping.out_row;
-  assign formulas[FormulaCol] = mapping.out_col;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[StagePlace]) begin
-      for (int formula = 0; formula < Formulas; formula++) begin
-        for (int position = 0; position < PE_DIM; position++) begin
-          row_term_q[formula][position] <=
-              ((lrow_q + 8'(position)) >> formulas[formula].row_shift[2:0]) &
-              formulas[formula].row_mask;
-          col_term_q[formula][position] <=
-              ((lcol_q + 8'(position)) >> formulas[formula].col_shift[2:0]) &
-              formulas[formula].col_mask;
-        end
-      end
-      for (int pe = 0; pe < Pes; pe++) begin
-        active_terms_q[pe] <= cluster_used_q && mapping.pe_row_enable[pe/PE_DIM] &&
-            mapping.pe_col_enable[pe%PE_DIM] && mapping.chain_end_rows[pe/PE_DIM];
-      end
-    end
-  end
-
-  // Multiply the terms, and take the row offsets of both fmaps
-  logic [Formulas-1:0][PE_DIM-1:0][ValueW-1:0] row_product_q;
-  logic [Formulas-1:0][PE_DIM-1:0][ValueW-1:0] col_product_q;
-  logic [Pes-1:0] active_products_q;
+  // Output identifiers of every chain-end PE, and the row offsets of both fmaps
+  logic [Pes-1:0] active_ids_q;
+  logic [Pes-1:0][ValueW-1:0] channel_q;
+  logic [Pes-1:0][ValueW-1:0] row_q;
+  logic [Pes-1:0][ValueW-1:0] col_q;
   logic [RowW-1:0] offset_a_q;
   logic [RowW-1:0] offset_b_q;
+  logic [RowW-1:0] offset_ids_a_q;
+  logic [RowW-1:0] offset_ids_b_q;
+
+  hn_cmd_end_ids u_end_ids (
+      .clk            (clk),
+      .terms_enable   (valid_q[StagePlace]),
+      .products_enable(valid_q[StageTerms]),
+      .ids_enable     (valid_q[StageProducts]),
+      .lrow           (lrow_q),
+      .lcol           (lcol_q),
+      .used           (cluster_used_q),
+      .mapping        (mapping),
+      .active         (active_ids_q),
+      .channel        (channel_q),
+      .row            (row_q),
+      .col            (col_q)
+  );
 
   function automatic logic [RowW-1:0] fmap_offset(logic [FmapW-1:0] fmap, logic [ValueW-1:0] step);
     return (fmap[0] ? RowW'(step) : '0) + (fmap[1] ? (RowW'(step) << 1) : '0);
@@ -289,39 +266,10 @@ module hn_cmd_pool_check
 
   always_ff @(posedge clk) begin
     if (valid_q[StageTerms]) begin
-      for (int formula = 0; formula < Formulas; formula++) begin
-        for (int position = 0; position < PE_DIM; position++) begin
-          row_product_q[formula][position] <=
-              ValueW'(row_term_q[formula][position] * formulas[formula].row_mult);
-          col_product_q[formula][position] <=
-              ValueW'(col_term_q[formula][position] * formulas[formula].col_mult);
-        end
-      end
-      active_products_q <= active_terms_q;
       offset_a_q <= fmap_offset(step_q[StageTerms].fmap_a, fmap_step_q);
       offset_b_q <= fmap_offset(step_q[StageTerms].fmap_b, fmap_step_q);
     end
-  end
-
-  // Sum the pass-0 channel, row and column of every chain-end PE
-  logic [Pes-1:0] active_ids_q;
-  logic [Pes-1:0][ValueW-1:0] channel_q;
-  logic [Pes-1:0][ValueW-1:0] row_q;
-  logic [Pes-1:0][ValueW-1:0] col_q;
-  logic [RowW-1:0] offset_ids_a_q;
-  logic [RowW-1:0] offset_ids_b_q;
-
-  always_ff @(posedge clk) begin
     if (valid_q[StageProducts]) begin
-      for (int pe = 0; pe < Pes; pe++) begin
-        channel_q[pe] <= row_product_q[FormulaChannel][pe/PE_DIM] +
-            col_product_q[FormulaChannel][pe%PE_DIM] + formulas[FormulaChannel].offset;
-        row_q[pe] <= row_product_q[FormulaRow][pe/PE_DIM] +
-            col_product_q[FormulaRow][pe%PE_DIM] + formulas[FormulaRow].offset;
-        col_q[pe] <= row_product_q[FormulaCol][pe/PE_DIM] +
-            col_product_q[FormulaCol][pe%PE_DIM] + formulas[FormulaCol].offset;
-      end
-      active_ids_q   <= active_products_q;
       offset_ids_a_q <= offset_a_q;
       offset_ids_b_q <= offset_b_q;
     end
@@ -367,9 +315,17 @@ module hn_cmd_pool_check
 
   assign word_rows = pooled_q ? ~RowW'(1) : '1;
   pool_entry_t [Pes-1:0] entry_q;
-  logic [RowW-1:0] row_most_q;
-  logic [ValueW-1:0] col_most_q;
+  logic [Quads-1:0][RowW-1:0] row_most_q;
+  logic [Quads-1:0][ValueW-1:0] col_most_q;
   logic any_active_q;
+
+  function automatic logic [RowW-1:0] row_max(logic [RowW-1:0] left, logic [RowW-1:0] right);
+    return (right > left) ? right : left;
+  endfunction
+
+  function automatic logic [ValueW-1:0] col_max(logic [ValueW-1:0] left, logic [ValueW-1:0] right);
+    return (right > left) ? right : left;
+  endfunction
 
   function automatic logic [Groups-1:0] groups_of(logic [BlockChannels-1:0] lanes);
     logic [Groups-1:0] result;
@@ -381,10 +337,8 @@ module hn_cmd_pool_check
 
   always_ff @(posedge clk) begin
     if (valid_q[StageRows]) begin
-      logic [  RowW-1:0] row_most;
-      logic [ValueW-1:0] col_most;
-      row_most = '0;
-      col_most = '0;
+      logic [Pes-1:0][  RowW-1:0] rows;
+      logic [Pes-1:0][ValueW-1:0] cols;
       for (int pe = 0; pe < Pes; pe++) begin
         logic [BlockChannels-1:0] partner;
         logic [Groups-1:0] earlier;
@@ -422,15 +376,19 @@ module hn_cmd_pool_check
             (outputs_odd_q && ((ValueW + 1)'(col_rows_q[pe]) != last_start_q)));
         entry_q[pe].lanes <= lanes_q[pe];
         entry_q[pe].groups <= groups_of(lanes_q[pe]);
-        if (active_rows_q[pe] && (row_a_q[pe] > row_most)) begin
-          row_most = row_a_q[pe];
-        end
-        if (active_rows_q[pe] && (col_rows_q[pe] > col_most)) begin
-          col_most = col_rows_q[pe];
-        end
+        rows[pe] = active_rows_q[pe] ? row_a_q[pe] : '0;
+        cols[pe] = active_rows_q[pe] ? col_rows_q[pe] : '0;
       end
-      row_most_q   <= row_most;
-      col_most_q   <= col_most;
+
+      // Take the largest row and column of each group of four PEs as a tree
+      for (int quad = 0; quad < Quads; quad++) begin
+        row_most_q[quad] <= row_max(
+            row_max(rows[4*quad], rows[4*quad+1]), row_max(rows[4*quad+2], rows[4*quad+3])
+        );
+        col_most_q[quad] <= col_max(
+            col_max(cols[4*quad], cols[4*quad+1]), col_max(cols[4*quad+2], cols[4*quad+3])
+        );
+      end
       any_active_q <= (active_rows_q != '0);
     end
   end
@@ -491,12 +449,18 @@ module hn_cmd_pool_check
       col_highest_q <= '0;
       any_q <= 1'b0;
     end else if (valid_q[StageCompare] && (gather_step.fmap_b == '0) && any_active_q) begin
+      logic [  RowW-1:0] row_most;
+      logic [ValueW-1:0] col_most;
+      row_most =
+          row_max(row_max(row_most_q[0], row_most_q[1]), row_max(row_most_q[2], row_most_q[3]));
+      col_most =
+          col_max(col_max(col_most_q[0], col_most_q[1]), col_max(col_most_q[2], col_most_q[3]));
       any_q <= 1'b1;
-      if (row_most_q > row_highest_q) begin
-        row_highest_q <= row_most_q;
+      if (row_most > row_highest_q) begin
+        row_highest_q <= row_most;
       end
-      if (col_most_q > col_highest_q) begin
-        col_highest_q <= col_most_q;
+      if (col_most > col_highest_q) begin
+        col_highest_q <= col_most;
       end
     end
   end
