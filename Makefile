@@ -73,10 +73,23 @@ VSIM_EXTRA ?=
 # Verilator's slow files hold code that runs once at time zero, so they compile without
 # optimization. At -O1 they took about a fifth of the top-level build.
 VSIM_OPT ?= OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
+# Every generated C++ file compiles on its own. The simulator otherwise joins them into one file
+# per build job, and a change to any module then misses the compiler cache for its whole group.
 VSIM_FLAGS = --binary $(VSIM_WARN) --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
-	-j $(NPROC) $(addprefix -MAKEFLAGS ,$(VSIM_OPT)) $(VERILATOR_WAIVERS) $(VERILATOR_SVA_WAIVERS) $(VSIM_EXTRA)
+	-j $(NPROC) --output-groups 0 $(addprefix -MAKEFLAGS ,$(VSIM_OPT) $(if $(CCACHE),OBJCACHE=$(CCACHE))) $(VERILATOR_WAIVERS) $(VERILATOR_SVA_WAIVERS) $(VSIM_EXTRA)
 VSIM_RUN_FLAGS ?= +verilator+rand+reset+2
 SIM_DIR := $(BUILD_DIR)
+
+# Compiler cache for the generated C++, kept in the build folder so it needs no home folder.
+# Paths are hashed relative to the tree, so a mutant row in its own copy reuses the objects of
+# the unmutated build. Set CCACHE to nothing to compile without the cache.
+ifeq ($(origin CCACHE),undefined)
+CCACHE := $(shell command -v ccache 2>/dev/null)
+endif
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_MAXSIZE ?= 8G
 
 # Fail unless every named file exists
 need_files = for file in $(1); do \

@@ -24,6 +24,9 @@ for argument in "$@"; do
 done
 
 test -f "$table" || { echo "mutants: $table not found"; exit 1; }
+
+# Share the compiler cache of this tree, so each row recompiles only what its fault changed
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 rm -rf "$work"
 mkdir -p "$work"
 
