@@ -108,12 +108,15 @@ define hn_vbuild
 		> $(SIM_DIR)/$(1)/build.log 2>&1 || { tail -n 40 $(SIM_DIR)/$(1)/build.log; exit 1; }
 endef
 
-# Run a built testbench once per seed: $(call hn_vrun,NAME,SEEDS,PLUSARGS)
+# Run a built testbench once per seed: $(call hn_vrun,NAME,SEEDS,PLUSARGS[,BUILD])
+# The logs go to build/NAME. BUILD names the testbench build when it is not NAME, so that
+# several targets can run one binary side by side.
 # A run passes only when it exits cleanly and its last summary line counts no failure.
 define hn_vrun
+	@mkdir -p $(SIM_DIR)/$(1)
 	@for seed in $(2); do \
 		echo "$(1): running seed $$seed"; \
-		$(SIM_DIR)/$(1)/sim_$(1) +verilator+seed+$$seed $(VSIM_RUN_FLAGS) $(3) \
+		$(SIM_DIR)/$(or $(4),$(1))/sim_$(or $(4),$(1)) +verilator+seed+$$seed $(VSIM_RUN_FLAGS) $(3) \
 			2>&1 | tee $(SIM_DIR)/$(1)/run_$$seed.log; \
 		grep -E '^([A-Za-z0-9_.-]+: )?[0-9]+ passed, [0-9]+ failed' $(SIM_DIR)/$(1)/run_$$seed.log \
 			| tail -n 1 | grep -Eq ' 0 failed$$' \
