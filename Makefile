@@ -75,8 +75,9 @@ VSIM_EXTRA ?=
 VSIM_OPT ?= OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
 # Every generated C++ file compiles on its own. The simulator otherwise joins them into one file
 # per build job, and a change to any module then misses the compiler cache for its whole group.
+VSIM_GROUPS ?= --output-groups 0
 VSIM_FLAGS = --binary $(VSIM_WARN) --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
-	-j $(NPROC) --output-groups 0 $(addprefix -MAKEFLAGS ,$(VSIM_OPT) $(if $(CCACHE),OBJCACHE=$(CCACHE))) $(VERILATOR_WAIVERS) $(VERILATOR_SVA_WAIVERS) $(VSIM_EXTRA)
+	-j $(NPROC) $(VSIM_GROUPS) $(addprefix -MAKEFLAGS ,$(VSIM_OPT) $(if $(CCACHE),OBJCACHE=$(CCACHE))) $(VERILATOR_WAIVERS) $(VERILATOR_SVA_WAIVERS) $(VSIM_EXTRA)
 VSIM_RUN_FLAGS ?= +verilator+rand+reset+2
 SIM_DIR := $(BUILD_DIR)
 

@@ -18,6 +18,10 @@ TOP_TESTS_2X2 := 1x1 random modes rs-random
 # Lint owns warnings, so a warning does not stop the simulation build
 $(TOP_DIR)/sim_top $(SIM_DIR)/top2x2/sim_top2x2: VSIM_WARN = -Wno-fatal
 
+# Keep the simulator's grouping of the C++ files here. No mutant row rebuilds these testbenches,
+# so they gain nothing from the cache.
+$(TOP_DIR)/sim_top $(SIM_DIR)/top2x2/sim_top2x2: VSIM_GROUPS =
+
 $(TOP_DIR)/sim_top: $(TOP_SOURCES)
 	$(call hn_vbuild,top,tb_hn_top,$(TOP_FILES))
 
