@@ -355,7 +355,11 @@ own tests pass. Each row plants one fault in a copy of the tree, builds the
 mutated testbench once and runs the narrowest test that was seen to kill the
 row, which can be one case of a testbench (``test-cluster
 CLUSTER_CASES=stride``). A failed check or the testbench's cycle watchdog is a
-kill. A build failure or a wall-clock time-out is not.
+kill. A build failure or a wall-clock time-out is not. Every row compiles
+through the compiler cache that ``make test`` fills, so it recompiles only
+the generated C++ files that its fault changed. A row of ``test-cmd-flow``
+takes about 15 s of CPU time with the cache filled and about 100 s without
+it, and a row of ``test-cluster`` about 190 s against about 580 s.
 
 Continuous integration
 ======================
@@ -365,6 +369,16 @@ lint``, ``make test``, ``make elab`` and ``make mutants``. It runs every
 step even when an earlier one fails, and fails when any step fails. Each
 step, test target and mutant row prints the CPU time that its processes
 used, so you can judge the run time on a machine with fewer cores.
+
+Every testbench build compiles its generated C++ through ``ccache``, which
+``.ci/run`` installs. The cache is kept in ``build/ccache``, so it works with
+an empty home folder, and the files that all testbenches share are compiled
+once per run. Each unit testbench compiles its C++ files one by one, so that
+a mutant row misses the cache only for the files that its fault changed. The
+two top-level builds keep the simulator's grouping of files, because no row
+rebuilds them. ``test-cluster`` and ``test-cluster-folds`` run one shared
+cluster build, which ``make test`` makes before both start. Set ``CCACHE=``
+on the make command line to build without the cache.
 
 ``make test`` starts the longest targets first, beginning with the two
 top-level simulator builds. A target that runs longer than ``TEST_TIMEOUT``
