@@ -359,7 +359,8 @@ kill. A build failure or a wall-clock time-out is not. Every row compiles
 through the compiler cache that ``make test`` fills, so it recompiles only
 the generated C++ files that its fault changed. A row of ``test-cmd-flow``
 takes about 15 s of CPU time with the cache filled and about 100 s without
-it, and a row of ``test-cluster`` about 190 s against about 580 s.
+it. A row of ``test-cluster`` takes about 190 s with the cache filled, where
+the cluster build alone takes about 550 s without it.
 
 Continuous integration
 ======================
