@@ -401,21 +401,33 @@ package hn_tb_base_pkg;
       return count;
     endfunction
 
+    // Print one line per cluster and port with every PE that still waits for flits
     function void report_pending();
-      int shown;
-      shown = 0;
-      foreach (act_queue[key]) begin
-        if (act_queue[key].size() != 0 && shown < 8) begin
-          $display("FLIT ERROR: cluster %0d pe %0d never took %0d act flits (next %h)", key / 16,
-                   key % 16, act_queue[key].size(), act_queue[key][0].data);
-          shown++;
-        end
-      end
-      foreach (weight_queue[key]) begin
-        if (weight_queue[key].size() != 0 && shown < 16) begin
-          $display("FLIT ERROR: cluster %0d pe %0d never took %0d weight flits (next %h)",
-                   key / 16, key % 16, weight_queue[key].size(), weight_queue[key][0].data);
-          shown++;
+      for (int cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+        for (int is_weight = 0; is_weight < 2; is_weight++) begin
+          string pes;
+          int total;
+          int first;
+          total = 0;
+          first = -1;
+          pes   = "";
+          for (int pe = 0; pe < PES_PER_CLUSTER; pe++) begin
+            int key;
+            int count;
+            key = pe_key(cluster, pe);
+            if (is_weight == 1) count = weight_queue.exists(key) ? weight_queue[key].size() : 0;
+            else count = act_queue.exists(key) ? act_queue[key].size() : 0;
+            if (count == 0) continue;
+            if (first < 0) first = key;
+            total += count;
+            pes = {pes, $sformatf(" %0d:%0d", pe, count)};
+          end
+          if (total == 0) continue;
+          $display(
+              "FLIT ERROR: cluster %0d %s port never took %0d flits, pe:count%s (next %h tag %h)",
+              cluster, is_weight == 1 ? "weight" : "act", total, pes,
+              is_weight == 1 ? weight_queue[first][0].data : act_queue[first][0].data,
+              is_weight == 1 ? weight_queue[first][0].tag : act_queue[first][0].tag);
         end
       end
     endfunction
@@ -485,6 +497,7 @@ package hn_tb_base_pkg;
     // Counts behind the counter registers
     static longint gb_accesses;
     static longint stall_cycles;
+    static longint drain_cycles;
     static longint layer_active_cycles;
     static longint lanes_outside_layer;
 

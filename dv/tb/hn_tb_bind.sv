@@ -194,5 +194,6 @@ bind hn_gbuf hn_tb_gbuf_probe #(
 bind hn_regs hn_tb_stall_probe u_tb_stall_probe (
     .clk         (clk),
     .rst_n       (rst_n),
-    .layer_active(cmd_regs_layer_active)
+    .layer_active(cmd_regs_layer_active),
+    .flush       (cmd_regs_flush)
 );

@@ -108,23 +108,33 @@ module hn_tb_stall_probe
 (
     input logic clk,
     input logic rst_n,
-    input logic layer_active
+    input logic layer_active,
+    input logic flush
 );
 
   bit active_at_edge;
+  bit flush_at_edge;
+  bit draining;
   longint edge_at_sample;
 
   // Sample the phase with the PE monitors, and compare once they have all run
   always @(posedge clk) begin
     active_at_edge = rst_n && layer_active === 1'b1;
+    flush_at_edge  = rst_n && flush === 1'b1;
     edge_at_sample = hn_tb_edge();
   end
 
+  // Count no stall in a cycle with the flush high or in any later cycle while the layer stays
+  // active, because the counter treats these as the drain of the aborted layers
   always @(negedge clk) begin
     bit lanes;
+    bit drain;
     lanes = hn_tb_globals::lane_edge == edge_at_sample;
+    drain = flush_at_edge || (draining && active_at_edge);
+    draining = drain;
     if (active_at_edge) hn_tb_globals::layer_active_cycles++;
-    if (active_at_edge && !lanes) hn_tb_globals::stall_cycles++;
+    if (active_at_edge && !lanes && !drain) hn_tb_globals::stall_cycles++;
+    if (active_at_edge && !lanes && drain) hn_tb_globals::drain_cycles++;
     if (!active_at_edge && lanes) hn_tb_globals::lanes_outside_layer++;
   end
 
