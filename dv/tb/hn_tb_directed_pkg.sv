@@ -605,13 +605,15 @@ package hn_tb_directed_pkg;
     endfunction
 
     // High bandwidth activations and broadcast weights: every used cluster has a feeder of its
-    // own, PE columns split the pixels, and every PE holds the same eight filters
+    // own, PE columns split the pixels, and every PE holds the same eight filters. The feeder
+    // walks the PE columns in l0 inside the pixels in l1, because the output stage takes pixel x
+    // of every PE before pixel x + 1 and a PE holds only a few pixels ahead of the others.
     function void build_unicast(hn_tb_rng rng, int outputs);
       bit [7:0] bytes[];
       bit [7:0] part[];
       pointwise_common(8, outputs, 1);
       mapping.act_col = formula(0, 0, 0, 0, 3, 1, 0);
-      mapping.act_col_match_shift = 8'($clog2(outputs));
+      mapping.act_col_match_shift = 8'd0;
       mapping.act_port = formula(0, 0, 0, 2, 1, 1, 0);
       mapping.w_col = '0;
       mapping.out_ch = '0;
@@ -634,13 +636,14 @@ package hn_tb_directed_pkg;
           else act_route[index].local1 = ROUTE_FROM_EAST;
           feeder[feeder_index].enable = 1'b1;
           feeder[feeder_index].base = 16'(unit * 4 * outputs);
-          feeder[feeder_index].count0 = 16'd1;
-          feeder[feeder_index].count1 = 16'(4 * outputs);
+          feeder[feeder_index].count0 = 16'd4;
+          feeder[feeder_index].stride0 = 16'(outputs);
+          feeder[feeder_index].count1 = 16'(outputs);
           feeder[feeder_index].stride1 = 16'd1;
           feeder[feeder_index].count2 = 16'd1;
           feeder[feeder_index].count3 = 16'd1;
           feeder[feeder_index].x_start = 16'(unit * 4 * outputs);
-          feeder[feeder_index].tag_col_select = 8'b0010;
+          feeder[feeder_index].tag_col_select = 8'b0001;
         end
       end
       broadcast_weight_routes();
@@ -651,6 +654,34 @@ package hn_tb_directed_pkg;
         add_packet(0, 0, 1'b1, 1'b1, 0, part);
       end
       build_stream();
+    endfunction
+
+    // Enable every cluster and feed it along its mesh row from the west. Feeder r walks its
+    // pixel blocks in l0, and column pair c / 2 adds pair_lrow to the logical row.
+    function void west_row_feeds(int blocks, int outputs, int pair_lrow);
+      for (int r = 0; r < mesh_dim; r++) begin
+        for (int c = 0; c < mesh_dim; c++) begin
+          int index;
+          index = r * 4 + c;
+          mapping.cluster_enable[index] = 1'b1;
+          placement[index].lrow = 8'(4 * r + pair_lrow * (c / 2));
+          placement[index].lcol = 8'(4 * c);
+          placement[index].dest = PSUM_DEST_POST;
+          act_route[index].local0 = ROUTE_FROM_WEST;
+          if (c < mesh_dim - 1) act_route[index].east = ROUTE_FROM_WEST;
+        end
+        feeder[r].enable = 1'b1;
+        feeder[r].row_all = 1'b1;
+        feeder[r].base = 16'(r * blocks * outputs);
+        feeder[r].count0 = 16'(blocks);
+        feeder[r].stride0 = 16'(outputs);
+        feeder[r].count1 = 16'(outputs);
+        feeder[r].stride1 = 16'd1;
+        feeder[r].count2 = 16'd1;
+        feeder[r].count3 = 16'd1;
+        feeder[r].x_start = 16'(r * blocks * outputs);
+        feeder[r].tag_col_select = 8'b0001;
+      end
     endfunction
 
     // Interleaved multicast activations and grouped weights: each feeder alternates the pixels
@@ -664,29 +695,7 @@ package hn_tb_directed_pkg;
       mapping.w_col = formula(0, 0, 0, 0, 11, 1, 0);
       mapping.out_ch = formula(6, 1, 16, 0, 3, 4, 0);
       mapping.out_col = formula(2, 3, 2 * outputs, 2, 1, outputs, 0);
-      for (int r = 0; r < mesh_dim; r++) begin
-        for (int c = 0; c < mesh_dim; c++) begin
-          int index;
-          index = r * 4 + c;
-          mapping.cluster_enable[index] = 1'b1;
-          placement[index].lrow = 8'(4 * r + 64 * (c / 2));
-          placement[index].lcol = 8'(4 * c);
-          placement[index].dest = PSUM_DEST_POST;
-          act_route[index].local0 = ROUTE_FROM_WEST;
-          if (c < mesh_dim - 1) act_route[index].east = ROUTE_FROM_WEST;
-        end
-        feeder[r].enable = 1'b1;
-        feeder[r].row_all = 1'b1;
-        feeder[r].base = 16'(2 * r * outputs);
-        feeder[r].count0 = 16'd2;
-        feeder[r].stride0 = 16'(outputs);
-        feeder[r].count1 = 16'(outputs);
-        feeder[r].stride1 = 16'd1;
-        feeder[r].count2 = 16'd1;
-        feeder[r].count3 = 16'd1;
-        feeder[r].x_start = 16'(2 * r * outputs);
-        feeder[r].tag_col_select = 8'b0001;
-      end
+      west_row_feeds(2, outputs, 64);
       broadcast_weight_routes();
       for (int i = 0; i < filter_blocks * 4; i++) order.push_back(i);
       shuffle(rng, order);
@@ -714,29 +723,7 @@ package hn_tb_directed_pkg;
       mapping.w_col = formula(0, 0, 0, 0, 7, 1, 0);
       mapping.out_ch = formula(0, 0, 0, 0, 7, 4, 0);
       mapping.out_col = formula(2, 3, blocks * outputs, 3, 1, outputs, 0);
-      for (int r = 0; r < mesh_dim; r++) begin
-        for (int c = 0; c < mesh_dim; c++) begin
-          int index;
-          index = r * 4 + c;
-          mapping.cluster_enable[index] = 1'b1;
-          placement[index].lrow = 8'(4 * r);
-          placement[index].lcol = 8'(4 * c);
-          placement[index].dest = PSUM_DEST_POST;
-          act_route[index].local0 = ROUTE_FROM_WEST;
-          if (c < mesh_dim - 1) act_route[index].east = ROUTE_FROM_WEST;
-        end
-        feeder[r].enable = 1'b1;
-        feeder[r].row_all = 1'b1;
-        feeder[r].base = 16'(r * blocks * outputs);
-        feeder[r].count0 = 16'(blocks);
-        feeder[r].stride0 = 16'(outputs);
-        feeder[r].count1 = 16'(outputs);
-        feeder[r].stride1 = 16'd1;
-        feeder[r].count2 = 16'd1;
-        feeder[r].count3 = 16'd1;
-        feeder[r].x_start = 16'(r * blocks * outputs);
-        feeder[r].tag_col_select = 8'b0001;
-      end
+      west_row_feeds(blocks, outputs, 0);
       broadcast_weight_routes();
       for (int i = 0; i < 8; i++) order.push_back(i);
       shuffle(rng, order);

@@ -9,9 +9,13 @@ task automatic read_counter(logic [AXIL_ADDR_W-1:0] low_address, output longint 
   value = longint'({hi, lo});
 endtask
 
+// Fields that the testbench's rule model finds broken in the last plan submitted
+bit [31:0] plan_broken;
+
 // Append one descriptor of a plan with the chosen sections
 task automatic submit_plan(hn_tb_directed_pkg::hn_tb_plan plan, bit load, bit compute, bit store);
   bit [7:0] descriptor[];
+  hn_tb_legality legality;
   plan.load_input = load;
   plan.load_param = load;
   plan.compute = compute;
@@ -24,6 +28,12 @@ task automatic submit_plan(hn_tb_directed_pkg::hn_tb_plan plan, bit load, bit co
   plan.param_xfer = plan.param_transfer();
   plan.store_xfer = plan.store_transfer();
   plan.build_descriptor(descriptor);
+
+  // Run the rule model over the descriptor before the design sees it
+  legality = new();
+  legality.mesh_dim = MESH_DIM;
+  plan_broken = legality.broken(descriptor);
+  if (plan_broken != 0) $display("%s: the rule model finds fields %b", plan.name, plan_broken);
   env.put_descriptor(descriptor);
 endtask
 
@@ -529,6 +539,7 @@ task automatic run_plans(hn_tb_directed_pkg::hn_tb_plan plans[$], int limit, str
   foreach (plans[i]) begin
     plans[i].predict_flits(env.flits);
     submit_plan(plans[i], 1'b1, 1'b1, 1'b1);
+    env.check(plan_broken == 0, $sformatf("%s: legal by the rule model", plans[i].name));
   end
   failed_before = env.failed;
   finish_job(first_index, plans.size(), limit, what, seen);
@@ -694,7 +705,10 @@ task automatic test_fold_corners();
   check_axil("fold corners");
 endtask
 
-// Pooled 1x1 layer of eight channels, laid out by build_pooled
+// Pooled 1x1 layer of eight channels, laid out by build_pooled. The feeder sends every pixel of
+// one PE before the next PE's, while the output stage takes pixel x of every chain-end PE before
+// pixel x + 1, so outputs must stay within the pixels that a PE holds in its activation window
+// and psums (four with one fmap, two with two fmaps) to avoid a deadlock.
 function automatic hn_tb_directed_pkg::hn_tb_plan pooled_plan(
     string name, int pool_mode, int act_mode, int pe_rows, int pe_cols, int fmaps, int outputs,
     int clusters);
@@ -713,9 +727,6 @@ function automatic hn_tb_directed_pkg::hn_tb_plan pooled_plan(
   return plan;
 endfunction
 
-// Gather-table field identifier; the shared package does not name it yet
-localparam int FIELD_GATHER_ID = 18;
-
 // Submit a plan that validation must refuse, and check the fault record names the field
 task automatic refuse_plan(hn_tb_directed_pkg::hn_tb_plan plan, int field, string what);
   hn_tb_record_expect_t expected[$];
@@ -723,6 +734,8 @@ task automatic refuse_plan(hn_tb_directed_pkg::hn_tb_plan plan, int field, strin
   bit seen;
   index = env.ring_tail;
   submit_plan(plan, 1'b1, 1'b1, 1'b1);
+  env.check(plan_broken == (32'h1 << field), $sformatf(
+            "%s: the rule model finds exactly field %0d broken", what, field));
   env.doorbell();
   env.wait_irq(40000, seen);
   env.check(seen, $sformatf("%s: interrupt within 40000 cycles", what));
@@ -750,7 +763,7 @@ task automatic test_pool();
   plans.push_back(plan);
 
   // Average pooling without an activation, so that negative sums are rounded
-  plan = pooled_plan("pool_average", POOL_MODE_AVG, ACT_MODE_NONE, 4, 2, 1, 8, 1);
+  plan = pooled_plan("pool_average", POOL_MODE_AVG, ACT_MODE_NONE, 4, 2, 1, 4, 1);
   if (!stage_plan(plan, cursor)) return;
   plans.push_back(plan);
   run_plans(plans, 60000, "pool");
@@ -767,7 +780,7 @@ task automatic test_pool_limits();
 
   // Eight PEs of two fmaps each: eight open pooled words for every two pixels
   cursor = 0;
-  plan   = pooled_plan("pool_limit", POOL_MODE_AVG, ACT_MODE_NONE, 2, 4, 2, 4, 1);
+  plan   = pooled_plan("pool_limit", POOL_MODE_AVG, ACT_MODE_NONE, 2, 4, 2, 2, 1);
   if (!stage_plan(plan, cursor)) return;
   plans.push_back(plan);
   run_plans(plans, 60000, "pool limit");
@@ -775,9 +788,9 @@ task automatic test_pool_limits();
   // Nine PEs of two fmaps each: nine pooled words, refused and followed by a clean layer
   plans.delete();
   cursor = 0;
-  plan   = pooled_plan("pool_past_limit", POOL_MODE_AVG, ACT_MODE_NONE, 3, 3, 2, 4, 1);
+  plan   = pooled_plan("pool_past_limit", POOL_MODE_AVG, ACT_MODE_NONE, 3, 3, 2, 2, 1);
   if (!stage_plan(plan, cursor)) return;
-  refuse_plan(plan, FIELD_GATHER_ID, "pool past limit");
+  refuse_plan(plan, int'(FIELD_GATHER), "pool past limit");
   plan = pooled_plan("pool_after_limit", POOL_MODE_MAX, ACT_MODE_RELU, 2, 4, 1, 4, 1);
   if (!stage_plan(plan, cursor)) return;
   plans.push_back(plan);
@@ -789,7 +802,7 @@ task automatic test_pool_limits();
   plan   = pooled_plan("pool_split", POOL_MODE_MAX, ACT_MODE_RELU, 1, 4, 1, 4, 2);
   if (!stage_plan(plan, cursor)) return;
   refuse_plan(plan, int'(FIELD_POOL_WINDOW), "pool split");
-  plan = pooled_plan("pool_after_split", POOL_MODE_AVG, ACT_MODE_NONE, 4, 2, 1, 8, 1);
+  plan = pooled_plan("pool_after_split", POOL_MODE_AVG, ACT_MODE_NONE, 4, 2, 1, 4, 1);
   if (!stage_plan(plan, cursor)) return;
   plans.push_back(plan);
   run_plans(plans, 60000, "pool after split");
