@@ -184,23 +184,24 @@ Tests
      - in ``make test``, fails (known issue): the command processor's
        load-hold assertion fires in the read DECERR case
    * - ``test-top-faults-fields``
-     - An illegal descriptor for each field identifier except
-       ``FIELD_RUN_LIMIT``, which no legal scratchpad can reach. The
-       testbench's own rule model must find exactly that field broken, and
-       the record must name it. Each case is checked as in
-       ``test-top-faults``.
-     - in ``make test``, fails (known issue): its ``FIELD_UNSUPPORTED``
-       case is a pooled layer, which the command processor now accepts
-       and refuses with ``FIELD_SCRATCHPAD`` instead
+     - An illegal descriptor for each field identifier from
+       ``FIELD_MAGIC`` to ``FIELD_UNSUPPORTED`` except ``FIELD_RUN_LIMIT``,
+       which no legal scratchpad can reach. The testbench's own rule model
+       must find exactly that field broken, and the record must name it.
+       Each case is checked as in ``test-top-faults``. The
+       ``FIELD_UNSUPPORTED`` case enables a cluster outside the build, so
+       it runs only on a build smaller than 4x4, and ``FIELD_GATHER`` is
+       covered by ``test-top-pool-limits``.
+     - in ``make test``
    * - ``test-top-faults-abort``
      - An abort after 2,000 lanes of a 1x1 layer on every cluster, an abort
        when the feeders finish a layer chained down every mesh column, and
        an abort after the first four spill words of a layer of two channel
        passes. Each abort must be accepted before post-processing reports
        the layer. Each case is checked as in ``test-top-faults``.
-     - in ``make test``, fails (known issue): the testbench still counts
-       stall cycles while an aborted layer drains, where the counter
-       counts none (``STALL`` 13 against 50)
+     - in ``make test``, fails (known issue): ``STALL`` counts 13 cycles
+       for each abort, where the testbench counts 11 once the 39 drain
+       cycles are left out
    * - ``test-top-idle``
      - Every one of the 16 cluster clock enables low from 64 cycles after
        the write response of the job's last record, on a layer that uses
@@ -268,9 +269,9 @@ Tests
        weight packets). The feed of each layer must start before the layer
        ahead writes its last output word, and the flit scoreboard checks
        every flit at every PE.
-     - in ``make test``, fails (known issue): the first two layers finish
-       and the third (high-bandwidth activations, broadcast weights) stops
-       after a few hundred products on both builds
+     - in ``make test``, fails (known issue): all seven layers finish
+       bit-exact, but on the 4x4 build the two high-reuse layers start
+       feeding after the layer ahead has written its last output word
    * - ``test-top-corners``
      - Two column tiles of a stride-2 depthwise layer of odd width, the left
        tile padded by the DMA and the right tile's edge by the feeders, a
@@ -287,17 +288,17 @@ Tests
    * - ``test-top-pool``
      - A 2x2 max-pooled layer after ReLU and a 2x2 average-pooled layer
        without an activation, so that negative sums are rounded, each
-       bit-exact to the model.
-     - in ``make test``, fails (known issue): both layers are refused with
-       ``FIELD_REGION``
+       bit-exact to the model. The feeder sends every pixel of one PE
+       before the next PE's, so each PE takes no more pixels than it holds
+       ahead of the output stage (four with one fmap, two with two fmaps).
+     - in ``make test``
    * - ``test-top-pool-limits``
      - A pooled layer with exactly 8 open pooled words for every two pixels,
        which must complete bit-exact, one with 9, which must be refused with
        ``FIELD_GATHER``, and one whose windows are split over two clusters,
        which must be refused with ``FIELD_POOL_WINDOW``. Each refusal is
        followed by a bit-exact pooled layer.
-     - in ``make test``, fails (known issue): the layer at the limit is
-       refused with ``FIELD_REGION``
+     - in ``make test``
 
 Each directed layer is written out field by field in
 ``dv/tb/hn_tb_directed_pkg.sv`` and is run through that package's own
@@ -319,7 +320,21 @@ compared exactly with the testbench's own counts. The counters are frozen
 while the block is idle before the doorbell and after the record, and the
 testbench counts the cycles between the two freeze writes, the lanes at the
 PE monitors, the accepted requests at the buffer's requester ports, and the
-cycles of the layer phase without an active lane.
+cycles of the layer phase without an active lane. After a fault or an abort,
+a cycle with the flush asserted, or any later cycle while the layer phase
+stays active since that flush, is a drain cycle and is not counted as a
+stall.
+
+The testbench's rule model (``hn_tb_legality`` in
+``dv/tb/hn_tb_env_pkg.sv``) is written from the validation table of the
+specification and returns every field whose rule a descriptor breaks. Each
+directed layer is run through it when it is submitted. A layer that a test
+runs to completion must break no rule, and a layer that a test expects to
+be refused must break exactly the rule it names. Of the listener rule it checks
+that a local port is routed exactly when a PE listens on it, and not that
+the route reaches that port from a feeder. When a job hangs, the flit scoreboard prints one
+line for each cluster and network port that still waits for flits, with the
+count for each PE.
 
 Cover points
 ============

@@ -8,6 +8,9 @@ package hn_tb_env_pkg;
 
   `include "hn_tb_axil_driver.sv"
 
+  // Pooled words that one cluster may produce for two neighbouring pixels of a pass
+  localparam int TB_OPEN_WORDS = 8;
+
   // Record expected in the completion queue
   typedef struct {
     hn_record_type_e kind;
@@ -135,7 +138,64 @@ package hn_tb_env_pkg;
             ) < longint'(layer.out_height) * layer.out_width * out_groups)
           return 1'b0;
       end
-      return 1'b1;
+      return spill_region_legal();
+    endfunction
+
+    function bit spill_region_legal();
+      int highest;
+      bit any;
+      highest = -1;
+      any = 1'b0;
+      for (int i = 0; i < MAX_CLUSTERS; i++) begin
+        if (!mapping.cluster_enable[i]) continue;
+        if (placement[i].dest == PSUM_DEST_SPILL) highest = i;
+        if (placement[i].dest == PSUM_DEST_SPILL || placement[i].reload_in) any = 1'b1;
+      end
+      if (!any) return 1'b1;
+      if (longint'(mapping.spill_words) != pairs_per_pass()) return 1'b0;
+      if (highest < 0) return 1'b1;
+      return region_legal(
+          layer.spill_region
+      ) && region_words(
+          layer.spill_region
+      ) >= longint'(highest + 1) * mapping.spill_words;
+    endfunction
+
+    // Channel passes, output passes, psums per fmap and chain-end PEs of the mapping
+    function int channel_passes();
+      return mapping.channel_passes == 0 ? 1 : int'(mapping.channel_passes);
+    endfunction
+
+    function int output_passes();
+      return int'(mapping.passes) / channel_passes();
+    endfunction
+
+    function int psums_per_fmap();
+      if (layer.kind == LAYER_DEPTHWISE)
+        return int'(mapping.channels_per_flit) * (1 << (mapping.group_log2 % 16));
+      return int'(mapping.filters);
+    endfunction
+
+    function int chain_end_pes();
+      int count;
+      count = 0;
+      for (int pr = 0; pr < PE_DIM; pr++) begin
+        for (int pc = 0; pc < PE_DIM; pc++) begin
+          if (mapping.pe_row_enable[pr] && mapping.pe_col_enable[pc] && mapping.chain_end_rows[pr])
+            count++;
+        end
+      end
+      return count;
+    endfunction
+
+    function longint pairs_per_pass();
+      return longint'(mapping.outputs_per_pass) * chain_end_pes() * mapping.fmaps *
+          ((psums_per_fmap() + 1) / 2);
+    endfunction
+
+    function bit sends_to_post(int cluster);
+      return mapping.cluster_enable[cluster] &&
+          placement[cluster].dest inside {PSUM_DEST_POST, PSUM_DEST_SPILL};
     endfunction
 
     function int q_value();
@@ -144,18 +204,20 @@ package hn_tb_env_pkg;
 
     function bit scratchpad_legal();
       longint q;
+      longint n;
       longint groups;
       longint taps;
       longint padded;
       longint weight_bytes_per_pass;
       longint psums;
       q = mapping.channels_per_flit;
-      groups = longint'(1) << mapping.group_log2;
+      n = mapping.fmaps;
       taps = layer.filter_cols;
-      if (mapping.group_log2 > 16) return 1'b0;
+      if (!(q inside {4, 8}) || !(n inside {1, 2, 4}) || mapping.group_log2 > 4) return 1'b0;
+      groups = longint'(1) << mapping.group_log2;
       if (layer.int4 == 1) padded = (longint'(mapping.filters) + 3) / 4 * 4;
       else padded = (longint'(mapping.filters) + 1) / 2 * 2;
-      if (q * groups * taps > PE_ACT_BYTES) return 1'b0;
+      if (n * q * groups * taps > PE_ACT_BYTES) return 1'b0;
       if (layer.kind == LAYER_DEPTHWISE) begin
         weight_bytes_per_pass = groups * taps * q;
         psums = q * groups;
@@ -164,7 +226,7 @@ package hn_tb_env_pkg;
         psums = mapping.filters;
       end
       if (layer.int4 == 1) weight_bytes_per_pass = (weight_bytes_per_pass + 1) / 2;
-      return weight_bytes_per_pass <= PE_WEIGHT_BYTES && psums <= PE_PSUM_ENTRIES;
+      return weight_bytes_per_pass <= PE_WEIGHT_BYTES && n * psums <= PE_PSUM_ENTRIES;
     endfunction
 
     // Longest chain of enabled PE rows from a start row down to an end row
@@ -240,24 +302,122 @@ package hn_tb_env_pkg;
           end
         end
       end
+      if (int'(mapping.passes) % channel_passes() != 0) return 1'b0;
+      return listeners_legal() && placements_legal();
+    endfunction
+
+    // A local port is routed exactly when an enabled PE of its enabled cluster listens on it
+    function bit listeners_legal();
+      for (int r = 0; r < mesh_dim; r++) begin
+        for (int c = 0; c < mesh_dim; c++) begin
+          bit act_listens[2];
+          bit weight_listens;
+          act_listens = '{1'b0, 1'b0};
+          weight_listens = 1'b0;
+          if (mapping.cluster_enable[r*4+c]) begin
+            for (int pr = 0; pr < PE_DIM; pr++) begin
+              for (int pc = 0; pc < PE_DIM; pc++) begin
+                logic [15:0] port;
+                if (!mapping.pe_row_enable[pr] || !mapping.pe_col_enable[pc]) continue;
+                port = formula_eval(mapping.act_port, 8'(placement[r*4+c].lrow + pr),
+                                    8'(placement[r*4+c].lcol + pc));
+                act_listens[port[0]] = 1'b1;
+                weight_listens = 1'b1;
+              end
+            end
+          end
+          if ((act_route[r*4+c].local0 != ROUTE_NONE) != act_listens[0]) return 1'b0;
+          if ((act_route[r*4+c].local1 != ROUTE_NONE) != act_listens[1]) return 1'b0;
+          if ((weight_route[r*4+c].local0 != ROUTE_NONE) != weight_listens) return 1'b0;
+        end
+      end
       return 1'b1;
     endfunction
 
-    // Channels of one pass at the chain ends of a cluster, and whether the blocks and groups hold
-    function void cluster_channels(int cluster, int pass, ref bit seen[int]);
+    function bit enabled(int r, int c);
+      return r >= 0 && r < MAX_MESH_DIM && c >= 0 && c < MAX_MESH_DIM &&
+          mapping.cluster_enable[r*4+c];
+    endfunction
+
+    // First cluster at or below (r, c) whose destination is not the chain, or -1
+    function int chain_end(int r, int c);
+      for (int row = r; row < MAX_MESH_DIM; row++) begin
+        if (!enabled(row, c)) return -1;
+        if (placement[row*4+c].dest != PSUM_DEST_CHAIN) return row * 4 + c;
+      end
+      return -1;
+    endfunction
+
+    // Chain, spill and reload rules of the placement
+    function bit placements_legal();
+      for (int r = 0; r < MAX_MESH_DIM; r++) begin
+        for (int c = 0; c < MAX_MESH_DIM; c++) begin
+          hn_placement_t p;
+          if (!enabled(r, c)) continue;
+          p = placement[r*4+c];
+
+          // Check the link to the cluster below and above
+          if (p.dest == PSUM_DEST_CHAIN) begin
+            if (!enabled(r + 1, c) || !placement[(r+1)*4+c].chain_in) return 1'b0;
+            if (!chain_outputs_match(r * 4 + c, (r + 1) * 4 + c)) return 1'b0;
+          end
+          if (p.chain_in && (!enabled(r - 1, c) || placement[(r-1)*4+c].dest != PSUM_DEST_CHAIN))
+            return 1'b0;
+
+          // Check the source of a reload and the reload of a spill
+          if ((p.dest == PSUM_DEST_SPILL || p.reload_in) && channel_passes() < 2) return 1'b0;
+          if (p.reload_in) begin
+            int source;
+            source = chain_end(r, c);
+            if (source < 0 || placement[source].dest != PSUM_DEST_SPILL) return 1'b0;
+          end
+          if (p.dest == PSUM_DEST_SPILL) begin
+            bit reloaded;
+            reloaded = p.reload_in;
+            for (int above = r - 1; above >= 0; above--) begin
+              if (!enabled(above, c) || placement[above*4+c].dest != PSUM_DEST_CHAIN) break;
+              if (placement[above*4+c].reload_in) reloaded = 1'b1;
+            end
+            if (!reloaded) return 1'b0;
+          end
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // Chain-end PEs of a chained cluster share their output identifiers with the cluster below
+    function bit chain_outputs_match(int upper, int lower);
+      hn_formula_t output_id[3];
+      output_id = '{mapping.out_ch, mapping.out_row, mapping.out_col};
+      for (int pr = 0; pr < PE_DIM; pr++) begin
+        for (int pc = 0; pc < PE_DIM; pc++) begin
+          if (!mapping.pe_row_enable[pr] || !mapping.pe_col_enable[pc]) continue;
+          if (!mapping.chain_end_rows[pr]) continue;
+          foreach (output_id[i]) begin
+            if (formula_eval(
+                    output_id[i], 8'(placement[upper].lrow + pr), 8'(placement[upper].lcol + pc)
+                ) != formula_eval(
+                    output_id[i], 8'(placement[lower].lrow + pr), 8'(placement[lower].lcol + pc)
+                ))
+              return 1'b0;
+          end
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    // Channels of one output pass at the chain ends of a cluster
+    function void cluster_channels(int cluster, int output_pass, ref bit seen[int]);
       seen.delete();
       for (int pr = 0; pr < PE_DIM; pr++) begin
         if (!mapping.pe_row_enable[pr] || !mapping.chain_end_rows[pr]) continue;
         for (int pc = 0; pc < PE_DIM; pc++) begin
           int base;
-          int count;
           if (!mapping.pe_col_enable[pc]) continue;
           base = int'(formula_eval(mapping.out_ch, 8'(placement[cluster].lrow + pr),
                                    8'(placement[cluster].lcol + pc)));
-          base = (base + pass * int'(mapping.out_ch_pass_step)) % 65536;
-          count = layer.kind == LAYER_DEPTHWISE ?
-              int'(mapping.channels_per_flit) * (1 << mapping.group_log2) : int'(mapping.filters);
-          for (int f = 0; f < count; f++) seen[(base+f)%65536] = 1'b1;
+          base = (base + output_pass * int'(mapping.out_ch_pass_step)) % 65536;
+          for (int m = 0; m < psums_per_fmap(); m++) seen[(base+m)%65536] = 1'b1;
         end
       end
     endfunction
@@ -267,17 +427,104 @@ package hn_tb_env_pkg;
       block_ok = 1'b1;
       group_ok = 1'b1;
       for (int cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
-        if (!mapping.cluster_enable[cluster]) continue;
-        for (int pass = 0; pass < int'(mapping.passes) && pass < 64; pass++) begin
+        if (!sends_to_post(cluster)) continue;
+        for (int ko = 0; ko < output_passes() && ko < 64; ko++) begin
           int block;
           block = -1;
-          cluster_channels(cluster, pass, seen);
+          cluster_channels(cluster, ko, seen);
           foreach (seen[channel]) begin
             if (block < 0) block = channel / 16;
             if (channel / 16 != block) block_ok = 1'b0;
-            if (placement[cluster].dest == PSUM_DEST_POST) begin
-              for (int j = 0; j < 8; j++) if (!seen.exists(channel / 8 * 8 + j)) group_ok = 1'b0;
+            for (int j = channel / 8 * 8; j < channel / 8 * 8 + 8; j++) begin
+              if (j < int'(layer.out_channels) && !seen.exists(j)) group_ok = 1'b0;
             end
+          end
+        end
+      end
+    endfunction
+
+    // Output coordinates of one chain-end PE in output pass ko, summed without wrap
+    function void pe_output(int cluster, int pr, int pc, int ko, int x, int f, int m,
+                            output longint row, output longint col, output longint channel);
+      logic [7:0] lr;
+      logic [7:0] lc;
+      lr = 8'(placement[cluster].lrow + pr);
+      lc = 8'(placement[cluster].lcol + pc);
+      row = longint'(formula_eval(mapping.out_row, lr, lc)) +
+          longint'(ko) * mapping.out_row_pass_step + longint'(f) * mapping.fmap_out_row_step;
+      col = longint'(formula_eval(mapping.out_col, lr, lc)) +
+          longint'(ko) * mapping.out_col_pass_step + x;
+      channel = (longint'(formula_eval(mapping.out_ch, lr, lc)) +
+                 longint'(ko) * mapping.out_ch_pass_step + m) % 65536;
+    endfunction
+
+    function bit kept(longint row, longint col, longint channel);
+      return row < 2 * (longint'(layer.out_height) / 2) && col < 2 * (longint'(layer.out_width) / 2) &&
+          channel < longint'(layer.out_channels);
+    endfunction
+
+    // Pool window and gather rules of a pooled layer
+    function void pool_rules(output bit window_ok, output bit gather_ok);
+      int outputs;
+      window_ok = 1'b1;
+      gather_ok = 1'b1;
+      if (layer.pool_mode == POOL_NONE) return;
+      outputs = int'(mapping.outputs_per_pass);
+      if (output_passes() > 1 && (mapping.out_row_pass_step % 2 != 0 ||
+                                  mapping.out_col_pass_step % 2 != 0))
+        window_ok = 1'b0;
+      for (int cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+        if (!sends_to_post(cluster)) continue;
+        for (int ko = 0; ko < output_passes() && ko < 64; ko++) begin
+          bit produced[longint];
+          bit words[longint];
+          longint row;
+          longint col;
+          longint channel;
+
+          // Collect the values of the pass and check the tile and column rules
+          for (int pr = 0; pr < PE_DIM; pr++) begin
+            if (!mapping.pe_row_enable[pr] || !mapping.chain_end_rows[pr]) continue;
+            for (int pc = 0; pc < PE_DIM; pc++) begin
+              if (!mapping.pe_col_enable[pc]) continue;
+              pe_output(cluster, pr, pc, ko, 0, 0, 0, row, col, channel);
+              if (col % 2 != 0) window_ok = 1'b0;
+              if (outputs % 2 == 1) begin
+                pe_output(cluster, pr, pc, ko, outputs - 1, 0, 0, row, col, channel);
+                if (layer.out_width % 2 == 0 || col != longint'(layer.out_width) - 1)
+                  window_ok = 1'b0;
+              end
+              for (int x = 0; x < outputs; x++) begin
+                for (int f = 0; f < int'(mapping.fmaps); f++) begin
+                  for (int m = 0; m < psums_per_fmap(); m++) begin
+                    pe_output(cluster, pr, pc, ko, x, f, m, row, col, channel);
+                    if (row < 0 || row >= layer.out_height || col < 0 || col >= layer.out_width)
+                    begin
+                      window_ok = 1'b0;
+                      return;
+                    end
+                    produced[((longint'(x)*65536+row)*65536+col)*65536+channel] = 1'b1;
+                  end
+                end
+              end
+            end
+          end
+
+          // Check the partner row of every kept value and count pooled words per pixel pair
+          for (int j = 0; j < (outputs + 1) / 2; j++) begin
+            words.delete();
+            foreach (produced[key]) begin
+              longint x;
+              x = key >> 48;
+              row = (key >> 32) & 16'hFFFF;
+              col = (key >> 16) & 16'hFFFF;
+              channel = key & 16'hFFFF;
+              if (x / 2 != j || !kept(row, col, channel)) continue;
+              if (!produced.exists(((x * 65536 + (row ^ 1)) * 65536 + col) * 65536 + channel))
+                window_ok = 1'b0;
+              words[((row/2)*65536+col/2)*65536+channel/8] = 1'b1;
+            end
+            if (words.size() > TB_OPEN_WORDS) gather_ok = 1'b0;
           end
         end
       end
@@ -318,11 +565,10 @@ package hn_tb_env_pkg;
     endfunction
 
     function bit unsupported();
-      if (mapping.fmaps != 1) return 1'b1;
-      if (!(mapping.channels_per_flit inside {8'd4, 8'd8})) return 1'b1;
-      for (int i = 0; i < MAX_CLUSTERS; i++) begin
-        if (placement[i].dest inside {PSUM_DEST_CHAIN, PSUM_DEST_SPILL}) return 1'b1;
-        if (placement[i].chain_in || placement[i].reload_in) return 1'b1;
+      for (int r = 0; r < MAX_MESH_DIM; r++) begin
+        for (int c = 0; c < MAX_MESH_DIM; c++) begin
+          if ((r >= mesh_dim || c >= mesh_dim) && mapping.cluster_enable[r*4+c]) return 1'b1;
+        end
       end
       return 1'b0;
     endfunction
@@ -332,6 +578,8 @@ package hn_tb_env_pkg;
       bit [31:0] fields;
       bit block_ok;
       bit group_ok;
+      bit window_ok;
+      bit gather_ok;
       parse(d);
       fields = '0;
       if (flags.magic != DESC_MAGIC) fields[FIELD_MAGIC] = 1'b1;
@@ -354,8 +602,11 @@ package hn_tb_env_pkg;
         block_and_group(block_ok, group_ok);
         if (!block_ok) fields[FIELD_CHANNEL_BLOCK] = 1'b1;
         if (!group_ok) fields[FIELD_OUTPUT_GROUP] = 1'b1;
+        pool_rules(window_ok, gather_ok);
+        if (!window_ok) fields[FIELD_POOL_WINDOW] = 1'b1;
         if (!feeders_legal()) fields[FIELD_FEEDER] = 1'b1;
         if (unsupported()) fields[FIELD_UNSUPPORTED] = 1'b1;
+        if (!gather_ok) fields[FIELD_GATHER] = 1'b1;
       end
       return fields;
     endfunction

@@ -564,7 +564,7 @@ task automatic sys_illegal(int field);
       feeder.base = 16'h7FF0;
       hn_tb_put(d, DESC_OFF_FEEDERS, 1024'(feeder), DESC_FEEDER_BYTES);
     end
-    FIELD_UNSUPPORTED: mapping.channels_per_flit = 8'd6;
+    FIELD_UNSUPPORTED: mapping.cluster_enable[MAX_MESH_DIM-1] = 1'b1;
     default: ;
   endcase
   hn_tb_put(d, DESC_OFF_FLAGS, 1024'(flags), 4);
@@ -575,10 +575,8 @@ task automatic sys_illegal(int field);
   legality = new();
   legality.mesh_dim = MESH_DIM;
   fields = legality.broken(d);
-  if (field != FIELD_POOL_WINDOW) begin
-    env.check(fields == (32'h1 << field), $sformatf(
-              "%s: the rule model finds fields %b", what, fields));
-  end
+  env.check(fields == (32'h1 << field), $sformatf("%s: the rule model finds fields %b", what, fields
+            ));
   index = env.ring_tail;
   env.put_descriptor(d);
   env.flits.enabled = 1'b0;
@@ -709,9 +707,15 @@ task automatic test_faults_fields();
   env.knobs.log_enable = 1'b1;
   env.knobs.set_stress(40);
 
-  // No legal scratchpad reaches the run limit, so that field is left out
+  // Leave out the run limit, which no legal scratchpad reaches, and the cluster outside the
+  // build, which only a smaller mesh has
   for (int field = FIELD_MAGIC; field <= FIELD_UNSUPPORTED; field++) begin
     if (field == FIELD_RUN_LIMIT) continue;
+    if (field == FIELD_UNSUPPORTED && MESH_DIM == MAX_MESH_DIM) begin
+      $display("illegal field %0d: every cluster lies inside the %0dx%0d build, left out", field,
+               MESH_DIM, MESH_DIM);
+      continue;
+    end
     sys_illegal(field);
     sys_clean_job($sformatf("faults_clean_field%0d", field));
   end
@@ -729,6 +733,7 @@ task automatic sys_abort(int index, string trigger, longint threshold, string wh
   longint posts_at_abort;
   longint spills_at_abort;
   longint trigger_edge;
+  longint start_drains;
   bit fired;
   int waited;
   buffer = hn_tb_directed_pkg::hn_tb_directed_globals::buffer;
@@ -737,6 +742,7 @@ task automatic sys_abort(int index, string trigger, longint threshold, string wh
   start_feeds = hn_tb_globals::probe_transfers("feeder_done");
   start_posts = hn_tb_globals::probe_transfers("post_done");
   start_spills = buffer.sum_of(gb_port_spill(0), gb_port_spill(MESH_DIM - 1));
+  start_drains = hn_tb_globals::drain_cycles;
   env.mark_counters();
   env.doorbell();
 
@@ -768,6 +774,8 @@ task automatic sys_abort(int index, string trigger, longint threshold, string wh
   expected.push_back(env.fault_exact(env.next_job, index, FAULT_ABORT, 0, 0));
   env.next_job++;
   sys_finish(expected, 60000, what);
+  $display("%s: %0d drain cycles without a lane, not counted as stalls", what,
+           hn_tb_globals::drain_cycles - start_drains);
   sys_close_unpredicted(what);
   env.sample_fault(int'(FAULT_ABORT));
   buffer.enabled = 1'b0;
