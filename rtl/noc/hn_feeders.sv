@@ -42,6 +42,7 @@ module hn_feeders
   logic layer_start;
   logic layer_end;
   logic [Feeders-1:0] feeder_busy;
+  logic [Feeders-1:0] feeder_flush_q;
   logic done_q;
   hn_feeder_prog_t [Feeders-1:0] cfg_program;
 
@@ -115,12 +116,30 @@ module hn_feeders
 
   assign feeder_cmd_done = done_q;
 
+  // Give each feeder its own copy of the flush, which cuts the fanout of cmd_flush. A feeder then
+  // clears its state one cycle late, so its requests are masked from the first flush cycle on.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feeder_flush_q <= '0;
+    end else begin
+      feeder_flush_q <= {Feeders{cmd_flush}};
+    end
+  end
+
   // Feeders
   for (genvar feeder = 0; feeder < Feeders; feeder++) begin : g_feeder
+    logic request_mask;
+    logic gbuf_valid;
+    logic mesh_valid;
+
+    assign request_mask = cmd_flush | feeder_flush_q[feeder];
+    assign feeder_gbuf_valid[feeder] = gbuf_valid & ~request_mask;
+    assign feeder_mesh_valid[feeder] = mesh_valid & ~request_mask;
+
     hn_feeder u_feeder (
         .clk          (clk),
         .rst_n        (rst_n),
-        .flush        (cmd_flush),
+        .flush        (feeder_flush_q[feeder]),
         .stop         (cmd_sources_stop),
         .start        (layer_start),
         .start_program(shadow_program_q[feeder]),
@@ -129,12 +148,12 @@ module hn_feeders
         .in_height    (active_height_q),
         .input_region (active_region_q),
         .busy         (feeder_busy[feeder]),
-        .gbuf_valid   (feeder_gbuf_valid[feeder]),
+        .gbuf_valid   (gbuf_valid),
         .gbuf_ready   (gbuf_feeder_ready[feeder]),
         .gbuf_req     (feeder_gbuf_req[feeder]),
         .rsp_valid    (gbuf_feeder_rsp_valid[feeder]),
         .rsp_data     (gbuf_feeder_rsp_data[feeder]),
-        .mesh_valid   (feeder_mesh_valid[feeder]),
+        .mesh_valid   (mesh_valid),
         .mesh_ready   (mesh_feeder_ready[feeder]),
         .mesh_flit    (feeder_mesh_flit[feeder])
     );
