@@ -7,26 +7,26 @@ package hn_tb_layer_pkg;
   import hn_mapping_model_pkg::*;
   import hn_tb_case_pkg::*;
 
-  typedef enum int {
+  typedef enum bit [1:0] {
     MODE_HIGH_BANDWIDTH = 0,
     MODE_HIGH_REUSE = 1,
     MODE_GROUPED_MULTICAST = 2,
     MODE_INTERLEAVED_MULTICAST = 3
   } hn_tb_mode_e;
 
-  typedef enum int {
+  typedef enum bit [1:0] {
     SHAPE_POINTWISE = 0,
     SHAPE_CONV = 1,
     SHAPE_DEPTHWISE = 2,
     SHAPE_FULLY_CONNECTED = 3
   } hn_tb_shape_e;
 
-  typedef enum int {
+  typedef enum bit {
     PASS_ROWS = 0,
     PASS_FILTERS = 1
   } hn_tb_pass_kind_e;
 
-  typedef enum int {
+  typedef enum bit [1:0] {
     FOLD_NONE = 0,
     FOLD_CHAIN = 1,
     FOLD_CHANNEL_PASSES = 2,
@@ -40,7 +40,20 @@ package hn_tb_layer_pkg;
     return result;
   endfunction
 
-  // Layer shape, mapping, folds and delivery modes
+  // Layer kinds the tests ask for by number
+  typedef enum int {
+    KIND_ANY = -1,
+    KIND_POINTWISE = 0,
+    KIND_CONV3_STRIDE1 = 1,
+    KIND_CONV3_STRIDE2 = 2,
+    KIND_DEPTHWISE3_STRIDE1 = 3,
+    KIND_DEPTHWISE3_STRIDE2 = 4,
+    KIND_FULLY_CONNECTED = 5
+  } hn_tb_kind_e;
+
+  localparam int RS_KINDS = 6;
+
+  // Layer kind, shape, mapping, folds and delivery modes, solved together
   class hn_tb_rs_choice;
     int mesh_dim = 4;
     int fixed_height;
@@ -49,179 +62,271 @@ package hn_tb_layer_pkg;
     bit allow_folds;
     bit require_folds;
     bit allow_pool;
+    bit fallback;
+    int int4_wanted = -1;
+    bit dma_wanted;
+    int kind_wanted = -1;
     int act_wanted = -1;
     int weight_wanted = -1;
     int pool_wanted = -1;
     int max_rows = 8;
+    int max_width = 10;
+    int max_channels = 96;
+    int next_channels = 96;
     int mac_budget = 150000;
-    int draw_limit = 4000;
-    hn_tb_rng rng;
+    int slots_chain1;
+    int slots_chain2;
+    int slots_chain3;
+    int slots_chain4;
+    bit settled;
+    string reason;
 
-    // Choices solved by randomize()
+    // Solve statistics over every layer of the run
+    static int solve_calls;
+    static int unsolved_calls;
+    static int rejected_calls;
+    static int plan_failures;
+    static int layers_first_solve;
+    static int layers_retried;
+    static int layers_fallback;
+    static int layers_missing;
+
+    // Rand fields are only as wide as their ranges, because the solver steers every free bit in
+    // a round of its own and 32-bit fields made a solve take seconds. Every product in the
+    // constraints holds an int operand or an int'() cast, so the narrow fields cannot wrap.
+
+    // Layer
     rand hn_tb_shape_e shape;
-    rand int unsigned filter_size;
-    rand int unsigned stride;
-    rand int unsigned pad;
+    rand bit [1:0] filter_size;
+    rand bit [1:0] stride;
+    rand bit [1:0] pad;
     rand bit dma_pad;
     rand bit int4;
-    rand int unsigned act_mode;
-    rand int unsigned pool_mode;
+    rand bit [1:0] act_mode;
+    rand bit [1:0] pool_mode;
     rand bit residual;
     rand hn_tb_fold_e fold;
     rand hn_tb_mode_e act_net;
     rand hn_tb_mode_e weight_net;
 
-    // Mapping drawn after the solve
-    int q;
-    int groups;
-    int filters;
-    int col_blocks;
-    int rows_per_cluster;
-    int splits;
-    int chain;
-    int channel_passes;
-    int row_groups;
-    int filter_groups;
-    int outer_passes;
-    hn_tb_pass_kind_e pass_kind;
-    int out_width;
-    int extra;
-    int trim;
-    bit reload_at_top;
+    // Tensor sizes
+    rand bit [5:0] in_height;
+    rand bit [5:0] in_width;
+    rand bit [6:0] in_channels;
+    rand bit [3:0] out_height;
+    rand bit [3:0] out_width;
+    rand bit [6:0] out_channels;
+    rand bit [3:0] result_height;
+    rand bit [3:0] result_width;
+    rand bit row_rest;
+    rand bit col_rest;
+    rand bit [2:0] trim;
 
-    // Sizes settled from the mapping
-    int row_block;
-    int filters_padded;
-    int in_height;
-    int in_width;
-    int out_height;
-    int in_channels;
-    int out_channels;
-    int feeder_groups;
-    bit settled;
-    int draws;
-    string reason;
+    // Mapping
+    rand bit [3:0] q;
+    rand bit [2:0] groups;
+    rand bit [4:0] filters;
+    rand bit [4:0] filters_padded;
+    rand bit [2:0] col_blocks;
+    rand bit [2:0] rows_per_cluster;
+    rand bit [2:0] splits;
+    rand bit [2:0] chain;
+    rand bit [2:0] channel_passes;
+    rand bit [6:0] split_total;
+    rand bit [5:0] split_half;
+    rand bit [6:0] capacity;
+    rand bit [2:0] outer_passes;
+    rand bit [2:0] row_passes;
+    rand bit [2:0] filter_passes;
+    rand hn_tb_pass_kind_e pass_kind;
+    rand bit [4:0] row_groups;
+    rand bit [4:0] filter_groups;
+    rand bit [3:0] feeder_groups;
+    rand bit reload_at_top;
 
     constraint c_kind {
       shape inside {SHAPE_POINTWISE, SHAPE_CONV, SHAPE_DEPTHWISE, SHAPE_FULLY_CONNECTED};
-      filter_size inside {[1 : 3]};
-      stride inside {[1 : 2]};
-      pad inside {[0 : 2]};
+      filter_size >= 1 && filter_size <= 3;
+      stride >= 1 && stride <= 2;
+      pad >= 0 && pad <= 2;
       shape == SHAPE_POINTWISE -> filter_size == 1;
-      shape == SHAPE_CONV -> filter_size inside {2, 3};
-      shape == SHAPE_DEPTHWISE -> filter_size inside {2, 3};
+      shape == SHAPE_CONV -> filter_size >= 2;
+      shape == SHAPE_DEPTHWISE -> filter_size >= 2;
       shape == SHAPE_FULLY_CONNECTED -> filter_size == 1 && stride == 1;
       pad < filter_size;
       dma_pad -> pad > 0;
+      fixed_height > 0 -> !dma_pad;
+    }
+
+    // Wanted choices are soft, so the solver drops those the input rules out, and the later ones
+    // win. The weight width and DMA padding are drawn here too, because the solutions favour INT4
+    // and feeder padding.
+    constraint c_wanted {
+      soft (int4_wanted < 0 || int4 == int4_wanted);
+      soft (!dma_wanted || dma_pad);
+      soft (act_wanted < 0 || act_net == act_wanted);
+      soft (weight_wanted < 0 || weight_net == weight_wanted);
+      soft (pool_wanted < 0 || pool_mode == pool_wanted);
+      soft (kind_wanted != KIND_POINTWISE || shape == SHAPE_POINTWISE);
+      soft (kind_wanted != KIND_CONV3_STRIDE1 ||
+            (shape == SHAPE_CONV && filter_size == 3 && stride == 1));
+      soft (kind_wanted != KIND_CONV3_STRIDE2 ||
+            (shape == SHAPE_CONV && filter_size == 3 && stride == 2));
+      soft (kind_wanted != KIND_DEPTHWISE3_STRIDE1 ||
+            (shape == SHAPE_DEPTHWISE && filter_size == 3 && stride == 1));
+      soft (kind_wanted != KIND_DEPTHWISE3_STRIDE2 ||
+            (shape == SHAPE_DEPTHWISE && filter_size == 3 && stride == 2));
+      soft (kind_wanted != KIND_FULLY_CONNECTED || shape == SHAPE_FULLY_CONNECTED);
+    }
+
+    // A depthwise 3x3 layer at stride 1 and padding 1 keeps the incoming shape, and the output
+    // limits below keep it legal for any tensor the previous layer leaves
+    constraint c_fallback {
+      fallback -> shape == SHAPE_DEPTHWISE && filter_size == 3 && stride == 1 && pad == 1;
+      fallback -> pool_mode == 0;
     }
 
     constraint c_post {
-      act_mode inside {[0 : 2]};
-      pool_mode inside {[0 : 2]};
+      act_mode >= 0 && act_mode <= 2;
+      pool_mode >= 0 && pool_mode <= 2;
       !allow_pool -> pool_mode == 0;
-      pool_wanted >= 0 -> pool_mode == pool_wanted;
       residual dist {
         0 := 3,
         1 := 1
       };
     }
 
+    constraint c_geometry {
+      in_height >= 1 && in_height <= 32;
+      in_width >= 1 && in_width <= 32;
+      out_height >= 1 && out_height <= max_rows;
+      out_width >= 1 && out_width <= max_width;
+      row_rest >= 0 && row_rest < stride;
+      col_rest >= 0 && col_rest < stride;
+      in_height + 2 * pad == (out_height - 1) * stride + filter_size + row_rest;
+      in_width + 2 * pad == (out_width - 1) * stride + filter_size + col_rest;
+      fixed_height > 0 -> in_height == fixed_height && in_width == fixed_width;
+      shape == SHAPE_FULLY_CONNECTED -> in_height == 1 && in_width == 1;
+      pool_mode == 0 -> result_height == out_height && result_width == out_width;
+      pool_mode != 0 -> out_height == 2 * result_height && out_width == 2 * result_width;
+      pool_mode != 0 -> rows_per_cluster >= 2;
+      result_height inside {1, 2, 3, 4, 6, 8};
+    }
+
+    // PE window: filter rows on PE rows, output rows and filter blocks on PE columns
+    constraint c_window {
+      q inside {4, 8};
+      groups inside {1, 2, 4};
+      col_blocks inside {1, 2, 4};
+      rows_per_cluster inside {1, 2, 4};
+      splits >= 1 && splits <= 4;
+      filters inside {2, 4, 8, 16};
+      filter_size == 3 -> q == 4 && groups == 1 && splits == 1;
+      filter_size == 2 -> splits <= 2 && groups <= 2;
+      filter_size == 2 && q == 8 -> groups == 1;
+      q == 8 -> groups <= 2;
+      col_blocks == 4 -> rows_per_cluster == 1;
+      col_blocks == 2 -> rows_per_cluster <= 2;
+      shape != SHAPE_DEPTHWISE && col_blocks == 1 -> filters >= 8;
+      shape != SHAPE_DEPTHWISE && col_blocks == 2 -> filters inside {4, 8};
+      shape != SHAPE_DEPTHWISE && col_blocks == 4 -> filters <= 4;
+      shape == SHAPE_DEPTHWISE -> filters == int'(q) * groups;
+      int4 && filters == 2 -> filters_padded == 4;
+      !int4 || filters != 2 -> filters_padded == filters;
+    }
+
     constraint c_folds {
+      chain >= 1 && chain <= mesh_dim;
+      channel_passes >= 1 && channel_passes <= 4;
+      fold == FOLD_NONE -> chain == 1 && channel_passes == 1;
+      fold == FOLD_CHAIN -> chain > 1 && channel_passes == 1;
+      fold == FOLD_CHANNEL_PASSES -> chain == 1 && channel_passes > 1;
+      fold == FOLD_BOTH -> chain > 1 && channel_passes > 1;
       !allow_folds -> fold == FOLD_NONE;
       require_folds -> fold != FOLD_NONE;
       shape == SHAPE_DEPTHWISE -> fold == FOLD_NONE;
+      q == 4 && channel_passes > 1 -> chain * splits inside {2, 4, 6, 8, 12, 16};
+    }
+
+    constraint c_passes {
+      outer_passes >= 1 && outer_passes <= 4;
+      channel_passes > 1 -> outer_passes == 1;
+      outer_passes * channel_passes <= 6;
+      pass_kind == PASS_ROWS -> row_passes == outer_passes && filter_passes == 1;
+      pass_kind == PASS_FILTERS -> row_passes == 1 && filter_passes == outer_passes;
+      row_groups >= 1 && row_groups <= 16;
+      filter_groups >= 1 && filter_groups <= 16;
+      shape != SHAPE_DEPTHWISE -> filter_groups <= 8;
+      out_height == int'(row_groups) * rows_per_cluster * row_passes;
+      shape == SHAPE_FULLY_CONNECTED -> row_groups == 1 && rows_per_cluster == 1;
+      shape == SHAPE_FULLY_CONNECTED -> outer_passes == 1;
+    }
+
+    // Channels over splits, chains, channel passes and groups, with the last feeder group partial
+    constraint c_channels {
+      feeder_groups >= 1 && feeder_groups <= 12;
+      in_channels >= 1 && in_channels <= max_channels;
+      out_channels >= 1 && out_channels <= max_channels;
+      out_channels <= next_channels;
+      in_channels <= feeder_groups * 8;
+      in_channels > feeder_groups * 8 - 8;
+      fixed_channels > 0 -> in_channels == fixed_channels;
+      trim >= 0 && trim <= 7;
+      split_total == int'(splits) * chain * channel_passes;
+      split_half >= 0 && split_half <= 32;
+      shape == SHAPE_DEPTHWISE -> capacity == 0 && split_half == 0 && trim == 0;
+      shape == SHAPE_DEPTHWISE && q == 4 -> groups == 1 && splits * col_blocks inside {2, 4};
+      shape == SHAPE_DEPTHWISE && q == 8 -> splits * col_blocks * groups <= 2;
+      shape == SHAPE_DEPTHWISE -> splits * col_blocks * q * groups inside {8, 16};
+      shape == SHAPE_DEPTHWISE ->
+          feeder_groups * 8 == filter_groups * splits * col_blocks * q * groups * filter_passes;
+      shape == SHAPE_DEPTHWISE -> out_channels == in_channels;
+      shape != SHAPE_DEPTHWISE -> capacity == int'(split_total) * groups * q;
+      shape != SHAPE_DEPTHWISE -> feeder_groups * 8 >= capacity && feeder_groups * 8 < capacity + 8;
+      shape != SHAPE_DEPTHWISE -> in_channels <= capacity;
+      shape != SHAPE_DEPTHWISE && q == 4 && groups == 1 -> in_channels > capacity - 4;
+      shape != SHAPE_DEPTHWISE && q == 4 && groups > 1 -> split_total == 2 * split_half;
+      shape != SHAPE_DEPTHWISE && !(q == 4 && groups > 1) -> split_half == 0;
+      shape != SHAPE_DEPTHWISE ->
+          out_channels == int'(filter_groups) * col_blocks * filters * filter_passes - trim;
+      shape != SHAPE_DEPTHWISE && !int4 -> groups * filter_size * q * filters_padded <= 96;
+      shape != SHAPE_DEPTHWISE && int4 -> groups * filter_size * q * filters_padded <= 192;
+    }
+
+    constraint c_mesh {
+      row_groups * filter_groups * chain <= mesh_dim * mesh_dim;
+      chain == 1 -> row_groups * filter_groups <= slots_chain1;
+      chain == 2 -> row_groups * filter_groups <= slots_chain2;
+      chain == 3 -> row_groups * filter_groups <= slots_chain3;
+      chain == 4 -> row_groups * filter_groups <= slots_chain4;
+      shape == SHAPE_DEPTHWISE ->
+          out_height * out_width * out_channels * filter_size * filter_size <= mac_budget;
+      shape != SHAPE_DEPTHWISE -> out_height * out_width * out_channels * filter_size *
+          filter_size * in_channels <= mac_budget;
     }
 
     constraint c_modes {
-      act_wanted >= 0 -> act_net == act_wanted;
-      weight_wanted >= 0 -> weight_net == weight_wanted;
+      act_net == MODE_HIGH_REUSE -> row_groups == 1 && filter_groups * chain >= 2;
+      act_net == MODE_HIGH_BANDWIDTH -> filter_groups == 1;
+      act_net == MODE_INTERLEAVED_MULTICAST -> row_groups >= 2;
+      act_net == MODE_GROUPED_MULTICAST -> filter_groups * chain >= 2;
+      act_net == MODE_HIGH_BANDWIDTH || act_net == MODE_GROUPED_MULTICAST ->
+          row_groups <= 2 * mesh_dim;
+      weight_net == MODE_HIGH_REUSE -> filter_groups == 1 && col_blocks == 1;
+      weight_net == MODE_HIGH_BANDWIDTH -> filter_groups <= 3;
+      weight_net == MODE_HIGH_BANDWIDTH -> row_groups * rows_per_cluster * col_blocks <= 64;
     }
 
+    function new(int dim);
+      mesh_dim = dim;
+      slots_chain1 = dim * dim;
+      slots_chain2 = dim * (dim / 2);
+      slots_chain3 = dim * (dim / 3);
+      slots_chain4 = dim * (dim / 4);
+    endfunction
+
     function void post_randomize();
-      settled = search(draw_limit);
-    endfunction
-
-    function int pick(int first, int second, int third = -1, int fourth = -1);
-      int count;
-      int index;
-      count = third < 0 ? 2 : (fourth < 0 ? 3 : 4);
-      index = rng.range(0, count - 1);
-      return index == 0 ? first : (index == 1 ? second : (index == 2 ? third : fourth));
-    endfunction
-
-    // Draw the mapping from the rules of the PE window, the filter blocks and the modes
-    function bit draw_mapping();
-      bit depthwise;
-      depthwise = shape == SHAPE_DEPTHWISE;
-
-      // Activation window
-      if (filter_size == 3) begin
-        q = 4;
-        groups = 1;
-      end else if (filter_size == 2) begin
-        q = pick(4, 8);
-        groups = q == 8 ? 1 : pick(1, 2);
-      end else begin
-        q = pick(4, 8);
-        groups = q == 8 ? pick(1, 2) : pick(1, 2, 4);
-      end
-
-      // PE columns and rows
-      col_blocks = pick(1, 2, 4);
-      rows_per_cluster = col_blocks == 4 ? 1 : (col_blocks == 2 ? pick(1, 2) : pick(1, 2, 4));
-      if (pool_mode != 0 && rows_per_cluster == 1) return 1'b0;
-      splits = filter_size == 3 ? 1 : (filter_size == 2 ? rng.range(1, 2) : rng.range(1, 4));
-      filters = col_blocks == 1 ? pick(8, 16) : (col_blocks == 2 ? pick(4, 8) : pick(2, 4));
-
-      // Folds
-      chain = 1;
-      channel_passes = 1;
-      if (fold == FOLD_CHAIN || fold == FOLD_BOTH) chain = rng.range(2, mesh_dim);
-      if (fold == FOLD_CHANNEL_PASSES || fold == FOLD_BOTH) channel_passes = rng.range(2, 4);
-      if (depthwise) begin
-        if (q == 4 && groups != 1) return 1'b0;
-        if (q == 4 && !(splits * col_blocks inside {2, 4})) return 1'b0;
-        if (q == 8 && splits * col_blocks * groups > 2) return 1'b0;
-      end
-
-      // Output rows, filter groups and passes
-      row_groups = rng.range(1, 8);
-      filter_groups = rng.range(1, 4);
-      outer_passes = channel_passes > 1 ? 1 : rng.range(1, 4);
-      pass_kind = rng.chance(50) ? PASS_ROWS : PASS_FILTERS;
-      out_width = rng.range(1, 9);
-      extra = rng.range(0, 1);
-      trim = rng.range(0, 7);
-      reload_at_top = rng.chance(50);
-      if (shape == SHAPE_FULLY_CONNECTED) begin
-        out_width = 1;
-        row_groups = 1;
-        rows_per_cluster = 1;
-        outer_passes = 1;
-      end
-
-      // Delivery modes
-      if (act_net == MODE_HIGH_REUSE) row_groups = 1;
-      if (act_net == MODE_HIGH_BANDWIDTH) filter_groups = 1;
-      if (act_net == MODE_INTERLEAVED_MULTICAST && row_groups < 2) row_groups = rng.range(2, 8);
-      if (weight_net == MODE_HIGH_REUSE) begin
-        filter_groups = 1;
-        col_blocks = 1;
-        rows_per_cluster = pick(1, 2, 4);
-        filters = pick(8, 16);
-        if (pool_mode != 0 && rows_per_cluster == 1) return 1'b0;
-      end
-      if (weight_net == MODE_HIGH_BANDWIDTH && filter_groups > 3) filter_groups = 3;
-      return 1'b1;
-    endfunction
-
-    // Draw mappings until one settles into a legal layer
-    function bit search(int limit);
-      for (draws = 1; draws <= limit; draws++) begin
-        if (!draw_mapping()) continue;
-        if (settle()) return 1'b1;
-      end
-      return 1'b0;
+      settled = check_rules();
     endfunction
 
     function bit fail(string why);
@@ -229,150 +334,92 @@ package hn_tb_layer_pkg;
       return 1'b0;
     endfunction
 
-    // Sizes from the choices, or from the fixed input of a chained layer; false when illegal
-    function bit settle();
-      int unit_count;
-      int total_rows;
-      int cluster_channels;
-      int weight_bytes;
-      int need;
+    // Check the solved layer against the mapping rules, written out apart from the constraints
+    function bit check_rules();
       bit depthwise;
+      int row_pass_count;
+      int filter_pass_count;
+      int units;
+      int need;
       depthwise = shape == SHAPE_DEPTHWISE;
-      row_block = filter_size == 1 ? 1 : (filter_size == 2 ? 2 : 4);
-      if (depthwise) filters = q * groups;
-      filters_padded = int4 ? (filters + 3) / 4 * 4 : (filters + 1) / 2 * 2;
+      row_pass_count = pass_kind == PASS_ROWS ? outer_passes : 1;
+      filter_pass_count = pass_kind == PASS_FILTERS ? outer_passes : 1;
 
-      // Rows: free layers choose the output, chained layers follow their input
-      if (fixed_height == 0) begin
-        out_height = row_groups * rows_per_cluster * (pass_kind == PASS_ROWS ? outer_passes : 1);
-        in_height  = (out_height - 1) * stride + filter_size - 2 * pad + (stride > 1 ? extra : 0);
-        in_width   = (out_width - 1) * stride + filter_size - 2 * pad + (stride > 1 ? extra : 0);
-        if (shape == SHAPE_FULLY_CONNECTED) begin
-          in_height = 1;
-          in_width  = 1;
-        end
-        if (in_height < 1 || in_width < 1) return fail("input smaller than a pixel");
-      end else begin
-        in_height = fixed_height;
-        in_width  = fixed_width;
-        if (shape == SHAPE_FULLY_CONNECTED && (in_height != 1 || in_width != 1))
-          return fail("fully connected needs a 1x1 input");
-        if (in_height + 2 * pad < filter_size || in_width + 2 * pad < filter_size)
-          return fail("input smaller than the filter");
-        out_height = (in_height + 2 * pad - filter_size) / stride + 1;
-        out_width  = (in_width + 2 * pad - filter_size) / stride + 1;
-        if (out_height % rows_per_cluster != 0) return fail("rows per cluster");
-        total_rows = out_height / rows_per_cluster;
-        if (pass_kind == PASS_ROWS) begin
-          if (total_rows % outer_passes != 0) return fail("row passes");
-          row_groups = total_rows / outer_passes;
-        end else row_groups = total_rows;
-        if (act_net == MODE_HIGH_REUSE && row_groups != 1) return fail("reuse needs one row group");
-        if (act_net == MODE_INTERLEAVED_MULTICAST && row_groups < 2)
-          return fail("interleaving needs row groups");
-      end
+      // Shape
+      if (in_height + 2 * pad < filter_size || in_width + 2 * pad < filter_size)
+        return fail("input smaller than the filter");
       if ((in_height + 2 * pad - filter_size) / stride + 1 != out_height) return fail("height");
       if ((in_width + 2 * pad - filter_size) / stride + 1 != out_width) return fail("width");
-      if (out_height > max_rows || out_width > 10) return fail("output too large");
-      if (pool_mode != 0 && (out_width % 2 != 0 || out_height % 2 != 0)) return fail("pool window");
+      if (fixed_height != 0 && (in_height != fixed_height || in_width != fixed_width))
+        return fail("input shape");
+      if (fixed_channels != 0 && in_channels != fixed_channels) return fail("input channels");
+      if (shape == SHAPE_FULLY_CONNECTED && (in_height != 1 || in_width != 1))
+        return fail("fully connected needs a 1x1 input");
+      if (out_height > max_rows || out_width > max_width) return fail("output too large");
+      if (pool_mode != 0 && (out_width % 2 != 0 || out_height % 2 != 0 || rows_per_cluster < 2))
+        return fail("pool window");
+      if (out_height != row_groups * rows_per_cluster * row_pass_count) return fail("rows");
+      if (!depthwise && filter_groups > 8) return fail("filter groups past the row identifier");
+      if (rows_per_cluster * col_blocks > 4) return fail("PE columns");
 
       // Channels
+      if (feeder_groups != (in_channels + 7) / 8) return fail("feeder groups");
       if (depthwise) begin
+        int cluster_channels;
         cluster_channels = splits * col_blocks * q * groups;
         if (cluster_channels != 8 && cluster_channels != 16) return fail("cluster channels");
-        if (fixed_channels == 0) begin
-          in_channels = filter_groups * cluster_channels *
-              (pass_kind == PASS_FILTERS ? outer_passes : 1) - trim;
-        end else begin
-          int blocks;
-          in_channels = fixed_channels;
-          if (((in_channels + 7) / 8 * 8) % cluster_channels != 0) return fail("channel blocks");
-          blocks = (in_channels + 7) / 8 * 8 / cluster_channels;
-          if (pass_kind == PASS_FILTERS) begin
-            if (blocks % outer_passes != 0) return fail("channel passes");
-            filter_groups = blocks / outer_passes;
-          end else filter_groups = blocks;
-          if (act_net == MODE_HIGH_BANDWIDTH && filter_groups != 1)
-            return fail("bandwidth mode with filter groups");
-        end
-        out_channels  = in_channels;
-        feeder_groups = (in_channels + 7) / 8;
-        if (feeder_groups * 8 != filter_groups * cluster_channels *
-            (pass_kind == PASS_FILTERS ? outer_passes : 1))
+        if (q == 4 && (groups != 1 || !(splits * col_blocks inside {2, 4})))
+          return fail("depthwise half flits");
+        if (q == 8 && splits * col_blocks * groups > 2) return fail("depthwise full flits");
+        if (feeder_groups * 8 != filter_groups * cluster_channels * filter_pass_count)
           return fail("depthwise channel cover");
+        if (out_channels != in_channels) return fail("depthwise output channels");
+        if (fold != FOLD_NONE) return fail("depthwise fold");
       end else begin
-        int splits_total;
-        if (fixed_channels == 0) begin
-          splits_total = chain * splits * channel_passes;
-          if (q == 4 && channel_passes > 1 && (chain * splits) % 2 != 0)
-            return fail("half splits per pass");
-          if (q == 4 && splits_total % 2 != 0 && groups != 1) return fail("odd half split");
-          feeder_groups = q == 8 ? splits_total * groups : (splits_total + 1) / 2 * groups;
-          in_channels = q == 8 ? feeder_groups * 8 - trim :
-              (splits_total % 2 == 0 ? feeder_groups * 8 - trim % 4 :
-               feeder_groups * 8 - 4 - trim % 4);
-        end else begin
-          int per_split_groups;
-          int rest;
-          in_channels   = fixed_channels;
-          feeder_groups = (in_channels + 7) / 8;
-          if (q == 8) begin
-            if (feeder_groups % groups != 0) return fail("group split");
-            splits_total = feeder_groups / groups;
-          end else begin
-            if (feeder_groups % groups != 0) return fail("group split");
-            splits_total = 2 * feeder_groups / groups;
-            if (groups == 1 && in_channels % 8 != 0 && in_channels % 8 <= 4) splits_total--;
-          end
-          if (splits_total % splits != 0) return fail("splits per cluster");
-          rest = splits_total / splits;
-          if (!allow_folds) begin
-            if (rest != 1) return fail("channels need a fold");
-            chain = 1;
-            channel_passes = 1;
-          end else begin
-            if (rest > 16) return fail("too many folds");
-            chain = rest;
-            channel_passes = 1;
-            while (chain > mesh_dim || (chain > 1 && channel_passes == 1 && rest > 1 &&
-                                         reload_at_top && chain % 2 == 0 && chain > 2)) begin
-              if (chain % 2 != 0) return fail("chain does not fit");
-              chain /= 2;
-              channel_passes *= 2;
-            end
-            if (chain * channel_passes != rest || channel_passes > 4) return fail("fold split");
-            if (channel_passes > 1 && outer_passes != 1) return fail("outer passes with folds");
-            if (q == 4 && channel_passes > 1 && (chain * splits) % 2 != 0)
-              return fail("half splits per pass");
-            if (require_folds && rest == 1) return fail("no fold");
-          end
-          if (q == 4 && splits_total % 2 != 0 && groups != 1) return fail("odd half split");
-        end
-        out_channels = filter_groups * col_blocks * filters *
-            (pass_kind == PASS_FILTERS ? outer_passes : 1) - trim;
-        weight_bytes = groups * filter_size * q * filters_padded;
-        if (int4) weight_bytes = weight_bytes / 2;
-        if (weight_bytes > 96) return fail("weight scratchpad");
+        int total;
+        int lowest;
+        total = splits * chain * channel_passes;
+        if (q == 4 && channel_passes > 1 && (chain * splits) % 2 != 0)
+          return fail("half splits per pass");
+        if (q == 4 && total % 2 != 0 && groups != 1) return fail("odd half split");
+        if (feeder_groups != (q == 8 ? total * groups : (total + 1) / 2 * groups))
+          return fail("group split");
+        lowest = q == 4 && groups == 1 ? total * 4 - 3 : feeder_groups * 8 - 7;
+        if (in_channels > total * groups * q || in_channels < lowest) return fail("split channels");
+        if (out_channels != filter_groups * col_blocks * filters * filter_pass_count - trim)
+          return fail("output channels");
+        if (groups * filter_size * q * (int4 ? (filters + 3) / 4 * 4 : filters) / (int4 ? 2 : 1) > 96)
+          return fail("weight scratchpad");
       end
       if (in_channels < 1 || out_channels < 1) return fail("no channels");
-      if (in_channels > 96 || out_channels > 96) return fail("too many channels");
+      if (in_channels > max_channels || out_channels > max_channels) return fail("too many channels");
+
+      // Folds
+      if (!allow_folds && (chain != 1 || channel_passes != 1)) return fail("fold not allowed");
+      if (require_folds && chain == 1 && channel_passes == 1) return fail("no fold");
+      if (chain > mesh_dim || channel_passes > 4) return fail("fold split");
+      if (channel_passes > 1 && outer_passes != 1) return fail("outer passes with folds");
 
       // Mesh capacity and delivery modes
-      unit_count = row_groups * filter_groups;
-      if (unit_count * chain > mesh_dim * mesh_dim) return fail("clusters");
-      if (unit_count > mesh_dim * (mesh_dim / chain)) return fail("chain slots");
+      units = row_groups * filter_groups;
+      if (units * chain > mesh_dim * mesh_dim) return fail("clusters");
+      if (units > mesh_dim * (mesh_dim / chain)) return fail("chain slots");
       if (outer_passes * channel_passes > 6) return fail("passes");
-      if (weight_net == MODE_HIGH_REUSE && (filter_groups != 1 || col_blocks != 1))
-        return fail("broadcast weights need one filter group");
-      if (weight_net == MODE_HIGH_BANDWIDTH && filter_groups > 3)
-        return fail("unicast column tags");
-      if (act_net == MODE_HIGH_REUSE && unit_count * chain < 2)
-        return fail("reuse needs two clusters");
+      if (act_net == MODE_HIGH_REUSE && row_groups != 1) return fail("reuse needs one row group");
+      if (act_net == MODE_HIGH_REUSE && units * chain < 2) return fail("reuse needs two clusters");
+      if (act_net == MODE_HIGH_BANDWIDTH && filter_groups != 1)
+        return fail("bandwidth mode with filter groups");
+      if (act_net == MODE_INTERLEAVED_MULTICAST && row_groups < 2)
+        return fail("interleaving needs row groups");
       if (act_net == MODE_GROUPED_MULTICAST && filter_groups * chain < 2)
         return fail("grouping needs shared clusters");
       if (act_net != MODE_HIGH_REUSE && act_net != MODE_INTERLEAVED_MULTICAST &&
           row_groups > 2 * mesh_dim)
         return fail("feeders");
+      if (weight_net == MODE_HIGH_REUSE && (filter_groups != 1 || col_blocks != 1))
+        return fail("broadcast weights need one filter group");
+      if (weight_net == MODE_HIGH_BANDWIDTH && filter_groups > 3)
+        return fail("unicast column tags");
       if (weight_net == MODE_HIGH_BANDWIDTH && row_groups * rows_per_cluster * col_blocks > 64)
         return fail("unicast identifiers");
       need = out_height * out_width * out_channels * filter_size * filter_size *
@@ -1499,6 +1546,7 @@ package hn_tb_layer_pkg;
     int residual_count[2];
     int fold_count[4];
     int width_count[2];
+    int kind_count[RS_KINDS];
 
     covergroup cg_rs_layer;
       coverpoint shape {
@@ -1575,6 +1623,46 @@ package hn_tb_layer_pkg;
       residual_count[residual]++;
       fold_count[fold]++;
       width_count[odd_width]++;
+      if (kind_of(layer_case) != KIND_ANY) kind_count[kind_of(layer_case)]++;
+    endfunction
+
+    function hn_tb_kind_e kind_of(hn_tb_rs_case layer_case);
+      if (layer_case.shape == SHAPE_POINTWISE) return KIND_POINTWISE;
+      if (layer_case.shape == SHAPE_FULLY_CONNECTED) return KIND_FULLY_CONNECTED;
+      if (layer_case.filter_size != 3) return KIND_ANY;
+      if (layer_case.shape == SHAPE_CONV)
+        return layer_case.stride == 1 ? KIND_CONV3_STRIDE1 : KIND_CONV3_STRIDE2;
+      return layer_case.stride == 1 ? KIND_DEPTHWISE3_STRIDE1 : KIND_DEPTHWISE3_STRIDE2;
+    endfunction
+
+    // First required kind no layer has had yet
+    function int kind_unseen(int start);
+      for (int k = 0; k < RS_KINDS; k++) begin
+        if (kind_count[(start+k)%RS_KINDS] == 0) return (start + k) % RS_KINDS;
+      end
+      return KIND_ANY;
+    endfunction
+
+    // Kind for the first layer of a job, whose input is free. A 3x3 convolution takes at most four
+    // input channels without folds and a fully connected layer a 1x1 input, so these come first.
+    function int kind_unseen_free();
+      hn_tb_kind_e order[RS_KINDS] = '{
+          KIND_CONV3_STRIDE1,
+          KIND_CONV3_STRIDE2,
+          KIND_FULLY_CONNECTED,
+          KIND_DEPTHWISE3_STRIDE1,
+          KIND_DEPTHWISE3_STRIDE2,
+          KIND_POINTWISE
+      };
+      foreach (order[k]) if (kind_count[order[k]] == 0) return order[k];
+      return KIND_ANY;
+    endfunction
+
+    function int kinds_missing();
+      int missing;
+      missing = 0;
+      foreach (kind_count[k]) if (kind_count[k] == 0) missing++;
+      return missing;
     endfunction
 
     function int modes_missing();
@@ -1623,57 +1711,93 @@ package hn_tb_layer_pkg;
                pool_count[1], pool_count[2]);
       $display("%s   residual %0d, folds none %0d chain %0d channel passes %0d both %0d", prefix,
                residual_count[1], fold_count[0], fold_count[1], fold_count[2], fold_count[3]);
+      $display("%s   kinds 1x1 %0d, 3x3 stride 1 %0d, 3x3 stride 2 %0d, depthwise 3x3 stride 1 %0d, depthwise 3x3 stride 2 %0d, fully connected %0d",
+               prefix, kind_count[KIND_POINTWISE], kind_count[KIND_CONV3_STRIDE1],
+               kind_count[KIND_CONV3_STRIDE2], kind_count[KIND_DEPTHWISE3_STRIDE1],
+               kind_count[KIND_DEPTHWISE3_STRIDE2], kind_count[KIND_FULLY_CONNECTED]);
     endfunction
   endclass
 
-  // Solve one layer's choices, draw its mapping and plan its mesh
+  // Solve one layer for the tensor the source layer left and plan its mesh. A solve whose mesh plan
+  // fails is retried without the wanted choices, and the last attempt solves the shape-keeping
+  // fallback, so a chained position always gets a layer.
   function automatic hn_tb_rs_case hn_tb_rs_new_layer(
       string name, hn_tb_rng rng, int mesh_dim, bit allow_folds, bit require_folds,
-      hn_tb_rs_case source, int act_wanted = -1, int weight_wanted = -1, int pool_wanted = -1);
+      hn_tb_rs_case source, int act_wanted = -1, int weight_wanted = -1, int pool_wanted = -1,
+      int kind_wanted = -1);
     hn_tb_rs_choice choice;
     hn_tb_rs_case   layer_case;
-    choice = new();
-    choice.rng = rng;
-    choice.mesh_dim = mesh_dim;
+    bit             relaxed;
+    choice = new(mesh_dim);
     choice.allow_folds = allow_folds;
     choice.require_folds = require_folds;
-    choice.allow_pool = pool_wanted >= 0;
-    choice.act_wanted = act_wanted;
-    choice.weight_wanted = weight_wanted;
-    choice.pool_wanted = pool_wanted;
+
+    // Limit a 2x2 layer to 32 output channels, so the next layer's fallback fits four clusters
+    choice.next_channels = mesh_dim < 4 ? 32 : 96;
     if (source != null) begin
       choice.fixed_height = source.result_height;
       choice.fixed_width = source.result_width;
       choice.fixed_channels = source.out_channels;
     end
+    relaxed = 1'b0;
+    for (int attempt = 0; attempt < 5; attempt++) begin
+      bit solved;
 
-    // Drop the wanted modes and pooling after two solves that found no layer
-    for (int attempt = 0; attempt < 4; attempt++) begin
-      if (attempt == 2) begin
-        choice.act_wanted = -1;
-        choice.weight_wanted = -1;
-        choice.pool_wanted = -1;
-      end
+      // Set the wanted choices, or drop them
+      choice.allow_pool = !relaxed && pool_wanted >= 0;
+      choice.pool_wanted = relaxed ? -1 : pool_wanted;
+      choice.act_wanted = relaxed ? -1 : act_wanted;
+      choice.weight_wanted = relaxed ? -1 : weight_wanted;
+      choice.kind_wanted = relaxed ? -1 : kind_wanted;
+      choice.fallback = attempt == 4 && source != null;
+      choice.int4_wanted = rng.range(0, 1);
+      choice.dma_wanted = source == null && rng.chance(50);
+
+      // Solve
       choice.srandom(rng.next32());
-      if (!choice.randomize()) begin
-        $display("%s: randomize() failed", name);
+      hn_tb_rs_choice::solve_calls++;
+      solved = choice.randomize() == 1;
+      if (!solved) begin
+        hn_tb_rs_choice::unsolved_calls++;
+        $display("%s: no solution%s", name, relaxed ? "" : " with the wanted kind and modes");
+        relaxed = 1'b1;
+        continue;
+      end
+      if (!choice.settled) begin
+        hn_tb_rs_choice::rejected_calls++;
+        $display("%s: solution breaks a mapping rule: %s", name, choice.reason);
         continue;
       end
 
-      // Redraw the mapping when the mesh plan finds no conflict-free trees
-      for (int plan = 0; plan < 16 && choice.settled; plan++) begin
-        layer_case = new(name);
-        layer_case.source = source;
-        if (layer_case.generate_layer(rng, choice)) begin
-          layer_case.input_xfer_variant  = rng.range(0, 2);
-          layer_case.output_xfer_variant = rng.range(0, 2);
-          return layer_case;
-        end
-        choice.settled = choice.search(choice.draw_limit);
+      // Plan the mesh
+      layer_case = new(name);
+      layer_case.source = source;
+      if (layer_case.generate_layer(rng, choice)) begin
+        layer_case.input_xfer_variant  = rng.range(0, 2);
+        layer_case.output_xfer_variant = rng.range(0, 2);
+        if (choice.fallback) hn_tb_rs_choice::layers_fallback++;
+        else if (relaxed) hn_tb_rs_choice::layers_retried++;
+        else if (attempt == 0) hn_tb_rs_choice::layers_first_solve++;
+        else hn_tb_rs_choice::layers_retried++;
+        return layer_case;
       end
+      hn_tb_rs_choice::plan_failures++;
+      $display("%s: no conflict-free feeder trees for the solved layer", name);
+      if (attempt >= 1) relaxed = 1'b1;
     end
+    hn_tb_rs_choice::layers_missing++;
     $display("%s: no legal layer found, last reason: %s", name, choice.reason);
     return null;
+  endfunction
+
+  // Print the solve statistics
+  function automatic void hn_tb_rs_report_solves(string prefix);
+    $display("%s solves: %0d randomize() calls, %0d without solution, %0d rejected, %0d mesh plans failed",
+             prefix, hn_tb_rs_choice::solve_calls, hn_tb_rs_choice::unsolved_calls,
+             hn_tb_rs_choice::rejected_calls, hn_tb_rs_choice::plan_failures);
+    $display("%s layers: %0d on the first solve, %0d on a later solve, %0d fallback, %0d missing", prefix,
+             hn_tb_rs_choice::layers_first_solve, hn_tb_rs_choice::layers_retried,
+             hn_tb_rs_choice::layers_fallback, hn_tb_rs_choice::layers_missing);
   endfunction
 
 endpackage

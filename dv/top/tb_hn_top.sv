@@ -956,7 +956,7 @@ module tb_hn_top;
         int act_wanted;
         int weight_wanted;
 
-        // Ask for a mode that no layer has used yet, and pool only the last layer of a job
+        // Ask for a kind and modes that no layer has used yet, and pool only the last layer of a job
         act_wanted = -1;
         weight_wanted = -1;
         for (int m = 0; m < 4; m++) begin
@@ -976,7 +976,8 @@ module tb_hn_top;
             source,
             act_wanted,
             weight_wanted,
-            i == count - 1 ? 1 + j % 2 : -1
+            i == count - 1 ? 1 + j % 2 : -1,
+            i == 0 ? coverage.kind_unseen_free() : coverage.kind_unseen(layers)
         );
         env.check(layer_case != null, $sformatf("rs job %0d: layer %0d generated", j, i));
         if (layer_case == null) break;
@@ -1000,7 +1001,10 @@ module tb_hn_top;
              env.knobs.max_reads_outstanding, env.knobs.max_writes_outstanding,
              env.knobs.interleave_events);
     coverage.report("rs:");
+    hn_tb_rs_report_solves("rs:");
     env.check(layers >= 10, $sformatf("rs: %0d layers run, at least 10 needed", layers));
+    env.check(coverage.kinds_missing() == 0, $sformatf(
+              "rs: every required layer kind generated (%0d missing)", coverage.kinds_missing()));
     env.check(coverage.modes_missing() == 0, $sformatf(
               "rs: every delivery mode on both networks (%0d missing)", coverage.modes_missing()));
     check_axil("rs");
