@@ -63,6 +63,8 @@ package hn_tb_layer_pkg;
     bit require_folds;
     bit allow_pool;
     bit fallback;
+    int height_wanted;
+    int width_wanted;
     int int4_wanted = -1;
     bit dma_wanted;
     int kind_wanted = -1;
@@ -71,6 +73,7 @@ package hn_tb_layer_pkg;
     int pool_wanted = -1;
     int max_rows = 8;
     int max_width = 10;
+    int max_result_width = 4;
     int max_channels = 96;
     int next_channels = 96;
     int mac_budget = 150000;
@@ -143,6 +146,7 @@ package hn_tb_layer_pkg;
     rand bit [4:0] filter_groups;
     rand bit [3:0] feeder_groups;
     rand bit reload_at_top;
+    rand bit [2:0] window_positions;
 
     constraint c_kind {
       shape inside {SHAPE_POINTWISE, SHAPE_CONV, SHAPE_DEPTHWISE, SHAPE_FULLY_CONNECTED};
@@ -159,9 +163,11 @@ package hn_tb_layer_pkg;
     }
 
     // Wanted choices are soft, so the solver drops those the input rules out, and the later ones
-    // win. The weight width and DMA padding are drawn here too, because the solutions favour INT4
-    // and feeder padding.
+    // win. The output size, weight width and DMA padding are drawn here too, because the solutions
+    // favour small tensors, INT4 and feeder padding.
     constraint c_wanted {
+      soft out_height >= height_wanted;
+      soft out_width >= width_wanted;
       soft (int4_wanted < 0 || int4 == int4_wanted);
       soft (!dma_wanted || dma_pad);
       soft (act_wanted < 0 || act_net == act_wanted);
@@ -211,6 +217,7 @@ package hn_tb_layer_pkg;
       pool_mode != 0 -> out_height == 2 * result_height && out_width == 2 * result_width;
       pool_mode != 0 -> rows_per_cluster >= 2;
       result_height inside {1, 2, 3, 4, 6, 8};
+      result_width <= max_result_width;
     }
 
     // PE window: filter rows on PE rows, output rows and filter blocks on PE columns
@@ -260,6 +267,20 @@ package hn_tb_layer_pkg;
       out_height == int'(row_groups) * rows_per_cluster * row_passes;
       shape == SHAPE_FULLY_CONNECTED -> row_groups == 1 && rows_per_cluster == 1;
       shape == SHAPE_FULLY_CONNECTED -> outer_passes == 1;
+    }
+
+    // A feeder walks a whole input row before the next, so when its PEs take different rows, one
+    // PE takes all its positions of a row before another PE gets pixel 0. The row must then fit
+    // the look-ahead of a PE, 2U + W positions with double-buffered psums and U + W without.
+    constraint c_look_ahead {
+      window_positions inside {1, 2, 4};
+      int'(q) * groups * window_positions == 16;
+      filters_padded <= 8 &&
+          (filter_size > 1 || rows_per_cluster > 1 || act_net == MODE_INTERLEAVED_MULTICAST) ->
+          (out_width - 1) * stride + filter_size <= 2 * stride + window_positions;
+      filters_padded > 8 &&
+          (filter_size > 1 || rows_per_cluster > 1 || act_net == MODE_INTERLEAVED_MULTICAST) ->
+          (out_width - 1) * stride + filter_size <= stride + window_positions;
     }
 
     // Channels over splits, chains, channel passes and groups, with the last feeder group partial
@@ -399,6 +420,14 @@ package hn_tb_layer_pkg;
       if (require_folds && chain == 1 && channel_passes == 1) return fail("no fold");
       if (chain > mesh_dim || channel_passes > 4) return fail("fold split");
       if (channel_passes > 1 && outer_passes != 1) return fail("outer passes with folds");
+
+      // Look-ahead of a PE over the positions of one row
+      if (filter_size > 1 || rows_per_cluster > 1 || act_net == MODE_INTERLEAVED_MULTICAST) begin
+        int look_ahead;
+        look_ahead = (filters_padded <= 8 ? 2 * stride : stride) + 16 / (q * groups);
+        if ((out_width - 1) * stride + filter_size > look_ahead)
+          return fail("row longer than the look-ahead");
+      end
 
       // Mesh capacity and delivery modes
       units = row_groups * filter_groups;
@@ -1718,8 +1747,11 @@ package hn_tb_layer_pkg;
     endfunction
   endclass
 
+  localparam int SOLVE_ATTEMPTS = 4;
+  localparam int FALLBACK_ATTEMPTS = 3;
+
   // Solve one layer for the tensor the source layer left and plan its mesh. A solve whose mesh plan
-  // fails is retried without the wanted choices, and the last attempt solves the shape-keeping
+  // fails is retried without the wanted choices, and the last attempts solve the shape-keeping
   // fallback, so a chained position always gets a layer.
   function automatic hn_tb_rs_case hn_tb_rs_new_layer(
       string name, hn_tb_rng rng, int mesh_dim, bit allow_folds, bit require_folds,
@@ -1740,7 +1772,7 @@ package hn_tb_layer_pkg;
       choice.fixed_channels = source.out_channels;
     end
     relaxed = 1'b0;
-    for (int attempt = 0; attempt < 5; attempt++) begin
+    for (int attempt = 0; attempt < SOLVE_ATTEMPTS + FALLBACK_ATTEMPTS; attempt++) begin
       bit solved;
 
       // Set the wanted choices, or drop them
@@ -1749,7 +1781,9 @@ package hn_tb_layer_pkg;
       choice.act_wanted = relaxed ? -1 : act_wanted;
       choice.weight_wanted = relaxed ? -1 : weight_wanted;
       choice.kind_wanted = relaxed ? -1 : kind_wanted;
-      choice.fallback = attempt == 4 && source != null;
+      choice.fallback = attempt >= SOLVE_ATTEMPTS && source != null;
+      choice.height_wanted = rng.range(1, choice.max_rows);
+      choice.width_wanted = rng.range(1, choice.max_width);
       choice.int4_wanted = rng.range(0, 1);
       choice.dma_wanted = source == null && rng.chance(50);
 
@@ -1788,6 +1822,34 @@ package hn_tb_layer_pkg;
     hn_tb_rs_choice::layers_missing++;
     $display("%s: no legal layer found, last reason: %s", name, choice.reason);
     return null;
+  endfunction
+
+  // Solve only the fallback on a layer's result, with as many attempts as a chained layer gets
+  function automatic bit hn_tb_rs_fallback_fits(hn_tb_rng rng, int mesh_dim, hn_tb_rs_case source);
+    hn_tb_rs_choice choice;
+    hn_tb_rs_case   layer_case;
+    choice = new(mesh_dim);
+    choice.fallback = 1'b1;
+    choice.next_channels = mesh_dim < 4 ? 32 : 96;
+    choice.fixed_height = source.result_height;
+    choice.fixed_width = source.result_width;
+    choice.fixed_channels = source.out_channels;
+    for (int attempt = 0; attempt < FALLBACK_ATTEMPTS; attempt++) begin
+      choice.srandom(rng.next32());
+      if (choice.randomize() != 1) begin
+        $display("%s: no solution for the fallback", source.name);
+        return 1'b0;
+      end
+      if (!choice.settled) begin
+        $display("%s: fallback breaks a mapping rule: %s", source.name, choice.reason);
+        return 1'b0;
+      end
+      layer_case = new({source.name, "_fallback"});
+      layer_case.source = source;
+      if (layer_case.generate_layer(rng, choice)) return 1'b1;
+      $display("%s: no conflict-free feeder trees for the fallback", source.name);
+    end
+    return 1'b0;
   endfunction
 
   // Print the solve statistics

@@ -1,0 +1,126 @@
+// Layer generator test
+
+module tb_hn_gen;
+  import hn_pkg::*;
+  import hn_tb_base_pkg::*;
+  import hn_mapping_model_pkg::*;
+  import hn_tb_case_pkg::*;
+  import hn_tb_layer_pkg::*;
+
+  int passed;
+  int failed;
+
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endfunction
+
+  // Draw chained jobs as the top-level random tests do, and run every layer through the mapping
+  // interpreter against the reference model
+  function automatic void run_jobs(hn_tb_rng rng, int mesh_dim, bit folds, int jobs);
+    hn_tb_rs_coverage coverage;
+    hn_tb_rs_case previous;
+    longint unsigned arena;
+    string prefix;
+    int layers;
+    coverage = new();
+    previous = null;
+    layers = 0;
+    arena = 64'h1000_0000;
+    prefix = $sformatf("mesh %0dx%0d:", mesh_dim, mesh_dim);
+    if (folds) prefix = $sformatf("mesh %0dx%0d folded:", mesh_dim, mesh_dim);
+    for (int j = 0; j < jobs; j++) begin
+      hn_tb_rs_case source;
+      int count;
+      count = rng.range(3, 6);
+      if (j == jobs - 1 && layers + count < 10) count = 10 - layers > 6 ? 6 : 10 - layers;
+      source = null;
+      for (int i = 0; i < count; i++) begin
+        hn_tb_rs_case layer_case;
+        bit [7:0] descriptor[];
+        hn_mapping_model interpreter;
+        int act_wanted;
+        int weight_wanted;
+        int errors;
+
+        // Ask for what no layer has had yet
+        act_wanted = -1;
+        weight_wanted = -1;
+        for (int m = 0; m < 4; m++) begin
+          int mode;
+          mode = (layers + m) % 4;
+          if (act_wanted < 0 && coverage.act_count[mode] == 0) act_wanted = mode;
+          if (weight_wanted < 0 && coverage.weight_count[mode] == 0) weight_wanted = mode;
+        end
+
+        // Solve the layer on the previous result
+        layer_case = hn_tb_rs_new_layer(
+            $sformatf("gen_%0d_%0d_j%0d_d%0d", mesh_dim, folds, j, i),
+            rng,
+            mesh_dim,
+            folds,
+            folds && i == 0,
+            source,
+            act_wanted,
+            weight_wanted,
+            i == count - 1 ? 1 + j % 2 : -1,
+            i == 0 ? coverage.kind_unseen_free() : coverage.kind_unseen(layers)
+        );
+        check(layer_case != null, $sformatf("%s job %0d layer %0d generated", prefix, j, i));
+        if (layer_case == null) break;
+        layer_case.fill(rng);
+        coverage.sample(layer_case, previous);
+
+        // Interpret its descriptor
+        layer_case.build_weights(rng);
+        layer_case.place_regions(rng, 0, 1'b0);
+        layer_case.place_memory(rng, arena);
+        layer_case.build_descriptor(descriptor);
+        interpreter = new();
+        interpreter.run(descriptor, layer_case.input_words, layer_case.weight_stream, mesh_dim);
+        errors = interpreter.compare(layer_case.model.acc, layer_case.height, layer_case.width,
+                                     layer_case.out_channels);
+        check(errors == 0, $sformatf("%s: mapping interpreter agrees with the model (%0d errors)",
+                                     layer_case.name, errors));
+        $display("%s job %0d layer %0d of %0d: %s", prefix, j, i + 1, count,
+                 layer_case.describe());
+        check(hn_tb_rs_fallback_fits(rng, mesh_dim, layer_case), $sformatf(
+              "%s: the fallback layer fits its result", layer_case.name));
+        previous = layer_case;
+        source   = layer_case;
+        layers++;
+      end
+    end
+
+    // Report and check the reach
+    coverage.report(prefix);
+    check(layers >= 10, $sformatf("%s %0d layers generated, at least 10 needed", prefix, layers));
+    check(coverage.kinds_missing() == 0, $sformatf(
+          "%s every required layer kind generated (%0d missing)", prefix,
+          coverage.kinds_missing()));
+    check(coverage.modes_missing() == 0, $sformatf(
+          "%s every delivery mode on both networks (%0d missing)", prefix,
+          coverage.modes_missing()));
+  endfunction
+
+  initial begin
+    hn_tb_rng rng;
+    longint unsigned seed;
+    int jobs;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("jobs=%d", jobs)) jobs = 3;
+    $display("gen: seed %0d, %0d jobs a configuration", seed, jobs);
+    rng = new(seed);
+    run_jobs(rng, 4, 1'b0, jobs);
+    run_jobs(rng, 4, 1'b1, jobs);
+    run_jobs(rng, 2, 1'b0, jobs);
+    run_jobs(rng, 2, 1'b1, jobs);
+    hn_tb_rs_report_solves("gen:");
+    check(hn_tb_rs_choice::layers_missing == 0, "gen: every position of every job has a layer");
+    $display("gen: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+endmodule
