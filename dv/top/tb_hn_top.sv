@@ -955,8 +955,10 @@ module tb_hn_top;
         hn_tb_rs_case layer_case;
         int act_wanted;
         int weight_wanted;
+        int kind_wanted;
 
         // Ask for a kind and modes that no layer has used yet, and pool only the last layer of a job
+        kind_wanted = i == 0 ? coverage.kind_unseen_free() : coverage.kind_unseen(layers);
         act_wanted = -1;
         weight_wanted = -1;
         for (int m = 0; m < 4; m++) begin
@@ -977,7 +979,7 @@ module tb_hn_top;
             act_wanted,
             weight_wanted,
             i == count - 1 ? 1 + j % 2 : -1,
-            i == 0 ? coverage.kind_unseen_free() : coverage.kind_unseen(layers)
+            kind_wanted
         );
         env.check(layer_case != null, $sformatf("rs job %0d: layer %0d generated", j, i));
         if (layer_case == null) break;

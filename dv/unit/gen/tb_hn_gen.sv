@@ -58,7 +58,9 @@ module tb_hn_gen;
 
         // Solve the layer on the previous result
         layer_case = hn_tb_rs_new_layer(
-            $sformatf("gen_%0d_%0d_j%0d_d%0d", mesh_dim, folds, j, i),
+            $sformatf(
+                "gen_%0d_%0d_j%0d_d%0d", mesh_dim, folds, j, i
+            ),
             rng,
             mesh_dim,
             folds,
@@ -67,7 +69,8 @@ module tb_hn_gen;
             act_wanted,
             weight_wanted,
             i == count - 1 ? 1 + j % 2 : -1,
-            i == 0 ? coverage.kind_unseen_free() : coverage.kind_unseen(layers)
+            i == 0 ? coverage.kind_unseen_free() : coverage.kind_unseen(
+                layers)
         );
         check(layer_case != null, $sformatf("%s job %0d layer %0d generated", prefix, j, i));
         if (layer_case == null) break;
@@ -83,10 +86,10 @@ module tb_hn_gen;
         interpreter.run(descriptor, layer_case.input_words, layer_case.weight_stream, mesh_dim);
         errors = interpreter.compare(layer_case.model.acc, layer_case.height, layer_case.width,
                                      layer_case.out_channels);
-        check(errors == 0, $sformatf("%s: mapping interpreter agrees with the model (%0d errors)",
-                                     layer_case.name, errors));
-        $display("%s job %0d layer %0d of %0d: %s", prefix, j, i + 1, count,
-                 layer_case.describe());
+        check(errors == 0, $sformatf(
+              "%s: mapping interpreter agrees with the model (%0d errors)", layer_case.name, errors
+              ));
+        $display("%s job %0d layer %0d of %0d: %s", prefix, j, i + 1, count, layer_case.describe());
         check(hn_tb_rs_fallback_fits(rng, mesh_dim, layer_case), $sformatf(
               "%s: the fallback layer fits its result", layer_case.name));
         previous = layer_case;
@@ -99,11 +102,11 @@ module tb_hn_gen;
     coverage.report(prefix);
     check(layers >= 10, $sformatf("%s %0d layers generated, at least 10 needed", prefix, layers));
     check(coverage.kinds_missing() == 0, $sformatf(
-          "%s every required layer kind generated (%0d missing)", prefix,
-          coverage.kinds_missing()));
+          "%s every required layer kind generated (%0d missing)", prefix, coverage.kinds_missing()
+          ));
     check(coverage.modes_missing() == 0, $sformatf(
-          "%s every delivery mode on both networks (%0d missing)", prefix,
-          coverage.modes_missing()));
+          "%s every delivery mode on both networks (%0d missing)", prefix, coverage.modes_missing()
+          ));
   endfunction
 
   initial begin
