@@ -8,7 +8,7 @@ package hn_tb_env_pkg;
 
   `include "hn_tb_axil_driver.sv"
 
-  // Pooled words that one cluster may produce for two neighbouring pixels of a pass
+  // Open words that one cluster may share in a pixel, or produce for two pixels when pooled
   localparam int TB_OPEN_WORDS = 8;
 
   // Record expected in the completion queue
@@ -439,8 +439,44 @@ package hn_tb_env_pkg;
               if (j < int'(layer.out_channels) && !seen.exists(j)) group_ok = 1'b0;
             end
           end
+          if (layer.pool_mode == POOL_NONE && shared_words(cluster, ko) > TB_OPEN_WORDS)
+            group_ok = 1'b0;
         end
       end
+    endfunction
+
+    // Output words of pixel 0 of a pass that two or more chain-end PEs or fmaps of a cluster
+    // share. Every producer moves by the same column from one pixel to the next, so pixel 0
+    // stands for every pixel.
+    function int shared_words(int cluster, int ko);
+      int producer[longint];
+      int shared;
+      shared = 0;
+      for (int pr = 0; pr < PE_DIM; pr++) begin
+        if (!mapping.pe_row_enable[pr] || !mapping.chain_end_rows[pr]) continue;
+        for (int pc = 0; pc < PE_DIM; pc++) begin
+          if (!mapping.pe_col_enable[pc]) continue;
+          for (int f = 0; f < int'(mapping.fmaps); f++) begin
+            for (int m = 0; m < psums_per_fmap(); m++) begin
+              longint row;
+              longint col;
+              longint channel;
+              longint word;
+              int source;
+              pe_output(cluster, pr, pc, ko, 0, f, m, row, col, channel);
+              if (channel >= layer.out_channels) continue;
+              word   = ((row % 65536) * 65536 + col % 65536) * 65536 + channel / 8;
+              source = (pr * PE_DIM + pc) * 8 + f;
+              if (!producer.exists(word)) producer[word] = source;
+              else if (producer[word] >= 0 && producer[word] != source) begin
+                producer[word] = -1;
+                shared++;
+              end
+            end
+          end
+        end
+      end
+      return shared;
     endfunction
 
     // Output coordinates of one chain-end PE in output pass ko, summed without wrap
