@@ -269,9 +269,9 @@ Tests
        weight packets). The feed of each layer must start before the layer
        ahead writes its last output word, and the flit scoreboard checks
        every flit at every PE.
-     - in ``make test``, fails (known issue): all seven layers finish
-       bit-exact, but on the 4x4 build the two high-reuse layers start
-       feeding after the layer ahead has written its last output word
+     - in ``make test``, the 4x4 target fails (known issue): all seven
+       layers finish bit-exact, but the two high-reuse layers start feeding
+       after the layer ahead has written its last output word
    * - ``test-top-corners``
      - Two column tiles of a stride-2 depthwise layer of odd width, the left
        tile padded by the DMA and the right tile's edge by the feeders, a
