@@ -68,7 +68,7 @@ Constraints kept by the generator: q * G <= 16 activation bytes, G * q * Pp <= 9
 
 ## Row-stationary layers
 
-`dv/tb/hn_tb_layer_pkg.sv` generates every other layer kind. `hn_tb_rs_choice` holds the layer choices as rand fields with constraint blocks: the shape (1x1, convolution, depthwise, fully connected), filter size, stride, padding and whether the DMA or the feeders apply it, weight width, activation, pooling, residual, fold kind and the delivery mode of each network. One `randomize()` call solves these few small fields. Its `post_randomize()` then draws the mapping (q, G, filters per PE, column blocks, output rows per cluster, splits, chain length, channel passes, row and filter groups, pass kind and output width) from the rules of the PE window, the filter blocks and the chosen modes, and `settle()` derives the tensor sizes and rejects a draw that breaks a rule of the specification. Up to 4,000 draws are tried after each solve. They take milliseconds, whereas every `randomize()` call costs a solver run, so the solver is never called in a loop. A chained layer fixes the input height, width and channels to the previous layer's result.
+`dv/tb/hn_tb_layer_pkg.sv` generates every other layer kind. `hn_tb_rs_choice` holds the layer and its mapping as rand fields with constraint blocks: the shape (1x1, convolution, depthwise, fully connected), filter size, stride, padding and whether the DMA or the feeders apply it, weight width, activation, pooling, residual, the tensor sizes, the mapping (q, G, filters per PE, column blocks, output rows per cluster, splits, chain length, channel passes, row and filter groups, pass kind) and the delivery mode of each network. One `randomize()` call per layer solves them all, and `post_randomize()` checks the solution against the mapping rules, which are written out a second time as plain code. A chained layer takes the previous result's height, width and channels as fixed state, so the solver offers only kinds and mappings that fit it. Every result is kept within limits (a height of 1, 2, 3, 4, 6 or 8 rows, and at most 32 channels on the 2x2 mesh) under which a depthwise 3x3 layer at stride 1 and padding 1 can always follow. That layer is the fallback that the fifth solve asks for when four mesh plans have failed. The wanted kind, modes, pooling, output size, weight width and DMA padding are soft constraints, so the solver drops those that the input rules out. The rand fields are only as wide as their ranges, because the solver steers each free bit in a round of its own. A run prints the kind, option and mode counts and the numbers of solves, retries and fallbacks.
 
 `hn_tb_rs_new_layer(name, rng, mesh_dim, allow_folds, require_folds, source, act_wanted, weight_wanted, pool_wanted)` returns a planned `hn_tb_rs_case`, or null when no legal layer was found. The last three arguments request an activation mode, a weight mode and a pooling mode, and -1 leaves the choice free. When two solves with these requests give no legal layer, the requests are dropped. Pass the previous case as `source` to make the layer read that case's output region in the buffer with feeder padding. Then call `fill(rng)` and hand the case to `env.run_job` like a 1x1 case. `hn_tb_rs_case` extends `hn_tb_conv_case`, so the environment builds its weights, regions, memory, descriptor and flit predictions through the same calls. The expected flits of every PE come from the mapping interpreter run on the finished descriptor.
 
@@ -94,7 +94,7 @@ Every activation tree runs from its feeder along the feeder's mesh row and then 
 
 Folds chain up to four clusters down one mesh column (`PSUM_DEST_CHAIN` and `chain_in`) and split the input channels over up to four channel passes, in which the bottom cluster of each chain spills and the top or the bottom cluster reloads. A layer with pad > 0 that reads a resident tensor uses a negative feeder base, written in 16-bit two's complement.
 
-`test-top-rs-random` and `test-top-folds-random` run three jobs of three to six chained layers, at least 10 layers in all, and every job runs under AXI backpressure with read latency up to 300 cycles and out-of-order, interleaved read data. Each layer prints a line when it is generated and each job when it is done. Until every mode has appeared on a network, the next layer requests a mode that has not, and the last layer of each job requests pooling (max in even jobs, average in odd ones). In `test-top-folds-random` the first layer of each job is folded.
+`test-top-rs-random` and `test-top-folds-random` run three jobs of three to six chained layers, at least 10 layers in all, and every job runs under AXI backpressure with read latency up to 300 cycles and out-of-order, interleaved read data. Each layer prints a line when it is generated and each job when it is done. Until every mode has appeared on a network, the next layer requests a mode that has not, and the last layer of each job requests pooling (max in even jobs, average in odd ones). In `test-top-folds-random` the first layer of each job is folded. Until each required kind (1x1, 3x3 at stride 1 and 2, depthwise 3x3 at stride 1 and 2, fully connected) has appeared, the next layer asks for one, and the first layer of a job, whose input is free, asks for a 3x3 convolution or a fully connected layer first. The test fails unless every kind and every mode on both networks has appeared.
 
 Every row-stationary run samples `hn_tb_rs_coverage`: the layer shape and stride, padding (none, by the feeders, by the DMA), weight width, input width parity, activation, pooling, residual, fold kind, resident input, the delivery mode of each network, and the change of mode from one layer to the next on each network (16 bins each). Because the simulator reports no coverage at run time, the class also counts every point, the test prints the counts at the end, and it fails when a mode is missing on either network.
 
