@@ -1068,7 +1068,7 @@ module tb_hn_top;
       "host": cycle_limit = 800000;
       "mutate": cycle_limit = 1500000;
       "depthwise_perf": cycle_limit = 400000;
-      "modes": cycle_limit = 400000;
+      "modes": cycle_limit = 40000;
       "conv_access": cycle_limit = 600000;
       "corners": cycle_limit = 400000;
       "fold_corners": cycle_limit = 600000;
