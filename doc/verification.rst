@@ -191,8 +191,8 @@ Tests
        must find exactly that field broken, and the record must name it.
        Each case is checked as in ``test-top-faults``. The
        ``FIELD_UNSUPPORTED`` case enables a cluster outside the build, so
-       it runs only on a build smaller than 4x4, and ``FIELD_GATHER`` is
-       covered by ``test-top-pool-limits``.
+       it runs only on a build smaller than 4x4 (``test-top-2x2-faults-fields``),
+       and ``FIELD_GATHER`` is covered by ``test-top-pool-limits``.
      - in ``make test``
    * - ``test-top-faults-abort``
      - An abort after 2,000 lanes of a 1x1 layer on every cluster, an abort
