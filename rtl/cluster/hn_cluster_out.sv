@@ -48,6 +48,7 @@ module hn_cluster_out
   // Pair in the output pipeline with its destination
   typedef struct packed {
     logic [DestW-1:0] dest;
+    logic add_chain;
     logic add_reload;
     hn_psum_pair_t pair;
   } out_entry_t;
@@ -84,17 +85,10 @@ module hn_cluster_out
   logic layer_last;
   logic layer_idle;
   logic take;
-  logic chain_take_ok;
   logic stage_valid_q;
   out_entry_t stage_q;
   logic stage_free;
   logic stage_advance;
-  logic chain_head_valid;
-  logic chain_head_ready;
-  hn_psum_pair_t chain_head;
-  logic reload_head_valid;
-  logic reload_head_ready;
-  hn_psum_pair_t reload_head;
   logic skid_in_ready;
   logic skid_out_valid;
   logic skid_out_ready;
@@ -137,17 +131,13 @@ module hn_cluster_out
   assign layer_last = pair_last & fmap_last & sel_last & pixel_last & pass_last;
   assign layer_idle = (chain_ends == '0) | (common.outputs == '0) | (common.passes == '0);
 
-  // Take pairs in pixel order, chain ends ascending, fmaps ascending, pairs ascending. A chained
-  // pair is added as its local pair is taken and a reloaded pair one stage later, so that each
-  // stage holds a two-input add.
+  // Take pairs in pixel order, chain ends ascending, fmaps ascending, pairs ascending
   assign cfg_take = (state_q == OUT_WAIT) & cfg_offer;
-  assign chain_take_ok = ~common.chain_in | chain_head_valid;
-  assign take = (state_q == OUT_RUN) & ~layer_idle & stage_free & chain_take_ok & pe_valid[sel_q];
+  assign take = (state_q == OUT_RUN) & ~layer_idle & stage_free & pe_valid[sel_q];
   assign layer_done = (state_q == OUT_RUN) & (layer_idle | (take & layer_last));
 
   for (genvar pe = 0; pe < PES_PER_CLUSTER; pe++) begin : g_ready
-    assign pe_ready[pe] = (state_q == OUT_RUN) & ~layer_idle & stage_free & chain_take_ok
-        & (sel_q == PE_INDEX_W'(pe));
+    assign pe_ready[pe] = (state_q == OUT_RUN) & ~layer_idle & stage_free & (sel_q == PE_INDEX_W'(pe));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -249,8 +239,7 @@ module hn_cluster_out
     tagged_pair.row = ids[sel_q].out_row + OUT_ROW_W'(row_offset_q) + OUT_ROW_W'(fmap_row_q);
     tagged_pair.col = ids[sel_q].out_col + OUT_COL_W'(col_offset_q) + OUT_COL_W'(pixel_q);
     for (int lane = 0; lane < 2; lane++) begin
-      tagged_pair.value[lane] = PSUM_W'($signed(selected.value[lane])) +
-          (common.chain_in ? chain_head.value[lane] : '0);
+      tagged_pair.value[lane] = PSUM_W'($signed(selected.value[lane]));
     end
   end
 
@@ -275,12 +264,20 @@ module hn_cluster_out
   always_ff @(posedge clk) begin
     if (take) begin
       stage_q.dest <= pass_dest;
+      stage_q.add_chain <= common.chain_in;
       stage_q.add_reload <= common.reload_in & (channel_pass_q != '0);
       stage_q.pair <= tagged_pair;
     end
   end
 
   // Register the chained and reloaded pairs at the cluster boundary
+  logic chain_head_valid;
+  logic chain_head_ready;
+  hn_psum_pair_t chain_head;
+  logic reload_head_valid;
+  logic reload_head_ready;
+  hn_psum_pair_t reload_head;
+
   hn_skid #(
       .WIDTH($bits(hn_psum_pair_t))
   ) u_chain_skid (
@@ -309,19 +306,23 @@ module hn_cluster_out
       .out_data (reload_head)
   );
 
-  // Add the reloaded pair, which arrives in the local pair order
+  // Add the chained and reloaded pairs, which arrive in the local pair order
+  logic chain_ok;
   logic reload_ok;
 
-  assign chain_head_ready = take & common.chain_in;
+  assign chain_ok = ~stage_q.add_chain | chain_head_valid;
   assign reload_ok = ~stage_q.add_reload | reload_head_valid;
-  assign stage_advance = stage_valid_q & skid_in_ready & reload_ok;
+  assign stage_advance = stage_valid_q & skid_in_ready & chain_ok & reload_ok;
   assign stage_free = ~stage_valid_q | stage_advance;
+  assign chain_head_ready = stage_advance & stage_q.add_chain;
   assign reload_head_ready = stage_advance & stage_q.add_reload;
 
   always_comb begin
     skid_in = stage_q;
     for (int lane = 0; lane < 2; lane++) begin
-      skid_in.pair.value[lane] = stage_q.pair.value[lane] + (stage_q.add_reload ? reload_head.value[lane] : '0);
+      skid_in.pair.value[lane] = stage_q.pair.value[lane]
+          + (stage_q.add_chain ? chain_head.value[lane] : '0)
+          + (stage_q.add_reload ? reload_head.value[lane] : '0);
     end
   end
 
@@ -362,7 +363,7 @@ module hn_cluster_out
                          chain_head.end_marker, chain_head.lane_valid, chain_head.row, chain_head.col,
                          chain_head.channel, reload_head.layer_parity, reload_head.end_marker,
                          reload_head.lane_valid, reload_head.row, reload_head.col, reload_head.channel,
-                         skid_out.add_reload};
+                         skid_out.add_chain, skid_out.add_reload};
 
   assign busy = (state_q == OUT_RUN) | stage_valid_q | skid_out_valid | chain_head_valid | reload_head_valid;
 

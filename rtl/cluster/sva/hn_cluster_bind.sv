@@ -62,7 +62,6 @@ bind hn_cluster_out hn_cluster_out_checker u_checker (
     .take           (take),
     .pe_last        (pair_last && fmap_last && pixel_last && pass_last),
     .selected       (selected),
-    .take_pair      (tagged_pair),
     .stage_valid_q  (stage_valid_q),
     .stage_pair     (stage_q.pair),
     .chain_in_valid (chain_head_valid),

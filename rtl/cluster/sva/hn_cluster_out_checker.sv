@@ -11,7 +11,6 @@ module hn_cluster_out_checker
     input logic          take,
     input logic          pe_last,
     input hn_pe_psum_t   selected,
-    input hn_psum_pair_t take_pair,
     input logic          stage_valid_q,
     input hn_psum_pair_t stage_pair,
     input logic          chain_in_valid,
@@ -43,14 +42,14 @@ module hn_cluster_out_checker
 
   // Check a chained pair belongs to the local pair it is added to
   a_chain_coordinates :
-  assert property (chain_in_valid && chain_in_ready |-> take && chain_in.row == take_pair.row
-                   && chain_in.col == take_pair.col && chain_in.channel == take_pair.channel
-                   && chain_in.lane_valid == take_pair.lane_valid)
+  assert property (chain_in_valid && chain_in_ready |-> stage_valid_q && chain_in.row == stage_pair.row
+                   && chain_in.col == stage_pair.col && chain_in.channel == stage_pair.channel
+                   && chain_in.lane_valid == stage_pair.lane_valid)
   else $error("hn_cluster_out: chained pair coordinates differ");
 
   a_chain_layer :
-  assert property (chain_in_valid && chain_in_ready |-> chain_in.layer_parity == take_pair.layer_parity
-                   && chain_in.end_marker == take_pair.end_marker)
+  assert property (chain_in_valid && chain_in_ready |-> chain_in.layer_parity == stage_pair.layer_parity
+                   && chain_in.end_marker == stage_pair.end_marker)
   else $error("hn_cluster_out: chained pair from another layer");
 
   // Check a reload pair belongs to the local layer and ends with it
