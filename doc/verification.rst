@@ -35,6 +35,14 @@ Tests
        header ``include/hn_regs.h`` against the RTL package, through DPI-C.
        The header is also compiled as strict C99.
      - in ``make test``
+   * - ``test-gen``
+     - The layer generator of the random top-level tests without the design,
+       on the 4x4 and 2x2 mesh, with and without channel folds, on two
+       seeds. Each generated layer's mapping, run through the mapping
+       interpreter, must agree with the reference model, the fallback layer
+       must fit every result, and every layer kind and delivery mode must
+       appear.
+     - in ``make test``
    * - ``test-cmd-scoreboard``
      - The hazard scoreboard against an independent model of its ordering
        rule, with random regions, out-of-order releases, the store and
@@ -152,11 +160,11 @@ Tests
        three to six chained layers that read each other's output in the
        buffer, under backpressure and up to 300 cycles of interleaved read
        latency. Also run on the 2x2 build as ``test-top-2x2-rs-random``.
-     - in ``make test``, fails (known issue)
+     - in ``make test``
    * - ``test-top-folds-random``
      - The same generator with cluster chains of two to four rows, two to
        four channel passes with spill and reload, or both.
-     - in ``make test``, fails (known issue)
+     - in ``make test``
    * - ``test-top-jobs``
      - Four queued jobs, a refused fifth doorbell with its overflow
        interrupt, clear and ring again, and the five records in order. The
@@ -182,8 +190,7 @@ Tests
        descriptor's load while the older descriptor stores. The older one
        must complete and write its record. Each case is checked as in
        ``test-top-faults``.
-     - in ``make test``, fails (known issue): the command processor's
-       load-hold assertion fires in the read DECERR case
+     - in ``make test``
    * - ``test-top-faults-fields``
      - An illegal descriptor for each field identifier from
        ``FIELD_MAGIC`` to ``FIELD_UNSUPPORTED`` except ``FIELD_RUN_LIMIT``,
@@ -224,7 +231,7 @@ Tests
        gated and banks all asleep must raise every cluster clock enable
        within two cycles. A memory stall of 400 cycles in the middle of a
        two-pass layer must not gate a used cluster. No case may hang.
-     - in ``make test``, fails (known issue): 205 cycles, and the cluster
+     - in ``make test``, fails (known issue): 209 cycles, and the cluster
        clock enables rise three cycles after a doorbell into a gated block
    * - ``test-top-host``
      - Three jobs into a completion queue of two entries, where the third
