@@ -208,8 +208,9 @@ Tests
        passes. Each abort must be accepted before post-processing reports
        the layer. Each case is checked as in ``test-top-faults``.
      - in ``make test``, fails (known issue): ``STALL`` counts 13 cycles
-       for each abort, where the testbench counts 11 once the 39 drain
-       cycles are left out
+       for each abort, where the testbench counts 11 once the drain cycles
+       are left out, and the clean job after the abort in a spill drain
+       does not finish
    * - ``test-top-idle``
      - Every one of the 16 cluster clock enables low from 64 cycles after
        the write response of the job's last record, on a layer that uses

@@ -35,10 +35,10 @@ The specification is in `doc/spec.rst`, the ports, registers and memory formats 
 These work today and are exercised by `make test`:
 
 - Descriptor ring with doorbell, a four-entry job queue, refusal of every doorbell while the sticky overflow error is set, completion records, a full completion queue that holds the block until software frees a record, and the interrupt.
-- Descriptor fetch and validation of every field, with a fault record that names the failing field. Validation covers cluster chains (whose clusters must agree on output coordinates), spill and reload placements (every spill must be reloaded), several fmaps per PE, the route listener rule, every legal PE output width, feeder reads bounded to the input region, and the pooling window and gather-table rules of pooled layers, and ends within the 64 descriptor beats. Up to four descriptors are in flight, retire in order, and pass through the buffer hazard scoreboard.
+- Descriptor fetch and validation of every field, with a fault record that names the failing field. Validation covers cluster chains (whose clusters must agree on output coordinates), spill and reload placements (every spill must be reloaded), several fmaps per PE, the route listener rule, every legal PE output width, feeder reads bounded to the input region, the pooling window and gather-table rules of pooled layers, and the limit of 8 shared output words per pixel in layers without pooling, and ends within the 64 descriptor beats. Up to four descriptors are in flight, retire in order, and pass through the buffer hazard scoreboard.
 - Semaphore wait and signal, and a younger load that waits for an older store's last write response.
 - Precise faults for AXI read and write errors (SLVERR and DECERR), illegal descriptors and abort, with a drain and no reset.
-- AXI4 manager with 32 read and 16 write tags sharing one slot-table design, read data landing by tag in any order, 4-D strided tile loads with edge padding and tile stores.
+- AXI4 manager with 32 read and 16 write tags sharing one slot-table design, read data landing by tag in any order, 4-D strided tile loads with edge padding and tile stores. Weight reads queue in a lane of their own, so a weight read that waits for space in the weight ring holds back no tile load, descriptor fetch or semaphore read.
 - Global buffer of 8 banks with the region bank swizzle, per-bank round-robin arbitration and per-bank sleep.
 - Weight staging ring with early weight reads and the weight packet parser.
 - Activation and weight meshes with multicast route tables, active and shadow tables, and layer switching on the last-of-layer flag. Eight activation feeders with zero padding. The four delivery modes are specified as route tables and identifier formulas.
@@ -48,7 +48,7 @@ These work today and are exercised by `make test`:
 - Cluster clock gating with idle hysteresis, bank sleep, and buffer contents kept through sleep. A layer's configuration is offered only to the clusters it uses, so clusters that a mapping leaves out stay gated for the whole layer.
 - Register file with the 64-bit cycle, MAC-active, stall and buffer-access counters. No stall cycle is counted while an aborted layer drains.
 
-The top-level tests run 1x1, strided and padded depthwise, three-channel first layers, fully connected layers folded over two channel passes, a 3x3 convolution folded over four channel passes with chains, spill and reload, and chains down a mesh column followed at once by a layer on other routes, each bit-exact to the reference model and recomputed by ConvInteger and NumPy. The counters are checked exactly against the testbench's own counts around the jobs of the system tests. The constrained-random row-stationary generator, the pooled layers at the top level and the delivery-mode sequence do not pass yet (see Known issues).
+The top-level tests run 1x1, strided and padded depthwise, three-channel first layers, fully connected layers folded over two channel passes, a 3x3 convolution folded over four channel passes with chains, spill and reload, chains down a mesh column followed at once by a layer on other routes, max and average pooled layers, and the pooled layer at the gather-table limit, each bit-exact to the reference model and recomputed by ConvInteger and NumPy. The constrained-random generator solves each layer and its mapping in one `randomize()` call on the tensor that the previous layer left in the buffer, and runs three jobs of three to six chained layers on both builds, with and without channel folds, under AXI backpressure, interleaved read data and up to 300 cycles of read latency. The delivery-mode job changes mode on both networks between seven back-to-back layers and finishes bit-exact on both builds. The counters are checked exactly against the testbench's own counts around the jobs of the system tests.
 
 ## Running
 
@@ -58,10 +58,11 @@ The top-level tests run 1x1, strided and padded depthwise, three-channel first l
 | `make lint` | Verilator `-Wall` and slang on the 4x4 and 2x2 builds |
 | `make elab` | The synthesis linter on both builds: no latch, combinational loop, undriven or multiply driven net |
 | `make model` | The Murphi protocol models in `model/` (not in CI) |
-| `make synth` | Synthesis and timing of the full 4x4 build at the slow corner (not in CI) |
+| `make synth` | Synthesis and timing of the full 4x4 build at the slow corner (not in CI); with `SYNTH_KEEP_MODULES=1` it also writes a netlist from which `tools/unit_cells.sh` counts the cells of each unit |
+| `make synth-units` | Synthesis and timing of each unit on its own (not in CI) |
 | `make pnr`, `make equiv` | Layout of the 2x2 build and its equivalence check (release steps, not in CI) |
 
-`make test` runs the targets side by side (`TEST_JOBS`, the core count by default), longest first, and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default, 300 for the three row-stationary generator tests), which then counts as failed. Every target prints the CPU time it used. Tests listed in `dv/known_failing.txt` are run and reported but do not fail the step. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make elab` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
+`make test` runs the targets side by side (`TEST_JOBS`, the core count by default), longest first, and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default, 300 for the three row-stationary generator tests), which then counts as failed. Every target prints the CPU time it used, and the generated C++ of every testbench is compiled through ccache, with its cache in `build/ccache`. Tests listed in `dv/known_failing.txt` are run and reported but do not fail the step. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make elab` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -72,32 +73,52 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 | MAC-active, 28x28 pointwise, 64 to 128 channels, input resident | at least 75% | 89.7% (13,992 cycles from the first feeder read to the last output word written to the buffer); 73.0% over the whole job from doorbell to interrupt (17,172 cycles), which adds the descriptor, the weight load and the store of the three output tiles to memory | `make test-top-pointwise-perf` |
 | MAC-active, 28x28x64 depthwise 3x3, stride 1, padding 1, tensors resident | at least 40% (2,205 cycles) | 26.0% (3,389 cycles from the first feeder read to the last output word) | `make test-top-depthwise-perf` |
 | Buffer accesses per MAC, 14x14 3x3, 64 to 64 | at most 0.1 | 0.0069 (50,078 accesses over 7,225,344 products, folded over four channel passes with chains, spill and reload) | `make test-top-conv-access` |
-| Doorbell to first MAC, after sleep, input resident, 64-cycle read latency | at most 200 cycles | 205 cycles | `make test-top-wake` |
+| Doorbell to first MAC, after sleep, input resident, 64-cycle read latency | at most 200 cycles | 209 cycles (205 on the previous revision, before the pooling check's walk ran for every layer) | `make test-top-wake` |
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
 | Clusters that a mapping leaves out | gated for the whole layer | gated within 20 cycles of the doorbell and held low until the interrupt, in a one-layer and a two-layer job | `make test-top-idle-unused` |
-| Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack +3.5 ps, no failing endpoint (3,029,789 cells, 682,667 flops, 502,314 um2), measured on an earlier revision, before the psum spill and reload unit, the split PE, pooling and the new validation checks | `make synth` |
-| Clock, 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold | not measured: the run was stopped at clock-tree synthesis | `make pnr` |
+| Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack -306.8 ps, 2,979 failing endpoints (3,517,458 cells, 737,186 flops, 567,486 um2) | `make synth SYNTH_KEEP_MODULES=1` |
+| Clock, 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold | not measured: the run was stopped at clock-tree synthesis on an earlier revision | `make pnr` |
 
-The synthesis figure is the synthesis tool's own estimate before placement. It has not been taken again for this revision, because the two runs tried were stopped when the shared machine ran out of memory, so the cell count of each unit is not given yet. The layout flow and the equivalence check have been run only on the global buffer alone (`make pnr PNR_TOP=hn_gbuf`, then `make equiv`), where it routed with no DRC violation and proved equivalent to its RTL, but missed setup by 173 ps at the slow corner on its own port budgets. The gate-level test has not been run. The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) before the PE learned to start a pixel once the first window group it reads has landed; the specification's performance section breaks those cycles down by cause.
+The synthesis figures are the synthesis tool's own estimate before placement, taken on this revision except for the last commit, which takes back a change to the cluster output stage (the path it added is listed below). The cells of each unit, counted by `tools/unit_cells.sh` from the same run, are:
+
+| Unit | Copies | Cells | Flops | Share of cells |
+|---|---|---|---|---|
+| Clusters | 16 | 2,536,784 | 538,704 | 72.1% |
+| Post-processing | 1 | 579,767 | 114,340 | 16.5% |
+| Command processor | 1 | 169,011 | 28,816 | 4.8% |
+| Psum spill and reload | 1 | 55,912 | 14,312 | 1.6% |
+| Feeders | 1 | 42,402 | 12,422 | 1.2% |
+| DMA | 1 | 38,862 | 10,273 | 1.1% |
+| Activation mesh | 1 | 33,545 | 10,329 | 1.0% |
+| Top-level glue | 1 | 31,647 | 0 | 0.9% |
+| Global buffer (without its SRAM macros) | 1 | 11,583 | 1,936 | 0.3% |
+| Weight mesh | 1 | 7,358 | 3,168 | 0.2% |
+| Weight path | 1 | 6,941 | 2,020 | 0.2% |
+| Registers | 1 | 3,064 | 744 | 0.1% |
+| Power manager | 1 | 579 | 120 | 0.0% |
+| Reset synchronizer | 1 | 3 | 2 | 0.0% |
+
+The layout flow and the equivalence check have been run only on the global buffer alone (`make pnr PNR_TOP=hn_gbuf`, then `make equiv`), where it routed with no DRC violation and proved equivalent to its RTL, but missed setup by 173 ps at the slow corner on its own port budgets. The gate-level test has not been run. The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) before the PE learned to start a pixel once the first window group it reads has landed; the specification's performance section breaks those cycles down by cause.
 
 ## Known issues
 
-- The depthwise MAC-active figure is 26.0%, short of the 40% target (`test-top-depthwise-perf`). The output stage sends one pair a cycle and each cluster row's post-processing write port has the same floor, about 1,568 cycles of the 2,205, and the buffer banks serve about 9,744 feeder reads, 6,272 output writes and 504 parameter reads in the layer, so bank conflicts stall the write ports. A feeder row cache that would serve the rows shared by consecutive passes from a register file is designed but not built into this revision.
+- The full 4x4 build misses the 425 MHz clock by 306.8 ps in synthesis (`make synth`). The failing paths, worst first, are in the command processor's validation checks (the feeder bound, -307 ps, its operand products and shifts; the pooling check, -258 ps; the fold check, -175 ps; the mapping check, -70 ps), in the cluster output stage (-202 ps, from the PE select through the chained add, a change that the last commit takes back; before it the stage missed by 17 ps in a synthesis of the cluster alone), in the psum reload walk and the post-processing read slots, whose paths start at the DMA's landing FIFO and cross the buffer's combinational request-to-grant path (-115 ps and -63 ps), in the post-processing pairs (-35 ps) and in the DMA's write-data burst FIFO (-39 ps). The validation checks were shortened once (trees for the pooled maxima, registered operands, narrower feeder products), and the timing has not been taken again since.
+- The depthwise MAC-active figure is 26.0%, short of the 40% target (`test-top-depthwise-perf`), after two attempts. The output stage sends one pair a cycle and each cluster row's post-processing write port has the same floor, about 1,568 cycles of the 2,205, and the buffer banks serve about 9,744 feeder reads, 6,272 output writes and 504 parameter reads in the layer, so bank conflicts stall the write ports. A feeder row cache that would serve the rows shared by consecutive passes from a register file is designed but not built.
 - The pointwise target is met over the layer's own window, but over the whole job, from doorbell to interrupt with the descriptor, the weight load and the store of the output tiles to memory, the figure is 73.0%. The next layer's weights are not yet taken into the idle half of the weight scratchpad before the layer switch.
-- Doorbell to first MAC takes 205 cycles against the 200-cycle target, and a doorbell into a gated block raises the cluster clock enables after three cycles, where the test expects two (`test-top-wake`). Waking the clusters and banks of a descriptor while it is still being validated is proposed and not built.
-- `test-top-modes` and `test-top-2x2-modes`, which change delivery mode between back-to-back layers, do not finish. The command processor used to read the weight streams of descriptors still in their slots again once its weight pointer wrapped, which filled the weight ring; that is fixed, and the first two layers now finish, but the third layer (high-bandwidth activations, broadcast weights) stops after a few hundred products on both builds. The cause is not yet found.
-- The constrained-random row-stationary tests do not pass. The generator finds no legal layer for some positions of its chained jobs, so `test-top-rs-random` runs 6 bit-exact layers instead of the required 10; `test-top-folds-random` is stopped by its 300-second limit in constraint solving; and on the 2x2 build the first job stops after 2,688 products with flits waiting at the cluster ports (`test-top-2x2-rs-random`).
-- Two fault tests disagree with the design because their testbench models are older than the design's rules: `test-top-faults-fields` still expects a pooled layer to be refused with `FIELD_UNSUPPORTED`, and `test-top-faults-abort` still counts stall cycles while an aborted layer drains. In `test-top-faults-more` the command processor's load-hold assertion fires in the read DECERR case, where a load request is withdrawn before its grant; the cause is not yet found.
-- Pooled layers are accepted by validation and pooled in post-processing (`test-post`), but at the top level both pooled layers of `test-top-pool` and the layer at the gather-table limit of `test-top-pool-limits` are refused with `FIELD_REGION`. Sizing the output region for the tile after pooling, as the specification gives it, did not remove the refusal.
+- Doorbell to first MAC takes 209 cycles against the 200-cycle target, after two attempts (205 cycles on the previous revision), and a doorbell into a gated block raises the cluster clock enables after three cycles, where the specification gives the next cycle (`test-top-wake`). The pooling check now walks every layer to count shared output words, which added about 4 cycles to validation. Waking the clusters and banks of a descriptor while it is still being validated is proposed and not built.
+- A feeder program must deliver activations in nearly the order in which the output stage takes the PEs' pixels (specification, "Look-ahead between PEs"). The command processor does not check this rule, so a descriptor that breaks it passes validation and stops its layer with flits waiting at a cluster port, and only an abort ends it. The directed and generated layers keep to the rule; the generator therefore keeps its results at most 4 pixels wide.
+- `test-top-modes` on the 4x4 build runs all seven layers bit-exact, but the two high-reuse layers start feeding only after the layer ahead has written its last output word (layer 1 at cycle 1,091 against 1,006, layer 4 at 2,187 against 2,110), where the test requires the next layer to start while the previous one drains. The cause is not yet found. The 2x2 build passes the same test.
+- `test-top-faults-abort`: after each abort the STALL counter holds 13 cycles where the testbench counts 11 under the counter rule of the specification, so two cycles around the flush are counted as stalls. In the same test, the clean job that follows the abort taken while a spill drains does not finish: PEs 0 and 4 of clusters 0, 4 and 8 stop after 4 of their 8 activation and weight flits. The cause is not yet found, and it is not yet known whether the revision before this one had the same fault.
 - `FIELD_RUN_LIMIT` can never fire. The scratchpad rule limits a 24-bit run to 64 products (16 per PE times four PE rows), far below the 511 and 8,191 limits, so the longest legal runs are tested bit-exact instead of a run one product too long.
-- In a layer without pooling, the rule of at most 8 distinct output words per pixel is not checked by the command processor, although the specification refuses it with `FIELD_OUTPUT_GROUP`. The pooling check takes up to 256 cycles for a pooled layer with four fmaps.
-- The feeder bound treats columns, rows and passes as independent, so it can refuse an unusual program that moves its tile window between passes without moving its address.
-- The psum unit takes one layer at a time, so back-to-back spilling layers lose overlap. A weight read whose ring reservation cannot be met blocks every DMA read behind it.
-- `make pnr` has not run to completion on the 2x2 build, so routing, DRC, hold and the corners are unchecked, and the routed netlist has not been through `make equiv` or the gate-level test. `make synth` has not been run on this revision.
+- The shared-word part of `FIELD_OUTPUT_GROUP` is evaluated for the first output pass and does not drop words outside the tile, so it can refuse an unusual legal mapping. The pooling check takes up to 256 cycles for a pooled layer with four fmaps. The feeder bound treats columns, rows and passes as independent, so it can refuse an unusual program that moves its tile window between passes without moving its address.
+- The psum unit takes one layer at a time, so back-to-back spilling layers lose overlap. At most five weight reads can wait for ring space; a sixth waits at the DMA's command port and holds back every read behind it. A weight read cancelled after its ring reservation leaves the reserved ring slots unused until the ring wraps.
+- The generated layers are small (results of at most 8x4 pixels), so large tiles rest on the directed tests, and a run of the random tests reaches 7 to 10 of the 16 delivery-mode changes of each network.
+- Post-processing (579,767 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector (in `hn_cluster.sv` and the cluster switch), about 17% of a cluster's cells.
+- `make pnr` has not run to completion on the 2x2 build, so routing, DRC, hold and the corners are unchecked, and the routed netlist has not been through `make equiv` or the gate-level test.
 - Coverage and formal proofs are not in place.
 - The synthesis linter in `make elab` warns that the gated cluster clocks drive flops that read registers of the ungated clock on the same edge. The warning does not fail the step and is left for the layout run to confirm with real clock skew.
 - Two mutants survive as waived, because they are equivalent (`mutants/waived.tsv`). Neither has been proved equivalent by a tool; the reasons are worked by hand.
-- The last `.ci/run` on an 8-core machine took 43 minutes. Its processes used about 254 CPU-minutes (lint 5, test 132, elaboration under 1, mutants 117), so on a two-core machine it is expected to take about two hours, past its 120-minute limit. It has not been run pinned to two cores.
+- On the previous revision, `.ci/run` took 43 minutes on an 8-core machine, and its processes used about 254 CPU-minutes (lint 5, test 132, elaboration under 1, mutants 117), which would take about two hours on two cores, past the 120-minute limit. This revision compiles the generated C++ of every testbench through ccache, so a mutant row recompiles only the files its fault changes, and builds the cluster testbench once for its two targets. Measured target by target, that is expected to bring the total to about 190 CPU-minutes, or about 95 minutes on two cores, which is inside the limit but not well inside it. The two top-level simulator builds take about 56 of those CPU-minutes. CI has not been run pinned to two cores.
 
 ## Repository
 
