@@ -64,6 +64,8 @@ The top-level tests run 1x1, strided and padded depthwise, three-channel first l
 
 `make test` runs the targets side by side (`TEST_JOBS`, the core count by default), longest first, and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default, 300 for the three row-stationary generator tests), which then counts as failed. Every target prints the CPU time it used, and the generated C++ of every testbench is compiled through ccache, with its cache in `build/ccache`. Tests listed in `dv/known_failing.txt` are run and reported but do not fail the step. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make elab` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
 
+On this revision, `.ci/run` on a clean clone with an empty HOME took 28 minutes on six cores of an 8-core machine, and its processes used about 133 CPU-minutes (lint 5, test 101, elaboration under 1, mutants 26). `make test` alone, pinned to two cores with `taskset -c 0,1`, took 53 minutes (45 targets passed, 4 failed as known issues), so a whole run on two cores is expected to take about 70 minutes.
+
 ## Measured results
 
 Each figure below was measured on seed 1 at the stated make target, on the RTL of this revision unless the row says otherwise.
@@ -118,7 +120,7 @@ The layout flow and the equivalence check have been run only on the global buffe
 - Coverage and formal proofs are not in place.
 - The synthesis linter in `make elab` warns that the gated cluster clocks drive flops that read registers of the ungated clock on the same edge. The warning does not fail the step and is left for the layout run to confirm with real clock skew.
 - Two mutants survive as waived, because they are equivalent (`mutants/waived.tsv`). Neither has been proved equivalent by a tool; the reasons are worked by hand.
-- On the previous revision, `.ci/run` took 43 minutes on an 8-core machine, and its processes used about 254 CPU-minutes (lint 5, test 132, elaboration under 1, mutants 117), which would take about two hours on two cores, past the 120-minute limit. This revision compiles the generated C++ of every testbench through ccache, so a mutant row recompiles only the files its fault changes, and builds the cluster testbench once for its two targets. Measured target by target, that is expected to bring the total to about 190 CPU-minutes, or about 95 minutes on two cores, which is inside the limit but not well inside it. The two top-level simulator builds take about 56 of those CPU-minutes. CI has not been run pinned to two cores.
+- A whole `.ci/run` has not been run on two cores. Its two-core time below is the sum of the pinned `make test` run and the other steps' CPU time halved.
 
 ## Repository
 
