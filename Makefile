@@ -76,10 +76,26 @@ VSIM_OPT ?= OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
 # Every generated C++ file compiles on its own. The simulator otherwise joins them into one file
 # per build job, and a change to any module then misses the compiler cache for its whole group.
 VSIM_GROUPS ?= --output-groups 0
+# Every testbench counts line and branch coverage and covergroup bins, so that make coverage reads
+# the runs of make test. Toggle coverage stays off. Set VSIM_COVERAGE to nothing to build without.
+VSIM_COVERAGE ?= --coverage-line --coverage-user
 VSIM_FLAGS = --binary $(VSIM_WARN) --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
-	-j $(NPROC) $(VSIM_GROUPS) $(addprefix -MAKEFLAGS ,$(VSIM_OPT) $(if $(CCACHE),OBJCACHE=$(CCACHE))) $(VERILATOR_WAIVERS) $(VERILATOR_SVA_WAIVERS) $(VSIM_EXTRA)
+	$(VSIM_COVERAGE) -j $(NPROC) $(VSIM_GROUPS) $(addprefix -MAKEFLAGS ,$(VSIM_OPT) $(if $(CCACHE),OBJCACHE=$(CCACHE))) \
+	$(VERILATOR_WAIVERS) $(VERILATOR_SVA_WAIVERS) $(VSIM_EXTRA)
 VSIM_RUN_FLAGS ?= +verilator+rand+reset+2
 SIM_DIR := $(BUILD_DIR)
+
+# Each run writes its own coverage file beside its log and lists it under its test target, so that
+# make coverage can tell a run that wrote nothing from a run that never started.
+# $(call hn_cover_note,FILE) is a shell step, and $(call hn_cover_args,FILE) the run's plusarg.
+COVERAGE_LISTS = $(TEST_RESULTS)/coverage
+hn_cover_note = $(if $(VSIM_COVERAGE),mkdir -p $(COVERAGE_LISTS) && echo "$(1)" >> $(COVERAGE_LISTS)/$@.list && rm -f "$(1)";)
+hn_cover_args = $(if $(VSIM_COVERAGE),+verilator+coverage+file+$(1))
+
+# Rewrite this file when the coverage flags change, so that the shared builds that depend on it
+# are made again rather than run without coverage
+VSIM_STAMP := $(SIM_DIR)/vsim_coverage.txt
+$(shell mkdir -p $(SIM_DIR) && { echo '$(VSIM_COVERAGE)' | cmp -s - $(VSIM_STAMP) || echo '$(VSIM_COVERAGE)' > $(VSIM_STAMP); })
 
 # Compiler cache for the generated C++, kept in the build folder so it needs no home folder.
 # Paths are hashed relative to the tree, so a mutant row in its own copy reuses the objects of
@@ -109,15 +125,18 @@ define hn_vbuild
 		> $(SIM_DIR)/$(1)/build.log 2>&1 || { tail -n 40 $(SIM_DIR)/$(1)/build.log; exit 1; }
 endef
 
-# Run a built testbench once per seed: $(call hn_vrun,NAME,SEEDS,PLUSARGS[,BUILD])
+# Run a built testbench once per seed: $(call hn_vrun,NAME,SEEDS,PLUSARGS[,BUILD[,CASE]])
 # The logs go to build/NAME. BUILD names the testbench build when it is not NAME, so that
-# several targets can run one binary side by side.
+# several targets can run one binary side by side. CASE keeps the coverage files of several
+# cases of one build apart.
 # A run passes only when it exits cleanly and its last summary line counts no failure.
 define hn_vrun
 	@mkdir -p $(SIM_DIR)/$(1)
 	@for seed in $(2); do \
 		echo "$(1): running seed $$seed"; \
+		$(call hn_cover_note,$(SIM_DIR)/$(1)/coverage$(if $(5),_$(5))_$$seed.dat) \
 		$(SIM_DIR)/$(or $(4),$(1))/sim_$(or $(4),$(1)) +verilator+seed+$$seed $(VSIM_RUN_FLAGS) $(3) \
+			$(call hn_cover_args,$(SIM_DIR)/$(1)/coverage$(if $(5),_$(5))_$$seed.dat) \
 			2>&1 | tee $(SIM_DIR)/$(1)/run_$$seed.log; \
 		grep -E '^([A-Za-z0-9_.-]+: )?[0-9]+ passed, [0-9]+ failed' $(SIM_DIR)/$(1)/run_$$seed.log \
 			| tail -n 1 | grep -Eq ' 0 failed$$' \

@@ -22,10 +22,10 @@ $(TOP_DIR)/sim_top $(SIM_DIR)/top2x2/sim_top2x2: VSIM_WARN = -Wno-fatal
 # so they gain nothing from the cache.
 $(TOP_DIR)/sim_top $(SIM_DIR)/top2x2/sim_top2x2: VSIM_GROUPS =
 
-$(TOP_DIR)/sim_top: $(TOP_SOURCES)
+$(TOP_DIR)/sim_top: $(TOP_SOURCES) $(VSIM_STAMP)
 	$(call hn_vbuild,top,tb_hn_top,$(TOP_FILES))
 
-$(SIM_DIR)/top2x2/sim_top2x2: $(TOP_SOURCES)
+$(SIM_DIR)/top2x2/sim_top2x2: $(TOP_SOURCES) $(VSIM_STAMP)
 	$(call hn_vbuild,top2x2,tb_hn_top,-GMESH_DIM=2 $(TOP_FILES))
 
 # Run one test: $(call top_run,BINARY,TEST,LOGDIR)
@@ -33,8 +33,9 @@ $(SIM_DIR)/top2x2/sim_top2x2: $(TOP_SOURCES)
 define top_run
 	@rm -rf $(3) && mkdir -p $(3)
 	@echo "$(2): running seed $(TOP_SEED)"
+	@$(call hn_cover_note,$(3)/coverage.dat) true
 	@$(1) +verilator+seed+$(TOP_SEED) $(VSIM_RUN_FLAGS) +test=$(subst -,_,$(2)) +dump_dir=$(3) \
-		2>&1 | tee $(3)/run.log
+		$(call hn_cover_args,$(3)/coverage.dat) 2>&1 | tee $(3)/run.log
 	@grep -E '^([A-Za-z0-9_.-]+: )?[0-9]+ passed, [0-9]+ failed' $(3)/run.log \
 		| tail -n 1 | grep -Eq ' 0 failed$$' \
 		|| { echo "test-top-$(2): no clean summary, see $(3)/run.log"; exit 1; }

@@ -13,7 +13,7 @@ CLUSTER_FOLD_CASES := chain reload spill both fmaps flush
 # Run cluster cases from the shared build: $(call cluster_run,NAME,CASES)
 # The random case takes three seeds and every other case two.
 define cluster_case
-	$(call hn_vrun,$(1),$(if $(filter random,$(2)),$(CLUSTER_TB_SEEDS),$(CLUSTER_CASE_SEEDS)),+seed=$$seed +case=$(2),pe_cluster)
+	$(call hn_vrun,$(1),$(if $(filter random,$(2)),$(CLUSTER_TB_SEEDS),$(CLUSTER_CASE_SEEDS)),+seed=$$seed +case=$(2),pe_cluster,$(2))
 endef
 define newline
 
@@ -27,7 +27,7 @@ CLUSTER_SIM := $(SIM_DIR)/pe_cluster/sim_pe_cluster
 CLUSTER_SOURCES = $(wildcard rtl/hn_pkg.sv rtl/common/*.sv rtl/common/*.f rtl/common/sva/*.sv \
 	rtl/cluster/*.sv rtl/cluster/*.f rtl/cluster/sva/*.sv dv/unit/pe/tb_cluster.f dv/unit/pe/tb_hn_cluster.sv)
 
-$(CLUSTER_SIM): $(CLUSTER_SOURCES)
+$(CLUSTER_SIM): $(CLUSTER_SOURCES) $(VSIM_STAMP)
 	$(call hn_vbuild,pe_cluster,tb_hn_cluster,-f dv/unit/pe/tb_cluster.f)
 
 result-test-cluster result-test-cluster-folds: $(CLUSTER_SIM)
