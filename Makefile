@@ -1,6 +1,6 @@
 # Hutton-NPU build
 #
-# Targets: lint, test, elab, model, format-check, clean.
+# Targets: lint, test, coverage, elab, model, format-check, clean.
 # Release targets, outside CI: synth, pnr, equiv, gate-sim.
 # Tool versions and the tool that runs each step are listed in tools/README.rst.
 
@@ -150,11 +150,11 @@ KNOWN_FAILING := dv/known_failing.txt
 TEST_TARGETS :=
 -include $(wildcard dv/unit/*/unit.mk) dv/top/top.mk
 
-.PHONY: help tools-check lint lint-lib lint-top elab elab-lib elab-top test mutants model format-check clean
+.PHONY: help tools-check lint lint-lib lint-top elab elab-lib elab-top test coverage mutants model format-check clean
 .PHONY: synth pnr equiv gate-sim
 
 help:
-	@echo "Targets: lint test elab mutants model format-check clean"
+	@echo "Targets: lint test coverage elab mutants model format-check clean"
 	@echo "Also: lint-lib lint-top elab-lib elab-top, and one test-* target per test"
 	@echo "Release: synth pnr equiv gate-sim"
 
@@ -294,6 +294,36 @@ result-test-top-%: $(TOP_DIR)/sim_top
 
 result-%:
 	$(call hn_result,$*)
+
+# Coverage of the runs of the last make test: every target must have left a result and every run a
+# coverage file. The files are merged, and the summary applies the exclusions and the targets.
+VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE_PYTHON ?= python3
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_SUMMARY := dv/coverage/summary.py
+
+coverage:
+	@$(call need_files,$(COVERAGE_EXCLUSIONS) $(COVERAGE_SUMMARY) $(KNOWN_FAILING),coverage)
+	@command -v $(VERILATOR_COVERAGE) >/dev/null 2>&1 || { echo "coverage: $(VERILATOR_COVERAGE) not found on PATH"; exit 1; }
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	@missing=0; \
+	for target in $(TEST_TARGETS); do \
+		test -f $(TEST_RESULTS)/$$target.result || { echo "coverage: $$target has no result, run make test first"; missing=1; continue; }; \
+		test -s $(COVERAGE_LISTS)/$$target.list || { echo "coverage: $$target listed no coverage file"; missing=1; continue; }; \
+		for file in $$(sort -u $(COVERAGE_LISTS)/$$target.list); do \
+			if test -s "$$file"; then echo "$$file" >> $(COVERAGE_DIR)/files.txt; \
+			else echo "coverage: $$target wrote no coverage file $$file"; missing=1; fi; \
+		done; \
+	done; \
+	test $$missing -eq 0
+	@echo "coverage: merging $$(wc -l < $(COVERAGE_DIR)/files.txt) coverage files"
+	@$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $$(cat $(COVERAGE_DIR)/files.txt) > $(COVERAGE_DIR)/merge.log 2>&1 \
+		|| { cat $(COVERAGE_DIR)/merge.log; echo "coverage: merge failed"; exit 1; }
+	@$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat \
+		> $(COVERAGE_DIR)/annotate.log 2>&1 || { cat $(COVERAGE_DIR)/annotate.log; echo "coverage: annotation failed"; exit 1; }
+	@$(COVERAGE_PYTHON) $(COVERAGE_SUMMARY) --data $(COVERAGE_DIR)/merged.dat --exclusions $(COVERAGE_EXCLUSIONS) \
+		--known-failing $(KNOWN_FAILING) --covergroups dv --uncovered $(COVERAGE_DIR)/uncovered.txt
 
 # Murphi models, each run under a time limit
 # Mutants of the units whose own tests pass, each in a copy of the tree
