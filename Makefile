@@ -320,8 +320,6 @@ coverage:
 	@echo "coverage: merging $$(wc -l < $(COVERAGE_DIR)/files.txt) coverage files"
 	@$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $$(cat $(COVERAGE_DIR)/files.txt) > $(COVERAGE_DIR)/merge.log 2>&1 \
 		|| { cat $(COVERAGE_DIR)/merge.log; echo "coverage: merge failed"; exit 1; }
-	@$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat \
-		> $(COVERAGE_DIR)/annotate.log 2>&1 || { cat $(COVERAGE_DIR)/annotate.log; echo "coverage: annotation failed"; exit 1; }
 	@$(COVERAGE_PYTHON) $(COVERAGE_SUMMARY) --data $(COVERAGE_DIR)/merged.dat --exclusions $(COVERAGE_EXCLUSIONS) \
 		--known-failing $(KNOWN_FAILING) --covergroups dv --uncovered $(COVERAGE_DIR)/uncovered.txt
 
