@@ -366,13 +366,120 @@ planned and not yet written:
 * counter clear in a cycle with an increment, and a read and write of one
   register arriving together
 
+Coverage
+========
+
+Every testbench that ``make test`` builds counts line coverage, branch
+coverage and covergroup bins (the simulator's ``--coverage-line`` and
+``--coverage-user``). Toggle coverage is off. Each run writes its own
+coverage file beside its log (``build/<test>/coverage_<seed>.dat``, and
+``build/top/<test>/coverage.dat`` for a top-level test) and adds its name to
+``build/results/coverage/<target>.list``, so runs that go side by side never
+share a file. You run ``make coverage`` after ``make test``. It fails when a
+test target left no result, or when a listed run wrote no coverage file or an
+empty one. It merges the files with ``verilator_coverage`` into
+``build/coverage/merged.dat`` and runs ``dv/coverage/summary.py``, which
+prints the figures for each folder of ``rtl/`` and for the block, and lists
+every line and branch that no test reached in
+``build/coverage/uncovered.txt``.
+
+Lines and branches are counted in the files under ``rtl/``, less the files
+named in the exclusion file. A module that has several instances, or runs in
+several testbenches, is counted once: a line or branch is covered when any
+instance in any run reached it. The lines are the source lines that the
+simulator names as statements of a block (the ``S`` field of its line and
+branch points). A branch is one arm of a decision, and the arms are:
+
+* the body of every ``if``, ``else if`` and ``else``
+* the missing ``else`` of an ``if`` without one
+* every ``case`` item, ``default`` included
+* both results of the conditional operator ``?:``
+
+A ``case`` without a ``default`` has no arm for the values that no item
+matches. The summary reads the arms from the points of the merged file
+(every ``branch`` point, and every ``line`` point of an ``if``, ``else if``,
+``else`` or ``case`` arm). The branch records of ``verilator_coverage
+--write-info`` are not used, because they also hold the covergroup bins and
+miscount the hit branches.
+
+Every exclusion stands in ``dv/coverage/exclusions.txt``, one a line, as a
+kind, a pattern and a reason separated by tabs. A ``file`` pattern is a glob
+on the path, a ``lines`` pattern names a file and a line or a range of lines,
+and a ``bin`` pattern names a covergroup bin, or a prefix of names when it
+ends in ``*``. A line without a reason fails the step. The file excludes the
+bound checkers in ``rtl/*/sva/``, the macro models and stubs in ``rtl/mem/``
+and the lint waivers. It excludes no line of the design: logic that no test
+can reach is removed from the RTL, not excluded.
+
+Each covergroup declared in a source under ``dv/`` must appear in the
+merged file, and each of its bins, crosses included, must be hit in at least
+one run. ``get_coverage()`` returns 0 in this simulator, so the bins are
+read from the coverage file instead. An ``ignore_bins`` bin is not counted,
+and a hit ``illegal_bins`` bin fails the step. A covergroup that no run
+constructs leaves no bins in the file, so it fails as a covergroup that was
+never recorded. The summary prints every bin that no test hit. The
+``cover property`` statements of the bound checkers are counted and their
+misses listed in ``uncovered.txt``, but they set no target.
+
+The targets are 90% of the lines and 90% of the branches of the block. The
+step prints each figure against its target and fails when one is missed,
+when a bin is not hit, or when a figure cannot be computed. A missed target
+or an unhit bin is a known issue only while ``dv/known_failing.txt`` has a
+line for it, with the key ``coverage-lines``, ``coverage-branches`` or
+``coverage-bins`` and its reason.
+
+Coverage figures
+----------------
+
+A whole ``make test`` with coverage has not yet been run on this revision,
+so the figures of the block are not measured. The table gives the figures of
+the two unit targets that were run with coverage, ``test-common`` and
+``test-dma``, from their coverage files merged and read by
+``dv/coverage/summary.py`` as ``make coverage`` does. No covergroup is
+constructed by these two testbenches, so their bin check fails.
+
+.. list-table:: Coverage of ``test-common`` and ``test-dma`` together
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Folder
+     - Lines
+     - Branches
+   * - ``common``
+     - 68 of 72 (94.4%)
+     - 44 of 46 (95.7%)
+   * - ``dma``
+     - 405 of 405 (100%)
+     - 182 of 182 (100%)
+   * - ``gbuf``
+     - 66 of 66 (100%)
+     - 14 of 14 (100%)
+   * - ``mem``
+     - 56 of 56 (100%)
+     - 27 of 27 (100%)
+
+The lines that these runs leave uncovered are the flush arms of the skid
+buffer (``rtl/common/hn_skid.sv``, lines 37, 38, 54 and 55). Every instance
+in the design ties that flush input low, so no test of the block can reach
+them.
+
+Note that the simulator gives continuous assignments no line points, so the
+line figures count the statements of procedural blocks only. A conditional
+operator in a continuous assignment still has its two branch arms.
+
+The cost of coverage is not yet measured reliably. On ``make test-dma``
+seeds 1 and 3 took 1.07 s and 1.11 s of CPU time with coverage and 0.68 s
+and 0.95 s without, as the simulator reports at the end of each run. These
+runs shared an overloaded machine, and the builds of both kinds were too
+disturbed by it to compare.
+
 Other checks
 ============
 
 ``make lint`` runs Verilator with ``-Wall`` and slang on both builds, and
 ``make elab`` runs the synthesis linter on the whole design. Both run their
-passes side by side, one per core. Coverage and formal proofs join once the
-block is feature complete, and are not in place yet.
+passes side by side, one per core. Formal proofs join once the block is
+feature complete, and are not in place yet.
 
 ``make mutants`` runs the rows of ``mutants/table.tsv`` for the units whose
 own tests pass. Each row plants one fault in a copy of the tree, builds the
