@@ -71,12 +71,14 @@ package hn_tb_layer_pkg;
     int act_wanted = -1;
     int weight_wanted = -1;
     int pool_wanted = -1;
-    int max_rows = 8;
-    int max_width = 10;
-    int max_result_width = 4;
+    int max_rows = 28;
+    int max_width = 28;
     int max_channels = 96;
     int next_channels = 96;
-    int mac_budget = 150000;
+    int wide_channels = 32;
+    int mac_budget = 1500000;
+    int buffer_budget = 8192;
+    int spill_budget = 4096;
     int slots_chain1;
     int slots_chain2;
     int slots_chain3;
@@ -116,11 +118,11 @@ package hn_tb_layer_pkg;
     rand bit [5:0] in_height;
     rand bit [5:0] in_width;
     rand bit [6:0] in_channels;
-    rand bit [3:0] out_height;
-    rand bit [3:0] out_width;
+    rand bit [4:0] out_height;
+    rand bit [4:0] out_width;
     rand bit [6:0] out_channels;
-    rand bit [3:0] result_height;
-    rand bit [3:0] result_width;
+    rand bit [4:0] result_height;
+    rand bit [4:0] result_width;
     rand bit row_rest;
     rand bit col_rest;
     rand bit [2:0] trim;
@@ -146,7 +148,6 @@ package hn_tb_layer_pkg;
     rand bit [4:0] filter_groups;
     rand bit [3:0] feeder_groups;
     rand bit reload_at_top;
-    rand bit [2:0] window_positions;
 
     constraint c_kind {
       shape inside {SHAPE_POINTWISE, SHAPE_CONV, SHAPE_DEPTHWISE, SHAPE_FULLY_CONNECTED};
@@ -202,9 +203,14 @@ package hn_tb_layer_pkg;
       };
     }
 
+    // Input tiles are square, because the feeders walk the rows inside the columns through the
+    // column loop, which pads against the tile width (see make_feeder)
     constraint c_geometry {
-      in_height >= 1 && in_height <= 32;
-      in_width >= 1 && in_width <= 32;
+      in_height >= 1 && in_height <= 60;
+      in_width == in_height;
+      out_width == out_height;
+      col_rest == row_rest;
+      result_width == result_height;
       out_height >= 1 && out_height <= max_rows;
       out_width >= 1 && out_width <= max_width;
       row_rest >= 0 && row_rest < stride;
@@ -216,8 +222,20 @@ package hn_tb_layer_pkg;
       pool_mode == 0 -> result_height == out_height && result_width == out_width;
       pool_mode != 0 -> out_height == 2 * result_height && out_width == 2 * result_width;
       pool_mode != 0 -> rows_per_cluster >= 2;
-      result_height inside {1, 2, 3, 4, 6, 8};
-      result_width <= max_result_width;
+      result_height inside {1, 2, 3, 4, 5, 6, 7, 8, 10, 12, 14, 16, 20, 24, 28};
+      result_height > 14 -> out_channels <= wide_channels;
+    }
+
+    // Buffer words of the input, output and residual tiles, and of the spill region. The result
+    // must leave room for the fallback, whose input, output and residual are each that size.
+    constraint c_buffer {
+      dma_pad -> 8 * int'(in_height + 2 * pad) * int'(in_width + 2 * pad) * feeder_groups +
+          2 * int'(out_height) * int'(out_width) * (int'(out_channels) + 7) <= 8 * buffer_budget;
+      !dma_pad -> 8 * int'(in_height) * int'(in_width) * feeder_groups +
+          2 * int'(out_height) * int'(out_width) * (int'(out_channels) + 7) <= 8 * buffer_budget;
+      3 * int'(result_height) * int'(result_width) * (int'(out_channels) + 7) <= 8 * buffer_budget;
+      channel_passes > 1 -> int'(out_width) * rows_per_cluster * col_blocks *
+          (int'(filters) + 1) * mesh_dim * mesh_dim <= 2 * spill_budget;
     }
 
     // PE window: filter rows on PE rows, output rows and filter blocks on PE columns
@@ -256,9 +274,8 @@ package hn_tb_layer_pkg;
     }
 
     constraint c_passes {
-      outer_passes >= 1 && outer_passes <= 4;
+      outer_passes >= 1 && outer_passes <= 7;
       channel_passes > 1 -> outer_passes == 1;
-      outer_passes * channel_passes <= 6;
       pass_kind == PASS_ROWS -> row_passes == outer_passes && filter_passes == 1;
       pass_kind == PASS_FILTERS -> row_passes == 1 && filter_passes == outer_passes;
       row_groups >= 1 && row_groups <= 16;
@@ -267,20 +284,6 @@ package hn_tb_layer_pkg;
       out_height == int'(row_groups) * rows_per_cluster * row_passes;
       shape == SHAPE_FULLY_CONNECTED -> row_groups == 1 && rows_per_cluster == 1;
       shape == SHAPE_FULLY_CONNECTED -> outer_passes == 1;
-    }
-
-    // A feeder walks a whole input row before the next, so when its PEs take different rows, one
-    // PE takes all its positions of a row before another PE gets pixel 0. The row must then fit
-    // the look-ahead of a PE, 2U + W positions with double-buffered psums and U + W without.
-    constraint c_look_ahead {
-      window_positions inside {1, 2, 4};
-      int'(q) * groups * window_positions == 16;
-      filters_padded <= 8 &&
-          (filter_size > 1 || rows_per_cluster > 1 || act_net == MODE_INTERLEAVED_MULTICAST) ->
-          (out_width - 1) * stride + filter_size <= 2 * stride + window_positions;
-      filters_padded > 8 &&
-          (filter_size > 1 || rows_per_cluster > 1 || act_net == MODE_INTERLEAVED_MULTICAST) ->
-          (out_width - 1) * stride + filter_size <= stride + window_positions;
     }
 
     // Channels over splits, chains, channel passes and groups, with the last feeder group partial
@@ -377,6 +380,7 @@ package hn_tb_layer_pkg;
       if (shape == SHAPE_FULLY_CONNECTED && (in_height != 1 || in_width != 1))
         return fail("fully connected needs a 1x1 input");
       if (out_height > max_rows || out_width > max_width) return fail("output too large");
+      if (in_height != in_width) return fail("input tile not square");
       if (pool_mode != 0 && (out_width % 2 != 0 || out_height % 2 != 0 || rows_per_cluster < 2))
         return fail("pool window");
       if (out_height != row_groups * rows_per_cluster * row_pass_count) return fail("rows");
@@ -421,19 +425,11 @@ package hn_tb_layer_pkg;
       if (chain > mesh_dim || channel_passes > 4) return fail("fold split");
       if (channel_passes > 1 && outer_passes != 1) return fail("outer passes with folds");
 
-      // Look-ahead of a PE over the positions of one row
-      if (filter_size > 1 || rows_per_cluster > 1 || act_net == MODE_INTERLEAVED_MULTICAST) begin
-        int look_ahead;
-        look_ahead = (filters_padded <= 8 ? 2 * stride : stride) + 16 / (q * groups);
-        if ((out_width - 1) * stride + filter_size > look_ahead)
-          return fail("row longer than the look-ahead");
-      end
-
       // Mesh capacity and delivery modes
       units = row_groups * filter_groups;
       if (units * chain > mesh_dim * mesh_dim) return fail("clusters");
       if (units > mesh_dim * (mesh_dim / chain)) return fail("chain slots");
-      if (outer_passes * channel_passes > 6) return fail("passes");
+      if (outer_passes > 7 || channel_passes > 4) return fail("passes");
       if (act_net == MODE_HIGH_REUSE && row_groups != 1) return fail("reuse needs one row group");
       if (act_net == MODE_HIGH_REUSE && units * chain < 2) return fail("reuse needs two clusters");
       if (act_net == MODE_HIGH_BANDWIDTH && filter_groups != 1)
@@ -1295,35 +1291,39 @@ package hn_tb_layer_pkg;
       return layer;
     endfunction
 
-    // Feeder program of one range of row groups
+    // Feeder program of one range of row groups. The program walks the channel groups in l0, the
+    // input rows of every PE of the range in l1 and the input columns in l2, so each column
+    // position reaches every PE before the next one reaches any, which keeps every PE within its
+    // look-ahead at any width. The feeder pads l1 against the tile width and l2 against its
+    // height, which is exact because the generator keeps input tiles square.
     function hn_feeder_prog_t make_feeder(int first, int last);
       hn_feeder_prog_t feeder;
-      int y_start;
-      int x_start;
+      int row_start;
+      int col_start;
       feeder = '0;
-      y_start = first * rows_per_cluster * stride - pad_eff;
-      x_start = -pad_eff;
+      row_start = first * rows_per_cluster * stride - pad_eff;
+      col_start = -pad_eff;
       feeder.enable = 1'b1;
-      feeder.base = 16'((y_start * buffer_width + x_start) * in_groups);
+      feeder.base = 16'((row_start * buffer_width + col_start) * in_groups);
       feeder.count0 = 16'(groups_per_pass);
-      feeder.count1 = 16'((out_width - 1) * stride + filter_size);
-      feeder.count2 = 16'(((last - first + 1) * rows_per_cluster - 1) * stride + filter_size);
+      feeder.count1 = 16'(((last - first + 1) * rows_per_cluster - 1) * stride + filter_size);
+      feeder.count2 = 16'((out_width - 1) * stride + filter_size);
       feeder.count3 = 16'(total_passes);
       feeder.stride0 = 16'd1;
-      feeder.stride1 = 16'(in_groups);
-      feeder.stride2 = 16'(buffer_width * in_groups);
+      feeder.stride1 = 16'(buffer_width * in_groups);
+      feeder.stride2 = 16'(in_groups);
       if (channel_passes > 1 || (depthwise && pass_kind == PASS_FILTERS))
         feeder.stride3 = 16'(groups_per_pass);
       else if (pass_kind == PASS_ROWS)
         feeder.stride3 = 16'(rows_per_pass * stride * buffer_width * in_groups);
       else feeder.stride3 = 16'd0;
-      feeder.x_start = 16'(x_start);
-      feeder.y_start = 16'(y_start);
-      feeder.y_pass_step = pass_kind == PASS_ROWS && channel_passes == 1 ?
+      feeder.x_start = 16'(row_start);
+      feeder.y_start = 16'(col_start);
+      feeder.x_pass_step = pass_kind == PASS_ROWS && channel_passes == 1 ?
           16'(rows_per_pass * stride) : 16'd0;
-      feeder.x_pass_step = 16'd0;
+      feeder.y_pass_step = 16'd0;
       feeder.tag_row_base = 8'(first * rows_per_cluster * stride);
-      feeder.tag_row_select = 8'b0100;
+      feeder.tag_row_select = 8'b0010;
       feeder.tag_col_select = 8'b0001;
       return feeder;
     endfunction
@@ -1544,59 +1544,61 @@ package hn_tb_layer_pkg;
     endfunction
   endclass
 
-  // Layer coverage, including the mode change between consecutive layers
+  // Layer coverage of the random tests, with the mode changes between consecutive layers of a job
   class hn_tb_rs_coverage;
-    int shape;
-    int stride;
-    int padding;
+    int offset;
+    bit sample_groups = 1'b1;
+
+    // Sampled values
+    int kind;
     int int4;
-    int act_mode;
-    int pool_mode;
-    int residual;
-    int fold;
-    int odd_width;
     int act_net;
     int weight_net;
-    int act_change;
-    int weight_change;
+    int act_from;
+    int weight_from;
+    int fold;
+    int pool_mode;
+    int act_mode;
+    int stride;
+    int padding;
+    int residual;
     int resident;
+    int odd_width;
 
-    // Counts kept beside the covergroup, because the simulator reports no coverage at run time
+    // Counts kept beside the covergroups, because the simulator reports no coverage at run time
     int layers;
+    int kind_width_count[RS_KINDS][2];
     int act_count[4];
     int weight_count[4];
     int act_changes[4][4];
     int weight_changes[4][4];
-    int shape_stride_count[4][3];
-    int padding_count[3];
-    int int4_count[2];
-    int act_mode_count[3];
-    int pool_count[3];
-    int residual_count[2];
     int fold_count[4];
+    int pool_count[3];
+    int act_mode_count[3];
+    int stride_count[3];
+    int padding_count[3];
+    int residual_count[2];
+    int resident_count[2];
     int width_count[2];
-    int kind_count[RS_KINDS];
+    int widest[RS_KINDS];
+    int tallest[RS_KINDS];
 
-    covergroup cg_rs_layer;
-      coverpoint shape {
-        bins pointwise = {SHAPE_POINTWISE};
-        bins conv = {SHAPE_CONV};
-        bins depthwise = {SHAPE_DEPTHWISE};
-        bins fully_connected = {SHAPE_FULLY_CONNECTED};
+    // Required layer kinds by weight width
+    covergroup cg_rs_kind;
+      coverpoint kind {
+        bins pointwise = {KIND_POINTWISE};
+        bins conv3_stride1 = {KIND_CONV3_STRIDE1};
+        bins conv3_stride2 = {KIND_CONV3_STRIDE2};
+        bins depthwise3_stride1 = {KIND_DEPTHWISE3_STRIDE1};
+        bins depthwise3_stride2 = {KIND_DEPTHWISE3_STRIDE2};
+        bins fully_connected = {KIND_FULLY_CONNECTED};
       }
-      coverpoint stride {bins one = {1}; bins two = {2};}
-      coverpoint padding {bins none = {0}; bins feeder = {1}; bins dma = {2};}
       coverpoint int4 {bins int8 = {0}; bins int4 = {1};}
-      coverpoint act_mode {bins none = {0}; bins relu = {1}; bins relu6 = {2};}
-      coverpoint pool_mode {bins none = {0}; bins max = {1}; bins average = {2};}
-      coverpoint residual {bins off = {0}; bins on = {1};}
-      coverpoint fold {
-        bins none = {FOLD_NONE};
-        bins chain = {FOLD_CHAIN};
-        bins channel_passes = {FOLD_CHANNEL_PASSES};
-        bins both = {FOLD_BOTH};
-      }
-      coverpoint odd_width {bins even = {0}; bins odd = {1};}
+      kind_by_width: cross kind, int4;
+    endgroup
+
+    // Delivery mode of each network
+    covergroup cg_rs_mode;
       coverpoint act_net {
         bins high_bandwidth = {MODE_HIGH_BANDWIDTH};
         bins high_reuse = {MODE_HIGH_REUSE};
@@ -1609,50 +1611,107 @@ package hn_tb_layer_pkg;
         bins grouped = {MODE_GROUPED_MULTICAST};
         bins interleaved = {MODE_INTERLEAVED_MULTICAST};
       }
-      coverpoint act_change {bins change[] = {[0 : 15]};}
-      coverpoint weight_change {bins change[] = {[0 : 15]};}
-      coverpoint resident {bins loaded = {0}; bins resident = {1};}
-      shape_stride: cross shape, stride;
     endgroup
 
-    function new();
+    // Mode change from a layer to the next layer of its job, on each network
+    covergroup cg_rs_mode_change;
+      coverpoint act_from {
+        bins high_bandwidth = {MODE_HIGH_BANDWIDTH};
+        bins high_reuse = {MODE_HIGH_REUSE};
+        bins grouped = {MODE_GROUPED_MULTICAST};
+        bins interleaved = {MODE_INTERLEAVED_MULTICAST};
+      }
+      coverpoint act_net {
+        bins high_bandwidth = {MODE_HIGH_BANDWIDTH};
+        bins high_reuse = {MODE_HIGH_REUSE};
+        bins grouped = {MODE_GROUPED_MULTICAST};
+        bins interleaved = {MODE_INTERLEAVED_MULTICAST};
+      }
+      coverpoint weight_from {
+        bins high_bandwidth = {MODE_HIGH_BANDWIDTH};
+        bins high_reuse = {MODE_HIGH_REUSE};
+        bins grouped = {MODE_GROUPED_MULTICAST};
+        bins interleaved = {MODE_INTERLEAVED_MULTICAST};
+      }
+      coverpoint weight_net {
+        bins high_bandwidth = {MODE_HIGH_BANDWIDTH};
+        bins high_reuse = {MODE_HIGH_REUSE};
+        bins grouped = {MODE_GROUPED_MULTICAST};
+        bins interleaved = {MODE_INTERLEAVED_MULTICAST};
+      }
+      act_change: cross act_from, act_net;
+      weight_change: cross weight_from, weight_net;
+    endgroup
+
+    // Folds, post-processing and input placement
+    covergroup cg_rs_layer;
+      coverpoint fold {
+        bins none = {FOLD_NONE};
+        bins chain = {FOLD_CHAIN};
+        bins channel_passes = {FOLD_CHANNEL_PASSES};
+        bins both = {FOLD_BOTH};
+      }
+      coverpoint pool_mode {bins none = {0}; bins max = {1}; bins average = {2};}
+      coverpoint act_mode {bins none = {0}; bins relu = {1}; bins relu6 = {2};}
+      coverpoint stride {bins one = {1}; bins two = {2};}
+      coverpoint padding {bins none = {0}; bins feeder = {1}; bins dma = {2};}
+      coverpoint residual {bins off = {0}; bins on = {1};}
+      coverpoint resident {bins loaded = {0}; bins resident = {1};}
+      coverpoint odd_width {bins even = {0}; bins odd = {1};}
+    endgroup
+
+    function new(int start = 0);
+      offset = start;
+      cg_rs_kind = new();
+      cg_rs_mode = new();
+      cg_rs_mode_change = new();
       cg_rs_layer = new();
     endfunction
 
-    function void sample (hn_tb_rs_case layer_case, hn_tb_rs_case previous);
-      shape = int'(layer_case.shape);
-      stride = layer_case.stride;
-      padding = layer_case.pad == 0 ? 0 : (layer_case.dma_pad ? 2 : 1);
+    // Sample a layer; previous is the layer before it in the same job, or null
+    function void sample(hn_tb_rs_case layer_case, hn_tb_rs_case previous);
+      kind = int'(kind_of(layer_case));
       int4 = layer_case.int4;
-      act_mode = layer_case.act_mode;
-      pool_mode = layer_case.pool_mode;
-      residual = layer_case.residual_enable;
-      fold = int'(layer_case.fold_kind());
-      odd_width = layer_case.width % 2;
       act_net = int'(layer_case.act_net);
       weight_net = int'(layer_case.weight_net);
-      act_change = previous == null ? -1 : int'(previous.act_net) * 4 + act_net;
-      weight_change = previous == null ? -1 : int'(previous.weight_net) * 4 + weight_net;
+      act_from = previous == null ? -1 : int'(previous.act_net);
+      weight_from = previous == null ? -1 : int'(previous.weight_net);
+      fold = int'(layer_case.fold_kind());
+      pool_mode = layer_case.pool_mode;
+      act_mode = layer_case.act_mode;
+      stride = layer_case.stride;
+      padding = layer_case.pad == 0 ? 0 : (layer_case.dma_pad ? 2 : 1);
+      residual = layer_case.residual_enable;
       resident = layer_case.source != null;
-      cg_rs_layer.sample();
+      odd_width = layer_case.width % 2;
+      if (sample_groups) begin
+        if (kind != KIND_ANY) cg_rs_kind.sample();
+        cg_rs_mode.sample();
+        if (previous != null) cg_rs_mode_change.sample();
+        cg_rs_layer.sample();
+      end
 
       // Tally the same points
       layers++;
+      if (kind != KIND_ANY) begin
+        kind_width_count[kind][int4]++;
+        if (layer_case.out_width > widest[kind]) widest[kind] = layer_case.out_width;
+        if (layer_case.out_height > tallest[kind]) tallest[kind] = layer_case.out_height;
+      end
       act_count[act_net]++;
       weight_count[weight_net]++;
       if (previous != null) begin
-        act_changes[previous.act_net][act_net]++;
-        weight_changes[previous.weight_net][weight_net]++;
+        act_changes[act_from][act_net]++;
+        weight_changes[weight_from][weight_net]++;
       end
-      shape_stride_count[shape][stride]++;
-      padding_count[padding]++;
-      int4_count[int4]++;
-      act_mode_count[act_mode]++;
-      pool_count[pool_mode]++;
-      residual_count[residual]++;
       fold_count[fold]++;
+      pool_count[pool_mode]++;
+      act_mode_count[act_mode]++;
+      stride_count[stride]++;
+      padding_count[padding]++;
+      residual_count[residual]++;
+      resident_count[resident]++;
       width_count[odd_width]++;
-      if (kind_of(layer_case) != KIND_ANY) kind_count[kind_of(layer_case)]++;
     endfunction
 
     function hn_tb_kind_e kind_of(hn_tb_rs_case layer_case);
@@ -1664,17 +1723,10 @@ package hn_tb_layer_pkg;
       return layer_case.stride == 1 ? KIND_DEPTHWISE3_STRIDE1 : KIND_DEPTHWISE3_STRIDE2;
     endfunction
 
-    // First required kind no layer has had yet
-    function int kind_unseen(int start);
-      for (int k = 0; k < RS_KINDS; k++) begin
-        if (kind_count[(start+k)%RS_KINDS] == 0) return (start + k) % RS_KINDS;
-      end
-      return KIND_ANY;
-    endfunction
-
-    // Kind for the first layer of a job, whose input is free. A 3x3 convolution takes at most four
-    // input channels without folds and a fully connected layer a 1x1 input, so these come first.
-    function int kind_unseen_free();
+    // Kind that no layer has had yet, else a kind and weight width that no layer has had yet. The
+    // first layer of a job has a free input, and a 3x3 convolution takes at most four input
+    // channels without folds and a fully connected layer a 1x1 input, so these come first there.
+    function void choose_kind(bit first_layer, output int kind_wanted, output int int4_wanted);
       hn_tb_kind_e order[RS_KINDS] = '{
           KIND_CONV3_STRIDE1,
           KIND_CONV3_STRIDE2,
@@ -1683,14 +1735,66 @@ package hn_tb_layer_pkg;
           KIND_DEPTHWISE3_STRIDE2,
           KIND_POINTWISE
       };
-      foreach (order[k]) if (kind_count[order[k]] == 0) return order[k];
-      return KIND_ANY;
+      kind_wanted = KIND_ANY;
+      int4_wanted = -1;
+      for (int round = 0; round < 2 && kind_wanted == KIND_ANY; round++) begin
+        for (int k = 0; k < RS_KINDS && kind_wanted == KIND_ANY; k++) begin
+          int candidate;
+          candidate = first_layer ? order[k] : (offset + layers + k) % RS_KINDS;
+          for (int w = 0; w < 2; w++) begin
+            int width;
+            int seen;
+            width = (w + offset + layers) % 2;
+            seen = round == 0 ? kind_width_count[candidate][0] + kind_width_count[candidate][1] :
+                kind_width_count[candidate][width];
+            if (kind_wanted == KIND_ANY && seen == 0) begin
+              kind_wanted = candidate;
+              int4_wanted = width;
+            end
+          end
+        end
+      end
+    endfunction
+
+    // Modes of the next layer. Each network takes the mode that scores best: a change from the
+    // previous layer that no layer has made yet, changes still open from the new mode, and a mode
+    // not used yet. Ties go by a rotation that differs between the tests.
+    function void choose_modes(hn_tb_rs_case previous, output int act_wanted,
+                               output int weight_wanted);
+      int best_act;
+      int best_weight;
+      act_wanted = -1;
+      weight_wanted = -1;
+      best_act = -1;
+      best_weight = -1;
+      for (int m = 0; m < 4; m++) begin
+        int mode;
+        int act_score;
+        int weight_score;
+        mode = (m + offset + layers) % 4;
+        act_score = act_count[mode] == 0 ? 4 : 0;
+        weight_score = weight_count[mode] == 0 ? 4 : 0;
+        if (previous != null && act_changes[previous.act_net][mode] == 0) act_score += 8;
+        if (previous != null && weight_changes[previous.weight_net][mode] == 0) weight_score += 8;
+        for (int to = 0; to < 4; to++) begin
+          if (act_changes[mode][to] == 0) act_score++;
+          if (weight_changes[mode][to] == 0) weight_score++;
+        end
+        if (act_score > best_act) begin
+          best_act   = act_score;
+          act_wanted = mode;
+        end
+        if (weight_score > best_weight) begin
+          best_weight   = weight_score;
+          weight_wanted = mode;
+        end
+      end
     endfunction
 
     function int kinds_missing();
       int missing;
       missing = 0;
-      foreach (kind_count[k]) if (kind_count[k] == 0) missing++;
+      foreach (kind_width_count[k]) if (kind_width_count[k][0] + kind_width_count[k][1] == 0) missing++;
       return missing;
     endfunction
 
@@ -1704,46 +1808,58 @@ package hn_tb_layer_pkg;
       return missing;
     endfunction
 
+    function int changes_seen(bit weights);
+      int seen;
+      seen = 0;
+      for (int from = 0; from < 4; from++) begin
+        for (int to = 0; to < 4; to++) begin
+          if ((weights ? weight_changes[from][to] : act_changes[from][to]) > 0) seen++;
+        end
+      end
+      return seen;
+    endfunction
+
     function void report(string prefix);
-      string mode_names [4] = '{"high bandwidth", "high reuse", "grouped", "interleaved"};
-      string shape_names[4] = '{"1x1", "conv", "depthwise", "fully connected"};
+      string mode_names[4] = '{"high bandwidth", "high reuse", "grouped", "interleaved"};
+      string kind_names[RS_KINDS] = '{
+          "1x1",
+          "3x3 stride 1",
+          "3x3 stride 2",
+          "depthwise 3x3 stride 1",
+          "depthwise 3x3 stride 2",
+          "fully connected"
+      };
       string line;
       $display("%s coverage over %0d layers", prefix, layers);
+      foreach (kind_names[k]) begin
+        $display("%s   %-23s int8 %3d  int4 %3d  largest output %0dx%0d", prefix, kind_names[k],
+                 kind_width_count[k][0], kind_width_count[k][1], tallest[k], widest[k]);
+      end
       for (int m = 0; m < 4; m++) begin
         $display("%s   %-15s activations %3d  weights %3d", prefix, mode_names[m], act_count[m],
                  weight_count[m]);
       end
       for (int net = 0; net < 2; net++) begin
-        int seen;
-        seen = 0;
         line = "";
-        for (int from = 0; from < 4; from ++) begin
+        for (int from = 0; from < 4; from++) begin
           for (int to = 0; to < 4; to++) begin
-            int count;
-            count = net == 0 ? act_changes[from][to] : weight_changes[from][to];
-            line  = {line, $sformatf(" %0d", count)};
-            if (count > 0) seen++;
+            line = {line, $sformatf(" %0d", net == 0 ? act_changes[from][to] :
+                weight_changes[from][to])};
           end
         end
         $display("%s   %s mode changes %0d of 16 seen, counts from-to:%s", prefix,
-                 net == 0 ? "activation" : "weight", seen, line);
+                 net == 0 ? "activation" : "weight", changes_seen(net), line);
       end
-      for (int s = 0; s < 4; s++) begin
-        $display("%s   %-15s stride 1 %3d  stride 2 %3d", prefix, shape_names[s],
-                 shape_stride_count[s][1], shape_stride_count[s][2]);
-      end
-      $display("%s   padding none %0d feeder %0d dma %0d, int8 %0d int4 %0d, even %0d odd %0d",
-               prefix, padding_count[0], padding_count[1], padding_count[2], int4_count[0],
-               int4_count[1], width_count[0], width_count[1]);
-      $display("%s   activation none %0d relu %0d relu6 %0d, pool none %0d max %0d average %0d",
-               prefix, act_mode_count[0], act_mode_count[1], act_mode_count[2], pool_count[0],
-               pool_count[1], pool_count[2]);
-      $display("%s   residual %0d, folds none %0d chain %0d channel passes %0d both %0d", prefix,
-               residual_count[1], fold_count[0], fold_count[1], fold_count[2], fold_count[3]);
-      $display("%s   kinds 1x1 %0d, 3x3 stride 1 %0d, 3x3 stride 2 %0d, depthwise 3x3 stride 1 %0d, depthwise 3x3 stride 2 %0d, fully connected %0d",
-               prefix, kind_count[KIND_POINTWISE], kind_count[KIND_CONV3_STRIDE1],
-               kind_count[KIND_CONV3_STRIDE2], kind_count[KIND_DEPTHWISE3_STRIDE1],
-               kind_count[KIND_DEPTHWISE3_STRIDE2], kind_count[KIND_FULLY_CONNECTED]);
+      $display("%s   folds none %0d chain %0d channel passes %0d both %0d", prefix, fold_count[0],
+               fold_count[1], fold_count[2], fold_count[3]);
+      $display("%s   pool none %0d max %0d average %0d, activation none %0d relu %0d relu6 %0d",
+               prefix, pool_count[0], pool_count[1], pool_count[2], act_mode_count[0],
+               act_mode_count[1], act_mode_count[2]);
+      $display("%s   stride 1 %0d 2 %0d, padding none %0d feeder %0d dma %0d, residual %0d", prefix,
+               stride_count[1], stride_count[2], padding_count[0], padding_count[1],
+               padding_count[2], residual_count[1]);
+      $display("%s   input loaded %0d resident %0d, width even %0d odd %0d", prefix,
+               resident_count[0], resident_count[1], width_count[0], width_count[1]);
     endfunction
   endclass
 
@@ -1756,7 +1872,7 @@ package hn_tb_layer_pkg;
   function automatic hn_tb_rs_case hn_tb_rs_new_layer(
       string name, hn_tb_rng rng, int mesh_dim, bit allow_folds, bit require_folds,
       hn_tb_rs_case source, int act_wanted = -1, int weight_wanted = -1, int pool_wanted = -1,
-      int kind_wanted = -1);
+      int kind_wanted = -1, int int4_wanted = -1);
     hn_tb_rs_choice choice;
     hn_tb_rs_case   layer_case;
     bit             relaxed;
@@ -1764,8 +1880,9 @@ package hn_tb_layer_pkg;
     choice.allow_folds = allow_folds;
     choice.require_folds = require_folds;
 
-    // Limit a 2x2 layer to 32 output channels, so the next layer's fallback fits four clusters
+    // Limit the output channels so the next layer's fallback fits the mesh
     choice.next_channels = mesh_dim < 4 ? 32 : 96;
+    choice.wide_channels = mesh_dim < 4 ? 16 : 32;
     if (source != null) begin
       choice.fixed_height = source.result_height;
       choice.fixed_width = source.result_width;
@@ -1782,9 +1899,10 @@ package hn_tb_layer_pkg;
       choice.weight_wanted = relaxed ? -1 : weight_wanted;
       choice.kind_wanted = relaxed ? -1 : kind_wanted;
       choice.fallback = attempt >= SOLVE_ATTEMPTS && source != null;
-      choice.height_wanted = rng.range(1, choice.max_rows);
-      choice.width_wanted = rng.range(1, choice.max_width);
-      choice.int4_wanted = rng.range(0, 1);
+      choice.height_wanted = rng.chance(80) ? rng.range(14, choice.max_rows) :
+          rng.range(1, choice.max_rows);
+      choice.width_wanted = choice.height_wanted;
+      choice.int4_wanted = relaxed || int4_wanted < 0 ? rng.range(0, 1) : int4_wanted;
       choice.dma_wanted = source == null && rng.chance(50);
 
       // Solve
@@ -1831,6 +1949,7 @@ package hn_tb_layer_pkg;
     choice = new(mesh_dim);
     choice.fallback = 1'b1;
     choice.next_channels = mesh_dim < 4 ? 32 : 96;
+    choice.wide_channels = mesh_dim < 4 ? 16 : 32;
     choice.fixed_height = source.result_height;
     choice.fixed_width = source.result_width;
     choice.fixed_channels = source.out_channels;

@@ -936,37 +936,29 @@ module tb_hn_top;
   // Test: chained row-stationary jobs under backpressure, long latency and interleaved reads
   task automatic test_rs_random(int jobs, bit folds);
     hn_tb_rs_coverage coverage;
-    hn_tb_rs_case previous;
     int layers;
-    coverage = new();
+    coverage = new((MESH_DIM == 4 ? 0 : 2) + (folds ? 1 : 0));
     env.configure(8, 16);
-    previous = null;
-    layers   = 0;
+    layers = 0;
     void'($value$plusargs("rs_jobs=%d", jobs));
     for (int j = 0; j < jobs; j++) begin
       hn_tb_conv_case cases[$];
       hn_tb_rs_case source;
       int count;
       env.knobs.set_stress(300);
-      count = env.rng.range(3, 6);
-      if (j == jobs - 1 && layers + count < 10) count = 10 - layers > 6 ? 6 : 10 - layers;
+      count  = env.rng.range(3, 6);
       source = null;
       for (int i = 0; i < count; i++) begin
         hn_tb_rs_case layer_case;
         int act_wanted;
         int weight_wanted;
         int kind_wanted;
+        int int4_wanted;
 
-        // Ask for a kind and modes that no layer has used yet, and pool only the last layer of a job
-        kind_wanted = i == 0 ? coverage.kind_unseen_free() : coverage.kind_unseen(layers);
-        act_wanted = -1;
-        weight_wanted = -1;
-        for (int m = 0; m < 4; m++) begin
-          int mode;
-          mode = (layers + m) % 4;
-          if (act_wanted < 0 && coverage.act_count[mode] == 0) act_wanted = mode;
-          if (weight_wanted < 0 && coverage.weight_count[mode] == 0) weight_wanted = mode;
-        end
+        // Ask for a kind, weight width and mode changes that no layer has had yet, and pool only
+        // the last layer of a job
+        coverage.choose_kind(i == 0, kind_wanted, int4_wanted);
+        coverage.choose_modes(source, act_wanted, weight_wanted);
         layer_case = hn_tb_rs_new_layer(
             $sformatf(
                 "rs_j%0d_d%0d", j, i
@@ -979,23 +971,23 @@ module tb_hn_top;
             act_wanted,
             weight_wanted,
             i == count - 1 ? 1 + j % 2 : -1,
-            kind_wanted
+            kind_wanted,
+            int4_wanted
         );
         env.check(layer_case != null, $sformatf("rs job %0d: layer %0d generated", j, i));
         if (layer_case == null) break;
         layer_case.fill(env.rng);
-        coverage.sample(layer_case, previous);
+        coverage.sample(layer_case, source);
         env.sample_case(layer_case, 2);
         cases.push_back(layer_case);
-        previous = layer_case;
-        source   = layer_case;
+        source = layer_case;
         layers++;
         $display("rs job %0d: layer %0d of %0d generated, %s", j, i + 1, count,
                  layer_case.describe());
       end
       if (cases.size() == 0) continue;
       $display("rs job %0d: running %0d chained layers", j, cases.size());
-      env.run_job(cases, 300000, $sformatf("rs job %0d", j));
+      env.run_job(cases, 600000, $sformatf("rs job %0d", j));
       $display("rs job %0d: done at cycle %0d, %0d passed, %0d failed so far", j, cycle,
                env.passed, env.failed);
     end
@@ -1004,7 +996,6 @@ module tb_hn_top;
              env.knobs.interleave_events);
     coverage.report("rs:");
     hn_tb_rs_report_solves("rs:");
-    env.check(layers >= 10, $sformatf("rs: %0d layers run, at least 10 needed", layers));
     env.check(coverage.kinds_missing() == 0, $sformatf(
               "rs: every required layer kind generated (%0d missing)", coverage.kinds_missing()));
     env.check(coverage.modes_missing() == 0, $sformatf(

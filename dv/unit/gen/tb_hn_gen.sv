@@ -22,21 +22,22 @@ module tb_hn_gen;
   // interpreter against the reference model
   function automatic void run_jobs(hn_tb_rng rng, int mesh_dim, bit folds, int jobs);
     hn_tb_rs_coverage coverage;
-    hn_tb_rs_case previous;
     longint unsigned arena;
     string prefix;
     int layers;
-    coverage = new();
-    previous = null;
+    int wide;
+
+    // Tally only, because the design runs own the covergroups
+    coverage = new((mesh_dim == 4 ? 0 : 2) + (folds ? 1 : 0));
+    coverage.sample_groups = 1'b0;
     layers = 0;
+    wide = 0;
     arena = 64'h1000_0000;
-    prefix = $sformatf("mesh %0dx%0d:", mesh_dim, mesh_dim);
-    if (folds) prefix = $sformatf("mesh %0dx%0d folded:", mesh_dim, mesh_dim);
+    prefix = $sformatf("mesh %0dx%0d%s:", mesh_dim, mesh_dim, folds ? " folded" : "");
     for (int j = 0; j < jobs; j++) begin
       hn_tb_rs_case source;
       int count;
-      count = rng.range(3, 6);
-      if (j == jobs - 1 && layers + count < 10) count = 10 - layers > 6 ? 6 : 10 - layers;
+      count  = rng.range(3, 6);
       source = null;
       for (int i = 0; i < count; i++) begin
         hn_tb_rs_case layer_case;
@@ -44,19 +45,13 @@ module tb_hn_gen;
         hn_mapping_model interpreter;
         int act_wanted;
         int weight_wanted;
+        int kind_wanted;
+        int int4_wanted;
         int errors;
 
-        // Ask for what no layer has had yet
-        act_wanted = -1;
-        weight_wanted = -1;
-        for (int m = 0; m < 4; m++) begin
-          int mode;
-          mode = (layers + m) % 4;
-          if (act_wanted < 0 && coverage.act_count[mode] == 0) act_wanted = mode;
-          if (weight_wanted < 0 && coverage.weight_count[mode] == 0) weight_wanted = mode;
-        end
-
-        // Solve the layer on the previous result
+        // Solve the layer on the previous result, asking for what no layer has had yet
+        coverage.choose_kind(i == 0, kind_wanted, int4_wanted);
+        coverage.choose_modes(source, act_wanted, weight_wanted);
         layer_case = hn_tb_rs_new_layer(
             $sformatf(
                 "gen_%0d_%0d_j%0d_d%0d", mesh_dim, folds, j, i
@@ -69,13 +64,14 @@ module tb_hn_gen;
             act_wanted,
             weight_wanted,
             i == count - 1 ? 1 + j % 2 : -1,
-            i == 0 ? coverage.kind_unseen_free() : coverage.kind_unseen(
-                layers)
+            kind_wanted,
+            int4_wanted
         );
         check(layer_case != null, $sformatf("%s job %0d layer %0d generated", prefix, j, i));
         if (layer_case == null) break;
         layer_case.fill(rng);
-        coverage.sample(layer_case, previous);
+        coverage.sample(layer_case, source);
+        if (layer_case.out_width >= 14) wide++;
 
         // Interpret its descriptor
         layer_case.build_weights(rng);
@@ -92,15 +88,14 @@ module tb_hn_gen;
         $display("%s job %0d layer %0d of %0d: %s", prefix, j, i + 1, count, layer_case.describe());
         check(hn_tb_rs_fallback_fits(rng, mesh_dim, layer_case), $sformatf(
               "%s: the fallback layer fits its result", layer_case.name));
-        previous = layer_case;
-        source   = layer_case;
+        source = layer_case;
         layers++;
       end
     end
 
     // Report and check the reach
     coverage.report(prefix);
-    check(layers >= 10, $sformatf("%s %0d layers generated, at least 10 needed", prefix, layers));
+    check(wide > 0, $sformatf("%s %0d layers of 14 or more pixels wide", prefix, wide));
     check(coverage.kinds_missing() == 0, $sformatf(
           "%s every required layer kind generated (%0d missing)", prefix, coverage.kinds_missing()
           ));
@@ -114,7 +109,7 @@ module tb_hn_gen;
     longint unsigned seed;
     int jobs;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("jobs=%d", jobs)) jobs = 3;
+    if (!$value$plusargs("jobs=%d", jobs)) jobs = 4;
     $display("gen: seed %0d, %0d jobs a configuration", seed, jobs);
     rng = new(seed);
     run_jobs(rng, 4, 1'b0, jobs);
