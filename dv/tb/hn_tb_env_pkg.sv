@@ -683,33 +683,61 @@ package hn_tb_env_pkg;
     longint outside_base;
     longint unfreeze_edge;
 
-    // Layer and stimulus coverage
+    // Stimulus, fault and reset coverage
     int cover_int4;
     int cover_q;
     int cover_stress;
     int cover_fault;
-    int cover_kind;
-    int cover_stride;
-    int cover_pad;
+    int cover_field;
+    int cover_reset;
+    bit job_open;
+    longint lanes_at_doorbell;
 
     covergroup cg_layer;
-      coverpoint cover_kind {bins conv = {0}; bins depthwise = {1};}
       coverpoint cover_int4 {bins int8 = {0}; bins int4 = {1};}
       coverpoint cover_q {bins four = {4}; bins eight = {8};}
-      coverpoint cover_stride {bins one = {1}; bins two = {2};}
-      coverpoint cover_pad {bins none = {0}; bins some = {[1 : 2]};}
       coverpoint cover_stress {bins quiet = {0}; bins backpressure = {1}; bins long_latency = {2};}
     endgroup
 
+    // Fault class of every fault record that matched its expected fields
     covergroup cg_fault;
       coverpoint cover_fault {
-        bins read_slverr = {1};
-        bins read_decerr = {2};
-        bins write_slverr = {3};
-        bins write_decerr = {4};
-        bins illegal = {5};
-        bins abort = {6};
+        bins read_slverr = {FAULT_READ_SLVERR};
+        bins read_decerr = {FAULT_READ_DECERR};
+        bins write_slverr = {FAULT_WRITE_SLVERR};
+        bins write_decerr = {FAULT_WRITE_DECERR};
+        bins illegal = {FAULT_ILLEGAL_DESC};
+        bins abort = {FAULT_ABORT};
       }
+    endgroup
+
+    // Field identifier of an illegal descriptor's record. FIELD_RUN_LIMIT has no bin, because no
+    // descriptor that passes the scratchpad rule can break it, so validation never reports it.
+    covergroup cg_field;
+      coverpoint cover_field {
+        bins magic = {FIELD_MAGIC};
+        bins weight_stream = {FIELD_WEIGHT_STREAM};
+        bins semaphore = {FIELD_SEMAPHORE};
+        bins xfer_input = {FIELD_XFER_INPUT};
+        bins xfer_residual = {FIELD_XFER_RESIDUAL};
+        bins xfer_param = {FIELD_XFER_PARAM};
+        bins xfer_store = {FIELD_XFER_STORE};
+        bins layer_shape = {FIELD_LAYER_SHAPE};
+        bins region = {FIELD_REGION};
+        bins scratchpad = {FIELD_SCRATCHPAD};
+        bins route = {FIELD_ROUTE};
+        bins channel_block = {FIELD_CHANNEL_BLOCK};
+        bins output_group = {FIELD_OUTPUT_GROUP};
+        bins pool_window = {FIELD_POOL_WINDOW};
+        bins feeder = {FIELD_FEEDER};
+        bins unsupported = {FIELD_UNSUPPORTED};
+        bins gather = {FIELD_GATHER};
+      }
+    endgroup
+
+    // Reset with no job open, and reset after a job's products have started
+    covergroup cg_reset;
+      coverpoint cover_reset {bins idle = {0}; bins mid_layer = {1};}
     endgroup
 
     function new(virtual hn_tb_axil_if vif, longint unsigned seed, int dim);
@@ -727,6 +755,8 @@ package hn_tb_env_pkg;
       dump_dir = "build/verifier/acc";
       cg_layer = new();
       cg_fault = new();
+      cg_field = new();
+      cg_reset = new();
     endfunction
 
     function void check(bit condition, string what);
@@ -740,11 +770,8 @@ package hn_tb_env_pkg;
     endfunction
 
     function void sample_case(hn_tb_conv_case layer_case, int stress);
-      cover_kind = 0;
       cover_int4 = layer_case.int4;
       cover_q = layer_case.q;
-      cover_stride = 1;
-      cover_pad = 0;
       cover_stress = stress;
       cg_layer.sample();
     endfunction
@@ -752,6 +779,19 @@ package hn_tb_env_pkg;
     function void sample_fault(int code);
       cover_fault = code;
       cg_fault.sample();
+    endfunction
+
+    function void sample_field(int field);
+      cover_field = field;
+      cg_field.sample();
+    endfunction
+
+    // Called as reset is asserted. A job is in mid-layer once its lanes have started and its
+    // interrupt has not been seen.
+    function void sample_reset();
+      cover_reset = job_open && flits.mac_lanes_total != lanes_at_doorbell;
+      cg_reset.sample();
+      job_open = 1'b0;
     endfunction
 
     // Ring and completion queue setup after every reset
@@ -828,6 +868,8 @@ package hn_tb_env_pkg;
     endfunction
 
     task doorbell();
+      job_open = 1'b1;
+      lanes_at_doorbell = flits.mac_lanes_total;
       axil.write_ok(REG_DOORBELL, 32'(ring_tail));
     endtask
 
@@ -838,6 +880,7 @@ package hn_tb_env_pkg;
         @(negedge axil.vif.clk);
         if (axil.vif.irq) begin
           seen = 1'b1;
+          job_open = 1'b0;
           break;
         end
       end
@@ -915,6 +958,11 @@ package hn_tb_env_pkg;
         if (expected[i].check_detail)
           good &= {record.detail_hi, record.detail} == 64'(expected[i].detail);
         good &= record.reserved_ring == 0 && record.reserved == 0;
+        if (good && record.kind == RECORD_FAULT) begin
+          sample_fault(int'(record.code));
+          if (record.code == FAULT_ILLEGAL_DESC && expected[i].check_detail)
+            sample_field(int'(record.detail));
+        end
         check(good, $sformatf(
               "%s: record %0d kind %0d code %0d job %0d ring %0d descriptors %0d detail %h:%h (expected kind %0d code %0d job %0d ring %0d descriptors %0d detail %h)",
               what,

@@ -188,6 +188,11 @@ module tb_hn_top;
     end
   end
 
+  // Sample every reset of the block
+  always @(negedge rst_n) begin
+    if (env != null) env.sample_reset();
+  end
+
   // Apply reset for a number of cycles; the test continues at a rising edge
   task automatic apply_reset(int cycles);
     @(posedge clk);
