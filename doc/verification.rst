@@ -40,8 +40,9 @@ Tests
        on the 4x4 and 2x2 mesh, with and without channel folds, on two
        seeds. Each generated layer's mapping, run through the mapping
        interpreter, must agree with the reference model, the fallback layer
-       must fit every result, and every layer kind and delivery mode must
-       appear.
+       must fit every result, at least one layer must be 14 or more pixels
+       wide, and every layer kind and delivery mode must appear. The test
+       only counts its layers and samples no covergroup.
      - in ``make test``
    * - ``test-cmd-scoreboard``
      - The hazard scoreboard against an independent model of its ordering
@@ -156,10 +157,11 @@ Tests
      - Random row-stationary layers from constrained-random layer choices
        (1x1, 2x2 and 3x3 convolution at stride 1 and 2, depthwise, fully
        connected, padding by the feeders and by the DMA, pooling, residual,
-       INT8 and INT4, every delivery mode on both networks) and jobs of
-       three to six chained layers that read each other's output in the
-       buffer, under backpressure and up to 300 cycles of interleaved read
-       latency. Also run on the 2x2 build as ``test-top-2x2-rs-random``.
+       INT8 and INT4, every delivery mode on both networks) with square
+       tiles up to 28x28 pixels, and jobs of three to six chained layers
+       that read each other's output in the buffer, under backpressure and
+       up to 300 cycles of interleaved read latency. Also run on the 2x2
+       build as ``test-top-2x2-rs-random``.
      - in ``make test``
    * - ``test-top-folds-random``
      - The same generator with cluster chains of two to four rows, two to
@@ -348,18 +350,75 @@ count for each PE.
 Cover points
 ============
 
-The top-level testbench samples covergroups on the layer (kind, weight
-width, channels per flit, stride, padding, memory stress) and on the fault
-code. The row-stationary tests add a covergroup on the layer shape, stride,
-padding by the feeders or the DMA, weight width, activation, pooling,
-residual, fold kind, resident input, the delivery mode of each network and
-each change of mode between two consecutive layers. These cover points are
-planned and not yet written:
+The cover points are covergroups in the testbench packages. Only the
+top-level tests that run the design sample them, and you read the result
+from the coverage database, because the simulator reports no coverage while
+it runs. Every declared bin is meant to be hit by ``make test``.
+
+.. list-table:: Covergroups
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Covergroup
+     - Bins
+     - Sampled by
+   * - ``cg_rs_kind``
+     - The six required layer kinds (1x1, 3x3 at stride 1 and 2, depthwise
+       3x3 at stride 1 and 2, fully connected) crossed with INT8 and INT4
+       weights, 12 bins. Other kinds (2x2 filters) are not sampled.
+     - Every layer of the three random row-stationary targets
+   * - ``cg_rs_mode``
+     - The delivery mode of the activation and of the weight network, four
+       bins each
+     - As above
+   * - ``cg_rs_mode_change``
+     - The mode of each network crossed with the mode of the previous layer
+       of the same job, 16 bins per network. The first layer of a job is not
+       sampled, because a job starts only after the previous one retired.
+     - As above
+   * - ``cg_rs_layer``
+     - Fold kind (none, chain, channel passes, both), pooling (none, max,
+       average), activation (none, ReLU, ReLU6), stride, padding (none, by
+       the feeders, by the DMA), residual, input loaded or resident, and
+       input width parity
+     - As above. Only ``test-top-folds-random`` reaches the three folded
+       bins.
+   * - ``cg_layer``
+     - Weight width, q and memory stress (none, backpressure, 300 cycles of
+       latency)
+     - ``test-top-1x1``, ``test-top-random`` and the random row-stationary
+       targets
+   * - ``cg_fault``
+     - The six fault codes
+     - Every fault record that matches its expected fields, in any test
+   * - ``cg_field``
+     - Every field identifier that validation can report, 17 bins.
+       ``FIELD_RUN_LIMIT`` has none, because no descriptor that passes the
+       scratchpad rule breaks it.
+     - Illegal-descriptor records whose detail the test checks:
+       ``test-top-faults-fields``, ``test-top-2x2-faults-fields`` (for
+       ``FIELD_UNSUPPORTED``), ``test-top-pool-limits`` (for
+       ``FIELD_GATHER``) and every other test that checks a record's detail
+   * - ``cg_reset``
+     - Reset with no job open, and reset after a job's first product and
+       before its interrupt
+     - Every reset of the top-level testbench. ``test-top-reset`` reaches
+       the second bin.
+
+The random targets steer their layers toward what their own run has not
+had yet. Each layer asks for a kind that no layer has had, and once every
+kind has appeared, for a kind and weight width that no layer has had. It
+asks, on each network, for a mode whose change from the previous layer has
+not occurred, preferring modes from which changes remain open. The three
+targets start this choice at different points, so their runs differ. The
+generator's requests are soft, so a layer whose input rules out the request
+takes another choice.
+
+These cover points are planned and not yet written:
 
 * stride-2 depthwise on an odd width with padding
 * -8 weights against -128 activations over the longest legal 24-bit run
 * a layer with fewer channels than the array
-* each field identifier
 * job queue full, completion queue full, overflow refused and cleared
 * abort in the cycle a job retires
 * doorbell while gated and asleep

@@ -94,9 +94,11 @@ Every activation tree runs from its feeder along the feeder's mesh row and then 
 
 Folds chain up to four clusters down one mesh column (`PSUM_DEST_CHAIN` and `chain_in`) and split the input channels over up to four channel passes, in which the bottom cluster of each chain spills and the top or the bottom cluster reloads. A layer with pad > 0 that reads a resident tensor uses a negative feeder base, written in 16-bit two's complement.
 
-`test-top-rs-random` and `test-top-folds-random` run three jobs of three to six chained layers, at least 10 layers in all, and every job runs under AXI backpressure with read latency up to 300 cycles and out-of-order, interleaved read data. Each layer prints a line when it is generated and each job when it is done. Until every mode has appeared on a network, the next layer requests a mode that has not, and the last layer of each job requests pooling (max in even jobs, average in odd ones). In `test-top-folds-random` the first layer of each job is folded. Until each required kind (1x1, 3x3 at stride 1 and 2, depthwise 3x3 at stride 1 and 2, fully connected) has appeared, the next layer asks for one, and the first layer of a job, whose input is free, asks for a 3x3 convolution or a fully connected layer first. The test fails unless every kind and every mode on both networks has appeared.
+`test-top-rs-random` and `test-top-folds-random` run three jobs of three to six chained layers, and every job runs under AXI backpressure with read latency up to 300 cycles and out-of-order, interleaved read data. Each layer prints a line when it is generated and each job when it is done. Input tiles are square, and most first layers ask for an output 14 to 28 pixels wide. The last layer of each job requests pooling (max in even jobs, average in odd ones), and in `test-top-folds-random` the first layer of each job is folded. Until each required kind (1x1, 3x3 at stride 1 and 2, depthwise 3x3 at stride 1 and 2, fully connected) has appeared, the next layer asks for one, then for a kind and weight width not yet seen. The first layer of a job, whose input is free, asks for a 3x3 convolution or a fully connected layer first. On each network the next layer asks for a mode whose change from the previous layer has not yet occurred. The test fails unless every kind and every mode on both networks has appeared.
 
-Every row-stationary run samples `hn_tb_rs_coverage`: the layer shape and stride, padding (none, by the feeders, by the DMA), weight width, input width parity, activation, pooling, residual, fold kind, resident input, the delivery mode of each network, and the change of mode from one layer to the next on each network (16 bins each). Because the simulator reports no coverage at run time, the class also counts every point, the test prints the counts at the end, and it fails when a mode is missing on either network.
+Each feeder program walks the channel groups in `l0`, the input rows of all its PEs in `l1` and the input columns in `l2`, so every column position reaches each PE of the feeder before the next position reaches any, and no PE runs past its look-ahead (specification, "Look-ahead between PEs"). The feeder pads `l1` against the tile width and `l2` against the tile height, which is why the tiles are square.
+
+Every row-stationary run samples the covergroups of `hn_tb_rs_coverage`: kind by weight width, the delivery mode of each network, the change of mode between consecutive layers of a job on each network (16 bins each), fold kind, pooling, activation, stride, padding, residual, resident input and input width parity. Because the simulator reports no coverage at run time, the class also counts every point, and the test prints the counts and the largest output of each kind at the end.
 
 The mapping interpreter follows the route tables until no router input changes, because a stream that runs west or north reaches the next router only in the following sweep. It also checks the listener rule: a local port is routed exactly when an enabled PE of an enabled cluster listens on it, and every listening port is reached by a source.
 
