@@ -381,8 +381,7 @@ it runs. Every declared bin is meant to be hit by ``make test``.
        average), activation (none, ReLU, ReLU6), stride, padding (none, by
        the feeders, by the DMA), residual, input loaded or resident, and
        input width parity
-     - As above. Only ``test-top-folds-random`` reaches the three folded
-       bins.
+     - As above. Only ``test-top-folds-random`` generates folded layers.
    * - ``cg_layer``
      - Weight width, q and memory stress (none, backpressure, 300 cycles of
        latency)
@@ -402,8 +401,8 @@ it runs. Every declared bin is meant to be hit by ``make test``.
    * - ``cg_reset``
      - Reset with no job open, and reset after a job's first product and
        before its interrupt
-     - Every reset of the top-level testbench. ``test-top-reset`` reaches
-       the second bin.
+     - Every reset of the top-level testbench. ``test-top-reset`` resets
+       the block after the first products of a layer.
 
 The random targets steer their layers toward what their own run has not
 had yet. Each layer asks for a kind that no layer has had, and once every
