@@ -1,6 +1,6 @@
 # Hutton-NPU build
 #
-# Targets: lint, test, elab, model, format-check, clean.
+# Targets: lint, test, elab, formal, mutants, model, format-check, clean.
 # Release targets, outside CI: synth, pnr, equiv, gate-sim.
 # Tool versions and the tool that runs each step are listed in tools/README.rst.
 
@@ -135,7 +135,7 @@ TEST_TARGETS :=
 .PHONY: synth pnr equiv gate-sim
 
 help:
-	@echo "Targets: lint test elab mutants model format-check clean"
+	@echo "Targets: lint test elab formal mutants model format-check clean"
 	@echo "Also: lint-lib lint-top elab-lib elab-top, and one test-* target per test"
 	@echo "Release: synth pnr equiv gate-sim"
 
@@ -275,6 +275,23 @@ result-test-top-%: $(TOP_DIR)/sim_top
 
 result-%:
 	$(call hn_result,$*)
+
+# Formal proofs on small builds, each under FORMAL_TIMEOUT seconds
+FORMAL_TIMEOUT ?= 600
+
+.PHONY: formal formal-pe-fill formal-equiv-router
+
+formal:
+	@FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) BUILD_DIR=$(BUILD_DIR) bash dv/formal/run.sh
+
+formal-pe-fill:
+	@FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) BUILD_DIR=$(BUILD_DIR) bash dv/formal/run.sh pe_fill
+
+# Equivalence of a mutated router to the unmutated tree named by MUTANT_REFERENCE
+formal-equiv-router:
+	@test -n "$(MUTANT_REFERENCE)" || { echo "formal-equiv-router: MUTANT_REFERENCE is not set"; exit 1; }
+	@EQUIV_TIMEOUT=$(FORMAL_TIMEOUT) EQUIV_WORK=$(BUILD_DIR)/formal/equiv_router \
+		bash dv/formal/equiv.sh router $(MUTANT_REFERENCE)
 
 # Murphi models, each run under a time limit
 # Mutants of the units whose own tests pass, each in a copy of the tree

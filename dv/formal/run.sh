@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+# Run the formal proofs, each under a time limit
+#
+# Usage: dv/formal/run.sh [NAME ...]
+# Without names every proof runs. A proof passes only when the prover reports PASS;
+# a failure, an undecided result, an error or a time-out fails it.
+set -euo pipefail
+
+root=$(git rev-parse --show-toplevel 2>/dev/null || pwd)
+cd "$root"
+limit=${FORMAL_TIMEOUT:-600}
+work=$(realpath -m "${FORMAL_WORK:-${BUILD_DIR:-build}/formal}")
+
+# Name, job file and task of each proof
+proofs=(
+  "mesh_delivery mesh.sby delivery"
+  "mesh_progress mesh.sby progress"
+  "pe_fill pe_fill.sby -"
+)
+
+command -v sby >/dev/null 2>&1 || { echo "formal: sby not found on PATH"; exit 1; }
+mkdir -p "$work"
+
+passed=0
+failed=0
+start_all=$(date +%s)
+for entry in "${proofs[@]}"; do
+  read -r name job task <<< "$entry"
+  if [ $# -gt 0 ] && [[ ! " $* " == *" $name "* ]]; then continue; fi
+  test -f "dv/formal/$job" || { echo "formal: missing dv/formal/$job"; exit 1; }
+  echo "formal: $name running, limit $limit s"
+  start=$(date +%s)
+  status=0
+  rm -rf "$work/$name"
+  if [ "$task" = "-" ]; then
+    (cd dv/formal && timeout "$limit" sby -f "$job" -d "$work/$name") > "$work/$name.log" 2>&1 || status=$?
+  else
+    (cd dv/formal && timeout "$limit" sby -f "$job" -d "$work/$name" "$task") > "$work/$name.log" 2>&1 || status=$?
+  fi
+  times > "$work/$name.times"
+  spent=$(( $(date +%s) - start ))
+  if [ "$status" -eq 0 ] && grep -q "DONE (PASS" "$work/$name.log"; then
+    echo "formal: $name passed in $spent s"
+    passed=$((passed + 1))
+  else
+    if [ "$status" -eq 124 ]; then
+      echo "formal: $name FAILED, no result after $limit s"
+    else
+      grep -E "summary: +failed assertion|DONE" "$work/$name.log" | tail -n 2 || true
+      echo "formal: $name FAILED (status $status), log in $work/$name.log"
+    fi
+    failed=$((failed + 1))
+  fi
+done
+
+test $((passed + failed)) -gt 0 || { echo "formal: no proof selected"; exit 1; }
+echo "formal: $(( $(date +%s) - start_all )) s in all proofs"
+echo "formal: $passed passed, $failed failed"
+test "$failed" -eq 0
