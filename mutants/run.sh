@@ -5,7 +5,8 @@
 # --ci keeps only rows whose unit is listed in mutants/ci_units.txt.
 # MUTANT_JOBS rows run at once (default: the core count), each in its own copy of the tree.
 # A row is killed when its test target fails after the design built; a build
-# failure is reported as no-build, never as a kill.
+# failure is reported as no-build, never as a kill. A row whose target is a formal
+# proof (formal-*) is settled when the proof passes and fails the run otherwise.
 set -euo pipefail
 
 root=$(git rev-parse --show-toplevel 2>/dev/null || pwd)
@@ -59,11 +60,20 @@ run_row() {
   echo "mutants: row $id: $file:$line under $target"
   status=0
   # shellcheck disable=SC2086
-  timeout "$limit" make -C "$copy" --no-print-directory $target > "$log" 2>&1 || status=$?
+  timeout "$limit" make -C "$copy" --no-print-directory $target MUTANT_REFERENCE="$root" > "$log" 2>&1 \
+    || status=$?
   times > "$work/$id.times"
   cpu=$(awk 'NR == 2 {total = 0; for (field = 1; field <= 2; field++) {split($field, part, /[ms]/);
     total += part[1] * 60 + part[2]} printf "%d\n", total + 0.5}' "$work/$id.times")
-  if [ "$status" -eq 0 ]; then
+  if [[ "$target" == formal-* ]]; then
+    # A proof row passes only on a finished proof; a failure, an error or a time-out fails it
+    if [ "$status" -eq 0 ]; then
+      result=proved
+    else
+      result=not-proved
+      tail -n 5 "$log"
+    fi
+  elif [ "$status" -eq 0 ]; then
     result=survived
     if awk -F'\t' -v id="$id" '$1 == id {found = 1} END {exit !found}' mutants/waived.tsv 2>/dev/null; then
       result=survived-waived
@@ -103,6 +113,8 @@ gone=0
 waived=0
 missing=0
 timedout=0
+proved=0
+unproved=0
 while IFS=$'\t' read -r id unit file line old new target; do
   [ "$id" = "id" ] && continue
   if [ ${#ids[@]} -gt 0 ] && [[ ! " ${ids[*]} " == *" $id "* ]]; then continue; fi
@@ -115,6 +127,8 @@ while IFS=$'\t' read -r id unit file line old new target; do
   cat "$work/$id.result" >> "$results"
   case "$(cut -f3 "$work/$id.result")" in
     killed) killed=$((killed + 1)) ;;
+    proved) proved=$((proved + 1)) ;;
+    not-proved) unproved=$((unproved + 1)) ;;
     timed-out) timedout=$((timedout + 1)) ;;
     survived) survived=$((survived + 1)) ;;
     survived-waived) waived=$((waived + 1)) ;;
@@ -125,6 +139,6 @@ done < "$table"
 
 test "$selected" -gt 0 || { echo "mutants: no row selected"; exit 1; }
 echo "mutants: $(awk -F'\t' 'NR > 1 {total += $5} END {print total + 0}' "$results") s CPU in all rows"
-echo "mutants: $killed killed, $survived survived, $waived survived and waived, $timedout timed out, $unbuilt did not build, $gone lines gone, $missing without result"
-echo "mutants: $((killed + waived)) passed, $((survived + timedout + unbuilt + gone + missing)) failed"
-test $((survived + timedout + unbuilt + gone + missing)) -eq 0
+echo "mutants: $killed killed, $proved proved equivalent, $unproved not proved, $survived survived, $waived survived and waived, $timedout timed out, $unbuilt did not build, $gone lines gone, $missing without result"
+echo "mutants: $((killed + proved + waived)) passed, $((unproved + survived + timedout + unbuilt + gone + missing)) failed"
+test $((unproved + survived + timedout + unbuilt + gone + missing)) -eq 0
