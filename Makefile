@@ -277,7 +277,7 @@ result-%:
 	$(call hn_result,$*)
 
 # Formal proofs on small builds, each under FORMAL_TIMEOUT seconds
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 240
 
 .PHONY: formal formal-pe-fill formal-equiv-router
 

@@ -371,8 +371,8 @@ Other checks
 
 ``make lint`` runs Verilator with ``-Wall`` and slang on both builds, and
 ``make elab`` runs the synthesis linter on the whole design. Both run their
-passes side by side, one per core. Coverage and formal proofs join once the
-block is feature complete, and are not in place yet.
+passes side by side, one per core. Coverage joins once the block is feature
+complete, and is not in place yet.
 
 ``make mutants`` runs the rows of ``mutants/table.tsv`` for the units whose
 own tests pass. Each row plants one fault in a copy of the tree, builds the
@@ -385,6 +385,93 @@ the generated C++ files that its fault changed. A row of ``test-cmd-flow``
 takes about 15 s of CPU time with the cache filled and about 100 s without
 it. A row of ``test-cluster`` takes about 190 s with the cache filled, where
 the cluster build alone takes about 550 s without it.
+
+Formal proofs
+=============
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``. Each
+harness instantiates a small build of a unit, drives its inputs freely or
+under the assumptions given below, and states its property as one immediate
+assertion. Every proof uses the ``abc pdr`` engine, which either proves the
+property in every reachable state, without a depth bound, or returns a
+counterexample. A proof that fails, ends undecided, stops on an error or
+runs past ``FORMAL_TIMEOUT`` seconds (240 by default) fails the target. The
+runner prints one line per proof and ends with ``N passed, N failed``.
+
+.. list-table:: Proofs
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Proof
+     - Harness
+     - Property
+   * - ``mesh_delivery``
+     - ``hn_formal_mesh`` on the 2x2 mesh, with ``PROGRESS = 0``
+     - Every flit that reaches a local port comes from the source that the
+       route table of its layer parity connects to that port. A symbolic
+       flit of a symbolic source reaches each port of its layer's set at
+       most once, no earlier flit of that source reaches the port after it,
+       and no later flit reaches a port of its set before it.
+   * - ``mesh_progress``
+     - ``hn_formal_mesh`` with ``PROGRESS = 1``
+     - With every local port ready at least once every 2 cycles, every
+       source that its table uses offering a flit in every cycle, layers of
+       at most 2 flits and the next configuration always offered, the
+       symbolic flit reaches every port of its set within 24 cycles of
+       entering the mesh.
+   * - ``pe_fill``
+     - ``hn_formal_pe_fill`` on one PE
+     - The PE takes no weight flit and runs no layer between a reset and
+       its first configuration or flush. The switch takes a flit only from a
+       PE that is ready for it.
+
+The mesh harness holds two symbolic route tables, one for each layer
+parity, so every layer switch changes between the active and the shadow
+table. Each source sends its layers in order, with ``last`` on the final
+flit of each layer, and skips a layer in which its edge input is not
+selected. The sources write their own number and the order class of each
+flit (before, tracked or after the symbolic flit) into the flit data, which
+the routers do not read. The tables obey the route rules of the block
+specification and two further rules that those rules do not state: a link
+output is selected exactly when the router behind it selects the matching
+input, and a feeder sends in a layer exactly when its edge input is
+selected. Without the first rule a flit can be sent to an input that no
+output of the next router selects. That case was not run. The flush input
+is held low.
+
+``pe_fill`` has its concurrent form in the PE checker
+(``a_fill_written``), which runs in every test with a PE. The mesh
+properties need the source marks in the flit data, so they have no
+concurrent form in the checkers. The router and mesh checkers keep the
+per-router rules that delivery rests on (``a_out_source``, ``a_lockstep``
+and ``a_switch_clean``). Proofs of the hazard scoreboard, the DMA slot table
+and the spill and reload order are not written yet.
+
+.. list-table:: Results on this revision
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Proof
+     - Result
+   * - ``mesh_delivery``
+     - No result. The engine was stopped after 1,200 s at frame 7, on an
+       8-core machine with a load of about 30.
+   * - ``mesh_progress``
+     - No result. The engine was stopped after 1,200 s at frame 26 on the
+       same machine.
+   * - ``pe_fill``
+     - Passed in 223 s of wall time and 22 s of CPU time on the same
+       machine (``make formal-pe-fill``).
+
+Two mutant rows are settled by proofs. ``make formal-equiv-router`` builds a
+miter of the mutated router against the router of the unmutated tree,
+starts both from reset with all storage at zero, and proves every output
+equal in every cycle. Flit data is one bit wide in that miter, because the
+router reads only the parity and ``last`` bits of a flit. ``make
+formal-pe-fill`` runs the ``pe_fill`` proof above. Together with the fact that
+``fill_half_q`` is read only where a weight take writes the scratchpad or
+advances the fill position, it shows that the reset value of ``fill_half_q``
+is never read.
 
 Continuous integration
 ======================
