@@ -55,6 +55,22 @@ module hn_pe_checker
   assert property (cfg_take |-> !layer_active)
   else $error("hn_pe: configuration taken during a layer");
 
+  // Track a configuration or flush since reset, both of which clear the fill position
+  logic fill_written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_written_q <= 1'b0;
+    end else if (flush || cfg_take) begin
+      fill_written_q <= 1'b1;
+    end
+  end
+
+  // Check no weight is taken and no layer runs before the fill position is first written
+  a_fill_written :
+  assert property (weight_take || layer_active |-> fill_written_q)
+  else $error("hn_pe: weight taken before the first configuration after reset");
+
   a_mac_lanes_range :
   assert property (mac_lanes <= 3'(LANES_PER_PE))
   else $error("hn_pe: more than four lanes reported");
