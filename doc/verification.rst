@@ -463,6 +463,10 @@ and the spill and reload order are not written yet.
      - Passed in 223 s of wall time and 22 s of CPU time on the same
        machine (``make formal-pe-fill``).
 
+One whole ``make formal`` with the default limit took 17 min 24 s of wall
+time and 181 s of CPU time on the same machine, and ended with 1 passed and 2
+failed, because both mesh proofs reached the limit without a result.
+
 Two mutant rows are settled by proofs. ``make formal-equiv-router`` builds a
 miter of the mutated router against the router of the unmutated tree,
 starts both from reset with all storage at zero, and proves every output
