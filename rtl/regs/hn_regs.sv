@@ -438,6 +438,23 @@ module hn_regs
     end
   end
 
+  // Delay the phase by the two lane-sum stages of the cluster, so that the phase of a cycle meets
+  // the lanes that the PEs issued in that cycle. Without it a layer counts two stalls too many
+  // before its first lane, which a finished layer gives back after its last lane and an aborted
+  // layer never does.
+  logic stall_phase_lane1_q;
+  logic stall_phase_lane2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_phase_lane1_q <= 1'b0;
+      stall_phase_lane2_q <= 1'b0;
+    end else begin
+      stall_phase_lane1_q <= stall_phase;
+      stall_phase_lane2_q <= stall_phase_lane1_q;
+    end
+  end
+
   // Sum the lanes in two stages of four-input adds
   logic [MacGroups-1:0][MacSumWidth-1:0] mac_group_sum_q;
   logic [MacSumWidth-1:0] mac_sum_q;
@@ -484,7 +501,7 @@ module hn_regs
       access_count_sum1_q <= '0;
       access_count_sum2_q <= '0;
     end else begin
-      stall_phase_sum1_q  <= stall_phase;
+      stall_phase_sum1_q  <= stall_phase_lane2_q;
       stall_phase_sum2_q  <= stall_phase_sum1_q;
       access_count_sum1_q <= access_count_q;
       access_count_sum2_q <= access_count_sum1_q;
