@@ -110,7 +110,10 @@ module hn_cmd_fault
   end
 
   assign active = (state_q != FAULT_IDLE);
-  assign sources_stop = (state_q == FAULT_STOP) || (state_q == FAULT_FLUSH);
+  // Keep the sources stopped until the cancel, because the weight path must grant no ring slots
+  // to a weight read of the faulted descriptors between the flush and the cancel
+  assign sources_stop = (state_q == FAULT_STOP) || (state_q == FAULT_FLUSH) || (state_q == FAULT_QUIET)
+      || (state_q == FAULT_CANCEL);
   assign flush = (state_q == FAULT_FLUSH);
   assign cancel_valid = (state_q == FAULT_CANCEL);
   assign cancel_seq = '{

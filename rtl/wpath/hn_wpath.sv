@@ -120,7 +120,7 @@ module hn_wpath
   // Reserve contiguous slots at the reserve pointer
   assign ring_used = reserve_ptr_q - free_ptr_q;
   assign ring_free = RingSlots - ring_used;
-  assign wpath_dma_reserve_ready = ~cmd_flush & (ring_free >= PtrWidth'(dma_wpath_reserve_beats));
+  assign wpath_dma_reserve_ready = ~cmd_sources_stop & ~cmd_flush & (ring_free >= PtrWidth'(dma_wpath_reserve_beats));
   assign reserve_fire = dma_wpath_reserve_valid & wpath_dma_reserve_ready;
   assign wpath_dma_reserve_slot = reserve_ptr_q[WRING_SLOT_W-1:0];
 
