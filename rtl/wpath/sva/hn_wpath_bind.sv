@@ -4,6 +4,7 @@ bind hn_wpath hn_wpath_checker u_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .cmd_flush              (cmd_flush),
+    .cmd_sources_stop       (cmd_sources_stop),
     .cmd_wpath_cfg_valid    (cmd_wpath_cfg_valid),
     .wpath_cmd_cfg_ready    (wpath_cmd_cfg_ready),
     .cmd_wpath_cfg          (cmd_wpath_cfg),

@@ -6,6 +6,7 @@ module hn_wpath_checker
     input logic                             clk,
     input logic                             rst_n,
     input logic                             cmd_flush,
+    input logic                             cmd_sources_stop,
     input logic                             cmd_wpath_cfg_valid,
     input logic                             wpath_cmd_cfg_ready,
     input hn_wpath_cfg_t                    cmd_wpath_cfg,
@@ -62,8 +63,10 @@ module hn_wpath_checker
   ))
   else $error("hn_wpath: configuration changed while waiting");
 
+  // The fault sequence's cancel may withdraw a reservation that waits while the sources are stopped
   a_reserve_hold :
-  assert property (dma_wpath_reserve_valid && !wpath_dma_reserve_ready |=> dma_wpath_reserve_valid
+  assert property (dma_wpath_reserve_valid && !wpath_dma_reserve_ready && !cmd_sources_stop |=>
+                   dma_wpath_reserve_valid
                    && $stable(
       dma_wpath_reserve_beats
   ))
@@ -74,6 +77,12 @@ module hn_wpath_checker
       wpath_mesh_flit
   ))
   else $error("hn_wpath: flit changed while stalled");
+
+  // Check that a fault grants no ring slots before its cancel, because a weight read of the faulted
+  // descriptors would hold them unfilled ahead of the read pointer
+  a_reserve_stopped :
+  assert property (cmd_sources_stop |-> !(dma_wpath_reserve_valid && wpath_dma_reserve_ready))
+  else $error("hn_wpath: ring slots reserved while the fault sequence drains");
 
   // Check pointer order: free, then read, then reserve, within one ring
   a_pointer_order :
