@@ -449,8 +449,8 @@ read followed by a HI read gives one consistent 64-bit value.
 
 ``MAC_ACTIVE`` adds the multiplier lanes issued a product in each cycle, at
 most 512 with INT8 weights and 1,024 with INT4 weights. ``STALL`` counts the
-cycles in which a layer is in its feed or drain phase and no lane is
-active. ``GB_ACCESS`` adds the bank accesses of each cycle, 0 to 8. The
+cycles in which a layer is in its feed or drain phase and no lane issued a
+product in that same cycle. ``GB_ACCESS`` adds the bank accesses of each cycle, 0 to 8. The
 record timestamp is a separate count of cycles since reset and is not
 affected by ``clear`` or ``freeze``.
 

@@ -1299,6 +1299,12 @@ the block without a reset:
 5. The ring head moves past the faulted job, and the next queued job starts.
    It reissues any weight read of its own that the flush dropped.
 
+The feeders and the weight parser stay stopped from step 1 until the DMA
+has been told which descriptors are cancelled in step 3, and the weight
+path grants no staging ring slots while they are stopped. A weight read of
+the faulted descriptors that waits for ring space at the flush is therefore
+withdrawn by the cancel and never holds ring slots that no data will fill.
+
 Writing 1 to ``ABORT`` raises a fault for the oldest unretired job, charged
 to its oldest unretired descriptor. The abort applies to the job that is
 oldest in the cycle in which the write is seen. If that job retires in the
