@@ -181,6 +181,17 @@ case, the row says so.
        loop nest), ``test-top-corners`` (the right tile of a stride-2
        depthwise layer padded by the feeders) and ``test-top-depthwise-perf``
        (padding 1 on a resident tensor).
+   * - An abort while a weight read of the aborted layer waits for staging
+       ring space. The read reserves its slots in the cycles between the
+       end of the flush and the DMA cancel, the cancel drops its data, and
+       the ring waits forever at the first of those slots, so the next job
+       hangs with its weights unsent.
+     - high (hang)
+     - The feeders and the weight parser stay stopped until the cancel, and
+       the weight path grants no ring slots while they are stopped. The
+       weight path checker asserts it.
+     - ``test-top-faults-abort`` (abort while a spill drains, followed by
+       a clean job)
 
 Protocol models
 ===============

@@ -110,7 +110,6 @@ The layout flow and the equivalence check have been run only on the global buffe
 - Doorbell to first MAC takes 209 cycles against the 200-cycle target, after two attempts (205 cycles on the previous revision), and a doorbell into a gated block raises the cluster clock enables after three cycles, where the specification gives the next cycle (`test-top-wake`). The pooling check now walks every layer to count shared output words, which added about 4 cycles to validation. Waking the clusters and banks of a descriptor while it is still being validated is proposed and not built.
 - A feeder program must deliver activations in nearly the order in which the output stage takes the PEs' pixels (specification, "Look-ahead between PEs"). The command processor does not check this rule, so a descriptor that breaks it passes validation and stops its layer with flits waiting at a cluster port, and only an abort ends it. The directed and generated layers keep to the rule; the generator therefore keeps its results at most 4 pixels wide.
 - `test-top-modes` on the 4x4 build runs all seven layers bit-exact, but the two high-reuse layers start feeding only after the layer ahead has written its last output word (layer 1 at cycle 1,091 against 1,006, layer 4 at 2,187 against 2,110), where the test requires the next layer to start while the previous one drains. The cause is not yet found. The 2x2 build passes the same test.
-- `test-top-faults-abort`: after each abort the STALL counter holds 13 cycles where the testbench counts 11 under the counter rule of the specification, so two cycles around the flush are counted as stalls. In the same test, the clean job that follows the abort taken while a spill drains does not finish: PEs 0 and 4 of clusters 0, 4 and 8 stop after 4 of their 8 activation and weight flits. The cause is not yet found, and it is not yet known whether the revision before this one had the same fault.
 - `FIELD_RUN_LIMIT` can never fire. The scratchpad rule limits a 24-bit run to 64 products (16 per PE times four PE rows), far below the 511 and 8,191 limits, so the longest legal runs are tested bit-exact instead of a run one product too long.
 - The shared-word part of `FIELD_OUTPUT_GROUP` is evaluated for the first output pass and does not drop words outside the tile, so it can refuse an unusual legal mapping. The pooling check takes up to 256 cycles for a pooled layer with four fmaps. The feeder bound treats columns, rows and passes as independent, so it can refuse an unusual program that moves its tile window between passes without moving its address.
 - The psum unit takes one layer at a time, so back-to-back spilling layers lose overlap. At most five weight reads can wait for ring space; a sixth waits at the DMA's command port and holds back every read behind it. A weight read cancelled after its ring reservation leaves the reserved ring slots unused until the ring wraps.
