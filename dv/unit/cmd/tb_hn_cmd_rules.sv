@@ -159,6 +159,7 @@ module tb_hn_cmd_rules;
   int failed;
   int case_number;
   int longest_verdict;
+  int last_verdict;
 
   task automatic check(bit condition, string what);
     if (condition) begin
@@ -906,6 +907,7 @@ module tb_hn_cmd_rules;
     end
     slot_fetching[slot] = 1'b0;
     if (waited > longest_verdict) longest_verdict = waited;
+    last_verdict = waited;
     check(verdict_valid && (int'(verdict_slot) == slot), $sformatf(
           "case %0d %s: verdict after %0d cycles", case_number, name, waited));
     if (verdict_valid) begin
@@ -1276,6 +1278,8 @@ module tb_hn_cmd_rules;
 
     $display("tb_hn_cmd_rules: base layer");
     run_case("base", route_to_listeners(base_desc()), 0);
+    $display("tb_hn_cmd_rules: base layer verdict %0d cycles after the slot was offered",
+             last_verdict);
 
     $display("tb_hn_cmd_rules: listener rule");
     desc = route_to_listeners(base_desc());
