@@ -27,19 +27,80 @@ module hn_cmd_feeder_check
   localparam int LastBeat = DESC_OFF_ACT_ROUTES / AXI_BEAT_BYTES - 1;
   localparam int Beats = DESC_FEEDER_BYTES / AXI_BEAT_BYTES;
   localparam int ProgramW = $bits(hn_feeder_prog_t);
-  localparam int IndexW = 16;
-  localparam int SumW = 56;
-  localparam int Stages = 5;
-  localparam logic [SumW-1:0] WrapWords = SumW'(1) << IndexW;
+  localparam int FieldW = 16;
+  localparam int ByteW = 8;
+  localparam int Stages = 9;
 
-  typedef logic signed [SumW-1:0] sum_t;
+  // The pass shift of a coordinate is capped at 2^17, which lies past every tile edge from any
+  // start, so coordinates stay within 19 bits
+  localparam int ShiftCapW = 17;
+  localparam int ShiftW = ShiftCapW + 1;
+  localparam int ShiftNarrowW = 9;
+  localparam int CoordW = FieldW + 3;
+  localparam int EndW = FieldW + 2;
+
+  // The pass stride is exact, because its products can cancel
+  localparam int PartialW = FieldW + ByteW;
+  localparam int ProductW = 2 * FieldW;
+  localparam int PassW = ProductW + 2;
+
+  // Each word range term is capped at 2^16, which already fails the wrap rule
+  localparam int TermW = SAT_WORDS_W + 1;
+  localparam int SpanW = SAT_WORDS_W + 3;
+  localparam int ReachW = SpanW + 1;
+  localparam logic [SpanW-1:0] WrapWords = SpanW'(1) << SAT_WORDS_W;
+
+  typedef logic signed [FieldW-1:0] field_t;
+  typedef logic signed [CoordW-1:0] coord_t;
+
+  // Capped product of a pass count and a coordinate step, in two cycles
+  typedef struct packed {
+    logic big;
+    logic [ShiftNarrowW-1:0] narrow;
+    logic [FieldW-1:0] wide;
+  } shift_operands_t;
+
+  function automatic shift_operands_t shift_operands(logic [FieldW-1:0] left,
+                                                     logic [FieldW-1:0] right);
+    shift_operands_t operands;
+    logic left_big;
+    logic right_big;
+    left_big = (left[FieldW-1:ShiftNarrowW] != '0);
+    right_big = (right[FieldW-1:ShiftNarrowW] != '0);
+    operands.big = left_big && right_big;
+    operands.narrow = left_big ? right[ShiftNarrowW-1:0] : left[ShiftNarrowW-1:0];
+    operands.wide = left_big ? left : right;
+    return operands;
+  endfunction
+
+  function automatic logic [ShiftW-1:0] shift_product(shift_operands_t operands);
+    logic [ShiftNarrowW+FieldW-1:0] product;
+    product = (ShiftNarrowW + FieldW)'(operands.narrow) * (ShiftNarrowW + FieldW)'(operands.wide);
+    if (operands.big || (product[ShiftNarrowW+FieldW-1:ShiftCapW] != '0)) begin
+      return ShiftW'(1) << ShiftCapW;
+    end
+    return ShiftW'(product);
+  endfunction
+
+  function automatic logic [FieldW-1:0] magnitude(logic [FieldW-1:0] value);
+    return value[FieldW-1] ? (FieldW'(0) - value) : value;
+  endfunction
+
+  // Low 16 bits of a product, which is all the word index modulo 2^16 needs
+  function automatic logic [FieldW-1:0] low_product(logic [FieldW-1:0] left,
+                                                    logic [FieldW-1:0] right);
+    return left * right;
+  endfunction
 
   // Assemble each program from its two beats
   logic program_beat;
   logic program_push;
   logic [AXI_DATA_W-1:0] low_half_q;
   logic [Beats-1:0][AXI_DATA_W-1:0] halves;
+  // The tag fields are not checked
+  /* verilator lint_off UNUSEDSIGNAL */
   hn_feeder_prog_t program_now;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [2:0] program_number;
 
   assign program_beat = beat_valid && (beat_index >= DESC_BEAT_W'(FirstBeat)) &&
@@ -70,200 +131,325 @@ module hn_cmd_feeder_check
 
   assign busy = (valid_q != '0);
 
-  function automatic sum_t widen(logic [IndexW-1:0] value);
-    return sum_t'($signed(value));
-  endfunction
+  // Stage 1: take the fields, the last index of each count and the step magnitudes
+  typedef struct packed {
+    logic enable;
+    logic simple_bad;
+    logic [FieldW-1:0] last_pass;
+    field_t stride1;
+    field_t stride2;
+    field_t stride3;
+    logic [FieldW-1:0] stride1_magnitude;
+    logic [FieldW-1:0] stride2_magnitude;
+  } carry_t;
 
-  // Multiply a 17-bit count or coordinate by a 16-bit field at their own widths. The sum width
-  // would otherwise set the width of the multiplier.
-  function automatic sum_t narrow_product(logic signed [IndexW:0] left,
-                                          logic signed [IndexW-1:0] right);
-    logic signed [2*IndexW:0] result;
-    result = left * right;
-    return sum_t'(result);
-  endfunction
+  typedef struct packed {
+    carry_t carry;
+    logic [FieldW-1:0] base;
+    field_t x_start;
+    field_t y_start;
+    logic [FieldW-1:0] last_channel;
+    logic [FieldW-1:0] last_col;
+    logic [FieldW-1:0] last_row;
+    field_t x_pass_step;
+    field_t y_pass_step;
+    field_t stride0;
+    logic [FieldW-1:0] stride0_magnitude;
+    shift_operands_t x_shift_operands;
+    shift_operands_t y_shift_operands;
+  } stage1_t;
 
-  function automatic sum_t least(sum_t left, sum_t right);
-    return (right < left) ? right : left;
-  endfunction
+  stage1_t s1_q;
 
-  function automatic sum_t most(sum_t left, sum_t right);
-    return (right > left) ? right : left;
-  endfunction
+  typedef struct packed {
+    carry_t carry;
+    logic [FieldW-1:0] base;
+    field_t x_start;
+    field_t y_start;
+    logic x_step_negative;
+    logic y_step_negative;
+    logic stride0_negative;
+  } stage2_t;
 
-  // Take the pass shifts and the products of the start coordinates and the steps
-  // The tag fields are not checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  hn_feeder_prog_t program_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic simple_bad_q;
-  sum_t x_shift_q;
-  sum_t y_shift_q;
-  sum_t x_origin_q;
-  sum_t y_origin_q;
-  sum_t x_pass_words_q;
-  sum_t y_pass_words_q;
-  sum_t channel_span_q;
+  typedef struct packed {
+    logic simple_bad;
+    logic [FieldW-1:0] last_pass;
+    field_t stride1;
+    field_t stride2;
+    logic [FieldW-1:0] stride1_magnitude;
+    logic [FieldW-1:0] stride2_magnitude;
+  } stage5_t;
 
   always_ff @(posedge clk) begin
     if (program_push) begin
-      logic signed [IndexW:0] last_pass;
-      logic signed [IndexW:0] last_channel;
-      last_pass = $signed({1'b0, program_now.count3}) - (IndexW + 1)'(1);
-      last_channel = $signed({1'b0, program_now.count0}) - (IndexW + 1)'(1);
-      program_q <= program_now;
-      simple_bad_q <= program_now.enable && ((32'(program_number % 3'(MAX_MESH_DIM)) >= MESH_DIM) ||
-          (program_now.count0 == '0) || (program_now.count1 == '0) ||
-          (program_now.count2 == '0) || (program_now.count3 == '0));
-      x_shift_q <= narrow_product(last_pass, program_now.x_pass_step);
-      y_shift_q <= narrow_product(last_pass, program_now.y_pass_step);
-      x_origin_q <= narrow_product(
-          (IndexW + 1)'($signed(program_now.x_start)), program_now.stride1
-      );
-      y_origin_q <= narrow_product(
-          (IndexW + 1)'($signed(program_now.y_start)), program_now.stride2
-      );
-      x_pass_words_q <= narrow_product(
-          (IndexW + 1)'($signed(program_now.x_pass_step)), program_now.stride1
-      );
-      y_pass_words_q <= narrow_product(
-          (IndexW + 1)'($signed(program_now.y_pass_step)), program_now.stride2
-      );
-      channel_span_q <= narrow_product(last_channel, program_now.stride0);
+      logic [FieldW-1:0] last_pass;
+      last_pass = program_now.count3 - FieldW'(1);
+      s1_q.carry.enable <= program_now.enable;
+      s1_q.carry.simple_bad <= program_now.enable &&
+          ((32'(program_number % 3'(MAX_MESH_DIM)) >= MESH_DIM) ||
+           (program_now.count0 == '0) || (program_now.count1 == '0) ||
+           (program_now.count2 == '0) || (program_now.count3 == '0));
+      s1_q.carry.last_pass <= last_pass;
+      s1_q.carry.stride1 <= program_now.stride1;
+      s1_q.carry.stride2 <= program_now.stride2;
+      s1_q.carry.stride3 <= program_now.stride3;
+      s1_q.carry.stride1_magnitude <= magnitude(program_now.stride1);
+      s1_q.carry.stride2_magnitude <= magnitude(program_now.stride2);
+      s1_q.base <= program_now.base;
+      s1_q.x_start <= program_now.x_start;
+      s1_q.y_start <= program_now.y_start;
+      s1_q.last_channel <= program_now.count0 - FieldW'(1);
+      s1_q.last_col <= program_now.count1 - FieldW'(1);
+      s1_q.last_row <= program_now.count2 - FieldW'(1);
+      s1_q.x_pass_step <= program_now.x_pass_step;
+      s1_q.y_pass_step <= program_now.y_pass_step;
+      s1_q.stride0 <= program_now.stride0;
+      s1_q.stride0_magnitude <= magnitude(program_now.stride0);
+      s1_q.x_shift_operands <= shift_operands(last_pass, magnitude(program_now.x_pass_step));
+      s1_q.y_shift_operands <= shift_operands(last_pass, magnitude(program_now.y_pass_step));
     end
   end
 
-  // Bound the columns and rows over every pass, and move the base to column and row 0
-  sum_t x_low_q;
-  sum_t x_high_q;
-  sum_t y_low_q;
-  sum_t y_high_q;
-  sum_t origin_q;
-  sum_t pass_step_q;
-  sum_t channel_low_q;
-  sum_t channel_high_q;
-  logic enable2_q;
-  logic [IndexW-1:0] count3_q;
-  logic [IndexW-1:0] stride1_q;
-  logic [IndexW-1:0] stride2_q;
-  logic simple_bad2_q;
+  // Stage 2: pass shifts, byte products of the pass strides, and the low words of the origin
+  logic [ShiftW-1:0] x_shift_q;
+  logic [ShiftW-1:0] y_shift_q;
+  logic signed [EndW-1:0] x_end_q;
+  logic signed [EndW-1:0] y_end_q;
+  logic signed [PartialW-1:0] x_pass_high_q;
+  logic signed [PartialW-1:0] x_pass_low_q;
+  logic signed [PartialW-1:0] y_pass_high_q;
+  logic signed [PartialW-1:0] y_pass_low_q;
+  logic [FieldW-1:0] x_origin_word_q;
+  logic [FieldW-1:0] y_origin_word_q;
+  logic [FieldW-1:0] channel_word_q;
+  hn_cmd_sat_operands_t channel_operands_q;
+  stage2_t s2_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      x_low_q <= widen(program_q.x_start) + least(x_shift_q, '0);
-      x_high_q <= widen(
-          program_q.x_start
-      ) + sum_t'(program_q.count1) - sum_t'(1) + most(
-          x_shift_q, '0
+      x_shift_q <= shift_product(s1_q.x_shift_operands);
+      y_shift_q <= shift_product(s1_q.y_shift_operands);
+      x_end_q <= EndW'(s1_q.x_start) + $signed(EndW'(s1_q.last_col));
+      y_end_q <= EndW'(s1_q.y_start) + $signed(EndW'(s1_q.last_row));
+      x_pass_high_q <= PartialW'(s1_q.x_pass_step * $signed(s1_q.carry.stride1[FieldW-1:ByteW]));
+      x_pass_low_q <= PartialW'(s1_q.x_pass_step * $signed({1'b0, s1_q.carry.stride1[ByteW-1:0]}));
+      y_pass_high_q <= PartialW'(s1_q.y_pass_step * $signed(s1_q.carry.stride2[FieldW-1:ByteW]));
+      y_pass_low_q <= PartialW'(s1_q.y_pass_step * $signed({1'b0, s1_q.carry.stride2[ByteW-1:0]}));
+      x_origin_word_q <= low_product(s1_q.x_start, s1_q.carry.stride1);
+      y_origin_word_q <= low_product(s1_q.y_start, s1_q.carry.stride2);
+      channel_word_q <= low_product(s1_q.last_channel, s1_q.stride0);
+      channel_operands_q <= sat_operands(
+          SAT_OPERAND_W'(s1_q.last_channel), SAT_OPERAND_W'(s1_q.stride0_magnitude)
       );
-      y_low_q <= widen(program_q.y_start) + least(y_shift_q, '0);
-      y_high_q <= widen(
-          program_q.y_start
-      ) + sum_t'(program_q.count2) - sum_t'(1) + most(
-          y_shift_q, '0
-      );
-      origin_q <= widen(program_q.base) - x_origin_q - y_origin_q;
-      pass_step_q <= widen(program_q.stride3) - x_pass_words_q - y_pass_words_q;
-      channel_low_q <= least(channel_span_q, '0);
-      channel_high_q <= most(channel_span_q, '0);
-      enable2_q <= program_q.enable;
-      count3_q <= program_q.count3;
-      stride1_q <= program_q.stride1;
-      stride2_q <= program_q.stride2;
-      simple_bad2_q <= simple_bad_q;
+      s2_q.carry <= s1_q.carry;
+      s2_q.base <= s1_q.base;
+      s2_q.x_start <= s1_q.x_start;
+      s2_q.y_start <= s1_q.y_start;
+      s2_q.x_step_negative <= s1_q.x_pass_step[FieldW-1];
+      s2_q.y_step_negative <= s1_q.y_pass_step[FieldW-1];
+      s2_q.stride0_negative <= s1_q.stride0[FieldW-1];
     end
   end
 
-  // Clip the columns and rows to the input tile
-  sum_t x_first_q;
-  sum_t x_last_q;
-  sum_t y_first_q;
-  sum_t y_last_q;
-  sum_t pass_words_q;
-  sum_t fixed_low_q;
-  sum_t fixed_high_q;
-  logic reads_q;
-  logic [IndexW-1:0] stride1_3_q;
-  logic [IndexW-1:0] stride2_3_q;
-  logic simple_bad3_q;
+  // Stage 3: column and row bounds over every pass, the pass stride products, the origin word
+  coord_t x_low_q;
+  coord_t x_high_q;
+  coord_t y_low_q;
+  coord_t y_high_q;
+  logic signed [ProductW-1:0] x_pass_words_q;
+  logic signed [ProductW-1:0] y_pass_words_q;
+  logic [FieldW-1:0] origin_word_q;
+  logic [FieldW-1:0] channel_least_q;
+  logic [TermW-1:0] channel_range_q;
+  carry_t s3_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      sum_t x_first;
-      sum_t x_last;
-      sum_t y_first;
-      sum_t y_last;
-      x_first = most(x_low_q, '0);
-      x_last  = least(x_high_q, sum_t'(layer.in_width) - sum_t'(1));
-      y_first = most(y_low_q, '0);
-      y_last  = least(y_high_q, sum_t'(layer.in_height) - sum_t'(1));
-      x_first_q <= x_first;
-      x_last_q <= x_last;
-      y_first_q <= y_first;
-      y_last_q <= y_last;
-      reads_q <= enable2_q && (x_first <= x_last) && (y_first <= y_last);
-      pass_words_q <= (sum_t'(count3_q) - sum_t'(1)) * pass_step_q;
-      fixed_low_q <= origin_q + channel_low_q;
-      fixed_high_q <= origin_q + channel_high_q;
-      stride1_3_q <= stride1_q;
-      stride2_3_q <= stride2_q;
-      simple_bad3_q <= simple_bad2_q;
+      coord_t x_shift;
+      coord_t y_shift;
+      x_shift = coord_t'(x_shift_q);
+      y_shift = coord_t'(y_shift_q);
+      x_low_q <= CoordW'(s2_q.x_start) - (s2_q.x_step_negative ? x_shift : coord_t'(0));
+      x_high_q <= CoordW'(x_end_q) + (s2_q.x_step_negative ? coord_t'(0) : x_shift);
+      y_low_q <= CoordW'(s2_q.y_start) - (s2_q.y_step_negative ? y_shift : coord_t'(0));
+      y_high_q <= CoordW'(y_end_q) + (s2_q.y_step_negative ? coord_t'(0) : y_shift);
+      x_pass_words_q <= (ProductW'(x_pass_high_q) <<< ByteW) + ProductW'(x_pass_low_q);
+      y_pass_words_q <= (ProductW'(y_pass_high_q) <<< ByteW) + ProductW'(y_pass_low_q);
+      origin_word_q <= s2_q.base - x_origin_word_q - y_origin_word_q;
+      channel_least_q <= s2_q.stride0_negative ? channel_word_q : '0;
+      channel_range_q <= sat_product(channel_operands_q);
+      s3_q <= s2_q.carry;
     end
   end
 
-  // Word extremes of each term
-  sum_t column_low_q;
-  sum_t column_high_q;
-  sum_t row_low_q;
-  sum_t row_high_q;
-  sum_t fixed_low4_q;
-  sum_t fixed_high4_q;
-  logic reads4_q;
-  logic simple_bad4_q;
+  // Stage 4: clip the columns and rows to the input tile, and sum the pass products
+  coord_t x_first_q;
+  coord_t x_last_q;
+  coord_t y_first_q;
+  coord_t y_last_q;
+  logic signed [ProductW:0] pass_words_q;
+  logic [FieldW-1:0] fixed_word_q;
+  logic [TermW-1:0] channel_range4_q;
+  carry_t s4_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      sum_t column_first;
-      sum_t column_last;
-      sum_t row_first;
-      sum_t row_last;
-      column_first = x_first_q * widen(stride1_3_q);
-      column_last = x_last_q * widen(stride1_3_q);
-      row_first = y_first_q * widen(stride2_3_q);
-      row_last = y_last_q * widen(stride2_3_q);
-      column_low_q <= least(column_first, column_last);
-      column_high_q <= most(column_first, column_last);
-      row_low_q <= least(row_first, row_last);
-      row_high_q <= most(row_first, row_last);
-      fixed_low4_q <= fixed_low_q + least(pass_words_q, '0);
-      fixed_high4_q <= fixed_high_q + most(pass_words_q, '0);
-      reads4_q <= reads_q;
-      simple_bad4_q <= simple_bad3_q;
+      coord_t width;
+      coord_t height;
+      width  = coord_t'(layer.in_width);
+      height = coord_t'(layer.in_height);
+      x_first_q <= x_low_q[CoordW-1] ? coord_t'(0) : x_low_q;
+      x_last_q <= (x_high_q >= width) ? (width - coord_t'(1)) : x_high_q;
+      y_first_q <= y_low_q[CoordW-1] ? coord_t'(0) : y_low_q;
+      y_last_q <= (y_high_q >= height) ? (height - coord_t'(1)) : y_high_q;
+      pass_words_q <= (ProductW + 1)'(x_pass_words_q) + (ProductW + 1)'(y_pass_words_q);
+      fixed_word_q <= origin_word_q + channel_least_q;
+      channel_range4_q <= channel_range_q;
+      s4_q <= s3_q;
     end
   end
 
-  // Lowest and highest word, then the span against the wrap and the region
-  sum_t low_q;
-  sum_t high_q;
-  logic reads5_q;
-  logic simple_bad5_q;
-  sum_t span;
-  sum_t reach;
+  // Stage 5: whether anything is read, the clipped widths, the lower ends, the pass stride
+  logic reads_q;
+  logic [FieldW-1:0] x_width_q;
+  logic [FieldW-1:0] y_width_q;
+  logic [FieldW-1:0] x_least_q;
+  logic [FieldW-1:0] y_least_q;
+  logic signed [PassW-1:0] pass_stride_q;
+  logic [FieldW-1:0] fixed_word5_q;
+  logic [TermW-1:0] channel_range5_q;
+  stage5_t s5_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      low_q <= fixed_low4_q + column_low_q + row_low_q;
-      high_q <= fixed_high4_q + column_high_q + row_high_q;
-      reads5_q <= reads4_q;
-      simple_bad5_q <= simple_bad4_q;
+      coord_t x_width;
+      coord_t y_width;
+      x_width = x_last_q - x_first_q;
+      y_width = y_last_q - y_first_q;
+      reads_q <= s4_q.enable && !x_width[CoordW-1] && !y_width[CoordW-1];
+      x_width_q <= FieldW'(x_width);
+      y_width_q <= FieldW'(y_width);
+      x_least_q <= FieldW'(s4_q.stride1[FieldW-1] ? x_last_q : x_first_q);
+      y_least_q <= FieldW'(s4_q.stride2[FieldW-1] ? y_last_q : y_first_q);
+      pass_stride_q <= PassW'(s4_q.stride3) - PassW'(pass_words_q);
+      fixed_word5_q <= fixed_word_q;
+      channel_range5_q <= channel_range4_q;
+      s5_q.simple_bad <= s4_q.simple_bad;
+      s5_q.last_pass <= s4_q.last_pass;
+      s5_q.stride1 <= s4_q.stride1;
+      s5_q.stride2 <= s4_q.stride2;
+      s5_q.stride1_magnitude <= s4_q.stride1_magnitude;
+      s5_q.stride2_magnitude <= s4_q.stride2_magnitude;
     end
   end
 
-  assign span = high_q - low_q;
-  assign reach = sum_t'(low_q[IndexW-1:0]) + span;
+  // Stage 6: operands of the column and row ranges, their lower words, the pass stride size
+  hn_cmd_sat_operands_t x_range_operands_q;
+  hn_cmd_sat_operands_t y_range_operands_q;
+  logic [FieldW-1:0] x_least_word_q;
+  logic [FieldW-1:0] y_least_word_q;
+  logic pass_negative_q;
+  logic [SAT_OPERAND_W-1:0] pass_magnitude_q;
+  logic [FieldW-1:0] pass_stride_word_q;
+  logic reads6_q;
+  logic [FieldW-1:0] fixed_word6_q;
+  logic [TermW-1:0] channel_range6_q;
+  logic [FieldW-1:0] last_pass6_q;
+  logic simple_bad6_q;
 
-  assign beat_fail = valid_q[4] && (simple_bad5_q || (reads5_q && ((span >= sum_t'(WrapWords)) ||
-      (reach >= sum_t'(region_words(
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      logic negative;
+      logic big;
+      logic [FieldW-1:0] low;
+      logic [FieldW-1:0] low_negated;
+      negative = pass_stride_q[PassW-1];
+      low = pass_stride_q[FieldW-1:0];
+      low_negated = FieldW'(0) - low;
+
+      // A negative stride reaches 2^16 in magnitude at -2^16 itself
+      if (negative) begin
+        big = !(&pass_stride_q[PassW-1:FieldW]) || (low == '0);
+      end else begin
+        big = |pass_stride_q[PassW-1:FieldW];
+      end
+      x_range_operands_q <= sat_operands(
+          SAT_OPERAND_W'(x_width_q), SAT_OPERAND_W'(s5_q.stride1_magnitude)
+      );
+      y_range_operands_q <= sat_operands(
+          SAT_OPERAND_W'(y_width_q), SAT_OPERAND_W'(s5_q.stride2_magnitude)
+      );
+      x_least_word_q <= low_product(x_least_q, s5_q.stride1);
+      y_least_word_q <= low_product(y_least_q, s5_q.stride2);
+      pass_negative_q <= negative;
+      pass_magnitude_q <= big ? (SAT_OPERAND_W'(1) << SAT_WORDS_W) :
+          SAT_OPERAND_W'(negative ? low_negated : low);
+      pass_stride_word_q <= low;
+      reads6_q <= reads_q;
+      fixed_word6_q <= fixed_word5_q;
+      channel_range6_q <= channel_range5_q;
+      last_pass6_q <= s5_q.last_pass;
+      simple_bad6_q <= s5_q.simple_bad;
+    end
+  end
+
+  // Stage 7: column and row ranges, the pass range operands, the lower word of the passes
+  logic [TermW-1:0] x_range_q;
+  logic [TermW-1:0] y_range_q;
+  hn_cmd_sat_operands_t pass_range_operands_q;
+  logic [FieldW-1:0] pass_least_word_q;
+  logic [FieldW-1:0] low_partial_q;
+  logic reads7_q;
+  logic [TermW-1:0] channel_range7_q;
+  logic simple_bad7_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      x_range_q <= sat_product(x_range_operands_q);
+      y_range_q <= sat_product(y_range_operands_q);
+      pass_range_operands_q <= sat_operands(SAT_OPERAND_W'(last_pass6_q), pass_magnitude_q);
+      pass_least_word_q <= pass_negative_q ? low_product(last_pass6_q, pass_stride_word_q) : '0;
+      low_partial_q <= fixed_word6_q + x_least_word_q + y_least_word_q;
+      reads7_q <= reads6_q;
+      channel_range7_q <= channel_range6_q;
+      simple_bad7_q <= simple_bad6_q;
+    end
+  end
+
+  // Stage 8: pass range, the sum of the other ranges, and the lowest word modulo 2^16
+  logic [TermW-1:0] pass_range_q;
+  logic [SpanW-1:0] span_partial_q;
+  logic [FieldW-1:0] low_word_q;
+  logic reads8_q;
+  logic simple_bad8_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[6]) begin
+      pass_range_q <= sat_product(pass_range_operands_q);
+      span_partial_q <= SpanW'(channel_range7_q) + SpanW'(x_range_q) + SpanW'(y_range_q);
+      low_word_q <= low_partial_q + pass_least_word_q;
+      reads8_q <= reads7_q;
+      simple_bad8_q <= simple_bad7_q;
+    end
+  end
+
+  // Stage 9: span of the words read, and its reach from the lowest word
+  logic [SpanW-1:0] span_q;
+  logic [ReachW-1:0] reach_q;
+  logic reads9_q;
+  logic simple_bad9_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[7]) begin
+      span_q <= span_partial_q + SpanW'(pass_range_q);
+      reach_q <= ReachW'(low_word_q) + ReachW'(span_partial_q) + ReachW'(pass_range_q);
+      reads9_q <= reads8_q;
+      simple_bad9_q <= simple_bad8_q;
+    end
+  end
+
+  assign beat_fail = valid_q[Stages-1] && (simple_bad9_q || (reads9_q && ((span_q >= WrapWords) ||
+      (reach_q >= ReachW'(region_words(
       layer.input_region
   ))))));
 
