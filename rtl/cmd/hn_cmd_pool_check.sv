@@ -37,6 +37,9 @@ module hn_cmd_pool_check
   localparam int EntryWordsW = $clog2(Pes * Groups + 1);
   localparam int ClusterWordsW = $clog2(Fmaps * Pes * Groups + 1);
   localparam int ExtentW = 2 * ValueW + 3;
+  localparam int LimitW = ExtentW + 1;
+  localparam int ByteW = 8;
+  localparam int RowPartialW = RowW + ByteW;
   localparam int GatherWords = 8;
   localparam int Quads = Pes / 4;
 
@@ -82,10 +85,6 @@ module hn_cmd_pool_check
   logic [ValueW-1:0] col_pass_step_q;
   logic [ValueW-1:0] out_height_q;
   logic [ValueW-1:0] out_width_q;
-  logic [ExtentW-1:0] row_shift_q;
-  logic [ExtentW-1:0] col_shift_q;
-  logic [ExtentW-1:0] tile_rows_q;
-  logic [ExtentW-1:0] tile_cols_q;
 
   logic depthwise;
   logic [3:0] groups;
@@ -126,23 +125,71 @@ module hn_cmd_pool_check
     end
   end
 
-  // Work out the pass shifts and the tile bounds, all scaled by the channel passes
-  logic start_q;
+  // Work out the limits of the scaled last row and column while the walk runs: the tile less the
+  // shift of the last output pass, and for columns also the pixels after the first. Each product
+  // is taken as two byte products and summed a cycle later.
+  typedef struct packed {
+    logic [RowPartialW-1:0] high;
+    logic [RowPartialW-1:0] low;
+  } partial_t;
+
+  function automatic partial_t byte_products(logic [ValueW-1:0] left, logic [ValueW-1:0] right);
+    partial_t partial;
+    partial.high = RowPartialW'(left) * RowPartialW'(right[ValueW-1:ByteW]);
+    partial.low  = RowPartialW'(left) * RowPartialW'(right[ByteW-1:0]);
+    return partial;
+  endfunction
+
+  function automatic logic [ExtentW-1:0] partial_sum(partial_t partial);
+    return (ExtentW'(partial.high) << ByteW) + ExtentW'(partial.low);
+  endfunction
+
+  logic [3:0] limits_q;
+  partial_t row_shift_partial_q;
+  partial_t col_shift_partial_q;
+  partial_t tile_rows_partial_q;
+  partial_t tile_cols_partial_q;
+  partial_t col_pixels_partial_q;
+  logic [ExtentW-1:0] row_shift_q;
+  logic [ExtentW-1:0] col_shift_q;
+  logic [ExtentW-1:0] tile_rows_q;
+  logic [ExtentW-1:0] tile_cols_q;
+  logic [ExtentW-1:0] col_pixels_q;
+  logic signed [LimitW-1:0] row_limit_q;
+  logic signed [LimitW-1:0] col_room_q;
+  logic signed [LimitW-1:0] col_limit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_q <= 1'b0;
+      limits_q <= '0;
+    end else if (clear) begin
+      limits_q <= '0;
     end else begin
-      start_q <= start && !clear;
+      limits_q <= {limits_q[2:0], start};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (start_q) begin
-      row_shift_q <= ExtentW'(later_passes_q) * ExtentW'(row_pass_step_q);
-      col_shift_q <= ExtentW'(later_passes_q) * ExtentW'(col_pass_step_q);
-      tile_rows_q <= ExtentW'(channel_passes_q) * ExtentW'(out_height_q);
-      tile_cols_q <= ExtentW'(channel_passes_q) * ExtentW'(out_width_q);
+    if (limits_q[0]) begin
+      row_shift_partial_q  <= byte_products(later_passes_q, row_pass_step_q);
+      col_shift_partial_q  <= byte_products(later_passes_q, col_pass_step_q);
+      tile_rows_partial_q  <= byte_products(channel_passes_q, out_height_q);
+      tile_cols_partial_q  <= byte_products(channel_passes_q, out_width_q);
+      col_pixels_partial_q <= byte_products(channel_passes_q, outputs_less_one_q);
+    end
+    if (limits_q[1]) begin
+      row_shift_q  <= partial_sum(row_shift_partial_q);
+      col_shift_q  <= partial_sum(col_shift_partial_q);
+      tile_rows_q  <= partial_sum(tile_rows_partial_q);
+      tile_cols_q  <= partial_sum(tile_cols_partial_q);
+      col_pixels_q <= partial_sum(col_pixels_partial_q);
+    end
+    if (limits_q[2]) begin
+      row_limit_q <= $signed(LimitW'(tile_rows_q)) - $signed(LimitW'(row_shift_q));
+      col_room_q  <= $signed(LimitW'(tile_cols_q)) - $signed(LimitW'(col_shift_q));
+    end
+    if (limits_q[3]) begin
+      col_limit_q <= col_room_q - $signed(LimitW'(col_pixels_q));
     end
   end
 
@@ -165,7 +212,7 @@ module hn_cmd_pool_check
       .clk    (clk),
       .rst_n  (rst_n),
       .clear  (clear),
-      .start  (start_q),
+      .start  (start),
       .advance(cluster_end),
       .walking(walking),
       .index  (cluster_q),
@@ -470,7 +517,6 @@ module hn_cmd_pool_check
   logic [Fmaps-1:0] fmap_window_bad_q;
   logic [Fmaps-1:0][EntryWordsW-1:0] fmap_words_q;
   logic judged_q;
-  logic judged_end_q;
 
   function automatic logic [1:0] count_groups(logic [Groups-1:0] bits);
     return 2'(bits[0]) + 2'(bits[1]);
@@ -506,13 +552,10 @@ module hn_cmd_pool_check
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       judged_q <= 1'b0;
-      judged_end_q <= 1'b0;
     end else if (clear) begin
       judged_q <= 1'b0;
-      judged_end_q <= 1'b0;
     end else begin
       judged_q <= gathered_q;
-      judged_end_q <= gathered_end_q;
     end
   end
 
@@ -541,9 +584,11 @@ module hn_cmd_pool_check
     end
   end
 
-  // Check the last pass against the tile: the last column first, then the scaled extents
+  // Check the last pass against the tile: scale the highest row and column by the channel
+  // passes, then compare them with the limits
   logic [2:0] final_q;
-  logic [ValueW:0] col_last_q;
+  partial_t row_extent_partial_q;
+  partial_t col_extent_partial_q;
   logic [ExtentW-1:0] row_extent_q;
   logic [ExtentW-1:0] col_extent_q;
   logic outside_q;
@@ -554,21 +599,29 @@ module hn_cmd_pool_check
     end else if (clear) begin
       final_q <= '0;
     end else begin
-      final_q <= {final_q[1:0], judged_end_q};
+      final_q <= {final_q[1:0], gathered_end_q};
     end
   end
 
+  function automatic partial_t row_products(logic [ValueW-1:0] left, logic [RowW-1:0] right);
+    partial_t partial;
+    partial.high = RowPartialW'(left) * RowPartialW'(right[RowW-1:ByteW]);
+    partial.low  = RowPartialW'(left) * RowPartialW'(right[ByteW-1:0]);
+    return partial;
+  endfunction
+
   always_ff @(posedge clk) begin
-    if (judged_end_q) begin
-      col_last_q <= (ValueW + 1)'(col_highest_q) + (ValueW + 1)'(outputs_less_one_q);
+    if (gathered_end_q) begin
+      row_extent_partial_q <= row_products(channel_passes_q, row_highest_q);
+      col_extent_partial_q <= byte_products(channel_passes_q, col_highest_q);
     end
     if (final_q[0]) begin
-      row_extent_q <= ExtentW'(channel_passes_q) * ExtentW'(row_highest_q);
-      col_extent_q <= ExtentW'(channel_passes_q) * ExtentW'(col_last_q);
+      row_extent_q <= partial_sum(row_extent_partial_q);
+      col_extent_q <= partial_sum(col_extent_partial_q);
     end
     if (final_q[1]) begin
-      outside_q <= any_q && ((row_extent_q + row_shift_q >= tile_rows_q) ||
-                             (col_extent_q + col_shift_q >= tile_cols_q));
+      outside_q <= any_q && (($signed(LimitW'(row_extent_q)) >= row_limit_q) ||
+                             ($signed(LimitW'(col_extent_q)) >= col_limit_q));
     end
   end
 
