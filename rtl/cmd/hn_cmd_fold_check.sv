@@ -205,15 +205,25 @@ module hn_cmd_fold_check
     end
   end
 
-  // Stage 4: spill words against the pass total and the region
-  logic spill_region_bad_q;
+  // Stage 4: pairs of a pass, and the spill region against its need
+  logic valid4_q;
+  logic [SAT_WORDS_W:0] pass_pairs_q;
+  logic spill_need_bad_q;
 
   always_ff @(posedge clk) begin
     if (valid3_q) begin
-      spill_region_bad_q <= uses_spill_q &&
-          (!region_legal_q ||
-           (sat_product(pass_pairs_operands_q) != (SAT_WORDS_W + 1)'(mapping.spill_words)) ||
-           (spill_need_q > CapacityW'(region_words(layer.spill_region))));
+      pass_pairs_q <= sat_product(pass_pairs_operands_q);
+      spill_need_bad_q <= spill_need_q > CapacityW'(region_words(layer.spill_region));
+    end
+  end
+
+  // Stage 5: spill words against the pass total
+  logic spill_region_bad_q;
+
+  always_ff @(posedge clk) begin
+    if (valid4_q) begin
+      spill_region_bad_q <= uses_spill_q && (!region_legal_q || spill_need_bad_q ||
+          (pass_pairs_q != (SAT_WORDS_W + 1)'(mapping.spill_words)));
     end
   end
 
@@ -222,14 +232,17 @@ module hn_cmd_fold_check
       valid1_q <= 1'b0;
       valid2_q <= 1'b0;
       valid3_q <= 1'b0;
+      valid4_q <= 1'b0;
     end else if (clear) begin
       valid1_q <= 1'b0;
       valid2_q <= 1'b0;
       valid3_q <= 1'b0;
+      valid4_q <= 1'b0;
     end else begin
       valid1_q <= start;
       valid2_q <= valid1_q;
       valid3_q <= valid2_q;
+      valid4_q <= valid3_q;
     end
   end
 
