@@ -291,7 +291,7 @@ enum hn_fault_field {
     HN_FIELD_LAYER_SHAPE = 8,
     HN_FIELD_REGION = 9,
     HN_FIELD_SCRATCHPAD = 10,
-    HN_FIELD_RUN_LIMIT = 11,
+    HN_FIELD_RUN_LIMIT = 11, /* reserved, never reported */
     HN_FIELD_ROUTE = 12,
     HN_FIELD_CHANNEL_BLOCK = 13,
     HN_FIELD_OUTPUT_GROUP = 14,

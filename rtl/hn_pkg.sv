@@ -557,6 +557,7 @@ package hn_pkg;
     FIELD_LAYER_SHAPE = 16'd8,
     FIELD_REGION = 16'd9,
     FIELD_SCRATCHPAD = 16'd10,
+    // Reserved: no legal scratchpad exceeds a 24-bit psum run, so it is never reported
     FIELD_RUN_LIMIT = 16'd11,
     FIELD_ROUTE = 16'd12,
     FIELD_CHANNEL_BLOCK = 16'd13,

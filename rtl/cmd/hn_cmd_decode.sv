@@ -64,7 +64,6 @@ module hn_cmd_decode
   localparam int FailLayerShape = int'(FIELD_LAYER_SHAPE);
   localparam int FailRegion = int'(FIELD_REGION);
   localparam int FailScratchpad = int'(FIELD_SCRATCHPAD);
-  localparam int FailRunLimit = int'(FIELD_RUN_LIMIT);
   localparam int FailRoute = int'(FIELD_ROUTE);
   localparam int FailChannelBlock = int'(FIELD_CHANNEL_BLOCK);
   localparam int FailOutputGroup = int'(FIELD_OUTPUT_GROUP);
@@ -334,7 +333,6 @@ module hn_cmd_decode
   logic fail_shape;
   logic fail_region;
   logic fail_scratchpad;
-  logic fail_run_limit;
   logic fail_unsupported;
   logic fail_channel_block;
   logic fail_output_group;
@@ -373,7 +371,6 @@ module hn_cmd_decode
       .fail_shape      (fail_shape),
       .fail_region     (fail_region),
       .fail_scratchpad (fail_scratchpad),
-      .fail_run_limit  (fail_run_limit),
       .fail_unsupported(fail_unsupported)
   );
 
@@ -592,7 +589,6 @@ module hn_cmd_decode
     fail_all[FailRoute] = compute && (fail_q[FailRoute] || fail_psum_route || fail_chain);
     fail_all[FailRegion] = compute && (fail_region || fail_spill_region);
     fail_all[FailScratchpad] = compute && fail_scratchpad;
-    fail_all[FailRunLimit] = compute && fail_run_limit;
     fail_all[FailChannelBlock] = compute && fail_channel_block;
     fail_all[FailOutputGroup] = compute && (fail_output_group || fail_shared_words);
     fail_all[FailPoolWindow] = compute && fail_pool_window;

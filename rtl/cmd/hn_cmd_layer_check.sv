@@ -1,4 +1,4 @@
-// Layer, region, scratchpad and run-length rules
+// Layer, region and scratchpad rules
 
 module hn_cmd_layer_check
   import hn_pkg::*;
@@ -22,7 +22,6 @@ module hn_cmd_layer_check
     output logic fail_shape,
     output logic fail_region,
     output logic fail_scratchpad,
-    output logic fail_run_limit,
     output logic fail_unsupported
 );
 
@@ -75,8 +74,6 @@ module hn_cmd_layer_check
   logic [2:0] fmaps_q;
   logic [4:0] psum_filters_q;
   logic [4:0] weight_filters_q;
-  logic [7:0] products_q;
-  logic [2:0] chain_rows_q;
   logic int4_q;
   logic region_legal_q;
 
@@ -84,33 +81,11 @@ module hn_cmd_layer_check
   logic [7:0] channels_per_flit;
   logic [7:0] groups;
   logic fmaps_legal;
-  logic [2:0] chain_rows;
 
   assign depthwise = (layer.kind == LAYER_DEPTHWISE);
   assign channels_per_flit = mapping.channels_per_flit;
   assign groups = (mapping.group_log2 <= 8'd3) ? (8'd1 << mapping.group_log2[1:0]) : 8'd0;
   assign fmaps_legal = (mapping.fmaps == 8'd1) || (mapping.fmaps == 8'd2) || (mapping.fmaps == 8'd4);
-
-  // Count the enabled PE rows of the longest vertical chain, from its start row to its end row
-  always_comb begin
-    logic [2:0] length;
-    length = '0;
-    chain_rows = '0;
-    for (int row = 0; row < PE_DIM; row++) begin
-      if (mapping.chain_start_rows[row]) begin
-        length = '0;
-      end
-      if (mapping.pe_row_enable[row]) begin
-        length = length + 1'b1;
-      end
-      if (mapping.chain_end_rows[row] && (length > chain_rows)) begin
-        chain_rows = length;
-      end
-      if (mapping.chain_end_rows[row]) begin
-        length = '0;
-      end
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -152,9 +127,6 @@ module hn_cmd_layer_check
       weight_filters_q <= depthwise ? 5'd1 :
           (layer.int4[0] ? 5'((mapping.filters[4:0] + 5'd3) & 5'h1c) :
                            5'((mapping.filters[4:0] + 5'd1) & 5'h1e));
-      products_q <= depthwise ? 8'(layer.filter_cols[1:0]) :
-          8'(layer.filter_cols[1:0] * channels_per_flit[3:0] * groups[3:0]);
-      chain_rows_q <= chain_rows;
       int4_q <= layer.int4[0];
       region_legal_q <= region_legal(
           layer.input_region
@@ -168,13 +140,12 @@ module hn_cmd_layer_check
     end
   end
 
-  // Stage 2: pixels of each tile, scratchpad and run totals
+  // Stage 2: pixels of each tile and scratchpad totals
   logic [WordsW:0] in_pixels_q;
   logic [WordsW:0] out_pixels_q;
   logic [WordsW:0] pooled_pixels_q;
   logic [WordsW:0] param_words_q;
   logic [12:0] weight_units_q;
-  logic [13:0] run_q;
   logic scratch_bad2_q;
 
   always_ff @(posedge clk) begin
@@ -184,7 +155,6 @@ module hn_cmd_layer_check
       pooled_pixels_q <= sat_product(pooled_pixels_operands_q);
       param_words_q <= saturate(64'(out_groups_q) << 4);
       weight_units_q <= 13'(window_q) * 13'(weight_filters_q);
-      run_q <= 14'(products_q) * 14'(chain_rows_q);
       scratch_bad2_q <= scratch_simple_bad_q ||
           (11'(window_q) * 11'(fmaps_q) > 11'(PE_ACT_BYTES)) ||
           (8'(psum_filters_q) * 8'(fmaps_q) > 8'(PE_PSUM_ENTRIES)) || (psum_filters_q == '0);
@@ -225,10 +195,9 @@ module hn_cmd_layer_check
   logic [WordsW:0] store_words;
   assign store_words = (layer.pool_mode == POOL_NONE) ? out_words_q : pooled_words_q;
 
-  // Stage 5: compare against capacities and limits
+  // Stage 5: compare against capacities
   logic region_bad_q;
   logic scratch_bad3_q;
-  logic run_bad_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
@@ -243,7 +212,6 @@ module hn_cmd_layer_check
       ))));
       scratch_bad3_q <= scratch_bad2_q ||
           (weight_units_q > (int4_q ? 13'(2 * PE_WEIGHT_BYTES) : 13'(PE_WEIGHT_BYTES)));
-      run_bad_q <= int4_q ? (run_q > 14'(RUN_LIMIT_INT4)) : (run_q > 14'(RUN_LIMIT_INT8));
     end
   end
 
@@ -253,13 +221,11 @@ module hn_cmd_layer_check
       fail_shape <= 1'b0;
       fail_region <= 1'b0;
       fail_scratchpad <= 1'b0;
-      fail_run_limit <= 1'b0;
       fail_unsupported <= 1'b0;
     end else if (valid_q[4]) begin
       fail_shape <= shape_bad_q;
       fail_region <= region_bad_q;
       fail_scratchpad <= scratch_bad3_q;
-      fail_run_limit <= run_bad_q;
       fail_unsupported <= unsupported_build_q;
     end
   end

@@ -11,6 +11,7 @@ module tb_hn_cmd_rules;
   localparam int VerdictLimit = 700;
   localparam int FieldGather = 18;
   localparam int GatherWords = 8;
+  localparam int RunProductsMax = 64;
 
   // Features this build still refuses with FIELD_UNSUPPORTED
   localparam bit RefuseChain = 0;
@@ -362,6 +363,19 @@ module tb_hn_cmd_rules;
     return longest;
   endfunction
 
+  // Products one psum sums before it leaves the cluster
+  function automatic int run_products(desc_t desc);
+    /* verilator no_inline_task */
+    int products;
+    if (desc.layer.kind == LAYER_DEPTHWISE) begin
+      products = int'(desc.layer.filter_cols);
+    end else begin
+      products = int'(desc.layer.filter_cols) * int'(desc.mapping.channels_per_flit) *
+          (1 << desc.mapping.group_log2);
+    end
+    return products * chain_rows(desc);
+  endfunction
+
   function automatic bit dest_is(desc_t desc, int row, int col, hn_psum_dest_e dest);
     /* verilator no_inline_task */
     if ((row >= 4) || (col >= 4)) return 0;
@@ -511,18 +525,6 @@ module tb_hn_cmd_rules;
       weight_units = window * padded;
     end
     return weight_units > (desc.layer.int4[0] ? 2 * PE_WEIGHT_BYTES : PE_WEIGHT_BYTES);
-  endfunction
-
-  function automatic bit run_limit_bad(desc_t desc);
-    /* verilator no_inline_task */
-    int products;
-    if (desc.layer.kind == LAYER_DEPTHWISE) begin
-      products = int'(desc.layer.filter_cols);
-    end else begin
-      products = int'(desc.layer.filter_cols) * int'(desc.mapping.channels_per_flit) *
-          (1 << desc.mapping.group_log2);
-    end
-    return products * chain_rows(desc) > (desc.layer.int4[0] ? RUN_LIMIT_INT4 : RUN_LIMIT_INT8);
   endfunction
 
   function automatic bit route_bad(desc_t desc);
@@ -834,7 +836,6 @@ module tb_hn_cmd_rules;
     bit [1:0] pool_bad;
     if (spill_region_bad(desc)) return int'(FIELD_REGION);
     if (scratchpad_bad(desc)) return int'(FIELD_SCRATCHPAD);
-    if (run_limit_bad(desc)) return int'(FIELD_RUN_LIMIT);
     if (route_bad(desc)) return int'(FIELD_ROUTE);
     channel_bad = channel_rules_bad(desc);
     if (channel_bad[0]) return int'(FIELD_CHANNEL_BLOCK);
@@ -1636,6 +1637,12 @@ module tb_hn_cmd_rules;
       desc_t desc;
       desc = random_desc();
       field_counts[expected_field(desc)]++;
+
+      // Check that a layer past the shape and scratchpad rules stays far inside a 24-bit run
+      if ((expected_field(desc) == 0) || (expected_field(desc) > int'(FIELD_SCRATCHPAD))) begin
+        check(run_products(desc) <= RunProductsMax, $sformatf(
+              "random case %0d: a legal layer runs %0d products", index, run_products(desc)));
+      end
       run_case("random", desc);
       if ((index % 100) == 99) begin
         $display("tb_hn_cmd_rules: %0d random mappings, %0d checks passed", index + 1, passed);
