@@ -1170,7 +1170,7 @@ CQ_HEAD`` (modulo 2^16) equals ``CQ_SIZE``.
      - PE scratchpad capacity
    * - 11
      - ``FIELD_RUN_LIMIT``
-     - 24-bit psum run limit
+     - Reserved, never reported
    * - 12
      - ``FIELD_ROUTE``
      - Route tables

@@ -788,9 +788,17 @@ m+1 = P. A pixel therefore gives ``n * ceil(P/2)`` pairs. A PE row that is
 not a chain start adds the pair arriving from the PE above, lane by lane,
 before passing it on, so every PE of a chain must use the same n and P.
 
-The psum of one output stays exact in 24 bits up to the run limits below,
-including a run of 511 products of -128 by -128 with INT8 weights and of
-8,191 products of -8 by -128 with INT4 weights.
+The psum of one output stays exact in 24 bits, because the scratchpad rule
+of `Validation`_ bounds its run. A PE adds at most 16 products to a psum
+(``q*G*S`` in a convolution and S in a depthwise layer, with the activation
+window in 16 bytes), and a chain has at most four PE rows, so a psum sums
+at most 64 products before it leaves the cluster. The largest products are
+-128 by -128 (16,384) with INT8 weights and -8 by -128 (1,024) with INT4
+weights, so the longest legal run reaches 1,048,576 and 65,536, well inside
+the 24-bit range of -8,388,608 to 8,388,607. A fold adds the psums of
+several clusters and channel passes, and it does so only after the psum has
+widened to 32 bits, on the chain, the spill and reload path and in
+post-processing.
 
 Psum network and post-processing
 ================================
@@ -1109,13 +1117,6 @@ word. When a descriptor breaks several rules, the record names one of them.
      - q is 4 or 8, n is 1, 2 or 4, the activation window (S positions of
        ``n*q*G`` bytes) fits in 16 bytes, the weights of one pass fit in 96
        bytes, and the psums of one pixel (``n*P``) fit in 16 entries.
-   * - ``FIELD_RUN_LIMIT``
-     - 11
-     - No psum sums more than 511 products with INT8 weights or 8,191 with
-       INT4 weights before it leaves the cluster. The count is the products
-       per psum per PE (``q*G*S`` in a convolution, S in a depthwise layer)
-       times the enabled PE rows of its chain, from a row in
-       ``chain_start_rows`` to the next row in ``chain_end_rows``.
    * - ``FIELD_ROUTE``
      - 12
      - Both route tables obey the route rules and the listener rule above.
@@ -1184,8 +1185,9 @@ independent, so it can refuse a program whose passes read different tile
 windows and whose address does not follow them, even when every read lies
 inside the region.
 
-The 24-bit run limits follow from the largest product magnitude:
-511 x 128 x 128 and 8,191 x 8 x 128 both stay below 2^23.
+Field identifier 11 is reserved. It named a limit on the 24-bit psum run,
+which no descriptor that passes ``FIELD_SCRATCHPAD`` can exceed (see `Psum
+order`_), so the rule was dropped and the value is never reported.
 
 Hazard scoreboard
 -----------------
