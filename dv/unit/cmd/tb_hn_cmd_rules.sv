@@ -11,6 +11,7 @@ module tb_hn_cmd_rules;
   localparam int VerdictLimit = 700;
   localparam int FieldGather = 18;
   localparam int GatherWords = 8;
+  localparam int RunProductsMax = 64;
 
   // Features this build still refuses with FIELD_UNSUPPORTED
   localparam bit RefuseChain = 0;
@@ -159,6 +160,7 @@ module tb_hn_cmd_rules;
   int failed;
   int case_number;
   int longest_verdict;
+  int last_verdict;
 
   task automatic check(bit condition, string what);
     if (condition) begin
@@ -361,6 +363,19 @@ module tb_hn_cmd_rules;
     return longest;
   endfunction
 
+  // Products one psum sums before it leaves the cluster
+  function automatic int run_products(desc_t desc);
+    /* verilator no_inline_task */
+    int products;
+    if (desc.layer.kind == LAYER_DEPTHWISE) begin
+      products = int'(desc.layer.filter_cols);
+    end else begin
+      products = int'(desc.layer.filter_cols) * int'(desc.mapping.channels_per_flit) *
+          (1 << desc.mapping.group_log2);
+    end
+    return products * chain_rows(desc);
+  endfunction
+
   function automatic bit dest_is(desc_t desc, int row, int col, hn_psum_dest_e dest);
     /* verilator no_inline_task */
     if ((row >= 4) || (col >= 4)) return 0;
@@ -510,18 +525,6 @@ module tb_hn_cmd_rules;
       weight_units = window * padded;
     end
     return weight_units > (desc.layer.int4[0] ? 2 * PE_WEIGHT_BYTES : PE_WEIGHT_BYTES);
-  endfunction
-
-  function automatic bit run_limit_bad(desc_t desc);
-    /* verilator no_inline_task */
-    int products;
-    if (desc.layer.kind == LAYER_DEPTHWISE) begin
-      products = int'(desc.layer.filter_cols);
-    end else begin
-      products = int'(desc.layer.filter_cols) * int'(desc.mapping.channels_per_flit) *
-          (1 << desc.mapping.group_log2);
-    end
-    return products * chain_rows(desc) > (desc.layer.int4[0] ? RUN_LIMIT_INT4 : RUN_LIMIT_INT8);
   endfunction
 
   function automatic bit route_bad(desc_t desc);
@@ -833,7 +836,6 @@ module tb_hn_cmd_rules;
     bit [1:0] pool_bad;
     if (spill_region_bad(desc)) return int'(FIELD_REGION);
     if (scratchpad_bad(desc)) return int'(FIELD_SCRATCHPAD);
-    if (run_limit_bad(desc)) return int'(FIELD_RUN_LIMIT);
     if (route_bad(desc)) return int'(FIELD_ROUTE);
     channel_bad = channel_rules_bad(desc);
     if (channel_bad[0]) return int'(FIELD_CHANNEL_BLOCK);
@@ -906,6 +908,7 @@ module tb_hn_cmd_rules;
     end
     slot_fetching[slot] = 1'b0;
     if (waited > longest_verdict) longest_verdict = waited;
+    last_verdict = waited;
     check(verdict_valid && (int'(verdict_slot) == slot), $sformatf(
           "case %0d %s: verdict after %0d cycles", case_number, name, waited));
     if (verdict_valid) begin
@@ -1276,6 +1279,8 @@ module tb_hn_cmd_rules;
 
     $display("tb_hn_cmd_rules: base layer");
     run_case("base", route_to_listeners(base_desc()), 0);
+    $display("tb_hn_cmd_rules: base layer verdict %0d cycles after the slot was offered",
+             last_verdict);
 
     $display("tb_hn_cmd_rules: listener rule");
     desc = route_to_listeners(base_desc());
@@ -1632,6 +1637,12 @@ module tb_hn_cmd_rules;
       desc_t desc;
       desc = random_desc();
       field_counts[expected_field(desc)]++;
+
+      // Check that a layer past the shape and scratchpad rules stays far inside a 24-bit run
+      if ((expected_field(desc) == 0) || (expected_field(desc) > int'(FIELD_SCRATCHPAD))) begin
+        check(run_products(desc) <= RunProductsMax, $sformatf(
+              "random case %0d: a legal layer runs %0d products", index, run_products(desc)));
+      end
       run_case("random", desc);
       if ((index % 100) == 99) begin
         $display("tb_hn_cmd_rules: %0d random mappings, %0d checks passed", index + 1, passed);
