@@ -50,14 +50,19 @@ module hn_psum_reload
   logic [MESH_DIM-1:0][PSUM_COUNT_W-1:0] source_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Read on its way to the buffer with its tag
+  typedef struct packed {
+    read_tag_t  tag;
+    hn_gb_req_t req;
+  } reload_read_t;
+
   logic req_free;
   logic req_load;
   logic req_accept;
-  logic req_valid_q;
-  hn_gb_req_t req_q;
-  read_tag_t req_tag_q;
+  logic req_valid;
   hn_gb_req_t req_next;
   read_tag_t tag_next;
+  reload_read_t req_out;
 
   logic [GB_READ_LATENCY:1] tag_valid_q;
   read_tag_t tag_q[1:GB_READ_LATENCY];
@@ -189,9 +194,8 @@ module hn_psum_reload
       .grant  (grant)
   );
 
-  assign req_free   = ~req_valid_q | gbuf_ready;
   assign req_load   = req_free & (candidate != '0);
-  assign req_accept = req_valid_q & gbuf_ready;
+  assign req_accept = req_valid & gbuf_ready;
 
   // Build the read and its tag from the granted stream
   always_comb begin
@@ -206,23 +210,21 @@ module hn_psum_reload
     end
   end
 
-  // Hold the read until the buffer takes it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_valid_q <= 1'b0;
-    end else if (flush) begin
-      req_valid_q <= 1'b0;
-    end else if (req_free) begin
-      req_valid_q <= req_load;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (req_load) begin
-      req_q <= req_next;
-      req_tag_q <= tag_next;
-    end
-  end
+  // Queue reads in two slots whose room is known from the start of the cycle, because the
+  // buffer's ready arrives late and may only move the read pointer
+  hn_pointer_skid #(
+      .WIDTH($bits(reload_read_t))
+  ) u_req_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (req_load),
+      .in_ready (req_free),
+      .in_data  ({tag_next, req_next}),
+      .out_valid(req_valid),
+      .out_ready(gbuf_ready),
+      .out_data (req_out)
+  );
 
   // Carry each accepted read's tag alongside the buffer latency
   always_ff @(posedge clk or negedge rst_n) begin
@@ -237,7 +239,7 @@ module hn_psum_reload
 
   always_ff @(posedge clk) begin
     if (req_accept) begin
-      tag_q[1] <= req_tag_q;
+      tag_q[1] <= req_out.tag;
     end
   end
 
@@ -249,8 +251,8 @@ module hn_psum_reload
     end
   end
 
-  assign gbuf_valid = req_valid_q;
-  assign gbuf_req = req_q;
-  assign idle = (walk_active == '0) & ~req_valid_q;
+  assign gbuf_valid = req_valid;
+  assign gbuf_req = req_out.req;
+  assign idle = (walk_active == '0) & ~req_valid;
 
 endmodule

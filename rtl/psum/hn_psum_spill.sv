@@ -36,13 +36,18 @@ module hn_psum_spill
   logic [MESH_DIM-1:0] grant;
   logic [MESH_DIM-1:0] step;
 
+  // Write on its way to the buffer with the stream it came from
+  typedef struct packed {
+    logic [MESH_DIM-1:0] stream;
+    hn_gb_req_t req;
+  } spill_write_t;
+
   logic req_free;
   logic req_load;
   logic req_accept;
-  logic req_valid_q;
-  hn_gb_req_t req_q;
-  logic [MESH_DIM-1:0] req_stream_q;
-  hn_gb_req_t req_next;
+  logic req_valid;
+  spill_write_t req_next;
+  spill_write_t req_out;
 
   logic [MESH_DIM-1:0][PSUM_COUNT_W-1:0] written_q;
 
@@ -120,7 +125,7 @@ module hn_psum_spill
         written_q[stream] <= '0;
       end else if (flush || layer_start) begin
         written_q[stream] <= '0;
-      end else if (req_accept && req_stream_q[stream]) begin
+      end else if (req_accept && req_out.stream[stream]) begin
         written_q[stream] <= written_q[stream] + 1'b1;
       end
     end
@@ -137,44 +142,40 @@ module hn_psum_spill
       .grant  (grant)
   );
 
-  assign req_free   = ~req_valid_q | gbuf_ready;
   assign req_load   = req_free & (candidate != '0);
-  assign req_accept = req_valid_q & gbuf_ready;
+  assign req_accept = req_valid & gbuf_ready;
 
   // Build the write from the granted stream with an AND-OR mux
   always_comb begin
     req_next = '0;
-    req_next.write = 1'b1;
-    req_next.region = layer.region;
+    req_next.stream = grant;
+    req_next.req.write = 1'b1;
+    req_next.req.region = layer.region;
     for (int stream = 0; stream < MESH_DIM; stream++) begin
-      req_next.index |= walk_index[stream] & {GB_INDEX_W{grant[stream]}};
-      req_next.wdata |= head[stream].word & {WORD_W{grant[stream]}};
+      req_next.req.index |= walk_index[stream] & {GB_INDEX_W{grant[stream]}};
+      req_next.req.wdata |= head[stream].word & {WORD_W{grant[stream]}};
     end
   end
 
-  // Hold the write until the buffer takes it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_valid_q  <= 1'b0;
-      req_stream_q <= '0;
-    end else if (flush) begin
-      req_valid_q  <= 1'b0;
-      req_stream_q <= '0;
-    end else if (req_free) begin
-      req_valid_q  <= req_load;
-      req_stream_q <= grant;
-    end
-  end
+  // Queue writes in two slots whose room is known from the start of the cycle, because the
+  // buffer's ready arrives late and may only move the read pointer
+  hn_pointer_skid #(
+      .WIDTH($bits(spill_write_t))
+  ) u_req_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (req_load),
+      .in_ready (req_free),
+      .in_data  (req_next),
+      .out_valid(req_valid),
+      .out_ready(gbuf_ready),
+      .out_data (req_out)
+  );
 
-  always_ff @(posedge clk) begin
-    if (req_load) begin
-      req_q <= req_next;
-    end
-  end
-
-  assign gbuf_valid = req_valid_q;
-  assign gbuf_req = req_q;
+  assign gbuf_valid = req_valid;
+  assign gbuf_req = req_out.req;
   assign written_count = written_q;
-  assign idle = (walk_active == '0) & ~req_valid_q;
+  assign idle = (walk_active == '0) & ~req_valid;
 
 endmodule
