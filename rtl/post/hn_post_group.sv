@@ -142,7 +142,7 @@ module hn_post_group
     end
   end
 
-  hn_skid #(
+  hn_pointer_skid #(
       .WIDTH($bits(read_slot_t))
   ) u_read_slot (
       .clk      (clk),
@@ -227,7 +227,7 @@ module hn_post_group
     end
   end
 
-  hn_skid #(
+  hn_pointer_skid #(
       .WIDTH($bits(write_slot_t))
   ) u_write_slot (
       .clk      (clk),
