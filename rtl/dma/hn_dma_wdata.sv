@@ -62,9 +62,10 @@ module hn_dma_wdata
   logic                                                               head_from_buffer;
   logic           [                     1:0]                          word_valid;
   logic           [                     1:0]                          word_needed;
-  logic           [                     1:0]                          word_read_q;
   logic           [                     1:0]                          word_credit;
-  logic           [                     1:0]                          word_accept;
+  logic           [                     1:0]                          word_push;
+  logic           [                     1:0]                          read_queue_ready;
+  hn_gb_req_t     [                     1:0]                          read_queue_in;
   logic                                                               beat_go;
   logic                                                               beat_done;
   beat_t                                                              beat_new;
@@ -118,41 +119,53 @@ module hn_dma_wdata
   assign low_index = head.index + GB_INDEX_W'({beat_q, 1'b0}) - GB_INDEX_W'(first_half);
   assign head_from_buffer = (slot_kind[head.slot] == DMA_WRITE_TILE);
 
-  // Read only with room for the data and a free beat entry
-  assign word_needed = head_from_buffer ? word_valid & ~word_read_q : 2'b00;
+  // Read only with room for the data, a free read slot and a free beat entry
+  assign word_needed = head_from_buffer ? word_valid : 2'b00;
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      word_credit[lane] = credit_used_q[lane] < CreditW'(DataDepth);
+      word_credit[lane] = (credit_used_q[lane] < CreditW'(DataDepth)) & read_queue_ready[lane];
     end
   end
 
-  assign beat_go = head_valid && beat_in_ready && ((word_needed & ~word_credit) == 2'b00);
+  assign beat_go   = head_valid && beat_in_ready && ((word_needed & ~word_credit) == 2'b00);
+
+  // Queue the reads of the beat. The buffer's ready arrives late, so it only moves a read pointer,
+  // and the beat goes on without waiting for the buffer to take its words.
+  assign word_push = {2{beat_go}} & word_needed;
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      dma_gbuf_read_valid[lane]      = beat_go & word_needed[lane];
-      dma_gbuf_read_req[lane].write  = 1'b0;
-      dma_gbuf_read_req[lane].region = slot_region[head.slot];
-      dma_gbuf_read_req[lane].index  = low_index + GB_INDEX_W'(lane);
-      dma_gbuf_read_req[lane].wdata  = '0;
+      read_queue_in[lane].write  = 1'b0;
+      read_queue_in[lane].region = slot_region[head.slot];
+      read_queue_in[lane].index  = low_index + GB_INDEX_W'(lane);
+      read_queue_in[lane].wdata  = '0;
     end
   end
 
-  assign word_accept = dma_gbuf_read_valid & gbuf_dma_read_ready;
-  assign beat_done = beat_go && ((word_needed & ~word_accept) == 2'b00);
-  assign head_pop = beat_done && (DMA_ITEM_WORDS_W'(beat_q) == head_beats - 1'b1);
+  for (genvar lane = 0; lane < 2; lane++) begin : g_read_queue
+    hn_pointer_skid #(
+        .WIDTH($bits(hn_gb_req_t))
+    ) u_read_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (word_push[lane]),
+        .in_ready (read_queue_ready[lane]),
+        .in_data  (read_queue_in[lane]),
+        .out_valid(dma_gbuf_read_valid[lane]),
+        .out_ready(gbuf_dma_read_ready[lane]),
+        .out_data (dma_gbuf_read_req[lane])
+    );
+  end
+
+  assign beat_done = beat_go;
+  assign head_pop  = beat_done && (DMA_ITEM_WORDS_W'(beat_q) == head_beats - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_read_q <= 2'b00;
-      beat_q      <= '0;
+      beat_q <= '0;
     end else begin
-      if (beat_done) begin
-        word_read_q <= 2'b00;
-      end else if (beat_go) begin
-        word_read_q <= word_read_q | word_accept;
-      end
       if (head_pop) begin
         beat_q <= '0;
       end else if (beat_done) begin
@@ -213,12 +226,12 @@ module hn_dma_wdata
         .level    (data_level[lane])
     );
 
-    // Count reads in flight plus words held
+    // Count queued reads, reads in flight and words held
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         credit_used_q[lane] <= '0;
-      end else if (word_accept[lane] != data_pop[lane]) begin
-        credit_used_q[lane] <= word_accept[lane] ? credit_used_q[lane] + 1'b1 : credit_used_q[lane] - 1'b1;
+      end else if (word_push[lane] != data_pop[lane]) begin
+        credit_used_q[lane] <= word_push[lane] ? credit_used_q[lane] + 1'b1 : credit_used_q[lane] - 1'b1;
       end
     end
   end
