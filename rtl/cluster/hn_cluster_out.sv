@@ -306,23 +306,59 @@ module hn_cluster_out
       .out_data (reload_head)
   );
 
-  // Add the chained and reloaded pairs, which arrive in the local pair order
+  // Add the chained pair, then the reloaded pair a cycle later. The pairs arrive in the local
+  // pair order and are both taken in the first cycle; one cycle for the three-input add missed the
+  // clock.
   logic chain_ok;
   logic reload_ok;
+  logic sum_valid_q;
+  out_entry_t sum_q;
+  logic [1:0][PSUM_W-1:0] sum_reload_q;
+  logic sum_free;
+  logic sum_advance;
+  out_entry_t sum_in;
 
   assign chain_ok = ~stage_q.add_chain | chain_head_valid;
   assign reload_ok = ~stage_q.add_reload | reload_head_valid;
-  assign stage_advance = stage_valid_q & skid_in_ready & chain_ok & reload_ok;
+  assign stage_advance = stage_valid_q & sum_free & chain_ok & reload_ok;
   assign stage_free = ~stage_valid_q | stage_advance;
   assign chain_head_ready = stage_advance & stage_q.add_chain;
   assign reload_head_ready = stage_advance & stage_q.add_reload;
 
   always_comb begin
-    skid_in = stage_q;
+    sum_in = stage_q;
     for (int lane = 0; lane < 2; lane++) begin
-      skid_in.pair.value[lane] = stage_q.pair.value[lane]
-          + (stage_q.add_chain ? chain_head.value[lane] : '0)
-          + (stage_q.add_reload ? reload_head.value[lane] : '0);
+      sum_in.pair.value[lane] = stage_q.pair.value[lane]
+          + (stage_q.add_chain ? chain_head.value[lane] : '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_valid_q <= 1'b0;
+    end else if (flush) begin
+      sum_valid_q <= 1'b0;
+    end else if (sum_free) begin
+      sum_valid_q <= stage_advance;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_advance) begin
+      sum_q <= sum_in;
+      for (int lane = 0; lane < 2; lane++) begin
+        sum_reload_q[lane] <= stage_q.add_reload ? reload_head.value[lane] : '0;
+      end
+    end
+  end
+
+  assign sum_advance = sum_valid_q & skid_in_ready;
+  assign sum_free = ~sum_valid_q | sum_advance;
+
+  always_comb begin
+    skid_in = sum_q;
+    for (int lane = 0; lane < 2; lane++) begin
+      skid_in.pair.value[lane] = sum_q.pair.value[lane] + sum_reload_q[lane];
     end
   end
 
@@ -332,7 +368,7 @@ module hn_cluster_out
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
-      .in_valid (stage_advance),
+      .in_valid (sum_advance),
       .in_ready (skid_in_ready),
       .in_data  (skid_in),
       .out_valid(skid_out_valid),
@@ -365,6 +401,7 @@ module hn_cluster_out
                          reload_head.lane_valid, reload_head.row, reload_head.col, reload_head.channel,
                          skid_out.add_chain, skid_out.add_reload};
 
-  assign busy = (state_q == OUT_RUN) | stage_valid_q | skid_out_valid | chain_head_valid | reload_head_valid;
+  assign busy = (state_q == OUT_RUN) | stage_valid_q | sum_valid_q | skid_out_valid | chain_head_valid
+      | reload_head_valid;
 
 endmodule
