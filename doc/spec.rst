@@ -147,6 +147,16 @@ order. A request to a bank that is not awake waits until the bank is awake.
    * - 4 + 5*MESH_DIM + g
      - Post-processing read port of cluster row g (parameters, residual)
 
+The grant is decided in the cycle of the request, from the requests of all
+ports, and the port's ready is that grant. A ready therefore arrives late in
+the cycle, after a path that starts at another unit's request registers. To
+keep that path short, every requester drives its request from registers and
+lets the ready move as little logic as possible. The psum spill writers and
+reload readers, both post-processing ports and the DMA store reads hold
+their requests in a two-entry queue. The ready advances only the queue's
+read pointer, and the room in the queue is known from the start of the
+cycle.
+
 Descriptors and jobs
 ====================
 
@@ -953,8 +963,8 @@ passes kc < C-1. The writer puts the j-th pair of a pass from cluster i (in
 the 4x4 indexing) into word ``i*W + j`` of the layer's spill region, with
 ``value[0]`` in bits 31:0 and ``value[1]`` in bits 63:32. Pairs whose
 ``lane_valid[1]`` is 0 take a word like any other. The writer queues up to
-two pairs per cluster and takes the clusters of its row in round-robin
-order.
+two pairs per cluster, takes the clusters of its row in round-robin
+order, and holds up to two writes for its port.
 
 The reload reader of a row serves every cluster of that row that has
 ``reload_in`` set. For channel passes kc = 1 to C-1 of every output pass it
