@@ -298,7 +298,8 @@ enum hn_fault_field {
     HN_FIELD_POOL_WINDOW = 15,
     HN_FIELD_FEEDER = 16,
     HN_FIELD_UNSUPPORTED = 17,
-    HN_FIELD_GATHER = 18
+    HN_FIELD_GATHER = 18,
+    HN_FIELD_LOOK_AHEAD = 19
 };
 
 /* Tile transfer, 48 bytes */

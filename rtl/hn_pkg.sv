@@ -564,7 +564,8 @@ package hn_pkg;
     FIELD_POOL_WINDOW = 16'd15,
     FIELD_FEEDER = 16'd16,
     FIELD_UNSUPPORTED = 16'd17,
-    FIELD_GATHER = 16'd18
+    FIELD_GATHER = 16'd18,
+    FIELD_LOOK_AHEAD = 16'd19
   } hn_fault_field_e;
 
   typedef struct packed {

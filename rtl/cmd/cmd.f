@@ -9,6 +9,7 @@ rtl/cmd/hn_cmd_map_check.sv
 rtl/cmd/hn_cmd_fold_check.sv
 rtl/cmd/hn_cmd_pool_check.sv
 rtl/cmd/hn_cmd_feeder_check.sv
+rtl/cmd/hn_cmd_lookahead_check.sv
 rtl/cmd/hn_cmd_chain_check.sv
 rtl/cmd/hn_cmd_route_check.sv
 rtl/cmd/hn_cmd_decode.sv

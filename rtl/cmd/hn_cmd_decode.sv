@@ -50,7 +50,7 @@ module hn_cmd_decode
   localparam int LayerFirstBeat = DESC_OFF_LAYER / AXI_BEAT_BYTES;
   localparam int PlacementLastBeat = DESC_OFF_FEEDERS / AXI_BEAT_BYTES - 1;
   localparam int XferLastBeat = XFER_FIRST_BEAT + XFERS * XFER_BEATS - 1;
-  localparam int Fields = 19;
+  localparam int Fields = 20;
   localparam int XferIndexW = $clog2(XFERS);
 
   // Bit of each field in the failure vectors
@@ -72,6 +72,7 @@ module hn_cmd_decode
   localparam int FailFeeder = int'(FIELD_FEEDER);
   localparam int FailUnsupported = int'(FIELD_UNSUPPORTED);
   localparam int FailGather = 18;
+  localparam int FailLookAhead = int'(FIELD_LOOK_AHEAD);
 
   typedef enum logic [1:0] {
     DECODE_IDLE,
@@ -524,6 +525,23 @@ module hn_cmd_decode
       .busy      (feeder_busy)
   );
 
+  // Feeder program order against the PE look-ahead
+  logic lookahead_fail;
+  logic lookahead_busy;
+
+  hn_cmd_lookahead_check u_lookahead_check (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .layer     (layer),
+      .mapping   (mapping),
+      .beat_valid(data_valid),
+      .beat_index(data_beat),
+      .beat_data (beat_data_q),
+      .beat_fail (lookahead_fail),
+      .busy      (lookahead_busy)
+  );
+
   // Rules checked on the beats as they pass
   logic [Fields-1:0] beat_fail;
 
@@ -552,6 +570,7 @@ module hn_cmd_decode
       beat_fail[FailRoute] = route_beat_fail;
     end
     beat_fail[FailFeeder] = feeder_fail;
+    beat_fail[FailLookAhead] = lookahead_fail;
     if (weight_end_check_q && flags_q.weights) begin
       beat_fail[FailWeightStream] = beat_fail[FailWeightStream] ||
           (weight_end_q[AXI_ADDR_W] && (weight_end_q[AXI_ADDR_W-1:0] != '0));
@@ -575,14 +594,15 @@ module hn_cmd_decode
 
   assign compute = flags_q.compute;
   assign xfer_used = {flags_q.store, flags_q.load_param, flags_q.load_residual, flags_q.load_input};
-  assign checks_done = (pipe_valid_q == '0) && !weight_end_check_q && !feeder_busy && (xfer_done_q == '1) && layer_done_q && map_done_q && fold_done_q &&
+  assign checks_done = (pipe_valid_q == '0) && !weight_end_check_q && !feeder_busy && !lookahead_busy && (xfer_done_q == '1) && layer_done_q && map_done_q && fold_done_q &&
       pool_done_q && chain_done_q;
 
   always_comb begin
     fail_all = fail_q;
     if (!compute) begin
-      fail_all[FailRoute]  = 1'b0;
+      fail_all[FailRoute] = 1'b0;
       fail_all[FailFeeder] = 1'b0;
+      fail_all[FailLookAhead] = 1'b0;
     end
     fail_all[FailXferInput] = xfer_used[XFER_INPUT] && !xfer_legal_q[XFER_INPUT];
     fail_all[FailXferResidual] = xfer_used[XFER_RESIDUAL] && !xfer_legal_q[XFER_RESIDUAL];

@@ -276,6 +276,7 @@ static void build_values(void)
     VALUE(HN_FIELD_FEEDER);
     VALUE(HN_FIELD_UNSUPPORTED);
     VALUE(HN_FIELD_GATHER);
+    VALUE(HN_FIELD_LOOK_AHEAD);
 }
 
 static void build_fields(void)

@@ -462,6 +462,7 @@ module tb_hn_header;
     check_value("HN_FIELD_FEEDER", longint'(FIELD_FEEDER));
     check_value("HN_FIELD_UNSUPPORTED", longint'(FIELD_UNSUPPORTED));
     check_value("HN_FIELD_GATHER", longint'(FIELD_GATHER));
+    check_value("HN_FIELD_LOOK_AHEAD", longint'(FIELD_LOOK_AHEAD));
 
     $display("header: %0d passed, %0d failed", passed, failed);
     $finish;
