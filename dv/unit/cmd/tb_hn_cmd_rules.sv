@@ -712,6 +712,106 @@ module tb_hn_cmd_rules;
     )));
   endfunction
 
+  // Feeder order against the PE look-ahead, as the command processor enforces it
+  function automatic int look_ahead_positions(desc_t desc, bit repeating);
+    /* verilator no_inline_task */
+    int fmaps;
+    int channels;
+    int groups;
+    int window;
+    int filters;
+    int padded;
+    int stride;
+    int look_ahead;
+    fmaps = int'(desc.mapping.fmaps);
+    channels = int'(desc.mapping.channels_per_flit);
+    groups = 1 << int'(desc.mapping.group_log2);
+    window = 16 / (fmaps * channels * groups);
+    filters = (desc.layer.kind == LAYER_DEPTHWISE) ? channels * groups : int'(desc.mapping.filters);
+    padded = (desc.layer.int4 != 0) ? (filters + 3) / 4 * 4 : (filters + 1) / 2 * 2;
+    stride = int'(desc.layer.stride);
+    look_ahead = ((fmaps * padded <= 8) ? 2 * stride : stride) + window;
+    if (repeating) look_ahead -= int'(desc.layer.filter_cols);
+    return (look_ahead < 0) ? 0 : look_ahead;
+  endfunction
+
+  function automatic bit program_order_bad(desc_t desc, hn_feeder_prog_t feeder_program);
+    /* verilator no_inline_task */
+    int counts[4];
+    int row_loop;
+    int col_loop;
+    int row_width;
+    int col_width;
+    int outer;
+    int flits;
+    bit repeating;
+    counts[0] = int'(feeder_program.count0);
+    counts[1] = int'(feeder_program.count1);
+    counts[2] = int'(feeder_program.count2);
+    counts[3] = int'(feeder_program.count3);
+    row_loop  = -1;
+    col_loop  = -1;
+    for (int loop = 0; loop < 4; loop++) begin
+      if (counts[loop] <= 1) continue;
+      if (!feeder_program.row_all && feeder_program.tag_row_select[loop]) begin
+        if (row_loop >= 0) return 1;
+        row_loop = loop;
+      end
+      if (!feeder_program.col_all && feeder_program.tag_col_select[loop]) begin
+        if (col_loop >= 0) return 1;
+        col_loop = loop;
+      end
+    end
+    if (row_loop == 3) row_loop = -1;
+    if (col_loop == 3) col_loop = -1;
+    outer = (row_loop > col_loop) ? row_loop : col_loop;
+    if (outer < 0) return 0;
+    if ((row_loop >= 0 && counts[row_loop] > 256) || (col_loop >= 0 && counts[col_loop] > 256))
+      return 1;
+    repeating = 0;
+    for (int loop = outer + 1; loop < 3; loop++) if (counts[loop] > 1) repeating = 1;
+    row_width = (desc.mapping.act_row_match_shift > 8) ? 8 : int'(desc.mapping.act_row_match_shift);
+    col_width = (desc.mapping.act_col_match_shift > 8) ? 8 : int'(desc.mapping.act_col_match_shift);
+    flits = 1;
+    for (int loop = 0; loop <= outer; loop++) begin
+      int width;
+      width = -1;
+      if (loop == row_loop) width = row_width;
+      if (loop == col_loop) width = (width < 0 || col_width < width) ? col_width : width;
+      if (width < 0) flits *= counts[loop];
+      else flits *= (counts[loop] < (1 << width)) ? counts[loop] : (1 << width);
+    end
+    if (flits > look_ahead_positions(
+            desc, repeating
+        ) * int'(desc.mapping.fmaps) * (1 << int'(desc.mapping.group_log2)))
+      return 1;
+    if (!repeating) return 0;
+
+    // Every PE served must take as many flits as every other per iteration
+    if (row_loop >= 0 && row_loop == col_loop && row_width > 0 && col_width > 0) return 1;
+    for (int field = 0; field < 2; field++) begin
+      int loop;
+      int width;
+      int base;
+      loop  = (field == 0) ? row_loop : col_loop;
+      width = (field == 0) ? row_width : col_width;
+      base  = (field == 0) ? int'(feeder_program.tag_row_base) : int'(feeder_program.tag_col_base);
+      if (loop < 0 || width == 0) continue;
+      if ((base % (1 << width) == 0) && (counts[loop] % (1 << width) == 0)) continue;
+      if ((base >> width) == ((base + counts[loop] - 1) >> width)) continue;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit order_bad(desc_t desc);
+    /* verilator no_inline_task */
+    for (int index = 0; index < MAX_FEEDERS; index++) begin
+      if (desc.feeders[index].enable && program_order_bad(desc, desc.feeders[index])) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit feeders_bad(desc_t desc);
     /* verilator no_inline_task */
     for (int index = 0; index < MAX_FEEDERS; index++) begin
@@ -843,6 +943,7 @@ module tb_hn_cmd_rules;
     if (feeders_bad(desc)) return int'(FIELD_FEEDER);
     if (unsupported(desc)) return int'(FIELD_UNSUPPORTED);
     if (pool_bad[1]) return FieldGather;
+    if (order_bad(desc)) return int'(FIELD_LOOK_AHEAD);
     return 0;
   endfunction
 
@@ -1107,9 +1208,16 @@ module tb_hn_cmd_rules;
     desc_t desc;
     $display("tb_hn_cmd_rules: pooled layers of the top-level tests");
     run_case("max pooling, two PE rows of four outputs", top_pool_desc(POOL_MAX, 2, 4, 1, 4), 0);
-    run_case("average pooling, four PE rows of eight outputs", top_pool_desc(POOL_AVG, 4, 2, 1, 8),
+    run_case("average pooling, four PE rows of four outputs", top_pool_desc(POOL_AVG, 4, 2, 1, 4),
              0);
-    run_case("average pooling at the gather limit", top_pool_desc(POOL_AVG, 2, 4, 2, 4), 0);
+    run_case("average pooling at the gather limit", top_pool_desc(POOL_AVG, 2, 4, 2, 2), 0);
+
+    // Each PE takes a whole row of outputs before the next PE row takes any, so outputs past the
+    // look-ahead stop the feeder
+    run_case("average pooling, four PE rows of eight outputs", top_pool_desc(POOL_AVG, 4, 2, 1, 8),
+             int'(FIELD_LOOK_AHEAD));
+    run_case("gather limit with four outputs of two fmaps", top_pool_desc(POOL_AVG, 2, 4, 2, 4),
+             int'(FIELD_LOOK_AHEAD));
     run_case("average pooling past the gather limit", top_pool_desc(POOL_AVG, 3, 3, 2, 4),
              FieldGather);
 
@@ -1269,6 +1377,95 @@ module tb_hn_cmd_rules;
     desc.feeders[5].base   = 16'd0;
     desc.feeders[5].count3 = 16'd0;
     run_case("east feeder with a zero count", desc, int'(FIELD_FEEDER));
+  endtask
+
+  // One 1x1 layer of 8 filters fed by program 0, whose counts and tag loops the case sets
+  function automatic desc_t order_desc(int count0, int count1, int count2, bit [3:0] row_select,
+                                       bit [3:0] col_select);
+    /* verilator no_inline_task */
+    desc_t desc;
+    desc = route_to_listeners(base_desc());
+    desc.feeders[0].count0 = 16'(count0);
+    desc.feeders[0].count1 = 16'(count1);
+    desc.feeders[0].count2 = 16'(count2);
+    desc.feeders[0].tag_row_select = 8'(row_select);
+    desc.feeders[0].tag_col_select = 8'(col_select);
+    return desc;
+  endfunction
+
+  task automatic order_cases();
+    desc_t desc;
+    $display("tb_hn_cmd_rules: feeder order against the look-ahead");
+    run_case("PEs walked inside the positions", order_desc(4, 8, 1, 4'b0000, 4'b0001), 0);
+    run_case("PEs walked inside the positions and rows", order_desc(4, 8, 8, 4'b0000, 4'b0001), 0);
+    run_case("four positions of one PE before the next", order_desc(4, 2, 1, 4'b0000, 4'b0010), 0);
+    run_case("eight positions of one PE before the next", order_desc(8, 2, 1, 4'b0000, 4'b0010),
+             int'(FIELD_LOOK_AHEAD));
+    run_case("three flits of a PE per position, repeated", order_desc(3, 2, 4, 4'b0000, 4'b0010),
+             0);
+    run_case("four flits of a PE per position, repeated", order_desc(4, 2, 4, 4'b0000, 4'b0010),
+             int'(FIELD_LOOK_AHEAD));
+    run_case("whole rows, each to its own PEs", order_desc(1, 4, 4, 4'b0100, 4'b0000), 0);
+    run_case("rows of five, each to its own PEs", order_desc(1, 5, 4, 4'b0100, 4'b0000),
+             int'(FIELD_LOOK_AHEAD));
+    run_case("rows and columns both select", order_desc(2, 2, 1, 4'b0001, 4'b0010), 0);
+    run_case("row tag of two loops", order_desc(2, 2, 1, 4'b0011, 4'b0000), int'(FIELD_LOOK_AHEAD));
+    desc = order_desc(2, 2, 1, 4'b0011, 4'b0000);
+    desc.feeders[0].row_all = 1'b1;
+    run_case("row tag of two loops, matched by every PE", desc, 0);
+    desc = order_desc(2, 8, 1, 4'b1001, 4'b0000);
+    desc.feeders[0].count3 = 16'd2;
+    run_case("row tag of the channel and pass loops", desc, int'(FIELD_LOOK_AHEAD));
+    desc = order_desc(1, 8, 1, 4'b1000, 4'b0001);
+    desc.feeders[0].count3 = 16'd2;
+    run_case("row tag of the pass loop alone", desc, 0);
+    run_case("selecting loop of 256", order_desc(256, 1, 1, 4'b0000, 4'b0001), 0);
+    run_case("selecting loop of 257", order_desc(257, 1, 1, 4'b0000, 4'b0001),
+             int'(FIELD_LOOK_AHEAD));
+    desc = order_desc(8, 2, 1, 4'b0000, 4'b0010);
+    desc.feeders[0].enable = 1'b0;
+    run_case("disabled program out of order", desc, 0);
+    desc = order_desc(1, 1, 1, 4'b0000, 4'b0000);
+    desc.feeders[5] = desc.feeders[0];
+    desc.feeders[5].count0 = 16'd8;
+    desc.feeders[5].count1 = 16'd2;
+    desc.feeders[5].tag_col_select = 8'b0010;
+    run_case("east program of row 1 out of order", desc, int'(FIELD_LOOK_AHEAD));
+
+    // Match windows: a PE takes 2^shift tag values
+    desc = order_desc(4, 8, 1, 4'b0000, 4'b0001);
+    desc.mapping.act_col_match_shift = 8'd1;
+    run_case("two of four column tags to a PE, inside the positions", desc, 0);
+    desc.feeders[0].tag_col_base = 8'd1;
+    run_case("column windows cut by the tag base", desc, int'(FIELD_LOOK_AHEAD));
+    desc.feeders[0].tag_col_base = 8'd0;
+    desc.feeders[0].count0 = 16'd3;
+    run_case("column windows cut by the count", desc, int'(FIELD_LOOK_AHEAD));
+    desc.feeders[0].count0 = 16'd8;
+    desc.mapping.act_col_match_shift = 8'd2;
+    run_case("four of eight column tags to a PE, past the limit", desc, int'(FIELD_LOOK_AHEAD));
+    desc = order_desc(4, 2, 1, 4'b0000, 4'b0010);
+    desc.mapping.act_col_match_shift = 8'd9;
+    run_case("every column tag to every PE, one pass of eight", desc, int'(FIELD_LOOK_AHEAD));
+    desc = order_desc(2, 8, 1, 4'b0001, 4'b0001);
+    desc.mapping.act_row_match_shift = 8'd1;
+    desc.mapping.act_col_match_shift = 8'd1;
+    run_case("one loop in both tags, both windowed", desc, int'(FIELD_LOOK_AHEAD));
+    desc.mapping.act_row_match_shift = 8'd0;
+    run_case("one loop in both tags, one windowed", desc, 0);
+
+    // Look-ahead of single-buffered psums and of stride 2
+    desc = order_desc(3, 2, 1, 4'b0000, 4'b0010);
+    desc.mapping.filters = 8'd12;
+    desc.layer.out_channels = 16'd12;
+    run_case("single-buffered psums, three positions a PE", desc, 0);
+    desc.feeders[0].count0 = 16'd4;
+    run_case("single-buffered psums, four positions a PE", desc, int'(FIELD_LOOK_AHEAD));
+    desc = order_desc(6, 2, 1, 4'b0000, 4'b0010);
+    desc.layer.stride = 8'd2;
+    run_case("stride 2, six positions a PE", desc, 0);
+    desc.feeders[0].count0 = 16'd7;
+    run_case("stride 2, seven positions a PE", desc, int'(FIELD_LOOK_AHEAD));
   endtask
 
   task automatic directed_cases();
@@ -1523,6 +1720,7 @@ module tb_hn_cmd_rules;
     shared_cases();
     pool_cases();
     feeder_cases();
+    order_cases();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1605,7 +1803,44 @@ module tb_hn_cmd_rules;
     return desc;
   endfunction
 
+  // Random feeder loop nests and tag selections on the base layer
+  function automatic desc_t random_order_desc();
+    /* verilator no_inline_task */
+    desc_t desc;
+    int pick;
+    desc = route_to_listeners(base_desc());
+    desc.feeders[0].count0 = 16'($urandom_range(1, 9));
+    desc.feeders[0].count1 = 16'($urandom_range(1, 9));
+    desc.feeders[0].count2 = 16'($urandom_range(1, 6));
+    desc.feeders[0].count3 = 16'($urandom_range(1, 3));
+    if ($urandom_range(0, 19) == 0) desc.feeders[0].count0 = 16'($urandom_range(250, 300));
+    desc.feeders[0].tag_row_select = 8'($urandom_range(0, 15));
+    desc.feeders[0].tag_col_select = 8'($urandom_range(0, 15));
+    if ($urandom_range(0, 1) == 0) desc.feeders[0].tag_row_select = 8'(1 << $urandom_range(0, 2));
+    if ($urandom_range(0, 1) == 0) desc.feeders[0].tag_col_select = 8'(1 << $urandom_range(0, 2));
+    desc.feeders[0].row_all = ($urandom_range(0, 3) == 0);
+    desc.feeders[0].col_all = ($urandom_range(0, 3) == 0);
+    desc.feeders[0].tag_row_base = 8'(($urandom_range(0, 3) == 0) ? $urandom_range(0, 255) : 0);
+    desc.feeders[0].tag_col_base = 8'(($urandom_range(0, 3) == 0) ? $urandom_range(0, 7) : 0);
+    desc.mapping.act_row_match_shift = 8'(($urandom_range(0, 1) == 0) ? 0 : $urandom_range(0, 9));
+    desc.mapping.act_col_match_shift = 8'(($urandom_range(0, 1) == 0) ? 0 : $urandom_range(0, 3));
+    pick = $urandom_range(0, 3);
+    if (pick == 1) begin
+      desc.mapping.filters = 8'd12;
+      desc.layer.out_channels = 16'd12;
+    end else if (pick == 2) begin
+      desc.layer.stride = 8'd2;
+    end else if (pick == 3) begin
+      desc.mapping.channels_per_flit = 8'd4;
+      desc.mapping.filters = 8'd4;
+      desc.layer.out_channels = 16'd4;
+      desc.mapping.fmaps = 8'(1 << $urandom_range(0, 2));
+    end
+    return desc;
+  endfunction
+
   int field_counts[int];
+  int order_counts[int];
 
   initial begin
     int unsigned seed;
@@ -1637,6 +1872,19 @@ module tb_hn_cmd_rules;
         $display("tb_hn_cmd_rules: %0d random mappings, %0d checks passed", index + 1, passed);
       end
     end
+    $display("tb_hn_cmd_rules: %0d random feeder orders", RandomCases / 2);
+    for (int index = 0; index < RandomCases / 2; index++) begin
+      desc_t desc;
+      desc = random_order_desc();
+      order_counts[expected_field(desc)]++;
+      run_case("random order", desc);
+    end
+    foreach (order_counts[field]) begin
+      $display("tb_hn_cmd_rules: expected field %0d in %0d random feeder orders", field,
+               order_counts[field]);
+    end
+    check(order_counts.exists(0) && order_counts.exists(int'(FIELD_LOOK_AHEAD)),
+          "random feeder orders reach legal and look-ahead verdicts");
     foreach (field_counts[field]) begin
       $display("tb_hn_cmd_rules: expected field %0d in %0d random mappings", field,
                field_counts[field]);
