@@ -600,6 +600,97 @@ package hn_tb_env_pkg;
       return 1'b1;
     endfunction
 
+    // Feeder order against the PE look-ahead, in the sufficient form that validation enforces
+    function int look_ahead_limit(bit repeating);
+      int fmaps;
+      int channels;
+      int groups;
+      int filters;
+      int padded;
+      int stride;
+      int positions;
+      fmaps = int'(mapping.fmaps);
+      channels = int'(mapping.channels_per_flit);
+      groups = 1 << int'(mapping.group_log2);
+      filters = (layer.kind == LAYER_DEPTHWISE) ? channels * groups : int'(mapping.filters);
+      padded = (layer.int4 != 0) ? (filters + 3) / 4 * 4 : (filters + 1) / 2 * 2;
+      stride = int'(layer.stride);
+      positions = ((fmaps * padded <= 8) ? 2 * stride : stride) + 16 / (fmaps * channels * groups);
+      if (repeating) positions -= int'(layer.filter_cols);
+      return (positions < 0) ? 0 : positions * fmaps * groups;
+    endfunction
+
+    function bit program_order_legal(hn_feeder_prog_t p);
+      int counts[4];
+      int tag_loop[2];
+      int width[2];
+      int base[2];
+      bit tag_all[2];
+      bit [3:0] tag_select[2];
+      int outer;
+      int flits;
+      bit repeating;
+      counts = '{int'(p.count0), int'(p.count1), int'(p.count2), int'(p.count3)};
+      tag_all = '{p.row_all, p.col_all};
+      tag_select = '{p.tag_row_select[3:0], p.tag_col_select[3:0]};
+      width[0] = (mapping.act_row_match_shift > 8) ? 8 : int'(mapping.act_row_match_shift);
+      width[1] = (mapping.act_col_match_shift > 8) ? 8 : int'(mapping.act_col_match_shift);
+      base = '{int'(p.tag_row_base), int'(p.tag_col_base)};
+
+      // One loop at most drives each tag field; the pass loop selects no PE inside a pass
+      outer = -1;
+      for (int field = 0; field < 2; field++) begin
+        tag_loop[field] = -1;
+        if (tag_all[field]) continue;
+        for (int loop = 0; loop < 4; loop++) begin
+          if (!tag_select[field][loop] || counts[loop] <= 1) continue;
+          if (tag_loop[field] >= 0) return 1'b0;
+          tag_loop[field] = loop;
+        end
+        if (tag_loop[field] == 3) tag_loop[field] = -1;
+        if (tag_loop[field] > outer) outer = tag_loop[field];
+        if (tag_loop[field] >= 0 && counts[tag_loop[field]] > 256) return 1'b0;
+      end
+      if (outer < 0) return 1'b1;
+
+      // Flits of one PE per iteration of the loops outside the outermost selecting loop
+      repeating = 1'b0;
+      for (int loop = outer + 1; loop < 3; loop++) if (counts[loop] > 1) repeating = 1'b1;
+      flits = 1;
+      for (int loop = 0; loop <= outer; loop++) begin
+        int shift;
+        shift = -1;
+        for (int field = 0; field < 2; field++) begin
+          if (tag_loop[field] == loop && (shift < 0 || width[field] < shift)) shift = width[field];
+        end
+        flits *= (shift < 0 || counts[loop] < (1 << shift)) ? counts[loop] : (1 << shift);
+      end
+      if (flits > look_ahead_limit(repeating)) return 1'b0;
+      if (!repeating) return 1'b1;
+
+      // A repeated selection must give every PE whole match windows
+      if (tag_loop[0] >= 0 && tag_loop[0] == tag_loop[1] && width[0] > 0 && width[1] > 0)
+        return 1'b0;
+      for (int field = 0; field < 2; field++) begin
+        int loop;
+        int window;
+        loop = tag_loop[field];
+        if (loop < 0 || width[field] == 0) continue;
+        window = 1 << width[field];
+        if (base[field] % window == 0 && counts[loop] % window == 0) continue;
+        if (base[field] / window == (base[field] + counts[loop] - 1) / window) continue;
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function bit order_legal();
+      for (int f = 0; f < MAX_FEEDERS; f++) begin
+        if (feeder[f].enable && !program_order_legal(feeder[f])) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
     function bit unsupported();
       for (int r = 0; r < MAX_MESH_DIM; r++) begin
         for (int c = 0; c < MAX_MESH_DIM; c++) begin
@@ -643,6 +734,7 @@ package hn_tb_env_pkg;
         if (!feeders_legal()) fields[FIELD_FEEDER] = 1'b1;
         if (unsupported()) fields[FIELD_UNSUPPORTED] = 1'b1;
         if (!gather_ok) fields[FIELD_GATHER] = 1'b1;
+        if (!order_legal()) fields[FIELD_LOOK_AHEAD] = 1'b1;
       end
       return fields;
     endfunction

@@ -565,6 +565,15 @@ task automatic sys_illegal(int field);
       hn_tb_put(d, DESC_OFF_FEEDERS, 1024'(feeder), DESC_FEEDER_BYTES);
     end
     FIELD_UNSUPPORTED: mapping.cluster_enable[MAX_MESH_DIM-1] = 1'b1;
+    FIELD_LOOK_AHEAD: begin
+      // Swap the column and channel group loops, so that each PE row takes its groups of every
+      // column before the next PE row takes any, eight positions ahead
+      feeder = hn_feeder_prog_t'(sys_get(d, DESC_OFF_FEEDERS, DESC_FEEDER_BYTES));
+      {feeder.count0, feeder.count1} = {feeder.count1, feeder.count0};
+      {feeder.stride0, feeder.stride1} = {feeder.stride1, feeder.stride0};
+      feeder.tag_row_select = 8'b0010;
+      hn_tb_put(d, DESC_OFF_FEEDERS, 1024'(feeder), DESC_FEEDER_BYTES);
+    end
     default: ;
   endcase
   hn_tb_put(d, DESC_OFF_FLAGS, 1024'(flags), 4);
@@ -719,6 +728,10 @@ task automatic test_faults_fields();
     sys_illegal(field);
     sys_clean_job($sformatf("faults_clean_field%0d", field));
   end
+
+  // Feeder order that breaks the PE look-ahead
+  sys_illegal(FIELD_LOOK_AHEAD);
+  sys_clean_job($sformatf("faults_clean_field%0d", FIELD_LOOK_AHEAD));
   check_axil("faults fields");
 endtask
 
