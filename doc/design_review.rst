@@ -181,6 +181,21 @@ case, the row says so.
        loop nest), ``test-top-corners`` (the right tile of a stride-2
        depthwise layer padded by the feeders) and ``test-top-depthwise-perf``
        (padding 1 on a resident tensor).
+   * - A feeder program sends every position of one PE before the first
+       position of the next, for example a pooled layer whose PE rows take
+       whole rows of eight outputs. The first PE fills its window and drain
+       queue while the output stage waits for the second PE's first pixel,
+       and the layer stops with flits waiting at a cluster port until an
+       abort. Validation passed such a descriptor, so bad input cost an
+       abort.
+     - high (hang)
+     - Validation refuses every feeder program that can break the
+       look-ahead rule with ``FIELD_LOOK_AHEAD``, by a sufficient condition
+       on the loop that selects the PEs and the flits a PE takes per
+       iteration of the loops outside it.
+     - ``test-cmd-rules`` (each part of the condition at its limit and one
+       past it, and 200 random loop nests against the rule model),
+       ``test-top-faults-fields`` (a refused program, then a bit-exact job).
 
 Protocol models
 ===============

@@ -1192,6 +1192,9 @@ CQ_HEAD`` (modulo 2^16) equals ``CQ_SIZE``.
    * - 18
      - ``FIELD_GATHER``
      - Pooled words per gather table
+   * - 19
+     - ``FIELD_LOOK_AHEAD``
+     - Feeder order against the PE look-ahead
 
 The rule behind each field identifier is given in the block specification,
 section Validation.

@@ -888,6 +888,41 @@ PE rows take different input rows likewise needs the rows walked inside
 the columns (the fmap or window rows in ``l0``), not one whole row after
 another.
 
+The command processor enforces a sufficient form of this rule on every
+enabled feeder program and refuses a program that breaks it with
+``FIELD_LOOK_AHEAD``. The form is stated in terms of the loop nest of
+`Feeder programs`_:
+
+1. A loop drives the row tag when its bit is set in ``tag_row_select``, its
+   count is above 1 and ``row_all`` is clear, and likewise for the column
+   tag. At most one loop may drive each tag.
+2. A loop among ``l0``, ``l1`` and ``l2`` that drives a tag is a selecting
+   loop, and its count must be at most 256. The pass loop ``l3`` selects no
+   PE within a pass. A program without a selecting loop meets the rule.
+3. Let ``lk`` be the outermost selecting loop. The selection repeats when
+   ``l1`` or ``l2`` lies outside ``lk`` with a count above 1.
+4. A PE matches 2^w consecutive values of a tag, where w is the tag's match
+   shift (``act_row_match_shift`` or ``act_col_match_shift``) capped at 8.
+   T is the product, over the loops ``l0`` to ``lk``, of the count of each
+   loop that selects nothing and of min(count, 2^w) of each selecting loop,
+   with the smaller w when one loop drives both tags. No PE takes more than
+   T flits in one iteration of the loops outside ``lk``.
+5. T must be at most ``n*G*L`` when the selection does not repeat, because
+   each PE then takes its whole pass in one block. It must be at most
+   ``n*G*(L - S)`` when the selection repeats, because the PEs then move
+   together and drift apart by at most one block.
+6. When the selection repeats, every PE that a selecting loop serves must
+   take the same number of its values. For a tag with w above 0, either the
+   tag base and the loop count are both multiples of 2^w, or the values from
+   the base to base + count - 1 lie in one aligned block of 2^w. A loop that
+   drives both tags needs one of the two shifts to be 0.
+
+The check is sufficient but not exact, so it also refuses some programs
+that meet the rule: a tag that sums two loops with counts above 1, a
+selecting loop of more than 256 iterations, a repeated selection that gives
+some PEs part of a match window, and a repeated selection whose PEs drift
+exactly ``L - S + 1`` positions apart.
+
 Gathering and pooling
 ---------------------
 
@@ -1158,6 +1193,10 @@ word. When a descriptor breaks several rules, the record names one of them.
      - In a pooled layer, the kept values below ``out_channels`` that one
        cluster produces for pixels x = 2j and x = 2j + 1 of one output pass
        fall in at most 8 pooled words (row / 2, column / 2, channel / 8).
+   * - ``FIELD_LOOK_AHEAD``
+     - 19
+     - Each enabled feeder program meets the look-ahead rule in the form
+       given in `Look-ahead between PEs`_.
 
 A value of a pooled layer is kept when its row is below ``2 * floor(out_height
 / 2)`` and its column below ``2 * floor(out_width / 2)``. Post-processing

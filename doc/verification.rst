@@ -58,8 +58,9 @@ Tests
      - The decoder's validation against a model of the legality rules
        written from the specification: chains, spill and reload, several
        fmaps, the run limit, each way of breaking the route listener rule,
-       output widths, every rule at its limit and one past it, and 400
-       random mappings.
+       output widths, every rule at its limit and one past it, 400
+       random mappings, and 200 random feeder loop nests against the
+       look-ahead rule.
      - in ``make test``
    * - ``test-regs``
      - Reset values and access types of every register, SLVERR on unmapped
@@ -199,7 +200,10 @@ Tests
        Each case is checked as in ``test-top-faults``. The
        ``FIELD_UNSUPPORTED`` case enables a cluster outside the build, so
        it runs only on a build smaller than 4x4 (``test-top-2x2-faults-fields``),
-       and ``FIELD_GATHER`` is covered by ``test-top-pool-limits``.
+       and ``FIELD_GATHER`` is covered by ``test-top-pool-limits``. A last
+       case breaks ``FIELD_LOOK_AHEAD`` with a program whose PE rows take
+       their channel groups of every column before the next PE row takes
+       any.
      - in ``make test``
    * - ``test-top-faults-abort``
      - An abort after 2,000 lanes of a 1x1 layer on every cluster, an abort
