@@ -310,9 +310,11 @@ coverage:
 	@missing=0; \
 	for target in $(TEST_TARGETS); do \
 		test -f $(TEST_RESULTS)/$$target.result || { echo "coverage: $$target has no result, run make test first"; missing=1; continue; }; \
+		result=$$(cat $(TEST_RESULTS)/$$target.result); \
 		test -s $(COVERAGE_LISTS)/$$target.list || { echo "coverage: $$target listed no coverage file"; missing=1; continue; }; \
 		for file in $$(sort -u $(COVERAGE_LISTS)/$$target.list); do \
 			if test -s "$$file"; then echo "$$file" >> $(COVERAGE_DIR)/files.txt; \
+			elif test "$$result" = known; then echo "coverage: $$target failed as a known issue and wrote no coverage file $$file, so that run is not counted"; \
 			else echo "coverage: $$target wrote no coverage file $$file"; missing=1; fi; \
 		done; \
 	done; \

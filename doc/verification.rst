@@ -196,8 +196,8 @@ Tests
      - in ``make test``
    * - ``test-top-faults-fields``
      - An illegal descriptor for each field identifier from
-       ``FIELD_MAGIC`` to ``FIELD_UNSUPPORTED`` except ``FIELD_RUN_LIMIT``,
-       which no legal scratchpad can reach. The testbench's own rule model
+       ``FIELD_MAGIC`` to ``FIELD_LOOK_AHEAD`` except the reserved value 11
+       (``FIELD_RUN_LIMIT``), which is never reported. The testbench's own rule model
        must find exactly that field broken, and the record must name it.
        Each case is checked as in ``test-top-faults``. The
        ``FIELD_UNSUPPORTED`` case enables a cluster outside the build, so

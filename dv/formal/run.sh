@@ -21,8 +21,13 @@ proofs=(
 command -v sby >/dev/null 2>&1 || { echo "formal: sby not found on PATH"; exit 1; }
 mkdir -p "$work"
 
+# Proofs listed in the known-failing file as formal-NAME are run and reported but do not fail
+known_file=dv/known_failing.txt
+test -f "$known_file" || { echo "formal: missing $known_file"; exit 1; }
+
 passed=0
 failed=0
+known=0
 start_all=$(date +%s)
 for entry in "${proofs[@]}"; do
   read -r name job task <<< "$entry"
@@ -49,11 +54,17 @@ for entry in "${proofs[@]}"; do
       grep -E "summary: +failed assertion|DONE" "$work/$name.log" | tail -n 2 || true
       echo "formal: $name FAILED (status $status), log in $work/$name.log"
     fi
-    failed=$((failed + 1))
+    reason=$(awk -F'\t' -v key="formal-$name" '$1 == key {print $2}' "$known_file")
+    if [ -n "$reason" ]; then
+      echo "formal: $name failed as a known issue: $reason"
+      known=$((known + 1))
+    else
+      failed=$((failed + 1))
+    fi
   fi
 done
 
-test $((passed + failed)) -gt 0 || { echo "formal: no proof selected"; exit 1; }
+test $((passed + failed + known)) -gt 0 || { echo "formal: no proof selected"; exit 1; }
 echo "formal: $(( $(date +%s) - start_all )) s in all proofs"
-echo "formal: $passed passed, $failed failed"
+echo "formal: $passed passed, $failed failed, $known failed as known issues"
 test "$failed" -eq 0

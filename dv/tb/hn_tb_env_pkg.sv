@@ -229,31 +229,6 @@ package hn_tb_env_pkg;
       return weight_bytes_per_pass <= PE_WEIGHT_BYTES && n * psums <= PE_PSUM_ENTRIES;
     endfunction
 
-    // Longest chain of enabled PE rows from a start row down to an end row
-    function int chain_rows();
-      int longest;
-      int start;
-      longest = 0;
-      start   = -1;
-      for (int r = 0; r < PE_DIM; r++) begin
-        if (mapping.chain_start_rows[r]) start = r;
-        if (mapping.chain_end_rows[r] && start >= 0) begin
-          if (r - start + 1 > longest) longest = r - start + 1;
-        end
-      end
-      return longest;
-    endfunction
-
-    function bit run_limit_legal();
-      longint products;
-      if (layer.kind == LAYER_DEPTHWISE) products = layer.filter_cols;
-      else
-        products = longint'(mapping.channels_per_flit) * (longint'(1) << mapping.group_log2) *
-            layer.filter_cols;
-      products *= chain_rows();
-      return products <= (layer.int4 == 1 ? RUN_LIMIT_INT4 : RUN_LIMIT_INT8);
-    endfunction
-
     // Whether an input of router (r, c) has a source in the activation or weight network
     function bit has_source(bit weights, int r, int c, int selector);
       case (selector)
@@ -724,7 +699,6 @@ package hn_tb_env_pkg;
         if (!shape_legal()) fields[FIELD_LAYER_SHAPE] = 1'b1;
         if (!regions_legal()) fields[FIELD_REGION] = 1'b1;
         if (!scratchpad_legal()) fields[FIELD_SCRATCHPAD] = 1'b1;
-        if (!run_limit_legal()) fields[FIELD_RUN_LIMIT] = 1'b1;
         if (!routes_legal()) fields[FIELD_ROUTE] = 1'b1;
         block_and_group(block_ok, group_ok);
         if (!block_ok) fields[FIELD_CHANNEL_BLOCK] = 1'b1;
