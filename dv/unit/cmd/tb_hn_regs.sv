@@ -9,6 +9,8 @@ module tb_hn_regs;
   localparam longint CycleLimit = 8_000_000;
   localparam int IrqSettle = 3;
   localparam int CounterSettle = 12;
+  // The cluster lane sums reach the counters two cycles after the products they count
+  localparam int LaneLag = 2;
 
   // Address lists
   localparam logic [AXIL_ADDR_W-1:0] ReadOnly[7] = '{
@@ -566,6 +568,7 @@ module tb_hn_regs;
       // A burst of lane activity and buffer accesses, then a burst of stall
       @(posedge clk);
       layer_active <= 1'b1;
+      wait_cycles(LaneLag);
       for (int index = 0; index < Clusters; index++) begin
         mac_lanes[index] <= MAC_COUNT_W'(lanes);
       end
@@ -573,7 +576,7 @@ module tb_hn_regs;
       wait_cycles(burst);
       mac_lanes <= '0;
       access_count <= '0;
-      wait_cycles(burst / 2);
+      wait_cycles(burst / 2 - LaneLag);
       layer_active <= 1'b0;
       wait_cycles(CounterSettle);
       read_counter(REG_MAC_ACTIVE_LO, value, accepted);
@@ -621,14 +624,15 @@ module tb_hn_regs;
       wait_cycles(CounterSettle);
       @(posedge clk);
       layer_active <= 1'b1;
+      wait_cycles(LaneLag);
       for (int index = 0; index < Clusters; index++) begin
         mac_lanes[index] <= MAC_COUNT_W'(lanes);
       end
       wait_cycles(busy);
       mac_lanes <= '0;
-      wait_cycles(idle);
+      wait_cycles(idle - 1);
 
-      // Lanes still reported in the first flush cycle were issued before it
+      // Lanes still reported in the first flush cycle were issued before it, in the last idle cycle
       flush <= 1'b1;
       for (int index = 0; index < Clusters; index++) begin
         mac_lanes[index] <= MAC_COUNT_W'(lanes);
