@@ -28,8 +28,8 @@ CLUSTER_SOURCES = $(wildcard rtl/hn_pkg.sv rtl/common/*.sv rtl/common/*.f rtl/co
 	rtl/cluster/*.sv rtl/cluster/*.f rtl/cluster/sva/*.sv dv/unit/pe/tb_cluster.f dv/unit/pe/tb_hn_cluster.sv)
 
 # Coverage points keep the simulator from splitting the ready signals of a PE column's psum chain,
-# which it then reports as a combinational loop (UNOPTFLAT, a simulation speed warning). Lint checks
-# the same RTL without coverage, so a warning does not stop this build.
+# which it then reports as a combinational loop (UNOPTFLAT, a simulation speed warning). The
+# synthesis linter finds no loop in the same RTL, so a warning does not stop this build.
 $(CLUSTER_SIM): VSIM_WARN = -Wno-fatal
 
 $(CLUSTER_SIM): $(CLUSTER_SOURCES) $(VSIM_STAMP)
