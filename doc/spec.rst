@@ -152,10 +152,12 @@ ports, and the port's ready is that grant. A ready therefore arrives late in
 the cycle, after a path that starts at another unit's request registers. To
 keep that path short, every requester drives its request from registers and
 lets the ready move as little logic as possible. The psum spill writers and
-reload readers, both post-processing ports and the DMA store reads hold
-their requests in a two-entry queue. The ready advances only the queue's
-read pointer, and the room in the queue is known from the start of the
-cycle.
+reload readers, both post-processing ports, the DMA store reads and the
+DMA load writes hold their requests in a two-entry queue. The ready
+advances only the queue's read pointer, and the room in the queue is known
+from the start of the cycle. The DMA queues whole load beats, so its two
+write ports keep the beat order, and it answers a load a cycle after the
+buffer has taken the load's last words.
 
 Descriptors and jobs
 ====================
