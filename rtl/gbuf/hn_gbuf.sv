@@ -33,9 +33,11 @@ module hn_gbuf
   logic                                         active_q;
   logic            [GB_BANKS-1:0]               bank_open;
   logic            [GB_BANKS-1:0]               bank_granted;
-  bank_req_t       [GB_BANKS-1:0]               bank_req;
   logic            [GB_BANKS-1:0][   PORTS-1:0] bank_read_select;
 
+  bank_req_t       [   PORTS-1:0]               port_capture;
+  bank_req_t       [   PORTS-1:0]               port_req_q1;
+  logic            [GB_BANKS-1:0][   PORTS-1:0] bank_grant_q1;
   logic            [GB_BANKS-1:0]               bank_req_valid_q1;
   bank_req_t       [GB_BANKS-1:0]               bank_req_q1;
   logic            [GB_BANKS-1:0][GB_ROW_W-1:0] bank_row_q1;
@@ -110,20 +112,6 @@ module hn_gbuf
     end
   end
 
-  // Select the granted request per bank with a one-hot AND-OR
-  always_comb begin
-    for (int bank = 0; bank < GB_BANKS; bank++) begin
-      bank_req[bank] = '0;
-      for (int port = 0; port < PORTS; port++) begin
-        bank_req[bank].write |= bank_port_grant[bank][port] & port_req[port].write;
-        bank_req[bank].base_row |= port_req[port].region.base_row
-            & {GB_ROW_W{bank_port_grant[bank][port]}};
-        bank_req[bank].offset |= port_location[port].row & {GB_ROW_W{bank_port_grant[bank][port]}};
-        bank_req[bank].wdata |= port_req[port].wdata & {WORD_W{bank_port_grant[bank][port]}};
-      end
-    end
-  end
-
   for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_read_select
     for (genvar port = 0; port < PORTS; port++) begin : g_port
       assign bank_read_select[bank][port] = bank_port_grant[bank][port] & ~port_req[port].write;
@@ -139,10 +127,39 @@ module hn_gbuf
     end
   end
 
-  for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_bank_req
+  // Capture every valid request and each bank's grant, and select a cycle later. The grant then
+  // reaches only flop enables in its own cycle, never the wide data select.
+  for (genvar port = 0; port < PORTS; port++) begin : g_port_req
+    assign port_capture[port].write = port_req[port].write;
+    assign port_capture[port].base_row = port_req[port].region.base_row;
+    assign port_capture[port].offset = port_location[port].row;
+    assign port_capture[port].wdata = port_req[port].wdata;
+
+    always_ff @(posedge clk) begin
+      if (port_req_valid[port]) begin
+        port_req_q1[port] <= port_capture[port];
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_bank_grant
     always_ff @(posedge clk) begin
       if (bank_granted[bank]) begin
-        bank_req_q1[bank] <= bank_req[bank];
+        bank_grant_q1[bank] <= bank_port_grant[bank];
+      end
+    end
+  end
+
+  // Select the granted request per bank with a one-hot AND-OR
+  always_comb begin
+    for (int bank = 0; bank < GB_BANKS; bank++) begin
+      bank_req_q1[bank] = '0;
+      for (int port = 0; port < PORTS; port++) begin
+        bank_req_q1[bank].write |= bank_grant_q1[bank][port] & port_req_q1[port].write;
+        bank_req_q1[bank].base_row |= port_req_q1[port].base_row
+            & {GB_ROW_W{bank_grant_q1[bank][port]}};
+        bank_req_q1[bank].offset |= port_req_q1[port].offset & {GB_ROW_W{bank_grant_q1[bank][port]}};
+        bank_req_q1[bank].wdata |= port_req_q1[port].wdata & {WORD_W{bank_grant_q1[bank][port]}};
       end
     end
   end
