@@ -149,8 +149,10 @@ module hn_post_gather
     logic [GATHER_COUNT_W-1:0] needed_next;
     logic complete;
 
-    assign merge = in_take & ~marker_only & entry_hit[entry];
-    assign allocate = in_take & ~marker_only & (entry_hit == '0) & free_pick[entry];
+    // Decide from the valid alone, because a flush frees every entry anyway and the ready would
+    // put the flush on the enables of the whole entry
+    assign merge = in_valid & ~marker_only & entry_hit[entry];
+    assign allocate = in_valid & ~marker_only & (entry_hit == '0) & free_pick[entry];
     assign count_next = (allocate ? '0 : entry_count_q[entry]) + in_count;
     assign needed_next = allocate ? in_needed : entry_needed_q[entry];
     assign complete = (count_next == needed_next);
