@@ -63,6 +63,10 @@ module hn_cluster
   logic [PeCount-1:0] pe_weight_room;
   logic [PeCount-1:0] pe_weight_parity;
   logic [PeCount-1:0] pe_weight_take;
+  logic [PeCount-1:0] pe_preload_open;
+  logic [PeCount-1:0] pe_preload_room;
+  logic [PeCount-1:0] pe_preload_ready;
+  logic [PeCount-1:0] pe_weight_preload_take;
   hn_flit_t pe_weight_flit;
   logic [PeCount-1:0] pe_psum_in_valid;
   logic [PeCount-1:0] pe_psum_in_ready;
@@ -95,30 +99,33 @@ module hn_cluster
   );
 
   hn_cluster_switch u_switch (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .flush           (flush),
-      .act_valid       (act_valid),
-      .act_ready       (act_ready),
-      .act_flit        (act_flit),
-      .weight_valid    (weight_valid),
-      .weight_ready    (weight_ready),
-      .weight_flit     (weight_flit),
-      .slot_common     (slot_common),
-      .slot_ids        (slot_ids),
-      .slot_pending    (slot_pending),
-      .publish_count   (publish_count),
-      .layer_hold      (switch_seq_hold),
-      .pe_active       (pe_active),
-      .pe_slot         (consumer_slot[PeCount-1:0]),
-      .pe_act_room     (pe_act_room),
-      .pe_act_parity   (pe_act_parity),
-      .pe_weight_room  (pe_weight_room),
-      .pe_weight_parity(pe_weight_parity),
-      .pe_act_flit     (pe_act_flit),
-      .pe_act_take     (pe_act_take),
-      .pe_weight_flit  (pe_weight_flit),
-      .pe_weight_take  (pe_weight_take)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .flush                 (flush),
+      .act_valid             (act_valid),
+      .act_ready             (act_ready),
+      .act_flit              (act_flit),
+      .weight_valid          (weight_valid),
+      .weight_ready          (weight_ready),
+      .weight_flit           (weight_flit),
+      .slot_common           (slot_common),
+      .slot_ids              (slot_ids),
+      .slot_pending          (slot_pending),
+      .publish_count         (publish_count),
+      .layer_hold            (switch_seq_hold),
+      .pe_active             (pe_active),
+      .pe_slot               (consumer_slot[PeCount-1:0]),
+      .pe_act_room           (pe_act_room),
+      .pe_act_parity         (pe_act_parity),
+      .pe_weight_room        (pe_weight_room),
+      .pe_weight_parity      (pe_weight_parity),
+      .pe_preload_open       (pe_preload_open),
+      .pe_preload_room       (pe_preload_room),
+      .pe_act_flit           (pe_act_flit),
+      .pe_act_take           (pe_act_take),
+      .pe_weight_flit        (pe_weight_flit),
+      .pe_weight_take        (pe_weight_take),
+      .pe_weight_preload_take(pe_weight_preload_take)
   );
 
   // Processing elements and their column links
@@ -149,6 +156,10 @@ module hn_cluster
         .weight_room       (pe_weight_room[i]),
         .weight_pass_parity(pe_weight_parity[i]),
         .weight_take       (pe_weight_take[i]),
+        .preload_open      (pe_preload_open[i]),
+        .preload_room      (pe_preload_room[i]),
+        .preload_ready     (pe_preload_ready[i]),
+        .preload_take      (pe_weight_preload_take[i]),
         .psum_in_valid     (pe_psum_in_valid[i]),
         .psum_in_ready     (pe_psum_in_ready[i]),
         .psum_in           (pe_psum_in[i]),
@@ -229,7 +240,7 @@ module hn_cluster
 
   // The switch decides from room and pass parity; the full ready is for the PE checker
   logic unused_ready;
-  assign unused_ready = ^{pe_act_ready, pe_weight_ready};
+  assign unused_ready = ^{pe_act_ready, pe_weight_ready, pe_preload_ready};
 
   assign mac_lanes = mac_lanes_q;
   assign busy = seq_busy | out_busy | (pe_active != '0) | (pe_psum_out_valid != '0);

@@ -27,11 +27,14 @@ module hn_cluster_switch
     input  logic             [PES_PER_CLUSTER-1:0]                      pe_act_parity,
     input  logic             [PES_PER_CLUSTER-1:0]                      pe_weight_room,
     input  logic             [PES_PER_CLUSTER-1:0]                      pe_weight_parity,
+    input  logic             [PES_PER_CLUSTER-1:0]                      pe_preload_open,
+    input  logic             [PES_PER_CLUSTER-1:0]                      pe_preload_room,
     // Delivery
     output hn_flit_t         [PES_PER_CLUSTER-1:0]                      pe_act_flit,
     output logic             [PES_PER_CLUSTER-1:0]                      pe_act_take,
     output hn_flit_t                                                    pe_weight_flit,
-    output logic             [PES_PER_CLUSTER-1:0]                      pe_weight_take
+    output logic             [PES_PER_CLUSTER-1:0]                      pe_weight_take,
+    output logic             [PES_PER_CLUSTER-1:0]                      pe_weight_preload_take
 );
 
   localparam int Ports = 3;
@@ -50,6 +53,7 @@ module hn_cluster_switch
   /* verilator lint_on UNUSEDSIGNAL */
   logic [Ports-1:0] head_fire;
   logic [Ports-1:0][PES_PER_CLUSTER-1:0] port_match;
+  logic [Ports-1:0][PES_PER_CLUSTER-1:0] port_on_slot;
   logic [Ports-1:0] port_hold;
   // Port layer state is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -98,6 +102,8 @@ module hn_cluster_switch
     logic blocked;
     logic all_ready;
     logic [PES_PER_CLUSTER-1:0] on_slot;
+    logic [PES_PER_CLUSTER-1:0] next_on_pe;
+    logic [PES_PER_CLUSTER-1:0] reach;
     logic [PES_PER_CLUSTER-1:0] pe_ready;
     logic [1:0][PES_PER_CLUSTER-1:0] match_next;
     logic [1:0][PES_PER_CLUSTER-1:0] match_held;
@@ -200,18 +206,36 @@ module hn_cluster_switch
     assign port_layer_parity[port] = common.layer_parity;
     assign port_distance[port] = layer_distance;
 
-    // Hold the flit while a PE that still owes this layer has not switched to it
+    // Hold the flit while a PE that still owes this layer has not switched to it. A PE is on the
+    // port's layer only on its own slot, because a slot is republished only after every PE has
+    // finished its layer there.
     for (genvar pe = 0; pe < PES_PER_CLUSTER; pe++) begin : g_pe
       assign on_slot[pe] = pe_active[pe] & (pe_slot[pe] == layer_slot);
       if (port == PortWeight) begin : g_weight
-        assign pe_ready[pe] = pe_weight_room[pe] & (pe_weight_parity[pe] == head_flit_q.tag.pass_parity);
+        // Reach a PE that still runs the layer before the port's layer and can preload it. The
+        // pending bit tells the PE's next layer from the one it has already finished.
+        assign next_on_pe[pe] = pe_active[pe] & (pe_slot[pe] != layer_slot)
+            & slot_pending[layer_slot][pe] & pe_preload_open[pe];
+        assign pe_ready[pe] = on_slot[pe]
+            ? pe_weight_room[pe] & (pe_weight_parity[pe] == head_flit_q.tag.pass_parity)
+            : pe_preload_room[pe] & ~head_flit_q.tag.pass_parity;
       end else begin : g_act
+        assign next_on_pe[pe] = 1'b0;
         assign pe_ready[pe] = pe_act_room[pe] & (pe_act_parity[pe] == head_flit_q.tag.pass_parity);
       end
-      assign port_match[port][pe] = on_slot[pe] & match_q[layer_slot][pe];
+      assign reach[pe] = on_slot[pe] | next_on_pe[pe];
+      assign port_match[port][pe] = reach[pe] & match_q[layer_slot][pe];
+      assign port_on_slot[port][pe] = on_slot[pe];
     end
 
-    assign blocked = ((slot_pending[layer_slot][PES_PER_CLUSTER-1:0] & ~on_slot) != '0);
+    // Let a weight flit pass the PEs it does not match, so that a PE the next layer leaves out
+    // never holds the preload of the others
+    if (port == PortWeight) begin : g_weight_block
+      assign blocked = ((slot_pending[layer_slot][PES_PER_CLUSTER-1:0] & ~reach
+          & match_q[layer_slot]) != '0);
+    end else begin : g_act_block
+      assign blocked = ((slot_pending[layer_slot][PES_PER_CLUSTER-1:0] & ~on_slot) != '0);
+    end
     assign all_ready = ((port_match[port] & ~pe_ready) == '0);
     assign head_fire[port] = head_valid_q & layer_open & ~blocked & all_ready;
   end
@@ -222,7 +246,10 @@ module hn_cluster_switch
     assign port = slot_ids[pe_slot[pe]][pe].act_port;
     assign pe_act_flit[pe] = head_flit[{1'b0, port}];
     assign pe_act_take[pe] = head_fire[{1'b0, port}] & port_match[{1'b0, port}][pe];
-    assign pe_weight_take[pe] = head_fire[PortWeight] & port_match[PortWeight][pe];
+    assign pe_weight_take[pe] = head_fire[PortWeight] & port_match[PortWeight][pe]
+        & port_on_slot[PortWeight][pe];
+    assign pe_weight_preload_take[pe] = head_fire[PortWeight] & port_match[PortWeight][pe]
+        & ~port_on_slot[PortWeight][pe];
   end
 
   assign pe_weight_flit = head_flit[PortWeight];

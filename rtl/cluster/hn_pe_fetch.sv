@@ -10,6 +10,11 @@ module hn_pe_fetch
     input  logic                 cfg_take,
     input  logic                 run,
     input  hn_pe_cfg_t           cfg_q,
+    input  logic                 cfg_valid,
+    // Only the fields that open a preload are read from the offered layer
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hn_pe_cfg_t           cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Activations
     input  hn_flit_t             act_flit,
     output logic                 act_ready,
@@ -22,6 +27,11 @@ module hn_pe_fetch
     output logic                 weight_room,
     output logic                 weight_pass_parity,
     input  logic                 weight_take,
+    // Next-layer weight preload
+    output logic                 preload_open,
+    output logic                 preload_room,
+    output logic                 preload_ready,
+    input  logic                 preload_take,
     // Drain queue state
     input  logic           [1:0] drain_count,
     input  logic           [1:0] bank_busy,
@@ -88,23 +98,83 @@ module hn_pe_fetch
   assign fill_index = (cfg_q.weight_double & fill_half_q) ? HalfWordBase + WEIGHT_WORD_W'(fill_word_q)
       : WEIGHT_WORD_W'(fill_word_q);
 
-  // Store weight words
-  always_ff @(posedge clk) begin
-    if (weight_take) begin
-      weight_q[fill_index] <= weight_flit.data;
+  // Next-layer preload into the free half
+  logic preload_open_q;
+  logic preload_full_q;
+  logic [WEIGHT_WORD_W:0] preload_word_q;
+  logic preload_open_next;
+  logic preload_started;
+  logic preload_last_word;
+  logic start_half;
+  logic [WEIGHT_WORD_W-1:0] preload_index;
+  logic [WEIGHT_WORD_W-1:0] write_index;
+
+  assign preload_open_next = run & ~cfg_idle & cfg_q.weight_double & cfg_valid & cfg.enabled
+      & cfg.weight_double & (cfg.passes != '0) & (cfg.outputs != '0) & (cfg.weight_flits != '0);
+  assign preload_room = run & preload_open_q & ~preload_full_q & (fill_pass_q == cfg_q.passes)
+      & (weight_loaded_q <= 2'd1);
+  assign preload_ready = preload_room & ~weight_flit.tag.pass_parity
+      & (weight_flit.tag.layer_parity == cfg.layer_parity);
+  assign preload_started = (preload_word_q != '0);
+  assign preload_last_word = (preload_word_q == cfg.weight_flits - 1'b1);
+  assign preload_index = fill_half_q ? HalfWordBase + WEIGHT_WORD_W'(preload_word_q)
+      : WEIGHT_WORD_W'(preload_word_q);
+  assign write_index = preload_take ? preload_index : fill_index;
+
+  // A layer starts in the half its preload wrote. The half comes from the preload count, not
+  // from run, because the take of the next layer can come several cycles after run falls.
+  assign start_half = preload_started & fill_half_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preload_open_q <= 1'b0;
+    end else if (flush || cfg_take) begin
+      preload_open_q <= 1'b0;
+    end else begin
+      preload_open_q <= preload_open_next;
     end
   end
 
-  // Track the fill position
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preload_word_q <= '0;
+      preload_full_q <= 1'b0;
+    end else if (flush || cfg_take) begin
+      preload_word_q <= '0;
+      preload_full_q <= 1'b0;
+    end else if (preload_take) begin
+      preload_word_q <= preload_word_q + 1'b1;
+      preload_full_q <= preload_last_word;
+    end
+  end
+
+  // Store weight words
+  always_ff @(posedge clk) begin
+    if (weight_take || preload_take) begin
+      weight_q[write_index] <= weight_flit.data;
+    end
+  end
+
+  // Track the fill position, carrying a preload into the next layer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_pass_q <= '0;
       fill_word_q <= '0;
       fill_half_q <= 1'b0;
-    end else if (flush || cfg_take) begin
+    end else if (flush) begin
       fill_pass_q <= '0;
       fill_word_q <= '0;
       fill_half_q <= 1'b0;
+    end else if (cfg_take) begin
+      if (preload_full_q) begin
+        fill_pass_q <= COUNT_W'(1);
+        fill_word_q <= '0;
+        fill_half_q <= ~start_half;
+      end else begin
+        fill_pass_q <= '0;
+        fill_word_q <= preload_word_q;
+        fill_half_q <= start_half;
+      end
     end else if (weight_take) begin
       if (fill_last_word) begin
         fill_pass_q <= fill_pass_q + 1'b1;
@@ -120,8 +190,10 @@ module hn_pe_fetch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       weight_loaded_q <= '0;
-    end else if (flush || cfg_take) begin
+    end else if (flush) begin
       weight_loaded_q <= '0;
+    end else if (cfg_take) begin
+      weight_loaded_q <= {1'b0, preload_full_q};
     end else if (fill_done != pass_end) begin
       weight_loaded_q <= fill_done ? weight_loaded_q + 1'b1 : weight_loaded_q - 1'b1;
     end
@@ -336,8 +408,10 @@ module hn_pe_fetch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wptr_q <= '0;
-    end else if (flush || cfg_take) begin
+    end else if (flush) begin
       wptr_q <= '0;
+    end else if (cfg_take) begin
+      wptr_q <= start_half ? HalfBase : '0;
     end else if (reading) begin
       wptr_q <= block_last ? ((cfg_q.weight_double & (comp_half_q ^ pass_end)) ? HalfBase : '0) : wptr_next;
     end
@@ -354,7 +428,7 @@ module hn_pe_fetch
       pixel_q <= '0;
       pass_q <= '0;
       pixel_base_q <= '0;
-      comp_half_q <= 1'b0;
+      comp_half_q <= start_half & ~flush;
     end else if (reading && pixel_last_read) begin
       if (pixel_end_of_pass) begin
         pixel_q <= '0;
@@ -525,5 +599,6 @@ module hn_pe_fetch
   assign operand_valid = op_valid_q;
   assign operand = op_q;
   assign mac_lanes = mac_lanes_q;
+  assign preload_open = preload_open_q;
 
 endmodule

@@ -17,6 +17,9 @@ module hn_cluster_switch_checker
     input logic             [PES_PER_CLUSTER-1:0]                      pe_act_parity,
     input logic             [PES_PER_CLUSTER-1:0]                      pe_weight_room,
     input logic             [PES_PER_CLUSTER-1:0]                      pe_weight_parity,
+    input logic             [PES_PER_CLUSTER-1:0]                      pe_preload_room,
+    input logic             [PES_PER_CLUSTER-1:0]                      pe_weight_preload_take,
+    input logic             [                1:0][      CONSUMERS-1:0] slot_pending,
     input hn_flit_t         [PES_PER_CLUSTER-1:0]                      pe_act_flit,
     input logic             [PES_PER_CLUSTER-1:0]                      pe_act_take,
     input hn_flit_t                                                    pe_weight_flit,
@@ -25,7 +28,9 @@ module hn_cluster_switch_checker
     input logic             [                2:0]                      head_fire,
     input hn_flit_t         [                2:0]                      head_flit,
     input logic             [                2:0]                      port_layer_parity,
-    input logic             [                2:0][    LAYER_SEQ_W-1:0] port_distance
+    input logic             [                2:0][    LAYER_SEQ_W-1:0] port_distance,
+    input logic             [                2:0]                      layer_slot,
+    input logic             [PES_PER_CLUSTER-1:0]                      weight_next_on_pe
 );
 
   default clocking @(posedge clk);
@@ -95,7 +100,7 @@ module hn_cluster_switch_checker
     ) && key_hit(
         pe_act_flit[pe].tag.col_all, pe_act_flit[pe].tag.col, common.act_col_mask, ids.act_col
     );
-    assign weight_hit = pe_active[pe] && ids.enabled
+    assign weight_hit = pe_active[pe] && (pe_slot[pe] == layer_slot[2]) && ids.enabled
         && (pe_weight_flit.tag.layer_parity == common.layer_parity)
         && key_hit(
         pe_weight_flit.tag.row_all, pe_weight_flit.tag.row, common.w_row_mask, ids.w_row
@@ -114,6 +119,44 @@ module hn_cluster_switch_checker
                      && (pe_weight_parity[pe] == pe_weight_flit.tag.pass_parity) && head_fire[2])
     else $error("hn_cluster_switch: PE %0d took a weight it does not match", pe);
 
+    // Check a preload goes only to a PE running the layer before the weight port's layer. A PE
+    // owes the slot it runs on, so that slot cannot be republished under it.
+    logic [1:0] pe_slot_pending;
+    logic preload_hit;
+
+    assign pe_slot_pending = {slot_pending[1][pe], slot_pending[0][pe]};
+    assign preload_hit = pe_active[pe] && (pe_slot[pe] != layer_slot[2])
+        && pe_slot_pending[layer_slot[2]] && slot_ids[layer_slot[2]][pe].enabled
+        && (pe_weight_flit.tag.layer_parity == slot_common[layer_slot[2]].layer_parity)
+        && key_hit(
+        pe_weight_flit.tag.row_all,
+        pe_weight_flit.tag.row,
+        slot_common[layer_slot[2]].w_row_mask,
+        slot_ids[layer_slot[2]][pe].w_row
+    ) && key_hit(
+        pe_weight_flit.tag.col_all,
+        pe_weight_flit.tag.col,
+        slot_common[layer_slot[2]].w_col_mask,
+        slot_ids[layer_slot[2]][pe].w_col
+    );
+
+    a_pe_owes_slot :
+    assert property (pe_active[pe] |-> pe_slot_pending[pe_slot[pe]])
+    else $error("hn_cluster_switch: PE %0d runs on a slot it does not owe", pe);
+
+    a_preload_take_match :
+    assert property (pe_weight_preload_take[pe] |-> preload_hit && pe_preload_room[pe]
+                     && !pe_weight_flit.tag.pass_parity && head_fire[2])
+    else $error("hn_cluster_switch: PE %0d preloaded a weight it does not match", pe);
+
+    a_preload_not_both :
+    assert property (!(pe_weight_preload_take[pe] && pe_weight_take[pe]))
+    else $error("hn_cluster_switch: PE %0d took one weight twice", pe);
+
+    a_preload_lockstep :
+    assert property (head_fire[2] && preload_hit && weight_next_on_pe[pe] |-> pe_weight_preload_take[pe])
+    else $error("hn_cluster_switch: PE %0d missed a multicast preload weight", pe);
+
     // Check lockstep: a leaving flit is taken by every matching PE of its port
     a_act_lockstep :
     assert property (head_fire[{1'b0, act_port}] && act_hit |-> pe_act_take[pe])
@@ -129,6 +172,12 @@ module hn_cluster_switch_checker
 
   c_port_wait :
   cover property (head_valid[2] && !head_fire[2]);
+
+  c_preload :
+  cover property (head_fire[2] && pe_weight_preload_take != '0);
+
+  c_preload_mixed :
+  cover property (head_fire[2] && pe_weight_preload_take != '0 && pe_weight_take != '0);
 
   c_early_weight :
   cover property (head_valid[2] && port_distance[2] == '0);

@@ -15,6 +15,18 @@ module hn_pe_checker
     input logic                              act_ready,
     input logic                              weight_take,
     input logic                              weight_ready,
+    input logic                              preload_take,
+    input logic                              preload_ready,
+    input logic                              preload_open_q,
+    input logic                              preload_full_q,
+    input logic        [    WEIGHT_WORD_W:0] preload_word_q,
+    input logic        [    WEIGHT_WORD_W:0] offered_weight_flits,
+    input logic                              run,
+    input logic        [        COUNT_W-1:0] fill_pass_q,
+    input logic        [        COUNT_W-1:0] passes_q,
+    input logic        [                1:0] weight_loaded_q,
+    input logic                              fill_half_q,
+    input logic                              comp_half_q,
     input logic                              psum_in_valid,
     input logic                              psum_in_ready,
     input hn_pe_psum_t                       psum_in,
@@ -50,6 +62,58 @@ module hn_pe_checker
   a_weight_take_ready :
   assert property (weight_take |-> weight_ready)
   else $error("hn_pe: weight taken while not ready");
+
+  // Check the next-layer preload
+  a_preload_take_ready :
+  assert property (preload_take |-> preload_ready)
+  else $error("hn_pe: preload weight taken while not ready");
+
+  a_preload_take_window :
+  assert property (preload_take |-> run && preload_open_q && fill_pass_q == passes_q
+                   && weight_loaded_q <= 2'd1 && !preload_full_q)
+  else $error("hn_pe: preload weight taken outside the preload window");
+
+  a_preload_free_half :
+  assert property (preload_take |-> fill_half_q != comp_half_q)
+  else $error("hn_pe: preload weight written into the half being read");
+
+  a_preload_one_take :
+  assert property (!(preload_take && weight_take))
+  else $error("hn_pe: weight and preload take in one cycle");
+
+  a_preload_count :
+  assert property (preload_word_q <= offered_weight_flits || !preload_open_q)
+  else $error("hn_pe: more preload words than the next layer has");
+
+  a_preload_flush :
+  assert property (flush |=> preload_word_q == '0 && !preload_full_q && !preload_open_q)
+  else $error("hn_pe: preload state survived a flush");
+
+  a_preload_start_half :
+  assert property (cfg_take && preload_word_q != '0 |=> comp_half_q == $past(fill_half_q))
+  else $error("hn_pe: preloaded layer does not start in the half its preload wrote");
+
+  a_preload_fresh_start :
+  assert property (cfg_take && preload_word_q == '0 |=> !comp_half_q && !fill_half_q
+                   && fill_pass_q == '0 && weight_loaded_q == '0)
+  else $error("hn_pe: layer without preload does not start empty in half 0");
+
+  a_preload_full_carry :
+  assert property (cfg_take && preload_full_q |=> weight_loaded_q == 2'd1
+                   && fill_pass_q == COUNT_W'(1) && fill_half_q != comp_half_q)
+  else $error("hn_pe: full preload not carried as one loaded pass");
+
+  c_preload_full :
+  cover property (cfg_take && preload_full_q);
+
+  c_preload_partial :
+  cover property (cfg_take && preload_word_q != '0 && !preload_full_q);
+
+  c_preload_half1 :
+  cover property (cfg_take && preload_word_q != '0 && fill_half_q);
+
+  c_preload_flushed :
+  cover property (flush && preload_word_q != '0);
 
   a_cfg_take_idle :
   assert property (cfg_take |-> !layer_active)
