@@ -67,6 +67,10 @@ module tb_hn_pe;
   logic weight_room;
   logic weight_pass_parity;
   logic weight_take;
+  logic preload_open;
+  logic preload_room;
+  logic preload_ready;
+  logic preload_take;
   logic psum_in_valid;
   logic psum_in_ready;
   hn_pe_psum_t psum_in;
@@ -95,6 +99,10 @@ module tb_hn_pe;
       .weight_room       (weight_room),
       .weight_pass_parity(weight_pass_parity),
       .weight_take       (weight_take),
+      .preload_open      (preload_open),
+      .preload_room      (preload_room),
+      .preload_ready     (preload_ready),
+      .preload_take      (preload_take),
       .psum_in_valid     (psum_in_valid),
       .psum_in_ready     (psum_in_ready),
       .psum_in           (psum_in),
@@ -476,15 +484,17 @@ module tb_hn_pe;
     act_take = 1'b0;
   end
 
-  // Offer weight flits
+  // Offer weight flits, as the switch does for the PE's own layer or as a preload of the next
   initial begin
-    weight_take = 1'b0;
-    weight_flit = '0;
+    weight_take  = 1'b0;
+    preload_take = 1'b0;
+    weight_flit  = '0;
     wait (drivers_go);
     foreach (weight_stream[index]) begin
       int gap;
       @(negedge clk);
       weight_take = 1'b0;
+      preload_take = 1'b0;
       weight_flit.data = weight_stream[index].data;
       weight_flit.tag = '0;
       weight_flit.tag.layer_parity = weight_stream[index].parity;
@@ -493,14 +503,31 @@ module tb_hn_pe;
       repeat (gap) @(negedge clk);
       forever begin
         #0.1;
-        if (weight_ready) break;
+        if (weight_ready || preload_ready) break;
         @(negedge clk);
       end
-      weight_take = 1'b1;
+      weight_take  = weight_ready;
+      preload_take = !weight_ready;
       @(posedge clk);
     end
     @(negedge clk);
-    weight_take = 1'b0;
+    weight_take  = 1'b0;
+    preload_take = 1'b0;
+  end
+
+  // Count preloads by how the next layer starts
+  longint preload_words;
+  int preload_full;
+  int preload_partial;
+  int preload_half1;
+
+  always @(posedge clk) begin
+    if (rst_n && preload_take) preload_words++;
+    if (rst_n && cfg_take && u_pe.u_fetch.preload_word_q != '0) begin
+      if (u_pe.u_fetch.preload_full_q) preload_full++;
+      else preload_partial++;
+      if (u_pe.u_fetch.fill_half_q) preload_half1++;
+    end
   end
 
   // Offer the chained pairs from above
@@ -679,6 +706,17 @@ module tb_hn_pe;
       end
     end
     repeat (20) @(posedge clk);
+
+    // Check the preload ran and started layers in both halves
+    $display("preload: %0d words, %0d full and %0d partial starts, %0d in half 1", preload_words,
+             preload_full, preload_partial, preload_half1);
+    if (preload_full != 0 && preload_half1 != 0) begin
+      passed++;
+      $display("preload: pass, full preloads started layers in both halves");
+    end else begin
+      failed++;
+      $display("ERROR: preload: no full preload, or none into half 1");
+    end
 
     // Count multiplier lanes
     if (seen_lanes == expected_lanes) begin
