@@ -7,7 +7,7 @@ bind hn_pe hn_tb_pe_monitor u_tb_pe_monitor (
     .rst_n      (rst_n),
     .act_take   (act_take),
     .act_flit   (act_flit),
-    .weight_take(weight_take),
+    .weight_take(weight_take | preload_take),
     .weight_flit(weight_flit),
     .mac_lanes  (mac_lanes)
 );
