@@ -182,6 +182,122 @@ case, the row says so.
        depthwise layer padded by the feeders) and ``test-top-depthwise-perf``
        (padding 1 on a resident tensor).
 
+Next-layer weight preload
+=========================
+
+A later plan added three changes: the next layer's pass-0 weights preloaded
+into the free weight half, psum spill and reload streams that follow two
+layers at once, and a cluster wake from the descriptor's mapping beat before
+its verdict. It was reviewed in the same way. Only the preload is built. The
+psum overlap and the early wake are not built, so their rows give the fix
+that the plan now carries and name no test.
+
+.. list-table:: Review findings on the preload plan
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - The start half of a preloaded layer is chosen from a flag registered
+       from the PE's run state. If the PE takes the next configuration two
+       or more cycles after its last product, the flag is low, the layer
+       computes pass 0 from the old layer's weights, and pass 1 overwrites
+       the preloaded half.
+     - high (silent corruption)
+     - The start half is the fill half whenever any preload word was taken,
+       whatever the run state. An assertion checks that a preloaded layer
+       starts computing in the half its preload wrote, and another that a
+       layer with no preload starts empty in half 0.
+     - ``test-pe`` (random layers, the switch model takes every preload it
+       can), ``test-cluster`` case ``preload``.
+   * - Every planned preload follows a four-pass tile, so the next layer
+       always starts in half 0 and a start half forced to 0 passes every
+       test.
+     - medium (test gap)
+     - Layers of 3, 1, 2, 1, 3 and 2 passes in a row, so that layers start
+       in both halves. The test fails unless some layer starts in half 1.
+     - ``test-cluster`` case ``preload``, ``test-pe``.
+   * - A fully preloaded one-pass layer lets the weight port leave it before
+       a PE has finished the layer before it. If the sequencer then reused
+       that PE's slot, the port would be on the PE's own slot two layers
+       ahead and feed it the wrong layer's weights.
+     - high (silent corruption)
+     - None needed in the sequencer. It already reuses a slot only once
+       every PE has issued its last product there, so a PE always runs on a
+       slot that it owes. The switch treats a PE as one layer behind the
+       port only when the PE's pending bit is set in the port's slot. Both
+       rules are stated in the specification, and the switch checker
+       asserts that an active PE owes its slot.
+     - ``test-cluster`` cases ``preload`` (one-pass layers after three-pass
+       layers) and ``random``. The layer-change model has not been rerun
+       with the preload.
+   * - Overlapped psum layers. A reload stream moves to the next layer while
+       its last read of the current one is in flight, and the returning pair
+       takes the next layer's parity and loses its end marker. The output
+       stage waits for it forever.
+     - high (hang)
+     - The parity and the end flag are to be stored with each read when it
+       is issued.
+     - Not built.
+   * - Overlapped psum layers. A reload stream leaves its layer while its
+       last read still waits for a bank, so the done pulse releases the
+       spill region too early.
+     - medium (ordering)
+     - A reload stream is to leave its layer only after its last read is
+       accepted.
+     - Not built.
+   * - Overlapped psum layers gain nothing when two layers share one spill
+       region, because the scoreboard holds the region until the done pulse.
+     - low (performance)
+     - The overlap is to need alternating spill regions, stated in the
+       specification.
+     - Not built.
+   * - The planned memory stall in the middle of a tile cannot stall the
+       feeders of a resident input, and a correct design preloads only in
+       the last pass, so the check would fail against correct RTL.
+     - medium (test gap)
+     - The stall is to be placed in the last pass and produced at the
+       feeders.
+     - Not built. The cluster case ``preload`` holds the next layer's
+       weights instead, which cuts two preloads short.
+   * - Early wake. The enables of a refused descriptor's clusters were to
+       fall 17 cycles after the verdict, but the fault flush that follows
+       keeps them on.
+     - medium (test gap)
+     - The check is to run from the later of the verdict and the end of the
+       flush.
+     - Not built.
+   * - Early wake. A fetch fault or flush during decode leaves the wake
+       level set with no verdict, so the clusters never gate. Unused region
+       words decode as bank 0 and wake it.
+     - high (power)
+     - The level is to clear on a flush and a fetch fault, and each region
+       is to be masked by its section flag.
+     - Not built.
+   * - Waking the clusters in the cycle after a doorbell gains nothing,
+       because the wake lapses before the first descriptor beat arrives,
+       and it wakes the block on refused doorbells.
+     - low (energy)
+     - The RTL is kept. The specification now gives the third cycle after
+       the accepted write, and only an accepted doorbell wakes the block.
+     - ``test-top-wake`` and ``test-top-idle``, not rerun for this change.
+   * - The abort case with a preload was to go into a test that already
+       hangs after an abort in a spill drain, so its verdict could not be
+       told apart.
+     - medium (test gap)
+     - The flush with preloaded words is tested in the cluster testbench on
+       its own. No top-level abort case was added.
+     - ``test-cluster-folds`` case ``preload_flush``.
+   * - The expected pointwise gain used older figures. The result is about
+       16,630 to 16,650 cycles from doorbell to interrupt, 70 to 110 cycles
+       inside the 16,725 limit, not 75.5%.
+     - low (performance)
+     - Only the measured figure counts, and the breakdown must be measured
+       again rather than adjusted.
+     - ``test-top-pointwise-perf``, not rerun for this change.
+
 Protocol models
 ===============
 

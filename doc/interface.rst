@@ -503,7 +503,13 @@ Requests that meet
        one to an overlapping memory range
      - The load waits for the store's last write response.
    * - Doorbell while clusters are gated and banks asleep
-     - All clusters and banks wake. The doorbell is handled normally.
+     - All clusters and banks wake if the job queue accepts the doorbell,
+       with the cluster clock enables high from the third cycle after the
+       write is accepted. A refused or ignored doorbell wakes nothing. The
+       doorbell is handled normally.
+   * - Abort while the next layer's weights are preloaded
+     - The flush discards the preloaded weights with the rest of the job.
+       The next job loads its own weights and is not affected by them.
 
 Memory formats
 ==============

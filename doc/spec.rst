@@ -356,7 +356,10 @@ A PE accepts an activation flit on its port when::
 and the flit's layer parity and pass parity equal the PE's current ones.
 Weight flits match the same way with the ``w_`` identifiers and shifts. A
 weight flit of the next pass is also accepted, into the other weight half,
-when the PE double-buffers its weights and that half is free.
+when the PE double-buffers its weights and that half is free. A pass-0
+weight flit of the PE's next layer is accepted early in the same way, as a
+preload (see `Layer and pass parity`_), with the next layer's identifiers
+and layer parity.
 
 The pass index k of a layer runs from 0 to ``passes - 1`` and splits into
 ``k = ko * C + kc``, where C is ``channel_passes`` (0 counts as 1) and the
@@ -679,7 +682,11 @@ layer, and switches only when the end of its own layer has left it.
   matches no PE is consumed, up to and including the flit with ``last``. A
   flit that arrives when no published layer is open on its port waits until
   the sequencer publishes the next layer. The sequencer does not reuse a
-  configuration slot until every port has left that slot's layer. Holding a
+  configuration slot until every port has left that slot's layer and every
+  PE has issued its last product of it. A PE therefore always runs on a
+  slot that it still owes, and a port whose slot differs from the PE's slot
+  is on the PE's next layer exactly when the PE's pending bit is set in the
+  port's slot. Holding a
   flit until every PE reaches its layer would deadlock as soon as one PE
   finishes its share of a layer early, which the layer-change model in
   ``model/`` shows.
@@ -700,6 +707,32 @@ the free half of the weight scratchpad when the PE double-buffers its
 weights, and wait in the switch otherwise. Flits of two layers or two
 passes therefore do not mix, and a route change cannot redirect a draining
 psum.
+
+Weights of the next layer's pass 0 may reach a PE before it switches. The
+PE preloads them into its free weight half when all of these hold:
+
+* The current layer and the offered next layer both double-buffer their
+  weights (at most 48 bytes per pass), and the next layer enables the PE.
+* Every pass of the current layer has been loaded, and at most one half
+  holds weights that are not used up. That half is the one being read.
+* Fewer than the next layer's ``weight_flits`` words have been preloaded,
+  and the flit has pass parity 0.
+
+Later passes of the next layer, and every flit of a layer over 48 bytes per
+pass or of a layer that follows one, wait in the switch until the PE has
+switched (the fallback). At the switch the PE starts in the half that its
+preload wrote. A full preload counts as one loaded pass, and a partial one
+continues from the next word. A layer with no preload starts empty in half
+0. The start half is taken from the preload count, not from the PE's run
+state, because the configuration can be taken several cycles after the last
+product.
+
+The weight port holds a flit only for the PEs that it matches and that can
+take it neither on their own layer nor as a preload. A PE that the next
+layer leaves out, or that the flit does not address, never holds another
+PE's preload. A flush clears the preload counts. Preloaded scratchpad words
+are not cleared, but they are never read, because a layer reads only halves
+that its own fill or preload has marked loaded.
 
 Weights
 =======
@@ -724,7 +757,8 @@ Processing element
 
 Each PE holds, in flops, 16 activation bytes, 96 weight bytes (two 48-byte
 halves when the weights of one pass fit in 48 bytes) and 16 psums of 24
-bits.
+bits. The halves carry over from one layer to the next, and a layer that
+was preloaded starts in the half that was free.
 
 A PE convolves one filter row with n fmap rows (``fmaps``, 1, 2 or 4), as
 in the row-stationary dataflow. The n fmap rows share the weights of the
@@ -1319,8 +1353,8 @@ the last of them:
 * The flush is asserted.
 
 A gated cluster neither accepts nor offers anything, because each
-handshake that crosses its boundary is gated by its clock enable. A doorbell
-wakes all clusters and banks, because what the first descriptor needs is
+handshake that crosses its boundary is gated by its clock enable. An
+accepted doorbell wakes all clusters and banks, because what the first descriptor needs is
 not known until it arrives. The idle rule gates the unused ones again.
 
 The idle rule is exact. If none of the conditions above has held for 16
@@ -1343,7 +1377,15 @@ order, although the cluster may see two layers of the same parity in a row.
 Memory stalls cannot gate a cluster in mid-layer. Its layer holds it from
 validation until the layer has drained there, however long the feeders or
 the weight path wait for memory. A doorbell that arrives while every cluster
-is gated and every bank asleep wakes them in the next cycle.
+is gated and every bank asleep wakes them. The cluster clock enables rise
+in the third cycle after the cycle in which the doorbell write is accepted,
+because the register file, the job queue and the power manager each
+register it once, and only a doorbell that the job queue accepts wakes the
+block. A wake in the next cycle would gain nothing, because the first
+descriptor beat arrives a full memory round trip later, after the doorbell
+wake has already lapsed under the idle rule, and it would wake the block on
+refused and ignored doorbells. The doorbell wake is therefore not what meets
+the doorbell-to-first-MAC target. The hold of the validated descriptor is.
 
 A bank sleeps after 16 idle cycles in which no in-flight region uses it and
 no request targets it. The buffer does not let an access reach a sleeping
@@ -1456,10 +1498,10 @@ and the per-pixel share is the remainder of the measured total.
        Nothing overlaps them.
    * - Weights at each tile start
      - 840
-     - Each tile is a layer. A PE takes weights only for its current layer,
-       so the 256 pass-0 weight flits (64 PE positions of four flits each, on
-       one weight link) load after the previous tile has finished, three
-       times at about 280 cycles.
+     - Each tile is a layer. When this run was measured a PE took weights
+       only for its current layer, so the 256 pass-0 weight flits (64 PE
+       positions of four flits each, on one weight link) loaded after the
+       previous tile had finished, three times at about 280 cycles.
    * - Descriptor fetch and weight read
      - 100
      - Doorbell to the first descriptor beat, the weight read it starts, and
@@ -1478,7 +1520,8 @@ and the per-pixel share is the remainder of the measured total.
 Two changes in the processing element address this. A PE now starts a
 pixel when the group about to be read has landed, rather than the whole
 position (see `Activation order`_), which removes the per-pixel wait. The
-measured total above does not yet include that change. Accepting the next
-layer's pass-0 weights into the free weight half before the layer switch
-would hide the weight load at each tile start, but it is not built, because
-the switch delivers a flit only to PEs already on the flit's layer.
+measured total above does not yet include that change. A PE also preloads
+the next layer's pass-0 weights into its free weight half before the layer
+switch (see `Layer and pass parity`_), which can hide the weight load at the
+second and third tile starts but not at the first, which follows the
+doorbell. The table has not been measured again with either change.

@@ -97,11 +97,18 @@ Tests
        model (random taps, strides, channels, groups, filters, passes, one,
        two or four fmaps, INT8 and INT4, convolution and depthwise, zero
        activations, chained input), and the longest runs of -128 x -128 and
-       -8 x -128.
+       -8 x -128. The weight driver takes every preload that the PE offers,
+       and the test fails unless full preloads start layers in both halves.
      - in ``make test``
    * - ``test-cluster``, ``test-cluster-folds``
      - Whole clusters with the switch, sequencer, PEs and output stage, with
-       flush and reset while flits wait. The second target adds the cluster
+       flush and reset while flits wait. The cases ``preload``, ``fallback``
+       and ``disable`` cover the next-layer weight preload: full and partial
+       preloads, layers starting in both halves after odd pass counts, the
+       fallback into and out of layers over 48 bytes per pass (INT8 after
+       INT4 and back), and a next layer that leaves out PEs the current one
+       uses. The case ``preload_flush`` flushes while PEs hold preloaded
+       words. The second target adds the cluster
        above, the reload reader, the cluster below and the spill writer as
        testbench models, with chained, reloaded, spilled and both-at-once
        pairs, several fmaps, and a flush in mid-stream, under random

@@ -106,8 +106,8 @@ The layout flow and the equivalence check have been run only on the global buffe
 
 - The full 4x4 build misses the 425 MHz clock by 306.8 ps in synthesis (`make synth`). The failing paths, worst first, are in the command processor's validation checks (the feeder bound, -307 ps, its operand products and shifts; the pooling check, -258 ps; the fold check, -175 ps; the mapping check, -70 ps), in the cluster output stage (-202 ps, from the PE select through the chained add, a change that the last commit takes back; before it the stage missed by 17 ps in a synthesis of the cluster alone), in the psum reload walk and the post-processing read slots, whose paths start at the DMA's landing FIFO and cross the buffer's combinational request-to-grant path (-115 ps and -63 ps), in the post-processing pairs (-35 ps) and in the DMA's write-data burst FIFO (-39 ps). The validation checks were shortened once (trees for the pooled maxima, registered operands, narrower feeder products), and the timing has not been taken again since.
 - The depthwise MAC-active figure is 26.0%, short of the 40% target (`test-top-depthwise-perf`), after two attempts. The output stage sends one pair a cycle and each cluster row's post-processing write port has the same floor, about 1,568 cycles of the 2,205, and the buffer banks serve about 9,744 feeder reads, 6,272 output writes and 504 parameter reads in the layer, so bank conflicts stall the write ports. A feeder row cache that would serve the rows shared by consecutive passes from a register file is designed but not built.
-- The pointwise target is met over the layer's own window, but over the whole job, from doorbell to interrupt with the descriptor, the weight load and the store of the output tiles to memory, the figure is 73.0%. The next layer's weights are not yet taken into the idle half of the weight scratchpad before the layer switch.
-- Doorbell to first MAC takes 209 cycles against the 200-cycle target, after two attempts (205 cycles on the previous revision), and a doorbell into a gated block raises the cluster clock enables after three cycles, where the specification gives the next cycle (`test-top-wake`). The pooling check now walks every layer to count shared output words, which added about 4 cycles to validation. Waking the clusters and banks of a descriptor while it is still being validated is proposed and not built.
+- The pointwise target is met over the layer's own window, but over the whole job, from doorbell to interrupt with the descriptor, the weight load and the store of the output tiles to memory, the figure is 73.0%. A PE now preloads the next layer's pass-0 weights into the idle half of its weight scratchpad before the layer switch, and neither figure has been measured again since.
+- Doorbell to first MAC takes 209 cycles against the 200-cycle target, after two attempts (205 cycles on the previous revision), (`test-top-wake`). The pooling check now walks every layer to count shared output words, which added about 4 cycles to validation. Waking the clusters and banks of a descriptor while it is still being validated is proposed and not built.
 - A feeder program must deliver activations in nearly the order in which the output stage takes the PEs' pixels (specification, "Look-ahead between PEs"). The command processor does not check this rule, so a descriptor that breaks it passes validation and stops its layer with flits waiting at a cluster port, and only an abort ends it. The directed and generated layers keep to the rule; the generator therefore keeps its results at most 4 pixels wide.
 - `test-top-modes` on the 4x4 build runs all seven layers bit-exact, but the two high-reuse layers start feeding only after the layer ahead has written its last output word (layer 1 at cycle 1,091 against 1,006, layer 4 at 2,187 against 2,110), where the test requires the next layer to start while the previous one drains. The cause is not yet found. The 2x2 build passes the same test.
 - `test-top-faults-abort`: after each abort the STALL counter holds 13 cycles where the testbench counts 11 under the counter rule of the specification, so two cycles around the flush are counted as stalls. In the same test, the clean job that follows the abort taken while a spill drains does not finish: PEs 0 and 4 of clusters 0, 4 and 8 stop after 4 of their 8 activation and weight flits. The cause is not yet found, and it is not yet known whether the revision before this one had the same fault.
