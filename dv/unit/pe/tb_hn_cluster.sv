@@ -20,6 +20,7 @@ module tb_hn_cluster;
   localparam int DestSpill = 2;
   localparam int RowStep = 7;
   localparam int FmapRowStep = 5;
+  localparam int PreloadPasses[6] = '{3, 1, 2, 1, 3, 2};
 
   // One pointwise layer
   typedef struct {
@@ -37,6 +38,9 @@ module tb_hn_cluster;
     hn_psum_dest_e dest;
     bit chain_in;
     bit reload_in;
+    bit [3:0] col_enable;
+    int gate_pe;
+    int gate_word;
   } layer_t;
 
   typedef struct {
@@ -219,7 +223,7 @@ module tb_hn_cluster;
     value.mapping.chain_end_rows = 8'b1000;
     value.mapping.cluster_enable = 16'hffff;
     value.mapping.pe_row_enable = 8'hf;
-    value.mapping.pe_col_enable = 8'hf;
+    value.mapping.pe_col_enable = 8'(layer.col_enable);
     value.mapping.act_row = formula(0, 255, 1, 0, 0, 0, 0);
     value.mapping.act_col = formula(0, 0, 0, 0, 0, 0, 0);
     value.mapping.act_half = formula(0, 0, 0, 0, 0, 0, 0);
@@ -263,6 +267,7 @@ module tb_hn_cluster;
         int count;
         pr = pe / PE_DIM;
         pc = pe % PE_DIM;
+        if (!layer.col_enable[pc]) continue;
         foreach (bytes[b]) bytes[b] = '0;
         count = 0;
         for (int gi = 0; gi < groups_per_pe; gi++) begin
@@ -294,7 +299,9 @@ module tb_hn_cluster;
           flit.tag.col = 8'(pc);
           for (int b = 0; b < 8; b++) flit.data[b*8+:8] = bytes[word*8+b];
           weight_stream.push_back(flit);
-          weight_gate.push_back(-1);
+          // Hold one first-pass word until the previous layer has ended, which cuts its preload
+          weight_gate.push_back(
+              (pass == 0 && pe == layer.gate_pe && word == layer.gate_word) ? index - 1 : -1);
         end
       end
 
@@ -329,6 +336,7 @@ module tb_hn_cluster;
         int channel_pass;
         int passes_per_output;
         int dest;
+        int last_col;
         passes_per_output = (layer.channel_passes == 0) ? 1 : layer.channel_passes;
         out_pass = pass / passes_per_output;
         channel_pass = pass % passes_per_output;
@@ -337,8 +345,11 @@ module tb_hn_cluster;
           PSUM_DEST_SPILL: dest = (channel_pass == passes_per_output - 1) ? DestPost : DestSpill;
           default: dest = DestPost;
         endcase
+        last_col = 0;
+        for (int pc = 0; pc < PE_DIM; pc++) if (layer.col_enable[pc]) last_col = pc;
         for (int pixel = 0; pixel < layer.outputs; pixel++) begin
           for (int pc = 0; pc < PE_DIM; pc++) begin
+            if (!layer.col_enable[pc]) continue;
             for (int fmap = 0; fmap < layer.fmaps; fmap++) begin
               for (int pair = 0; pair < FiltersPerPe / 2; pair++) begin
                 expect_t item;
@@ -347,7 +358,7 @@ module tb_hn_cluster;
                 item.pair = '0;
                 item.pair.layer_parity = layer.parity;
                 item.pair.end_marker = (pass == layer.passes - 1) && (pixel == layer.outputs - 1)
-                    && (pc == PE_DIM - 1) && (fmap == layer.fmaps - 1) && (pair == FiltersPerPe / 2 - 1);
+                    && (pc == last_col) && (fmap == layer.fmaps - 1) && (pair == FiltersPerPe / 2 - 1);
                 item.pair.lane_valid = 2'b11;
                 item.pair.row = OUT_ROW_W'(3 + out_pass * RowStep + fmap * FmapRowStep);
                 item.pair.col = OUT_COL_W'(100 + pixel);
@@ -392,8 +403,9 @@ module tb_hn_cluster;
           end
         end
       end
-      expected_lanes += longint'(layer.outputs * PES_PER_CLUSTER * 8 * groups_per_pe * FiltersPerPe
-                                 * layer.fmaps);
+      expected_lanes += longint'(layer.outputs * PE_DIM * $countones(
+          4'(layer.col_enable)
+      ) * 8 * groups_per_pe * FiltersPerPe * layer.fmaps);
     end
 
     // Send flits that match no PE after the layer has ended, ahead of its last flit
@@ -623,6 +635,63 @@ module tb_hn_cluster;
     end
   end
 
+  // Count preloads by how each PE starts its next layer
+  int preload_full;
+  int preload_partial;
+  int preload_half1;
+  int fallback_next;
+  int fallback_current;
+  longint preload_words;
+  longint preload_past_disabled;
+  logic [PES_PER_CLUSTER-1:0] preload_started;
+  logic [PES_PER_CLUSTER-1:0] leaving_pe;
+  logic [PES_PER_CLUSTER-1:0] has_run;
+
+  for (genvar pe = 0; pe < PES_PER_CLUSTER; pe++) begin : g_preload_count
+    assign preload_started[pe] = (u_cluster.g_pe[pe].u_pe.u_fetch.preload_word_q != '0);
+    // A PE still running a layer while the next one leaves it out
+    assign leaving_pe[pe] = u_cluster.pe_active[pe] && u_cluster.consumer_offer[pe]
+        && !u_cluster.g_pe[pe].pe_cfg.enabled;
+
+    always @(posedge clk) begin
+      if (!rst_n || flush) begin
+        has_run[pe] <= 1'b0;
+      end else if (u_cluster.consumer_take[pe]) begin
+        has_run[pe] <= 1'b1;
+        if (preload_started[pe]) begin
+          if (u_cluster.g_pe[pe].u_pe.u_fetch.preload_full_q) preload_full++;
+          else preload_partial++;
+          if (u_cluster.g_pe[pe].u_pe.u_fetch.fill_half_q) preload_half1++;
+        end
+        if (has_run[pe] && u_cluster.g_pe[pe].u_pe.cfg_q.enabled
+            && u_cluster.g_pe[pe].pe_cfg.enabled) begin
+          if (u_cluster.g_pe[pe].u_pe.cfg_q.weight_double && !u_cluster.g_pe[pe].pe_cfg.weight_double)
+            fallback_next++;
+          if (!u_cluster.g_pe[pe].u_pe.cfg_q.weight_double && u_cluster.g_pe[pe].pe_cfg.weight_double)
+            fallback_current++;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_cluster.pe_weight_preload_take != '0) begin
+      preload_words += longint'($countones(u_cluster.pe_weight_preload_take));
+      if (leaving_pe != '0) preload_past_disabled++;
+    end
+  end
+
+  // Report a directed check
+  task automatic check_count(input bit ok, input string pass_text, input string fail_text);
+    if (ok) begin
+      $display("%s: pass", pass_text);
+      passed++;
+    end else begin
+      $display("ERROR: %s", fail_text);
+      failed++;
+    end
+  endtask
+
   // Offer one flit on every port until all three wait at the switch heads
   task automatic park_flits(input bit parity, output bit parked);
     hn_flit_t flit;
@@ -817,6 +886,9 @@ module tb_hn_cluster;
       layer.dest = PSUM_DEST_POST;
       layer.chain_in = 1'b0;
       layer.reload_in = 1'b0;
+      layer.col_enable = 4'hf;
+      layer.gate_pe = -1;
+      layer.gate_word = 0;
       case (case_name)
         // Used, left out, used: the next layer's flits reach the switch before it is published
         "skip": layer.used = (index != 1) && (index != 3);
@@ -829,6 +901,29 @@ module tb_hn_cluster;
         // Stride 2 and stride 1 in turn, so each layer's input position count differs from the last
         "stride": layer.stride = (index % 2 == 0) ? 2 : 1;
         "random", "chain", "reload", "spill", "both", "fmaps", "flush": set_routes(layer, index);
+        // Layers of at most 48 weight bytes per PE and pass, with odd pass counts so that layers
+        // start in both halves, and two held words that cut the preload short
+        "preload", "preload_flush": begin
+          layer.int4 = 1'b1;
+          layer.group_log2 = 0;
+          layer.passes = PreloadPasses[index];
+          if (index == 2) begin
+            layer.gate_pe   = 0;
+            layer.gate_word = 2;
+          end
+          if (index == 4) layer.gate_pe = 9;
+        end
+        // Preloading and full-size layers in both orders: INT4, INT8, INT4, INT4, INT8, INT4
+        "fallback": begin
+          layer.int4 = (index != 1) && (index != 4);
+          layer.group_log2 = 0;
+        end
+        // Every other layer leaves the fourth PE column out while it preloads
+        "disable": begin
+          layer.int4 = 1'b1;
+          layer.group_log2 = 0;
+          layer.col_enable = (index % 2 == 1) ? 4'b0111 : 4'hf;
+        end
         default: begin
           $display("ERROR: unknown case %s", case_name);
           failed++;
@@ -845,15 +940,23 @@ module tb_hn_cluster;
     rst_n = 1'b1;
     drivers_go = 1'b1;
 
-    // Flush while the second layer is leaving, then run two fresh layers
-    if (case_name == "flush") begin
+    // Flush while the second layer is leaving, or while a PE holds preloaded weights, then run two
+    // fresh layers
+    if (case_name == "flush" || case_name == "preload_flush") begin
       flush_layer = 1;
-      while (layer_pairs[flush_layer] < 4 && cycle < longint'(WatchdogCycles)) @(negedge clk);
+      if (case_name == "flush") begin
+        while (layer_pairs[flush_layer] < 4 && cycle < longint'(WatchdogCycles)) @(negedge clk);
+      end else begin
+        while (preload_started == '0 && cycle < longint'(WatchdogCycles)) @(negedge clk);
+        repeat (2) @(negedge clk);
+        check_count(preload_started != '0, "preload flush: PEs hold preloaded words at the flush",
+                    "preload flush: no PE holds preloaded words at the flush");
+      end
       flush_mid_stream();
       parity = 0;
       for (int index = 0; index < 2; index++) begin
         layer_t layer;
-        layer.int4 = 1'(index);
+        layer.int4 = (case_name == "preload_flush") ? 1'b1 : 1'(index);
         layer.parity = 1'(parity);
         layer.outputs = $urandom_range(2, 5);
         layer.stride = 1;
@@ -867,6 +970,9 @@ module tb_hn_cluster;
         layer.dest = PSUM_DEST_POST;
         layer.chain_in = 1'b0;
         layer.reload_in = 1'b0;
+        layer.col_enable = 4'hf;
+        layer.gate_pe = -1;
+        layer.gate_word = 0;
         set_routes(layer, index);
         add_layer(layer);
         parity ^= 1;
@@ -948,6 +1054,27 @@ module tb_hn_cluster;
         $display("ERROR: slot hold: no configuration waited for trailing flits");
         failed++;
       end
+    end
+    $display(
+        "preload: %0d words, %0d full and %0d partial starts, %0d in half 1; fallback %0d into and %0d out of full-size layers",
+        preload_words, preload_full, preload_partial, preload_half1, fallback_next,
+        fallback_current);
+    if (case_name == "preload") begin
+      check_count(preload_full != 0, "preload: full preloads", "preload: no full preload");
+      check_count(preload_partial != 0, "preload: partial preloads finished after the switch",
+                  "preload: no partial preload");
+      check_count(preload_half1 != 0, "preload: layers started in half 1",
+                  "preload: no layer started in half 1");
+    end
+    if (case_name == "fallback") begin
+      check_count(fallback_next != 0 && fallback_current != 0 && preload_full != 0,
+                  "fallback: both orders fell back and INT4 pairs preloaded",
+                  "fallback: a fallback order or the preload was not seen");
+    end
+    if (case_name == "disable") begin
+      check_count(preload_past_disabled != 0,
+                  "disable: PEs preloaded while a PE the next layer leaves out still ran",
+                  "disable: no preload passed a PE the next layer leaves out");
     end
     run_clear_steps(1'(parity));
     $display("%0d passed, %0d failed", passed, failed);

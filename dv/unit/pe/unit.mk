@@ -7,8 +7,8 @@ CLUSTER_TB_SEEDS := 1 2 3
 CLUSTER_CASE_SEEDS := 1 2
 
 # Cases of the cluster testbench; set either list on the command line to run fewer
-CLUSTER_CASES := random skip port trailing parity stride
-CLUSTER_FOLD_CASES := chain reload spill both fmaps flush
+CLUSTER_CASES := random skip port trailing parity stride preload fallback disable
+CLUSTER_FOLD_CASES := chain reload spill both fmaps flush preload_flush
 
 # Run cluster cases from the shared build: $(call cluster_run,NAME,CASES)
 # The random case takes three seeds and every other case two.
