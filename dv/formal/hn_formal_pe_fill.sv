@@ -13,6 +13,7 @@ module hn_formal_pe_fill
     input logic        act_offer,
     input hn_flit_t    weight_flit,
     input logic        weight_offer,
+    input logic        preload_offer,
     input logic        psum_in_valid,
     input hn_pe_psum_t psum_in,
     input logic        psum_out_ready
@@ -35,9 +36,12 @@ module hn_formal_pe_fill
   logic weight_ready;
   logic act_take;
   logic weight_take;
+  logic preload_ready;
+  logic preload_take;
 
   assign act_take = act_offer & act_ready;
   assign weight_take = weight_offer & weight_ready;
+  assign preload_take = preload_offer & preload_ready & ~weight_take;
 
   hn_pe u_pe (
       .clk               (clk),
@@ -58,6 +62,10 @@ module hn_formal_pe_fill
       .weight_room       (),
       .weight_pass_parity(),
       .weight_take       (weight_take),
+      .preload_open      (),
+      .preload_room      (),
+      .preload_ready     (preload_ready),
+      .preload_take      (preload_take),
       .psum_in_valid     (psum_in_valid),
       .psum_in_ready     (),
       .psum_in           (psum_in),
@@ -79,10 +87,11 @@ module hn_formal_pe_fill
     end
   end
 
-  // The fill position is read only by a weight take, which needs a running PE
+  // The fill position is read only by a weight or preload take, which needs a running PE
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      assert ((!weight_take || written_q) && (!layer_active || written_q));
+      assert ((!weight_take || written_q) && (!preload_take || written_q)
+              && (!layer_active || written_q));
     end
   end
 

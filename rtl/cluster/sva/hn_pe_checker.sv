@@ -130,9 +130,9 @@ module hn_pe_checker
     end
   end
 
-  // Check no weight is taken and no layer runs before the fill position is first written
+  // Check no take and no layer before the fill position is first written
   a_fill_written :
-  assert property (weight_take || layer_active |-> fill_written_q)
+  assert property (weight_take || preload_take || layer_active |-> fill_written_q)
   else $error("hn_pe: weight taken before the first configuration after reset");
 
   a_mac_lanes_range :
