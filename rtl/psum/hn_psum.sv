@@ -31,31 +31,34 @@ module hn_psum
 
   localparam int SOURCE_W = $clog2(MAX_CLUSTERS);
 
-  // Configuration shadow and active layer
-  logic shadow_valid_q;
-  hn_psum_cfg_t shadow_q;
-  logic active_valid_q;
-  logic start_q;
-  logic reloads_q;
-  logic done_sent_q;
+  // Two configuration entries, each holding one layer in flight
+  logic [ENTRIES-1:0] entry_valid_q;
+  logic [ENTRIES-1:0] entry_aged_q;
+  logic [ENTRIES-1:0] done_sent_q;
+  logic [ENTRIES-1:0] reloads_q;
+  hn_psum_layer_t [ENTRIES-1:0] layer_q;
+  logic [ENTRIES-1:0][MAX_CLUSTERS-1:0] spill_enable_q;
+  logic [ENTRIES-1:0][MAX_CLUSTERS-1:0] reload_enable_q;
+  logic [ENTRIES-1:0][MAX_CLUSTERS-1:0][SOURCE_W-1:0] reload_source_q;
+  logic load_ptr_q;
+  logic done_ptr_q;
+  logic old_ptr_q;
   logic done_q;
-  hn_psum_layer_t layer_q;
-  logic [MAX_CLUSTERS-1:0] spill_enable_q;
-  logic [MAX_CLUSTERS-1:0] reload_enable_q;
-  logic [MAX_CLUSTERS-1:0][SOURCE_W-1:0] reload_source_q;
 
   logic cfg_take;
-  logic promote;
-  logic finish;
+  logic [ENTRIES-1:0] entry_load;
   logic done_fire;
+  logic retire;
   logic [MAX_CLUSTERS-1:0] built;
-  logic shadow_reloads;
-  hn_psum_layer_t shadow_layer;
+  logic cfg_reloads;
+  hn_psum_layer_t cfg_layer;
 
-  logic [MESH_DIM-1:0] spill_idle;
-  logic [MESH_DIM-1:0] reload_idle;
-  logic [MESH_DIM-1:0][MESH_DIM-1:0][PSUM_COUNT_W-1:0] row_written;
-  logic [MAX_CLUSTERS-1:0][PSUM_COUNT_W-1:0] written_count;
+  logic [MESH_DIM-1:0][ENTRIES-1:0] spill_drained;
+  logic [MESH_DIM-1:0][ENTRIES-1:0] reload_drained;
+  logic [ENTRIES-1:0] reload_drained_all;
+  logic [ENTRIES-1:0] drained_all;
+  logic [MESH_DIM-1:0][MESH_DIM-1:0][ENTRIES-1:0][PSUM_COUNT_W-1:0] row_written;
+  logic [MAX_CLUSTERS-1:0][ENTRIES-1:0][PSUM_COUNT_W-1:0] written_count;
 
   // Mark the clusters of this build in the 4x4 indexing
   always_comb begin
@@ -67,92 +70,127 @@ module hn_psum
     end
   end
 
-  // Take a configuration into the shadow, and start it once the active layer has ended
-  assign psum_cmd_cfg_ready = ~shadow_valid_q & ~cmd_flush;
+  // Take a configuration into the free entry at the load pointer
+  assign psum_cmd_cfg_ready = ~entry_valid_q[load_ptr_q] & ~cmd_flush;
   assign cfg_take = cmd_psum_cfg_valid & psum_cmd_cfg_ready;
-  assign promote = shadow_valid_q & ~active_valid_q & ~cmd_flush;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_valid_q <= 1'b0;
-    end else if (cmd_flush) begin
-      shadow_valid_q <= 1'b0;
-    end else if (cfg_take || promote) begin
-      shadow_valid_q <= cfg_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cfg_take) begin
-      shadow_q <= cmd_psum_cfg;
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      entry_load[entry] = cfg_take & (load_ptr_q == 1'(entry));
     end
   end
 
   // Derive the limits that every stream compares against
   always_comb begin
-    shadow_layer.layer_parity = shadow_q.layer_parity;
-    shadow_layer.region = shadow_q.spill_region;
-    shadow_layer.words = shadow_q.spill_words;
-    shadow_layer.word_last = shadow_q.spill_words - 1'b1;
-    shadow_layer.channel_passes = shadow_q.channel_passes;
-    shadow_layer.spill_pass_last = shadow_q.channel_passes - 16'd2;
-    shadow_layer.passes = shadow_q.passes;
-    shadow_layer.usable = (shadow_q.channel_passes >= 16'd2) && (shadow_q.spill_words != '0)
-        && (shadow_q.passes >= shadow_q.channel_passes);
+    cfg_layer.layer_parity = cmd_psum_cfg.layer_parity;
+    cfg_layer.region = cmd_psum_cfg.spill_region;
+    cfg_layer.words = cmd_psum_cfg.spill_words;
+    cfg_layer.word_last = cmd_psum_cfg.spill_words - 1'b1;
+    cfg_layer.channel_passes = cmd_psum_cfg.channel_passes;
+    cfg_layer.spill_pass_last = cmd_psum_cfg.channel_passes - 16'd2;
+    cfg_layer.passes = cmd_psum_cfg.passes;
+    cfg_layer.usable = (cmd_psum_cfg.channel_passes >= 16'd2) && (cmd_psum_cfg.spill_words != '0)
+        && (cmd_psum_cfg.passes >= cmd_psum_cfg.channel_passes);
   end
 
-  assign shadow_reloads = shadow_layer.usable && ((shadow_q.reload_enable & built) != '0);
+  assign cfg_reloads = cfg_layer.usable && ((cmd_psum_cfg.reload_enable & built) != '0);
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_entry
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        layer_q[entry] <= '0;
+        spill_enable_q[entry] <= '0;
+        reload_enable_q[entry] <= '0;
+        reload_source_q[entry] <= '0;
+        reloads_q[entry] <= 1'b0;
+      end else if (entry_load[entry]) begin
+        layer_q[entry] <= cfg_layer;
+        spill_enable_q[entry] <= cmd_psum_cfg.spill_enable & built;
+        reload_enable_q[entry] <= cmd_psum_cfg.reload_enable & built;
+        reload_source_q[entry] <= cmd_psum_cfg.reload_source;
+        reloads_q[entry] <= cfg_reloads;
+      end
+    end
+  end
+
+  // Collect the drain state of every row per entry
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      reload_drained_all[entry] = 1'b1;
+      drained_all[entry] = 1'b1;
+      for (int row = 0; row < MESH_DIM; row++) begin
+        reload_drained_all[entry] &= reload_drained[row][entry];
+        drained_all[entry] &= reload_drained[row][entry] & spill_drained[row][entry];
+      end
+    end
+  end
+
+  // Report the entries in load order. A layer that reloads is reported once its last reload read
+  // is accepted, any other in the second cycle after its load or after the older report.
+  assign done_fire = entry_valid_q[done_ptr_q] & ~done_sent_q[done_ptr_q] & ~cmd_flush
+      & (reloads_q[done_ptr_q] ? reload_drained_all[done_ptr_q] : entry_aged_q[done_ptr_q]);
+
+  // Free the oldest entry once it is reported and every write and read of it is accepted
+  assign retire = entry_valid_q[old_ptr_q] & done_sent_q[old_ptr_q] & drained_all[old_ptr_q]
+      & ~cmd_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_valid_q <= 1'b0;
-      start_q <= 1'b0;
+      load_ptr_q <= 1'b0;
+      done_ptr_q <= 1'b0;
+      old_ptr_q  <= 1'b0;
     end else if (cmd_flush) begin
-      active_valid_q <= 1'b0;
-      start_q <= 1'b0;
+      load_ptr_q <= 1'b0;
+      done_ptr_q <= 1'b0;
+      old_ptr_q  <= 1'b0;
     end else begin
-      start_q <= promote;
-      if (promote || finish) begin
-        active_valid_q <= promote;
+      if (cfg_take) begin
+        load_ptr_q <= ~load_ptr_q;
+      end
+      if (done_fire) begin
+        done_ptr_q <= ~done_ptr_q;
+      end
+      if (retire) begin
+        old_ptr_q <= ~old_ptr_q;
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_entry_state
+    logic retire_entry;
+    logic done_entry;
+
+    assign retire_entry = retire & (old_ptr_q == 1'(entry));
+    assign done_entry   = done_fire & (done_ptr_q == 1'(entry));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_valid_q[entry] <= 1'b0;
+        entry_aged_q[entry]  <= 1'b0;
+        done_sent_q[entry]   <= 1'b0;
+      end else if (cmd_flush) begin
+        entry_valid_q[entry] <= 1'b0;
+        entry_aged_q[entry]  <= 1'b0;
+        done_sent_q[entry]   <= 1'b0;
+      end else begin
+        if (entry_load[entry] || retire_entry) begin
+          entry_valid_q[entry] <= entry_load[entry];
+        end
+        entry_aged_q[entry] <= entry_valid_q[entry] & ~retire_entry;
+        if (done_entry || retire_entry) begin
+          done_sent_q[entry] <= done_entry;
+        end
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      layer_q <= '0;
-      spill_enable_q <= '0;
-      reload_enable_q <= '0;
-      reload_source_q <= '0;
-      reloads_q <= 1'b0;
-    end else if (promote) begin
-      layer_q <= shadow_layer;
-      spill_enable_q <= shadow_q.spill_enable & built;
-      reload_enable_q <= shadow_q.reload_enable & built;
-      reload_source_q <= shadow_q.reload_source;
-      reloads_q <= shadow_reloads;
-    end
-  end
-
-  // End the layer once every stream has issued its words and the buffer has taken them
-  assign finish = active_valid_q & ~start_q & (spill_idle == '1) & (reload_idle == '1);
-
-  // Release the spill region after the last reload read, or at once when nothing reloads
-  assign done_fire = (start_q & ~reloads_q)
-      | (active_valid_q & ~start_q & reloads_q & ~done_sent_q & (reload_idle == '1));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_sent_q <= 1'b0;
       done_q <= 1'b0;
     end else if (cmd_flush) begin
-      done_sent_q <= 1'b0;
       done_q <= 1'b0;
     end else begin
       done_q <= done_fire;
-      if (promote || done_fire) begin
-        done_sent_q <= done_fire;
-      end
     end
   end
 
@@ -160,14 +198,16 @@ module hn_psum
 
   // Spill writers and reload readers, one of each per cluster row
   for (genvar row = 0; row < MESH_DIM; row++) begin : gen_row
-    logic [MESH_DIM-1:0] spill_enable;
-    logic [MESH_DIM-1:0] reload_enable;
-    logic [MESH_DIM-1:0][SOURCE_W-1:0] reload_source;
+    logic [ENTRIES-1:0][MESH_DIM-1:0] spill_enable;
+    logic [ENTRIES-1:0][MESH_DIM-1:0] reload_enable;
+    logic [ENTRIES-1:0][MESH_DIM-1:0][SOURCE_W-1:0] reload_source;
 
-    for (genvar col = 0; col < MESH_DIM; col++) begin : gen_col
-      assign spill_enable[col]  = spill_enable_q[row*MAX_MESH_DIM+col];
-      assign reload_enable[col] = reload_enable_q[row*MAX_MESH_DIM+col];
-      assign reload_source[col] = reload_source_q[row*MAX_MESH_DIM+col];
+    for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_entry
+      for (genvar col = 0; col < MESH_DIM; col++) begin : gen_col
+        assign spill_enable[entry][col]  = spill_enable_q[entry][row*MAX_MESH_DIM+col];
+        assign reload_enable[entry][col] = reload_enable_q[entry][row*MAX_MESH_DIM+col];
+        assign reload_source[entry][col] = reload_source_q[entry][row*MAX_MESH_DIM+col];
+      end
     end
 
     hn_psum_spill #(
@@ -177,7 +217,7 @@ module hn_psum
         .clk          (clk),
         .rst_n        (rst_n),
         .flush        (cmd_flush),
-        .layer_start  (start_q),
+        .entry_load   (entry_load),
         .layer        (layer_q),
         .stream_enable(spill_enable),
         .stream_valid (cluster_psum_spill_valid[row*MESH_DIM+:MESH_DIM]),
@@ -187,7 +227,7 @@ module hn_psum
         .gbuf_ready   (gbuf_spill_ready[row]),
         .gbuf_req     (spill_gbuf_req[row]),
         .written_count(row_written[row]),
-        .idle         (spill_idle[row])
+        .drained      (spill_drained[row])
     );
 
     hn_psum_reload #(
@@ -196,7 +236,7 @@ module hn_psum
         .clk           (clk),
         .rst_n         (rst_n),
         .flush         (cmd_flush),
-        .layer_start   (start_q),
+        .entry_load    (entry_load),
         .layer         (layer_q),
         .stream_enable (reload_enable),
         .stream_source (reload_source),
@@ -209,7 +249,7 @@ module hn_psum
         .gbuf_req      (reload_gbuf_req[row]),
         .gbuf_rsp_valid(gbuf_reload_rsp_valid[row]),
         .gbuf_rsp_data (gbuf_reload_rsp_data[row]),
-        .idle          (reload_idle[row])
+        .drained       (reload_drained[row])
     );
   end
 

@@ -11,6 +11,9 @@ package hn_psum_pkg;
   localparam int RELOAD_PTR_W = $clog2(RELOAD_DEPTH);
   localparam int RELOAD_LEVEL_W = $clog2(RELOAD_DEPTH + 1);
 
+  // Configuration entries, one per layer in flight
+  localparam int ENTRIES = 2;
+
   // Layer limits shared by every stream
   typedef struct packed {
     logic layer_parity;

@@ -6,23 +6,23 @@ module hn_psum_reload
 #(
     parameter int MESH_DIM = 4
 ) (
-    input  logic                                                        clk,
-    input  logic                                                        rst_n,
-    input  logic                                                        flush,
-    input  logic                                                        layer_start,
-    input  hn_psum_layer_t                                              layer,
-    input  logic           [    MESH_DIM-1:0]                           stream_enable,
-    input  logic           [    MESH_DIM-1:0][$clog2(MAX_CLUSTERS)-1:0] stream_source,
-    input  logic           [MAX_CLUSTERS-1:0][        PSUM_COUNT_W-1:0] written_count,
-    output logic           [    MESH_DIM-1:0]                           stream_valid,
-    input  logic           [    MESH_DIM-1:0]                           stream_ready,
-    output hn_psum_pair_t  [    MESH_DIM-1:0]                           stream_pair,
-    output logic                                                        gbuf_valid,
-    input  logic                                                        gbuf_ready,
-    output hn_gb_req_t                                                  gbuf_req,
-    input  logic                                                        gbuf_rsp_valid,
-    input  logic           [      WORD_W-1:0]                           gbuf_rsp_data,
-    output logic                                                        idle
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic [ENTRIES-1:0] entry_load,
+    input hn_psum_layer_t [ENTRIES-1:0] layer,
+    input logic [ENTRIES-1:0][MESH_DIM-1:0] stream_enable,
+    input logic [ENTRIES-1:0][MESH_DIM-1:0][$clog2(MAX_CLUSTERS)-1:0] stream_source,
+    input logic [MAX_CLUSTERS-1:0][ENTRIES-1:0][PSUM_COUNT_W-1:0] written_count,
+    output logic [MESH_DIM-1:0] stream_valid,
+    input logic [MESH_DIM-1:0] stream_ready,
+    output hn_psum_pair_t [MESH_DIM-1:0] stream_pair,
+    output logic gbuf_valid,
+    input logic gbuf_ready,
+    output hn_gb_req_t gbuf_req,
+    input logic gbuf_rsp_valid,
+    input logic [WORD_W-1:0] gbuf_rsp_data,
+    output logic [ENTRIES-1:0] drained
 );
 
   localparam int SOURCE_W = $clog2(MAX_CLUSTERS);
@@ -31,6 +31,7 @@ module hn_psum_reload
   // Read in flight, matched to its data by the fixed read latency
   typedef struct packed {
     logic [STREAM_W-1:0] stream;
+    logic entry;
     logic layer_parity;
     logic end_marker;
   } read_tag_t;
@@ -42,12 +43,19 @@ module hn_psum_reload
   logic [MESH_DIM-1:0] grant;
   logic [MESH_DIM-1:0] step;
   logic [MESH_DIM-1:0] stored;
+  logic [MESH_DIM-1:0] start;
+  logic [MESH_DIM-1:0] current_entry;
+  logic [MESH_DIM-1:0][ENTRIES-1:0] stream_drained;
+  logic [MESH_DIM-1:0] stream_parity;
+  hn_region_t [MESH_DIM-1:0] stream_region;
+  logic [ENTRIES-1:0][1:0] outstanding_q;
   // Levels and counts gathered for the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [MESH_DIM-1:0][RELOAD_LEVEL_W-1:0] credit_level;
   logic [MESH_DIM-1:0][RELOAD_LEVEL_W-1:0] stored_level;
   logic [MESH_DIM-1:0][PSUM_COUNT_W-1:0] requested_count;
   logic [MESH_DIM-1:0][PSUM_COUNT_W-1:0] source_count;
+  logic [MESH_DIM-1:0][PSUM_COUNT_W-1:0] stream_words;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Read on its way to the buffer with its tag
@@ -76,24 +84,51 @@ module hn_psum_reload
     logic [SOURCE_W-1:0] source_q;
     logic [PSUM_COUNT_W-1:0] requested_q;
     logic [GB_INDEX_W-1:0] base;
+    logic next_entry;
+    // A stream reads only some fields of the layer it walks and the layer it starts next
+    /* verilator lint_off UNUSEDSIGNAL */
+    hn_psum_layer_t current_layer;
+    hn_psum_layer_t next_layer;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [SOURCE_W-1:0] next_source;
     logic fill;
     logic take;
     logic has_credit;
     logic written;
 
+    // Switch to the next layer once this stream's walk has ended
+    hn_psum_stream u_stream (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .flush        (flush),
+        .entry_load   (entry_load),
+        .walk_active  (walk_active[stream]),
+        .start        (start[stream]),
+        .next_entry   (next_entry),
+        .current_entry(current_entry[stream]),
+        .drained      (stream_drained[stream])
+    );
+
+    assign current_layer = layer[current_entry[stream]];
+    assign next_layer = layer[next_entry];
+    assign next_source = stream_source[next_entry][stream];
+    assign stream_parity[stream] = current_layer.layer_parity;
+    assign stream_region[stream] = current_layer.region;
+    assign stream_words[stream] = current_layer.words;
+
     // Start at the spilling cluster's first word
-    assign base = GB_INDEX_W'(layer.words * GB_INDEX_W'(stream_source[stream]));
+    assign base = GB_INDEX_W'(next_layer.words * GB_INDEX_W'(next_source));
 
     hn_psum_walk u_walk (
         .clk           (clk),
         .rst_n         (rst_n),
         .flush         (flush),
-        .start         (layer_start),
-        .enable        (stream_enable[stream] & layer.usable),
-        .last_word     (layer.word_last),
-        .last_pass     (layer.spill_pass_last),
-        .channel_passes(layer.channel_passes),
-        .passes        (layer.passes),
+        .start         (start[stream]),
+        .enable        (stream_enable[next_entry][stream] & next_layer.usable),
+        .last_word     (current_layer.word_last),
+        .last_pass     (current_layer.spill_pass_last),
+        .channel_passes(current_layer.channel_passes),
+        .passes        (next_layer.passes),
         .base          (base),
         .step          (step[stream]),
         .active        (walk_active[stream]),
@@ -109,17 +144,17 @@ module hn_psum_reload
         requested_q <= '0;
       end else if (flush) begin
         requested_q <= '0;
-      end else if (layer_start) begin
-        source_q <= stream_source[stream];
+      end else if (start[stream]) begin
+        source_q <= next_source;
         requested_q <= '0;
       end else if (step[stream]) begin
         requested_q <= requested_q + 1'b1;
       end
     end
 
-    assign written = (written_count[source_q] != requested_q);
+    assign written = (written_count[source_q][current_entry[stream]] != requested_q);
     assign requested_count[stream] = requested_q;
-    assign source_count[stream] = written_count[source_q];
+    assign source_count[stream] = written_count[source_q][current_entry[stream]];
 
     // Reserve a slot for every read, so returning data always has room
     assign has_credit = (credit_q != RELOAD_LEVEL_W'(RELOAD_DEPTH));
@@ -200,11 +235,12 @@ module hn_psum_reload
   // Build the read and its tag from the granted stream
   always_comb begin
     req_next = '0;
-    req_next.region = layer.region;
     tag_next = '0;
-    tag_next.layer_parity = layer.layer_parity;
     for (int stream = 0; stream < MESH_DIM; stream++) begin
+      req_next.region |= stream_region[stream] & {$bits(hn_region_t) {grant[stream]}};
       req_next.index |= walk_index[stream] & {GB_INDEX_W{grant[stream]}};
+      tag_next.entry |= current_entry[stream] & grant[stream];
+      tag_next.layer_parity |= stream_parity[stream] & grant[stream];
       tag_next.stream |= STREAM_W'(stream) & {STREAM_W{grant[stream]}};
       tag_next.end_marker |= walk_last[stream] & grant[stream];
     end
@@ -251,8 +287,36 @@ module hn_psum_reload
     end
   end
 
+  // Count the reads of each entry that wait in the skid
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_outstanding
+    logic load_entry;
+    logic accept_entry;
+
+    assign load_entry   = req_load & (tag_next.entry == 1'(entry));
+    assign accept_entry = req_accept & (req_out.tag.entry == 1'(entry));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        outstanding_q[entry] <= '0;
+      end else if (flush) begin
+        outstanding_q[entry] <= '0;
+      end else if (load_entry != accept_entry) begin
+        outstanding_q[entry] <= load_entry ? outstanding_q[entry] + 1'b1 : outstanding_q[entry] - 1'b1;
+      end
+    end
+  end
+
+  // An entry is drained once every stream has left it and the buffer took its last read
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      drained[entry] = (outstanding_q[entry] == '0);
+      for (int stream = 0; stream < MESH_DIM; stream++) begin
+        drained[entry] &= stream_drained[stream][entry];
+      end
+    end
+  end
+
   assign gbuf_valid = req_valid;
-  assign gbuf_req = req_out.req;
-  assign idle = (walk_active == '0) & ~req_valid;
+  assign gbuf_req   = req_out.req;
 
 endmodule

@@ -7,23 +7,23 @@ module hn_psum_spill
     parameter int MESH_DIM = 4,
     parameter int ROW = 0
 ) (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic                                            flush,
-    input  logic                                            layer_start,
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    input  logic                                                          flush,
+    input  logic           [ ENTRIES-1:0]                                 entry_load,
     // The layer parity is only watched by the checker
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hn_psum_layer_t                                  layer,
+    input  hn_psum_layer_t [ ENTRIES-1:0]                                 layer,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           [MESH_DIM-1:0]                   stream_enable,
-    input  logic           [MESH_DIM-1:0]                   stream_valid,
-    output logic           [MESH_DIM-1:0]                   stream_ready,
-    input  hn_psum_pair_t  [MESH_DIM-1:0]                   stream_pair,
-    output logic                                            gbuf_valid,
-    input  logic                                            gbuf_ready,
-    output hn_gb_req_t                                      gbuf_req,
-    output logic           [MESH_DIM-1:0][PSUM_COUNT_W-1:0] written_count,
-    output logic                                            idle
+    input  logic           [ ENTRIES-1:0][MESH_DIM-1:0]                   stream_enable,
+    input  logic           [MESH_DIM-1:0]                                 stream_valid,
+    output logic           [MESH_DIM-1:0]                                 stream_ready,
+    input  hn_psum_pair_t  [MESH_DIM-1:0]                                 stream_pair,
+    output logic                                                          gbuf_valid,
+    input  logic                                                          gbuf_ready,
+    output hn_gb_req_t                                                    gbuf_req,
+    output logic           [MESH_DIM-1:0][ ENTRIES-1:0][PSUM_COUNT_W-1:0] written_count,
+    output logic           [ ENTRIES-1:0]                                 drained
 );
 
   localparam int QUEUE_DEPTH = 2;
@@ -35,10 +35,19 @@ module hn_psum_spill
   logic [MESH_DIM-1:0] candidate;
   logic [MESH_DIM-1:0] grant;
   logic [MESH_DIM-1:0] step;
+  logic [MESH_DIM-1:0] start;
+  logic [MESH_DIM-1:0] current_entry;
+  logic [MESH_DIM-1:0][ENTRIES-1:0] stream_drained;
+  // The parity of each stream's layer is only watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MESH_DIM-1:0] stream_parity;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hn_region_t [MESH_DIM-1:0] stream_region;
 
   // Write on its way to the buffer with the stream it came from
   typedef struct packed {
     logic [MESH_DIM-1:0] stream;
+    logic entry;
     hn_gb_req_t req;
   } spill_write_t;
 
@@ -49,7 +58,8 @@ module hn_psum_spill
   spill_write_t req_next;
   spill_write_t req_out;
 
-  logic [MESH_DIM-1:0][PSUM_COUNT_W-1:0] written_q;
+  logic [MESH_DIM-1:0][ENTRIES-1:0][PSUM_COUNT_W-1:0] written_q;
+  logic [ENTRIES-1:0][1:0] outstanding_q;
 
   for (genvar stream = 0; stream < MESH_DIM; stream++) begin : gen_stream
     localparam int MapIndex = ROW * MAX_MESH_DIM + stream;
@@ -61,6 +71,12 @@ module hn_psum_spill
     logic push;
     logic pop;
     logic [GB_INDEX_W-1:0] base;
+    logic next_entry;
+    // A stream reads only some fields of the layer it walks and the layer it starts next
+    /* verilator lint_off UNUSEDSIGNAL */
+    hn_psum_layer_t current_layer;
+    hn_psum_layer_t next_layer;
+    /* verilator lint_on UNUSEDSIGNAL */
     // The walk's last flag is only needed by the reload side
     /* verilator lint_off UNUSEDSIGNAL */
     logic walk_last;
@@ -96,19 +112,37 @@ module hn_psum_spill
       end
     end
 
+    // Switch to the next layer once this stream's walk has ended
+    hn_psum_stream u_stream (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .flush        (flush),
+        .entry_load   (entry_load),
+        .walk_active  (walk_active[stream]),
+        .start        (start[stream]),
+        .next_entry   (next_entry),
+        .current_entry(current_entry[stream]),
+        .drained      (stream_drained[stream])
+    );
+
+    assign current_layer = layer[current_entry[stream]];
+    assign next_layer = layer[next_entry];
+    assign stream_parity[stream] = current_layer.layer_parity;
+    assign stream_region[stream] = current_layer.region;
+
     // Place cluster i's words from i times the spill words onward
-    assign base = GB_INDEX_W'(layer.words * GB_INDEX_W'(MapIndex));
+    assign base = GB_INDEX_W'(next_layer.words * GB_INDEX_W'(MapIndex));
 
     hn_psum_walk u_walk (
         .clk           (clk),
         .rst_n         (rst_n),
         .flush         (flush),
-        .start         (layer_start),
-        .enable        (stream_enable[stream] & layer.usable),
-        .last_word     (layer.word_last),
-        .last_pass     (layer.spill_pass_last),
-        .channel_passes(layer.channel_passes),
-        .passes        (layer.passes),
+        .start         (start[stream]),
+        .enable        (stream_enable[next_entry][stream] & next_layer.usable),
+        .last_word     (current_layer.word_last),
+        .last_pass     (current_layer.spill_pass_last),
+        .channel_passes(current_layer.channel_passes),
+        .passes        (next_layer.passes),
         .base          (base),
         .step          (step[stream]),
         .active        (walk_active[stream]),
@@ -119,14 +153,16 @@ module hn_psum_spill
     assign candidate[stream] = head_valid[stream] & walk_active[stream];
     assign step[stream] = grant[stream] & req_load;
 
-    // Count the words the buffer has accepted in this layer
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        written_q[stream] <= '0;
-      end else if (flush || layer_start) begin
-        written_q[stream] <= '0;
-      end else if (req_accept && req_out.stream[stream]) begin
-        written_q[stream] <= written_q[stream] + 1'b1;
+    // Count the words the buffer has accepted per layer, from the load of its entry
+    for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_count
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          written_q[stream][entry] <= '0;
+        end else if (flush || entry_load[entry]) begin
+          written_q[stream][entry] <= '0;
+        end else if (req_accept && req_out.stream[stream] && (req_out.entry == 1'(entry))) begin
+          written_q[stream][entry] <= written_q[stream][entry] + 1'b1;
+        end
       end
     end
   end
@@ -150,8 +186,9 @@ module hn_psum_spill
     req_next = '0;
     req_next.stream = grant;
     req_next.req.write = 1'b1;
-    req_next.req.region = layer.region;
     for (int stream = 0; stream < MESH_DIM; stream++) begin
+      req_next.entry |= current_entry[stream] & grant[stream];
+      req_next.req.region |= stream_region[stream] & {$bits(hn_region_t) {grant[stream]}};
       req_next.req.index |= walk_index[stream] & {GB_INDEX_W{grant[stream]}};
       req_next.req.wdata |= head[stream].word & {WORD_W{grant[stream]}};
     end
@@ -173,9 +210,37 @@ module hn_psum_spill
       .out_data (req_out)
   );
 
+  // Count the writes of each entry that wait in the skid
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_outstanding
+    logic load_entry;
+    logic accept_entry;
+
+    assign load_entry   = req_load & (req_next.entry == 1'(entry));
+    assign accept_entry = req_accept & (req_out.entry == 1'(entry));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        outstanding_q[entry] <= '0;
+      end else if (flush) begin
+        outstanding_q[entry] <= '0;
+      end else if (load_entry != accept_entry) begin
+        outstanding_q[entry] <= load_entry ? outstanding_q[entry] + 1'b1 : outstanding_q[entry] - 1'b1;
+      end
+    end
+  end
+
+  // An entry is drained once every stream has left it and the buffer took its last write
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      drained[entry] = (outstanding_q[entry] == '0);
+      for (int stream = 0; stream < MESH_DIM; stream++) begin
+        drained[entry] &= stream_drained[stream][entry];
+      end
+    end
+  end
+
   assign gbuf_valid = req_valid;
   assign gbuf_req = req_out.req;
   assign written_count = written_q;
-  assign idle = (walk_active == '0) & ~req_valid;
 
 endmodule

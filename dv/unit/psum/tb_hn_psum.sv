@@ -8,10 +8,14 @@ module tb_hn_psum
 
   localparam int Clusters = MeshDim * MeshDim;
   localparam int Ports = gb_port_count(MeshDim);
-  localparam int Layers = 16;
+  localparam int Layers = 20;
   localparam int FlushLayer = 10;
   localparam int ResetLayer = 13;
   localparam int TimedLayer = 1;
+  localparam int OverlapFirst = 15;
+  localparam int OverlapSecond = 16;
+  localparam int OverlapShared = 17;
+  localparam int OverlapAfter = 18;
   localparam int FlushCycles = 4;
   localparam int StallLimit = 20_000;
   localparam int QueueDepth = 2;
@@ -47,6 +51,7 @@ module tb_hn_psum
     hn_region_t region;
     int index;
     logic [63:0] data;
+    int layer;
   } write_t;
 
   logic clk = 1'b0;
@@ -160,6 +165,8 @@ module tb_hn_psum
 
   int cfg_next = 0;
   int cfg_taken = 0;
+  int cfg_offered = 0;
+  bit expect_take = 1'b0;
   int done_next = 0;
   bit flushing = 1'b0;
   int flush_count = 0;
@@ -182,7 +189,9 @@ module tb_hn_psum
   write_t expected_writes[Clusters][$];
 
   int reads_seen = 0;
-  int read_base = 0;
+  int layer_reads_seen[Layers];
+  longint unsigned first_write[Layers];
+  longint unsigned done_cycle[Layers];
   longint unsigned last_progress = 0;
   longint unsigned timed_first = 0;
   longint unsigned timed_last = 0;
@@ -283,6 +292,50 @@ module tb_hn_psum
     return region;
   endfunction
 
+  // Place a spill region for the directed layers
+  function automatic hn_region_t fixed_region(int words, int base_row);
+    hn_region_t region;
+    region = '0;
+    region.bank_log2 = 2'd3;
+    region.row_count = 12'((MAX_CLUSTERS * words + GB_BANKS - 1) / GB_BANKS);
+    region.base_row = GB_ROW_W'(base_row);
+    return region;
+  endfunction
+
+  // Two regions overlap when their banks and their rows both intersect
+  function automatic bit regions_overlap(hn_region_t a, hn_region_t b);
+    int a_bank_last;
+    int b_bank_last;
+    int a_row_last;
+    int b_row_last;
+    a_bank_last = int'(a.first_bank) + (1 << a.bank_log2) - 1;
+    b_bank_last = int'(b.first_bank) + (1 << b.bank_log2) - 1;
+    a_row_last  = int'(a.base_row) + int'(a.row_count) - 1;
+    b_row_last  = int'(b.base_row) + int'(b.row_count) - 1;
+    return (int'(a.first_bank) <= b_bank_last) && (int'(b.first_bank) <= a_bank_last)
+        && (int'(a.base_row) <= b_row_last) && (int'(b.base_row) <= a_row_last);
+  endfunction
+
+  function automatic bit uses_spill(int layer);
+    for (int cluster = 0; cluster < Clusters; cluster++) begin
+      if (layers[layer].role[cluster] == ROLE_SPILL || layers[layer].reload_in[cluster])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Hold a layer whose spill region overlaps that of an unreported older layer, as the hazard
+  // scoreboard holds its feeders
+  function automatic bit region_blocked(int layer);
+    if (!uses_spill(layer)) return 1'b0;
+    for (int older = done_next; older < layer; older++) begin
+      if (uses_spill(older) && regions_overlap(layers[older].region, layers[layer].region)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Build one layer: each mesh column is idle, reloads its own spill, or chains down to a spill
   function automatic void make_layer(int layer, int words, int channel_passes, int blocks,
                                      int go_pct, int ready_pct, int load_pct, int shape);
@@ -318,6 +371,10 @@ module tb_hn_psum
           item.reload_in[cluster] = (row == 0);
           item.source[cluster] = (MeshDim - 1) * MeshDim + col;
         end else if (kind == 3 && row == 0 && col == 0) begin
+          item.role[cluster] = ROLE_SPILL;
+          item.reload_in[cluster] = 1'b1;
+          item.source[cluster] = cluster;
+        end else if (kind == 4 && row == MeshDim - 1 && col == MeshDim - 1) begin
           item.role[cluster] = ROLE_SPILL;
           item.reload_in[cluster] = 1'b1;
           item.source[cluster] = cluster;
@@ -357,11 +414,29 @@ module tb_hn_psum
       reload_count[cluster] = 0;
       expected_writes[cluster].delete();
     end
-    cfg_next   = restart;
-    cfg_taken  = restart;
-    done_next  = restart;
+    cfg_next = restart;
+    cfg_taken = restart;
+    cfg_offered = restart;
+    done_next = restart;
     reads_seen = 0;
-    read_base  = restart;
+    for (int layer = 0; layer < Layers; layer++) begin
+      layer_reads_seen[layer] = 0;
+      first_write[layer] = 0;
+      done_cycle[layer] = 0;
+    end
+  endfunction
+
+  // Charge an accepted reload read to the oldest open layer of its region that still reads
+  function automatic void take_read(int row, hn_gb_req_t request);
+    for (int layer = done_next; layer < cfg_taken && layer < Layers; layer++) begin
+      if (layers[layer].region == request.region && layer_reads_seen[layer] < layer_reads(
+              layer
+          )) begin
+        layer_reads_seen[layer]++;
+        return;
+      end
+    end
+    check(0, $sformatf("row %0d reload read of word %0d in no open layer", row, request.index));
   endfunction
 
   // Check a reload pair against the next word the cluster expects
@@ -400,12 +475,15 @@ module tb_hn_psum
     bit to_chain;
     logic [63:0] sum;
     layer = current[cluster];
-    if (layer >= Layers || cfg_taken <= layer) return;
+    if (layer >= Layers || cfg_offered <= layer) return;
     if (layers[layer].role[cluster] == ROLE_IDLE) begin
       current[cluster]++;
       return;
     end
+    if (region_blocked(layer)) return;
+    // Keep the timed layer alone on its ports, before and after it
     if (layer == TimedLayer && done_next < TimedLayer) return;
+    if (layer == TimedLayer + 1 && done_next <= TimedLayer) return;
     if ($urandom_range(99) >= layers[layer].go_pct) return;
     need_reload = layers[layer].reload_in[cluster] && pass[cluster] > 0;
     need_chain = layers[layer].chain_in[cluster];
@@ -435,6 +513,7 @@ module tb_hn_psum
       item.region = layers[layer].region;
       item.index = map_index(cluster) * layers[layer].words + word[cluster];
       item.data = sum;
+      item.layer = layer;
       expected_writes[cluster].push_back(item);
     end else if (to_chain) begin
       chain_queue[cluster+MeshDim].push_back(sum);
@@ -485,7 +564,9 @@ module tb_hn_psum
       if (expected_writes[cluster].size() > 0 && expected_writes[cluster][0].region == request.region
           && expected_writes[cluster][0].index == int'(request.index)
           && expected_writes[cluster][0].data == request.wdata) begin
-        void'(expected_writes[cluster].pop_front());
+        write_t item;
+        item = expected_writes[cluster].pop_front();
+        if (first_write[item.layer] == 0) first_write[item.layer] = cycle;
         matched = 1'b1;
       end
     end
@@ -507,25 +588,37 @@ module tb_hn_psum
         end
       end else begin
         // Observe handshakes of this edge
+        if (expect_take) begin
+          check(cmd_psum_cfg_valid && psum_cmd_cfg_ready, $sformatf(
+                "layer %0d not taken in the first cycle after a flush or reset", cfg_next));
+          expect_take = 1'b0;
+        end
         if (cmd_psum_cfg_valid && psum_cmd_cfg_ready) begin
           cfg_taken++;
           cfg_next++;
         end
-        if (psum_cmd_done) begin
-          int need;
-          need = 0;
-          for (int layer = read_base; layer <= done_next && layer < Layers; layer++) begin
-            need += layer_reads(layer);
-          end
-          check(done_next < cfg_taken, $sformatf(
-                "done for layer %0d before its configuration", done_next));
-          check(reads_seen >= need, $sformatf(
-                "done for layer %0d after %0d of %0d reads", done_next, reads_seen, need));
-          done_next++;
-        end
         for (int row = 0; row < MeshDim; row++) begin
           if (spill_gbuf_valid[row] && gbuf_spill_ready[row]) take_write(row, spill_gbuf_req[row]);
-          if (reload_gbuf_valid[row] && gbuf_reload_ready[row]) reads_seen++;
+          if (reload_gbuf_valid[row] && gbuf_reload_ready[row]) begin
+            reads_seen++;
+            take_read(row, reload_gbuf_req[row]);
+          end
+        end
+        if (psum_cmd_done) begin
+          check(done_next < cfg_taken, $sformatf(
+                "done for layer %0d before its configuration", done_next));
+          if (done_next < Layers) begin
+            check(layer_reads_seen[done_next] == layer_reads(done_next), $sformatf(
+                  "done for layer %0d after %0d of %0d reads",
+                  done_next,
+                  layer_reads_seen[done_next],
+                  layer_reads(
+                      done_next
+                  )
+                  ));
+            done_cycle[done_next] = cycle;
+          end
+          done_next++;
         end
         for (int cluster = 0; cluster < Clusters; cluster++) begin
           if (spill_valid[cluster] && spill_ready[cluster]) spill_busy[cluster] = 1'b0;
@@ -541,9 +634,13 @@ module tb_hn_psum
         // Step the clusters, bottom row first, so a chained pair waits a cycle
         for (int cluster = Clusters - 1; cluster >= 0; cluster--) step_cluster(cluster);
 
-        // Flush in mid-stream once the flushed layer is half done
-        if (!flush_done && flush_steps > 0 && flush_steps >= layer_steps(FlushLayer) / 2) begin
-          $display("[%0d] flush in layer %0d after %0d pairs", cycle, FlushLayer, flush_steps);
+        // Flush in mid-stream once the flushed layer is half done and the next one is taken
+        if (!flush_done && flush_steps > 0 && flush_steps >= layer_steps(
+                FlushLayer
+            ) / 2 && cfg_taken > FlushLayer + 1) begin
+          $display("[%0d] flush in layer %0d after %0d pairs, %0d configurations open", cycle,
+                   FlushLayer, flush_steps, cfg_taken - done_next);
+          check(cfg_taken - done_next >= 2, "flush with fewer than two configurations open");
           flush_done <= 1'b1;
           flushing   <= 1'b1;
           flush_count = 0;
@@ -570,11 +667,17 @@ module tb_hn_psum
         ) < layers[layer].ready_pct);
       end
 
-      // Offer the next configuration
-      if (!flushing && (!cmd_psum_cfg_valid || psum_cmd_cfg_ready)) begin
+      // Offer the next configuration, always in the first cycle after a flush
+      if (flushing && flush_count == FlushCycles) begin
+        cmd_psum_cfg_valid <= 1'b1;
+        cmd_psum_cfg <= layer_cfg(cfg_next);
+        if (cfg_offered <= cfg_next) cfg_offered = cfg_next + 1;
+        expect_take = 1'b1;
+      end else if (!flushing && (!cmd_psum_cfg_valid || psum_cmd_cfg_ready)) begin
         if (cfg_next < Layers && $urandom_range(3) != 0) begin
           cmd_psum_cfg_valid <= 1'b1;
           cmd_psum_cfg <= layer_cfg(cfg_next);
+          if (cfg_offered <= cfg_next) cfg_offered = cfg_next + 1;
         end else begin
           cmd_psum_cfg_valid <= 1'b0;
         end
@@ -621,12 +724,23 @@ module tb_hn_psum
     make_layer(TimedLayer, 64, 2, 1, 100, 100, 0, 3);
     make_layer(2, 4, 3, 2, 100, 100, 90, 2);
     make_layer(3, 6, 1, 2, 100, 100, 20, 0);
-    for (int layer = 4; layer < Layers - 1; layer++) begin
+    for (int layer = 4; layer < OverlapFirst; layer++) begin
       make_layer(layer, $urandom_range(1, 24), $urandom_range(2, 4), $urandom_range(1, 2),
                  $urandom_range(30, 100), $urandom_range(20, 100), $urandom_range(0, 80), -1);
     end
     make_layer(FlushLayer, $urandom_range(4, 24), 3, 2, 80, 80, 50, 2);
     make_layer(ResetLayer, $urandom_range(4, 24), 3, 2, 80, 80, 50, 1);
+
+    // Back-to-back spilling layers: a slow reload in row 0, a spill in the last row with a region
+    // of its own, the row 0 cluster again on the second region, and a layer that does not spill
+    make_layer(OverlapFirst - 1, 6, 1, 2, 100, 100, 0, 0);
+    make_layer(OverlapFirst, 64, 2, 1, 100, 30, 0, 3);
+    make_layer(OverlapSecond, 16, 2, 2, 100, 100, 0, 4);
+    make_layer(OverlapShared, 16, 2, 1, 100, 100, 0, 3);
+    make_layer(OverlapAfter, 6, 1, 2, 100, 100, 0, 0);
+    layers[OverlapFirst].region  = fixed_region(64, 0);
+    layers[OverlapSecond].region = fixed_region(16, 512);
+    layers[OverlapShared].region = fixed_region(16, 512);
     make_layer(Layers - 1, 4, 4, 2, 100, 100, 90, 2);
     flush_models(0);
 
@@ -634,6 +748,10 @@ module tb_hn_psum
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    cmd_psum_cfg_valid = 1'b1;
+    cmd_psum_cfg = layer_cfg(0);
+    cfg_offered = 1;
+    expect_take = 1'b1;
 
     // Run until every layer is done or progress stops
     finished = 1'b0;
@@ -651,9 +769,12 @@ module tb_hn_psum
       if (lowest == Layers && done_next == Layers) finished = 1'b1;
 
       // Reset in mid-traffic once the reset layer is half done, and offer work at once after it
-      if (!reset_done && reset_steps > 0 && reset_steps >= layer_steps(ResetLayer) / 2) begin
+      if (!reset_done && reset_steps > 0 && reset_steps >= layer_steps(
+              ResetLayer
+          ) / 2 && cfg_taken > ResetLayer + 1) begin
         @(negedge clk);
-        $display("[%0d] reset in layer %0d after %0d pairs", cycle, ResetLayer, reset_steps);
+        $display("[%0d] reset in layer %0d after %0d pairs, %0d configurations open", cycle,
+                 ResetLayer, reset_steps, cfg_taken - done_next);
         reset_done = 1'b1;
         rst_n = 1'b0;
         cmd_psum_cfg_valid = 1'b0;
@@ -663,6 +784,10 @@ module tb_hn_psum
         flush_models(ResetLayer + 1);
         repeat (3) @(negedge clk);
         rst_n = 1'b1;
+        cmd_psum_cfg_valid = 1'b1;
+        cmd_psum_cfg = layer_cfg(ResetLayer + 1);
+        cfg_offered = ResetLayer + 2;
+        expect_take = 1'b1;
         last_progress = cycle;
       end
       if (cycle - last_progress > longint'(StallLimit)) begin
@@ -692,6 +817,22 @@ module tb_hn_psum
           timed_last - timed_first + 1,
           2 * layers[TimedLayer].words
           ));
+
+    // Check the second spilling layer wrote while the first still reloaded, and that a layer on
+    // the same region waited for the report of the one before
+    $display("overlap: layer %0d first write at cycle %0d, layer %0d done at cycle %0d",
+             OverlapSecond, first_write[OverlapSecond], OverlapFirst, done_cycle[OverlapFirst]);
+    check(first_write[OverlapSecond] != 0 && first_write[OverlapSecond] < done_cycle[OverlapFirst],
+          "second spilling layer wrote nothing before the first layer's done");
+    check(first_write[OverlapShared] > done_cycle[OverlapSecond], $sformatf(
+          "layer %0d wrote at cycle %0d, before the done of layer %0d on its region at cycle %0d",
+          OverlapShared,
+          first_write[OverlapShared],
+          OverlapSecond,
+          done_cycle[OverlapSecond]
+          ));
+    check(done_cycle[OverlapAfter] > done_cycle[OverlapShared],
+          "layer without spill reported before the spilling layer ahead of it");
     $display("tb_hn_psum: %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -17,22 +17,30 @@ bind hn_psum hn_psum_checker #(
     .spill_gbuf_req           (spill_gbuf_req),
     .reload_gbuf_valid        (reload_gbuf_valid),
     .gbuf_reload_ready        (gbuf_reload_ready),
-    .reload_gbuf_req          (reload_gbuf_req)
+    .reload_gbuf_req          (reload_gbuf_req),
+    .entry_valid_q            (entry_valid_q),
+    .done_sent_q              (done_sent_q),
+    .load_ptr_q               (load_ptr_q),
+    .done_ptr_q               (done_ptr_q),
+    .old_ptr_q                (old_ptr_q),
+    .done_fire                (done_fire),
+    .retire                   (retire)
 );
 
 bind hn_psum_spill hn_psum_spill_checker #(
     .MESH_DIM(MESH_DIM)
 ) u_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .flush       (flush),
-    .layer_start (layer_start),
-    .layer_parity(layer.layer_parity),
-    .step        (step),
-    .head        (head),
-    .walk_active (walk_active),
-    .gbuf_valid  (gbuf_valid),
-    .idle        (idle)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .entry_load   (entry_load),
+    .start        (start),
+    .stream_parity(stream_parity),
+    .step         (step),
+    .head         (head),
+    .walk_active  (walk_active),
+    .outstanding_q(outstanding_q),
+    .written_q    (written_q)
 );
 
 bind hn_psum_reload hn_psum_reload_checker #(
@@ -41,7 +49,8 @@ bind hn_psum_reload hn_psum_reload_checker #(
     .clk            (clk),
     .rst_n          (rst_n),
     .flush          (flush),
-    .words          (layer.words),
+    .words          (stream_words),
+    .start          (start),
     .walk_active    (walk_active),
     .step           (step),
     .credit_level   (credit_level),
@@ -49,5 +58,6 @@ bind hn_psum_reload hn_psum_reload_checker #(
     .requested_count(requested_count),
     .source_count   (source_count),
     .gbuf_rsp_valid (gbuf_rsp_valid),
-    .tag_valid_q    (tag_valid_q)
+    .tag_valid_q    (tag_valid_q),
+    .outstanding_q  (outstanding_q)
 );

@@ -19,7 +19,14 @@ module hn_psum_checker
     input hn_gb_req_t    [         MESH_DIM-1:0] spill_gbuf_req,
     input logic          [         MESH_DIM-1:0] reload_gbuf_valid,
     input logic          [         MESH_DIM-1:0] gbuf_reload_ready,
-    input hn_gb_req_t    [         MESH_DIM-1:0] reload_gbuf_req
+    input hn_gb_req_t    [         MESH_DIM-1:0] reload_gbuf_req,
+    input logic          [                  1:0] entry_valid_q,
+    input logic          [                  1:0] done_sent_q,
+    input logic                                  load_ptr_q,
+    input logic                                  done_ptr_q,
+    input logic                                  old_ptr_q,
+    input logic                                  done_fire,
+    input logic                                  retire
 );
 
   // Count configurations taken and not yet released
@@ -53,6 +60,26 @@ module hn_psum_checker
   a_open_bound :
   assert property (open_layers_q <= 4'd2)
   else $error("hn_psum: %0d configurations open", open_layers_q);
+
+  // Check the entries are loaded, reported and freed in order
+  a_load_free :
+  assert property (cmd_psum_cfg_valid && psum_cmd_cfg_ready |-> !entry_valid_q[load_ptr_q])
+  else $error("hn_psum: configuration loaded into a busy entry");
+
+  a_done_oldest :
+  assert property (done_fire |-> entry_valid_q[done_ptr_q] && !done_sent_q[done_ptr_q]
+                   && (done_ptr_q == old_ptr_q || done_sent_q[old_ptr_q]))
+  else $error("hn_psum: done for an entry that is not the oldest unreported one");
+
+  a_retire_reported :
+  assert property (retire |-> entry_valid_q[old_ptr_q] && done_sent_q[old_ptr_q])
+  else $error("hn_psum: entry freed before its done");
+
+  c_two_entries :
+  cover property (entry_valid_q == 2'b11 && !done_sent_q[old_ptr_q]);
+
+  c_refused_full :
+  cover property (cmd_psum_cfg_valid && entry_valid_q == 2'b11);
 
   for (genvar row = 0; row < MESH_DIM; row++) begin : gen_row
     // Check buffer requests hold until taken

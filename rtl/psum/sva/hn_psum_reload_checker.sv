@@ -9,7 +9,8 @@ module hn_psum_reload_checker
     input logic                                         clk,
     input logic                                         rst_n,
     input logic                                         flush,
-    input logic [ PSUM_COUNT_W-1:0]                     words,
+    input logic [     MESH_DIM-1:0][  PSUM_COUNT_W-1:0] words,
+    input logic [     MESH_DIM-1:0]                     start,
     input logic [     MESH_DIM-1:0]                     walk_active,
     input logic [     MESH_DIM-1:0]                     step,
     input logic [     MESH_DIM-1:0][RELOAD_LEVEL_W-1:0] credit_level,
@@ -17,7 +18,8 @@ module hn_psum_reload_checker
     input logic [     MESH_DIM-1:0][  PSUM_COUNT_W-1:0] requested_count,
     input logic [     MESH_DIM-1:0][  PSUM_COUNT_W-1:0] source_count,
     input logic                                         gbuf_rsp_valid,
-    input logic [GB_READ_LATENCY:1]                     tag_valid_q
+    input logic [GB_READ_LATENCY:1]                     tag_valid_q,
+    input logic [      ENTRIES-1:0][               1:0] outstanding_q
 );
 
   // Follow a flush through the read latency, because reads it cancels still return data
@@ -58,12 +60,29 @@ module hn_psum_reload_checker
     // Check the spill writer runs at most one pass of words ahead of the reads
     a_writer_ahead :
     assert property (walk_active[stream] |-> PSUM_COUNT_W'(source_count[stream]
-        - requested_count[stream]) <= words)
+        - requested_count[stream]) <= words[stream])
     else $error("hn_psum_reload: stream %0d writer ahead by more than a pass", stream);
+
+    // Check a layer starts with no read counted and only after the walk of the one before
+    a_start_idle :
+    assert property (start[stream] |-> !walk_active[stream])
+    else $error("hn_psum_reload: stream %0d started a layer during a walk", stream);
+
+    a_start_count :
+    assert property (start[stream] |=> requested_count[stream] == '0)
+    else $error("hn_psum_reload: stream %0d read count not cleared at its start", stream);
 
     a_step_written :
     assert property (step[stream] |-> source_count[stream] != requested_count[stream])
     else $error("hn_psum_reload: stream %0d read a word before its write was counted", stream);
   end
+
+  // Check the reads counted per entry never exceed the two skid slots
+  a_outstanding :
+  assert property (3'(outstanding_q[0]) + 3'(outstanding_q[1]) <= 3'd2)
+  else
+    $error(
+        "hn_psum_reload: %0d reads counted in a two-slot skid", outstanding_q[0] + outstanding_q[1]
+    );
 
 endmodule
