@@ -214,9 +214,10 @@ Next-layer weight preload
 A later plan added three changes: the next layer's pass-0 weights preloaded
 into the free weight half, psum spill and reload streams that follow two
 layers at once, and a cluster wake from the descriptor's mapping beat before
-its verdict. It was reviewed in the same way. Only the preload is built. The
-psum overlap and the early wake are not built, so their rows give the fix
-that the plan now carries and name no test.
+its verdict. It was reviewed in the same way. The preload is built, and the
+psum overlap was built later from a plan of its own (see `Psum overlap`_).
+The early wake is not built, so its rows give the fix that the plan now
+carries and name no test.
 
 .. list-table:: Review findings on the preload plan
    :header-rows: 1
@@ -264,22 +265,25 @@ that the plan now carries and name no test.
        takes the next layer's parity and loses its end marker. The output
        stage waits for it forever.
      - high (hang)
-     - The parity and the end flag are to be stored with each read when it
-       is issued.
-     - Not built.
+     - The parity and the end flag are stored with each read when it is
+       issued.
+     - ``test-psum`` (parity and end marker of every reload pair checked
+       against the model, with layers overlapping).
    * - Overlapped psum layers. A reload stream leaves its layer while its
        last read still waits for a bank, so the done pulse releases the
        spill region too early.
      - medium (ordering)
-     - A reload stream is to leave its layer only after its last read is
-       accepted.
-     - Not built.
+     - Each request queue counts the requests of each entry that it still
+       holds, and a layer is reported only when its count is zero.
+     - ``test-psum`` (each done pulse is checked against the accepted reads
+       of its own layer).
    * - Overlapped psum layers gain nothing when two layers share one spill
        region, because the scoreboard holds the region until the done pulse.
      - low (performance)
-     - The overlap is to need alternating spill regions, stated in the
-       specification.
-     - Not built.
+     - The specification states that the overlap needs spill regions that
+       do not overlap.
+     - ``test-psum`` (a layer on the region of the layer before it is held
+       until that layer's done pulse).
    * - The planned memory stall in the middle of a tile cannot stall the
        feeders of a resident input, and a correct design preloads only in
        the last pass, so the check would fail against correct RTL.
@@ -323,6 +327,102 @@ that the plan now carries and name no test.
      - Only the measured figure counts, and the breakdown must be measured
        again rather than adjusted.
      - ``test-top-pointwise-perf``, not rerun for this change.
+
+Psum overlap
+============
+
+The psum spill and reload unit was changed to hold two layers, so that the
+next layer spills and reloads while the last one drains. Its plan was
+reviewed in the same way before the RTL was written.
+
+.. list-table:: Review findings on the psum overlap plan
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - A layer without reloads is taken behind a layer whose reads still
+       run. Its done was to fire in the second cycle after its load if it
+       was then the oldest unreported layer, which it is not, so it is never
+       reported and the command processor waits forever.
+     - high (hang)
+     - The done rule is a level. The oldest unreported entry is reported
+       once it is two cycles old, or once its reads are accepted if it
+       reloads.
+     - ``test-psum`` (a layer that does not spill right after a spilling
+       layer, reported after it).
+   * - The reported flag of an entry is never cleared. The entry's next
+       layer is then either never reported (hang) or freed without a
+       report, which charges every later report to the wrong layer and
+       releases a spill region early.
+     - high (hang or wrong data)
+     - The flag is cleared when the entry is freed. The checker asserts
+       that an entry is freed only after its report, and that every report
+       is for the oldest unreported entry.
+     - ``test-psum`` (20 layers through the two entries, with the checker).
+   * - The reload stream's issued-read count had no clear point once the
+       common layer start was gone. Counted across layers, the first read of
+       the next layer is issued before its spill write. Cleared at the load
+       of an entry, a stream still on the other entry loses its count.
+     - high (wrong data)
+     - The count and the walk counters are cleared when the stream starts a
+       layer. The checker asserts a zero count after each start.
+     - ``test-psum`` (every reloaded value checked against the model).
+   * - A stream's last read loses the row arbitration for a cycle. If its
+       walk already counted as ended, the layer was reported before the read
+       was accepted, or the read took the next layer's region and parity.
+     - high (wrong data)
+     - A walk ends only in the cycle after its last request enters the
+       request queue, and each request takes its entry, region and parity
+       from the stream's layer in that cycle.
+     - ``test-psum`` (each done pulse is checked against the accepted reads
+       of its own layer).
+   * - One request count per row and entry would count both request queues
+       of a row, reach 4 and wrap to 0 in two bits, and report a layer
+       early.
+     - high (wrong data)
+     - One count per request queue and entry. The checker bounds the two
+       counts of one queue at 2.
+     - ``test-psum`` (with the checker).
+   * - The plan claimed that a younger entry can never drain before an
+       older one. A stream whose last read of the older layer waits at a
+       bank passes at once through a younger layer that does not enable it.
+     - low (text)
+     - The claim was removed. Report and release order rest on the two
+       order pointers alone.
+     - The checker asserts the report order in every ``test-psum`` run.
+   * - The spill parity check, if made on every waiting head pair, fails on
+       a pair of a layer whose configuration still waits at the full port.
+     - low (false failure)
+     - The parity is compared only when the walk takes the pair, against
+       the layer being walked.
+     - ``test-psum`` (the cluster models run ahead to a layer whose
+       configuration has not been taken).
+   * - The specification still said that the unit works on one layer at a
+       time and keeps a shadow, and gave the done of a layer without reloads
+       as the time it becomes active.
+     - low (text)
+     - `Layers and completion` and `Layer and pass parity` were rewritten,
+       with the rule on spill regions in the spill section.
+     - None needed.
+   * - No test offered a configuration in the first cycle after a reset or
+       a flush with two layers open.
+     - low (test gap)
+     - Both cases were added, and the configuration must be taken in that
+       cycle.
+     - ``test-psum`` (flush and reset each with two configurations open).
+   * - The plan's flush list left out the walks and stream counters, so a
+       walk that survived a flush would never start the next layer (hang).
+       Whether the command processor withdraws an offer at a flush was not
+       stated.
+     - medium (hang)
+     - Every walk, count, order pointer and pending report is cleared by a
+       flush. The command processor clears its offer at a flush, so no
+       aborted layer is taken after it.
+     - ``test-psum`` (flush and reset in mid-layer, then every later layer
+       checked).
 
 Protocol models
 ===============

@@ -677,7 +677,9 @@ At most two layers are in the array at once, one draining and one
 starting. The command processor gives consecutive compute layers
 alternating layer parities, and each flit and psum carries its layer's
 parity. Each stage keeps an active configuration and a shadow for the next
-layer, and switches only when the end of its own layer has left it.
+layer, and switches only when the end of its own layer has left it. The
+psum spill and reload unit keeps two equal entries instead, and each of its
+streams switches on its own (see `Psum spill and reload`_).
 
 * A router switches to its shadow table once all inputs used by its active
   table have passed a flit with ``last`` set. Until then it holds flits whose
@@ -1090,24 +1092,46 @@ that ends at its source, which the command processor checks.
 Layers and completion
 ~~~~~~~~~~~~~~~~~~~~~
 
-The unit takes its configuration through a shadow, like the other units,
-and works on one layer at a time. A layer ends when every spilling cluster
-has written ``(C-1) * W * passes / C`` words, every reloading cluster has
-read as many, and the buffer has accepted them. Pairs that a cluster sends
-for the next layer wait in its queue until then. A layer with
-``channel_passes`` below 2, ``spill_words`` of 0 or fewer passes than
-channel passes neither spills nor reloads.
+The unit holds two configuration entries, so that one layer can drain
+while the next one starts. It takes a configuration whenever the entry
+that follows the last one taken is free, and the two entries are used in
+turn. A layer with ``channel_passes`` below 2, ``spill_words`` of 0 or
+fewer passes than channel passes neither spills nor reloads.
+
+Every spill writer stream and every reload reader stream (one of each per
+cluster) switches layers on its own. A stream starts each taken layer once
+and in order, as soon as its walk of the layer before has ended, and a
+stream that a layer does not enable passes through that layer at once. A
+walk ends after its last write or read has entered the row's request
+queue, and each write or read carries the region, the parity and the
+entry of its own layer. The accepted-word counts of the `Ordering`_ rule
+are kept per entry, cleared when a configuration is taken into the entry,
+and a reload stream's issued-read count is cleared when the stream starts
+a layer. Pairs that a cluster sends for a later layer wait in its queue
+until its stream has started that layer.
+
+A layer ends when every spilling cluster has written ``(C-1) * W * passes
+/ C`` words, every reloading cluster has read as many, and the buffer has
+accepted them. Its entry is then freed, once its completion has been
+reported. Entries are reported and freed in the order they were taken.
 
 The unit pulses ``psum_cmd_done`` exactly once for every configuration it
 takes, in order. For a layer with at least one reloading cluster the pulse
 follows the buffer's acceptance of the last reload read of the layer. For
-any other layer it comes when the layer becomes active, which is two
-cycles after the configuration is taken when the unit is idle. The command
-processor releases the spill region at the pulse.
+any other layer it comes two cycles after the configuration is taken, or
+in the cycle after the pulse of the layer before it if that comes later.
+The command processor releases the spill region at the pulse.
 
-A flush empties the shadow, the active layer, every queue and slot, and
-discards the data of reads that are still in flight. A reload pair waiting
-at a cluster keeps that cluster's clock running.
+The overlap pays only when consecutive spilling layers use spill regions
+that do not overlap. Overlapping regions remain legal. The hazard
+scoreboard then holds the next layer until the spill region of the layer
+before is released, so no pair of it reaches the unit before the last
+reload read of that layer has been accepted.
+
+A flush empties both entries, every stream, queue, count and slot, and
+discards the data of reads that are still in flight. The first
+configuration after a flush or reset is taken into the first entry. A
+reload pair waiting at a cluster keeps that cluster's clock running.
 
 Command processor
 =================

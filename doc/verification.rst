@@ -86,8 +86,14 @@ Tests
        channel passes and chain members: chained and self-reloading
        columns, passes of eight psums that race the reload of a word
        against its spill, random backpressure and bank contention, a flush
-       and a reset in mid-stream, a layer with no reload, and a timed layer
-       at one word a cycle. The clusters are models, not the output stage.
+       and a reset in mid-stream with two layers open and a configuration
+       in the first cycle after each, a layer with no reload, and a timed
+       layer at one word a cycle. Back-to-back spilling layers overlap (the
+       second writes before the first is reported), a layer on the spill
+       region of the one before waits for its report as the scoreboard
+       makes it, and the cluster models run ahead to a layer whose
+       configuration waits at the full port. The clusters are models, not
+       the output stage.
      - in ``make test``
    * - ``test-noc``
      - Routers and meshes with random legal multicast trees, back-to-back
