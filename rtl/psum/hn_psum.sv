@@ -202,7 +202,7 @@ module hn_psum
     logic [ENTRIES-1:0][MESH_DIM-1:0] reload_enable;
     logic [ENTRIES-1:0][MESH_DIM-1:0][SOURCE_W-1:0] reload_source;
 
-    for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_entry
+    for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_row_entry
       for (genvar col = 0; col < MESH_DIM; col++) begin : gen_col
         assign spill_enable[entry][col]  = spill_enable_q[entry][row*MAX_MESH_DIM+col];
         assign reload_enable[entry][col] = reload_enable_q[entry][row*MAX_MESH_DIM+col];
