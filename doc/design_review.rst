@@ -418,9 +418,10 @@ reviewed in the same way before the RTL was written.
        Whether the command processor withdraws an offer at a flush was not
        stated.
      - medium (hang)
-     - Every walk, count, order pointer and pending report is cleared by a
-       flush. The command processor clears its offer at a flush, so no
-       aborted layer is taken after it.
+     - A flush stops every walk and clears every count, order pointer and
+       pending report, and a walk loads its counters again at each start.
+       The command processor clears its offer at a flush, so no aborted
+       layer is taken after it.
      - ``test-psum`` (flush and reset in mid-layer, then every later layer
        checked).
 

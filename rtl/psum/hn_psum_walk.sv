@@ -40,19 +40,29 @@ module hn_psum_walk
   assign index = index_q;
   assign last = active_q & word_last & pass_last & block_last;
 
-  // Step through the words of each spilled pass, and the spilled passes of each output pass
+  // Start and end the walk. Only the active flag sees the flush, because the flush arrives late
+  // in the cycle and the counters are loaded again at every start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
+    end else if (flush) begin
+      active_q <= 1'b0;
+    end else if (start) begin
+      active_q <= enable;
+    end else if (step && word_last && pass_last && block_last) begin
+      active_q <= 1'b0;
+    end
+  end
+
+  // Step through the words of each spilled pass, and the spilled passes of each output pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       word_q <= '0;
       pass_q <= '0;
       passes_left_q <= '0;
       base_q <= '0;
       index_q <= '0;
-    end else if (flush) begin
-      active_q <= 1'b0;
     end else if (start) begin
-      active_q <= enable;
       word_q <= '0;
       pass_q <= '0;
       passes_left_q <= passes;
@@ -70,9 +80,6 @@ module hn_psum_walk
         end else begin
           pass_q <= '0;
           passes_left_q <= passes_left_q - channel_passes;
-          if (block_last) begin
-            active_q <= 1'b0;
-          end
         end
       end
     end
