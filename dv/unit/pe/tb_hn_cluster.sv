@@ -437,11 +437,12 @@ module tb_hn_cluster;
     weight_stream[weight_stream.size()-1].tag.last = 1'b1;
   endtask
 
-  // Hold a trailing flit until its layer has ended at the output
+  // Hold a trailing flit until its layer has ended at the output. A hold for a flush ends the wait,
+  // because the flushed layer never ends and the driver must move on to the fresh stream.
   task automatic wait_gate(int gate);
     if (gate >= 0) begin
-      while (!layer_ended[gate]) @(negedge clk);
-      repeat (TrailDelay) @(negedge clk);
+      while (!layer_ended[gate] && !drivers_hold) @(negedge clk);
+      if (!drivers_hold) repeat (TrailDelay) @(negedge clk);
     end
   endtask
 
