@@ -169,6 +169,8 @@ module hn_tb_axi_mem
         burst.beat = 0;
         burst.ready_cycle = cycle + rng.range(knobs.read_latency_min, knobs.read_latency_max);
         if (knobs.fixed_read_latency > 0) burst.ready_cycle = cycle + knobs.fixed_read_latency - 1;
+        if (knobs.slow_cycles(1'b0, araddr, int'(arlen)) > 0)
+          burst.ready_cycle = cycle + knobs.slow_cycles(1'b0, araddr, int'(arlen));
         burst.resp = knobs.burst_resp(1'b0, araddr);
         reads.push_back(burst);
         if (knobs.log_enable) begin
@@ -197,6 +199,17 @@ module hn_tb_axi_mem
         knobs.read_beats++;
         reads[read_current].beat++;
         read_previous = read_current;
+        if (reads[read_current].beat > reads[read_current].len && knobs.log_enable) begin
+          hn_tb_bus_event event_item;
+          event_item = new(
+              hn_tb_edge(),
+              reads[read_current].address,
+              reads[read_current].len,
+              reads[read_current].id,
+              reads[read_current].resp
+          );
+          knobs.read_done_log.push_back(event_item);
+        end
         if (reads[read_current].beat > reads[read_current].len) begin
           reads.delete(read_current);
           read_previous = -1;
@@ -310,7 +323,8 @@ module hn_tb_axi_mem
           if (writes[0].beat > writes[0].len) begin
             burst_t done;
             done = writes[0];
-            done.ready_cycle = cycle + rng.range(0, knobs.write_latency_max);
+            done.ready_cycle = cycle + rng.range(0, knobs.write_latency_max) +
+                knobs.slow_cycles(1'b1, done.address, done.len);
             responses.push_back(done);
             writes.delete(0);
           end

@@ -153,12 +153,20 @@ package hn_tb_base_pkg;
     hn_tb_bus_event read_log[$];
     hn_tb_bus_event write_log[$];
     hn_tb_bus_event response_log[$];
+    hn_tb_bus_event read_done_log[$];
 
     // Hold every channel until this cycle, to model a memory stall
     longint hold_until;
 
     // Fixed read latency when nonzero, in cycles from the address to the first beat
     int fixed_read_latency;
+
+    // Slow memory ranges: a read burst that overlaps one waits that many cycles for its first
+    // beat, and a write burst that overlaps one waits that many cycles for its response
+    bit slow_write[$];
+    longint unsigned slow_low[$];
+    longint unsigned slow_high[$];
+    int slow_latency[$];
 
     // An error burst waits until this many reads are outstanding, or for error_wait_limit cycles
     int error_min_outstanding;
@@ -209,7 +217,8 @@ package hn_tb_base_pkg;
       apply_plusargs();
     endfunction
 
-    // Clock edges of the logged events of one kind (0 reads, 1 writes, 2 write responses)
+    // Clock edges of the logged events of one kind (0 reads, 1 writes, 2 write responses,
+    // 3 last read beats)
     // that overlap a memory range, in log order
     function void event_edges(int which, longint unsigned low, longint unsigned high,
                               ref longint edges[$]);
@@ -220,9 +229,12 @@ package hn_tb_base_pkg;
       end else if (which == 1) begin
         foreach (write_log[i])
         if (write_log[i].overlaps(low, high)) edges.push_back(write_log[i].cycle);
-      end else begin
+      end else if (which == 2) begin
         foreach (response_log[i])
         if (response_log[i].overlaps(low, high)) edges.push_back(response_log[i].cycle);
+      end else begin
+        foreach (read_done_log[i])
+        if (read_done_log[i].overlaps(low, high)) edges.push_back(read_done_log[i].cycle);
       end
     endfunction
 
@@ -252,6 +264,7 @@ package hn_tb_base_pkg;
       read_log.delete();
       write_log.delete();
       response_log.delete();
+      read_done_log.delete();
     endfunction
 
     function void clear_errors();
@@ -261,6 +274,36 @@ package hn_tb_base_pkg;
       error_release_armed = 1'b0;
       error_released = 1'b0;
       error_return_cycle.delete();
+    endfunction
+
+    function void add_slow(bit is_write, longint unsigned low, longint unsigned high, int latency);
+      slow_write.push_back(is_write);
+      slow_low.push_back(low);
+      slow_high.push_back(high);
+      slow_latency.push_back(latency);
+    endfunction
+
+    function void clear_slow();
+      slow_write.delete();
+      slow_low.delete();
+      slow_high.delete();
+      slow_latency.delete();
+    endfunction
+
+    // Longest latency of the slow ranges that a burst overlaps, or 0
+    function int slow_cycles(bit is_write, longint unsigned address, int len);
+      longint unsigned first;
+      longint unsigned last;
+      int cycles;
+      first  = address & ~64'(15);
+      last   = first + 16 * (len + 1);
+      cycles = 0;
+      foreach (slow_low[i]) begin
+        if (slow_write[i] == is_write && first < slow_high[i] && slow_low[i] < last &&
+            slow_latency[i] > cycles)
+          cycles = slow_latency[i];
+      end
+      return cycles;
     endfunction
 
     function void add_window(longint unsigned low, longint unsigned high);
@@ -311,6 +354,7 @@ package hn_tb_base_pkg;
   typedef struct {
     bit [63:0] data;
     hn_tag_t   tag;
+    int        layer;
   } hn_tb_flit_expect_t;
 
   // Per-PE flit scoreboard fed by the bound PE monitors
@@ -325,21 +369,31 @@ package hn_tb_base_pkg;
     int errors;
     int reported;
 
+    // Layer label of the flits predicted next, and the take edges of each label at each PE,
+    // kept while log_takes is set
+    int layer;
+    bit log_takes;
+    longint first_take[longint];
+    longint last_take[longint];
+    longint weight_take_edges[longint][$];
+
     function int pe_key(int cluster, int pe);
       return cluster * PES_PER_CLUSTER + pe;
     endfunction
 
     function void expect_act(int cluster, int pe, bit [63:0] data, hn_tag_t tag);
       hn_tb_flit_expect_t item;
-      item.data = data;
-      item.tag  = tag;
+      item.data  = data;
+      item.tag   = tag;
+      item.layer = layer;
       act_queue[pe_key(cluster, pe)].push_back(item);
     endfunction
 
     function void expect_weight(int cluster, int pe, bit [63:0] data, hn_tag_t tag);
       hn_tb_flit_expect_t item;
-      item.data = data;
-      item.tag  = tag;
+      item.data  = data;
+      item.tag   = tag;
+      item.layer = layer;
       weight_queue[pe_key(cluster, pe)].push_back(item);
     endfunction
 
@@ -376,6 +430,7 @@ package hn_tb_base_pkg;
         return;
       end
       item = is_weight ? weight_queue[key].pop_front() : act_queue[key].pop_front();
+      if (log_takes) log_take(is_weight, key, item.layer);
       seen = flit.tag;
       seen.layer_parity = 1'b0;
       if (flit.data !== item.data || seen !== item.tag) begin
@@ -390,6 +445,57 @@ package hn_tb_base_pkg;
                seen
                ));
       end
+    endfunction
+
+    function longint take_key(bit is_weight, int key, int label);
+      return (longint'(label) * 2 + longint'(is_weight)) * 4096 + longint'(key);
+    endfunction
+
+    function void log_take(bit is_weight, int key, int label);
+      longint index;
+      longint now;
+      index = take_key(is_weight, key, label);
+      now   = hn_tb_edge();
+      if (!first_take.exists(index)) first_take[index] = now;
+      last_take[index] = now;
+      if (is_weight) weight_take_edges[index].push_back(now);
+    endfunction
+
+    // Edge of the first or last flit of a layer label taken at a PE, or -1
+    function longint take_edge(bit is_weight, int key, int label, bit last);
+      longint index;
+      index = take_key(is_weight, key, label);
+      if (last) return last_take.exists(index) ? last_take[index] : -1;
+      return first_take.exists(index) ? first_take[index] : -1;
+    endfunction
+
+    // Weight flits of layer label following that a PE took before its last activation flit of
+    // layer label current, when it cannot yet have switched; pes counts the PEs with at least one
+    function int early_weights(int current, int following, output int pes);
+      int total;
+      total = 0;
+      pes   = 0;
+      for (int key = 0; key < MAX_CLUSTERS * PES_PER_CLUSTER; key++) begin
+        longint boundary;
+        longint index;
+        longint edges[$];
+        int count;
+        boundary = take_edge(1'b0, key, current, 1'b1);
+        index = take_key(1'b1, key, following);
+        if (boundary < 0 || !weight_take_edges.exists(index)) continue;
+        edges = weight_take_edges[index];
+        count = 0;
+        foreach (edges[i]) if (edges[i] < boundary) count++;
+        total += count;
+        if (count > 0) pes++;
+      end
+      return total;
+    endfunction
+
+    function void clear_takes();
+      first_take.delete();
+      last_take.delete();
+      weight_take_edges.delete();
     endfunction
 
     // Count flits still expected; each one is lost
