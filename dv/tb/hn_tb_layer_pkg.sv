@@ -71,6 +71,7 @@ package hn_tb_layer_pkg;
     int act_wanted = -1;
     int weight_wanted = -1;
     int pool_wanted = -1;
+    int fold_wanted = -1;
     int max_rows = 28;
     int max_width = 28;
     int max_channels = 96;
@@ -164,7 +165,7 @@ package hn_tb_layer_pkg;
     }
 
     // Wanted choices are soft, so the solver drops those the input rules out, and the later ones
-    // win. The output size, weight width and DMA padding are drawn here too, because the solutions
+    // win, so a wanted kind beats a wanted fold and a wanted fold beats wanted modes. The output size, weight width and DMA padding are drawn here too, because the solutions
     // favour small tensors, INT4 and feeder padding.
     constraint c_wanted {
       soft out_height >= height_wanted;
@@ -174,6 +175,7 @@ package hn_tb_layer_pkg;
       soft (act_wanted < 0 || act_net == act_wanted);
       soft (weight_wanted < 0 || weight_net == weight_wanted);
       soft (pool_wanted < 0 || pool_mode == pool_wanted);
+      soft (fold_wanted < 0 || fold == fold_wanted);
       soft (kind_wanted != KIND_POINTWISE || shape == SHAPE_POINTWISE);
       soft (kind_wanted != KIND_CONV3_STRIDE1 ||
             (shape == SHAPE_CONV && filter_size == 3 && stride == 1));
@@ -1758,7 +1760,9 @@ package hn_tb_layer_pkg;
 
     // Modes of the next layer. Each network takes the mode that scores best: a change from the
     // previous layer that no layer has made yet, changes still open from the new mode, and a mode
-    // not used yet. Ties go by a rotation that differs between the tests.
+    // not used yet. Ties go by a rotation that differs between the tests. Each of the three random
+    // targets also favours its own third of the 16 changes, so that their runs together reach
+    // changes that none of them would reach alone.
     function void choose_modes(hn_tb_rs_case previous, output int act_wanted,
                                output int weight_wanted);
       int best_act;
@@ -1774,8 +1778,14 @@ package hn_tb_layer_pkg;
         mode = (m + offset + layers) % 4;
         act_score = act_count[mode] == 0 ? 4 : 0;
         weight_score = weight_count[mode] == 0 ? 4 : 0;
-        if (previous != null && act_changes[previous.act_net][mode] == 0) act_score += 8;
-        if (previous != null && weight_changes[previous.weight_net][mode] == 0) weight_score += 8;
+        if (previous != null && act_changes[previous.act_net][mode] == 0) begin
+          act_score += 8;
+          if (owned_change(int'(previous.act_net), mode)) act_score += 16;
+        end
+        if (previous != null && weight_changes[previous.weight_net][mode] == 0) begin
+          weight_score += 8;
+          if (owned_change(int'(previous.weight_net), mode)) weight_score += 16;
+        end
         for (int to = 0; to < 4; to++) begin
           if (act_changes[mode][to] == 0) act_score++;
           if (weight_changes[mode][to] == 0) weight_score++;
@@ -1789,6 +1799,19 @@ package hn_tb_layer_pkg;
           weight_wanted = mode;
         end
       end
+    endfunction
+
+    // Fold that no layer has had yet, channel passes first because only a pointwise or fully
+    // connected layer can take them without a chain
+    function int choose_fold(bit allow_folds);
+      hn_tb_fold_e order[4] = '{FOLD_CHANNEL_PASSES, FOLD_BOTH, FOLD_CHAIN, FOLD_NONE};
+      if (!allow_folds) return -1;
+      foreach (order[k]) if (fold_count[order[k]] == 0) return int'(order[k]);
+      return -1;
+    endfunction
+
+    function bit owned_change(int from, int to);
+      return (from * 4 + to) % 3 == offset % 3;
     endfunction
 
     function int kinds_missing();
@@ -1872,7 +1895,7 @@ package hn_tb_layer_pkg;
   function automatic hn_tb_rs_case hn_tb_rs_new_layer(
       string name, hn_tb_rng rng, int mesh_dim, bit allow_folds, bit require_folds,
       hn_tb_rs_case source, int act_wanted = -1, int weight_wanted = -1, int pool_wanted = -1,
-      int kind_wanted = -1, int int4_wanted = -1);
+      int kind_wanted = -1, int int4_wanted = -1, int fold_wanted = -1);
     hn_tb_rs_choice choice;
     hn_tb_rs_case   layer_case;
     bit             relaxed;
@@ -1898,6 +1921,7 @@ package hn_tb_layer_pkg;
       choice.act_wanted = relaxed ? -1 : act_wanted;
       choice.weight_wanted = relaxed ? -1 : weight_wanted;
       choice.kind_wanted = relaxed ? -1 : kind_wanted;
+      choice.fold_wanted = relaxed ? -1 : fold_wanted;
       choice.fallback = attempt >= SOLVE_ATTEMPTS && source != null;
       choice.height_wanted = rng.chance(80) ? rng.range(14, choice.max_rows) :
           rng.range(1, choice.max_rows);

@@ -959,11 +959,13 @@ module tb_hn_top;
         int weight_wanted;
         int kind_wanted;
         int int4_wanted;
+        int fold_wanted;
 
-        // Ask for a kind, weight width and mode changes that no layer has had yet, and pool only
-        // the last layer of a job
+        // Ask for a kind, weight width, fold and mode changes that no layer has had yet, and pool
+        // only the last layer of a job
         coverage.choose_kind(i == 0, kind_wanted, int4_wanted);
         coverage.choose_modes(source, act_wanted, weight_wanted);
+        fold_wanted = coverage.choose_fold(folds);
         layer_case = hn_tb_rs_new_layer(
             $sformatf(
                 "rs_j%0d_d%0d", j, i
@@ -977,7 +979,8 @@ module tb_hn_top;
             weight_wanted,
             i == count - 1 ? 1 + j % 2 : -1,
             kind_wanted,
-            int4_wanted
+            int4_wanted,
+            fold_wanted
         );
         env.check(layer_case != null, $sformatf("rs job %0d: layer %0d generated", j, i));
         if (layer_case == null) break;
