@@ -1044,6 +1044,7 @@ module tb_hn_top;
 
   `include "dv/top/tb_hn_top_system.svh"
   `include "tb_hn_top_layers.svh"
+  `include "tb_hn_top_preload.svh"
 
   initial begin
     longint unsigned seed;
@@ -1079,6 +1080,8 @@ module tb_hn_top;
       "fold_corners": cycle_limit = 600000;
       "rs_random": cycle_limit = 3000000;
       "folds_random": cycle_limit = 1500000;
+      "preload_tiles": cycle_limit = 400000;
+      "preload_stall": cycle_limit = 300000;
       default: cycle_limit = 100000;
     endcase
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
@@ -1121,6 +1124,8 @@ module tb_hn_top;
       "rs_random": test_rs_random(3, 1'b0);
       "fold_mapping": test_fold_mapping(6);
       "folds_random": test_rs_random(3, 1'b1);
+      "preload_tiles": test_preload_tiles();
+      "preload_stall": test_preload_stall();
       default: env.check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d layer dumps in %s", test_name, env.dumps, env.dump_dir);
