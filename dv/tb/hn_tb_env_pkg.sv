@@ -798,6 +798,7 @@ package hn_tb_env_pkg;
         bins feeder = {FIELD_FEEDER};
         bins unsupported = {FIELD_UNSUPPORTED};
         bins gather = {FIELD_GATHER};
+        bins look_ahead = {FIELD_LOOK_AHEAD};
       }
     endgroup
 

@@ -710,6 +710,18 @@ task automatic test_faults_more();
   check_axil("faults more");
 endtask
 
+// Refuse a pooled layer whose nine PEs of two fmaps each open nine pooled words per pixel pair
+task automatic sys_illegal_gather();
+  hn_tb_directed_pkg::hn_tb_plan plan;
+  int cursor;
+  cursor = 0;
+  plan   = pooled_plan("illegal_18", POOL_MODE_AVG, ACT_MODE_NONE, 3, 3, 2, 2, 1);
+  if (!stage_plan(plan, cursor)) return;
+  env.mark_counters();
+  refuse_plan(plan, int'(FIELD_GATHER), $sformatf("illegal field %0d", FIELD_GATHER));
+  env.check_counters($sformatf("illegal field %0d", FIELD_GATHER));
+endtask
+
 // Test: an illegal descriptor of every field class of the validation table
 task automatic test_faults_fields();
   env.configure(8, 16);
@@ -728,6 +740,10 @@ task automatic test_faults_fields();
     sys_illegal(field);
     sys_clean_job($sformatf("faults_clean_field%0d", field));
   end
+
+  // Nine pooled words for one gather table, on a pooled layer of its own
+  sys_illegal_gather();
+  sys_clean_job($sformatf("faults_clean_field%0d", FIELD_GATHER));
 
   // Feeder order that breaks the PE look-ahead
   sys_illegal(FIELD_LOOK_AHEAD);
