@@ -38,16 +38,19 @@ module hn_cmd_xfer_check
   localparam int WordsW = SAT_WORDS_W;
   localparam int Stages = 9;
 
-  // Valid and index pipeline
+  // Valid and index pipeline, moving only while it holds or takes a transfer
   logic [Stages-1:0] valid_q;
   logic [Stages-1:0][IndexW-1:0] index_q;
+  logic pipe_enable;
+
+  assign pipe_enable = in_valid || (valid_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
     end else if (clear) begin
       valid_q <= '0;
-    end else begin
+    end else if (pipe_enable) begin
       valid_q <= {valid_q[Stages-2:0], in_valid};
     end
   end
