@@ -1173,7 +1173,7 @@ CQ_HEAD`` (modulo 2^16) equals ``CQ_SIZE``.
      - Reserved, never reported
    * - 12
      - ``FIELD_ROUTE``
-     - Route tables
+     - Route tables, their links and feeder edges, listeners and placements
    * - 13
      - ``FIELD_CHANNEL_BLOCK``
      - Aligned 16-channel blocks

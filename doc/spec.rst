@@ -465,9 +465,21 @@ A route table is legal only when all selections obey these rules:
   source, the weight path.
 * In the weight network ``local1`` is ``ROUTE_NONE``.
 * Each selector value is one of the five above.
+* Both ends of every link inside the build agree. A router uses its east,
+  west, north or south output exactly when the router that this output
+  drives selects the matching input (west, east, south or north) for at
+  least one of its outputs.
+* In the activation network, router (r, 0) selects its west input exactly
+  when feeder program r is enabled, and router (r, last column) selects its
+  east input exactly when program 4+r is enabled.
 
 These rules make each route a tree in which a flit moves away from its
-source, so no route can form a cycle.
+source, so no route can form a cycle. The last two rules make every flit
+that enters a router leave it. A link output whose next router does not
+read that input would leave flits in the input register, and an input or
+edge that no stream feeds would never pass the flit with ``last`` set that
+the router waits for before it switches tables. Either way the layer would
+stop, which only a reset could clear.
 
 A route table is also checked against the PEs that listen in the layer. A
 PE listens on activation port ``local0`` or ``local1`` as bit 0 of its
@@ -1164,7 +1176,8 @@ word. When a descriptor breaks several rules, the record names one of them.
        bytes, and the psums of one pixel (``n*P``) fit in 16 entries.
    * - ``FIELD_ROUTE``
      - 12
-     - Both route tables obey the route rules and the listener rule above.
+     - Both route tables obey the route rules of `Route tables`_, including the
+       link and feeder edge rules, and the listener rule.
        The placements obey the chain, spill and reload rules of
        `Placement`_, and ``passes`` is a multiple of C.
    * - ``FIELD_CHANNEL_BLOCK``

@@ -32,6 +32,8 @@ module hn_cmd_route_check
       AXI_BEAT_BYTES - 1;
   localparam int RoutesPerBeat = AXI_BEAT_BYTES / DESC_ROUTE_BYTES;
   localparam int ShiftW = 3;
+  localparam int FeederBeat = DESC_OFF_FEEDERS / AXI_BEAT_BYTES;
+  localparam int FeederStep = DESC_FEEDER_BYTES / AXI_BEAT_BYTES;
 
   function automatic logic in_build(int row, int col);
     return (row < MESH_DIM) && (col < MESH_DIM);
@@ -89,6 +91,28 @@ module hn_cmd_route_check
       bad |= (route.local1 != ROUTE_NONE);
     end
     return bad;
+  endfunction
+
+  // Inputs that any output of one router selects
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [ROUTER_INPUTS-1:0] route_inputs(hn_route_t route);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [ROUTER_INPUTS-1:0] takes;
+    hn_route_sel_e [ROUTER_OUTPUTS-1:0] select;
+    select[ROUTER_OUT_NORTH]  = route.north;
+    select[ROUTER_OUT_SOUTH]  = route.south;
+    select[ROUTER_OUT_EAST]   = route.east;
+    select[ROUTER_OUT_WEST]   = route.west;
+    select[ROUTER_OUT_LOCAL0] = route.local0;
+    select[ROUTER_OUT_LOCAL1] = route.local1;
+    takes = '0;
+    for (int out = 0; out < ROUTER_OUTPUTS; out++) begin
+      takes[ROUTER_IN_WEST]  |= (select[out] == ROUTE_FROM_WEST);
+      takes[ROUTER_IN_EAST]  |= (select[out] == ROUTE_FROM_EAST);
+      takes[ROUTER_IN_NORTH] |= (select[out] == ROUTE_FROM_NORTH);
+      takes[ROUTER_IN_SOUTH] |= (select[out] == ROUTE_FROM_SOUTH);
+    end
+    return takes;
   endfunction
 
   // Bit 0 of a formula, which needs only bit 0 of each product
@@ -164,17 +188,82 @@ module hn_cmd_route_check
 
   // Check each beat of four routers, one mesh row of one network
   logic weight_beat;
+  logic route_beat;
   logic [1:0] beat_row;
   hn_route_t [RoutesPerBeat-1:0] beat_routes;
 
   assign weight_beat = (beat_index >= DESC_BEAT_W'(WeightRouteBeat));
+  assign route_beat = beat_valid && (beat_index >= DESC_BEAT_W'(RouteFirstBeat)) &&
+      (beat_index <= DESC_BEAT_W'(LastBeat));
   assign beat_row = beat_index[1:0];
   assign beat_routes = beat_data[RoutesPerBeat*DESC_ROUTE_BYTES*8-1:0];
 
+  // Keep the enable of each feeder program from its first beat
+  logic [MAX_FEEDERS-1:0] feeder_enable_q;
+  // Only the enable bit of the program is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  hn_feeder_prog_t beat_program;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign beat_program = hn_feeder_prog_t'($bits(hn_feeder_prog_t)'(beat_data));
+
+  always_ff @(posedge clk) begin
+    for (int feeder = 0; feeder < MAX_FEEDERS; feeder++) begin
+      if (beat_valid && (beat_index == DESC_BEAT_W'(FeederBeat + feeder * FeederStep))) begin
+        feeder_enable_q[feeder] <= beat_program.enable;
+      end
+    end
+  end
+
+  // Inputs that each router of the beat selects
+  logic [RoutesPerBeat-1:0][ROUTER_INPUTS-1:0] beat_takes;
+
   always_comb begin
-    beat_fail = 1'b0;
-    if (beat_valid && (beat_index >= DESC_BEAT_W'(RouteFirstBeat)) &&
-        (beat_index <= DESC_BEAT_W'(LastBeat))) begin
+    for (int part = 0; part < RoutesPerBeat; part++) begin
+      beat_takes[part] = route_inputs(beat_routes[part]);
+    end
+  end
+
+  // Keep the row above for the vertical links
+  logic [RoutesPerBeat-1:0] above_south_q;
+  logic [RoutesPerBeat-1:0] above_takes_south_q;
+
+  always_ff @(posedge clk) begin
+    if (route_beat) begin
+      for (int part = 0; part < RoutesPerBeat; part++) begin
+        above_south_q[part] <= (beat_routes[part].south != ROUTE_NONE);
+        above_takes_south_q[part] <= beat_takes[part][ROUTER_IN_SOUTH];
+      end
+    end
+  end
+
+  // Match both ends of every link inside the build, and each activation edge input to its feeder
+  logic link_fail;
+
+  always_comb begin
+    link_fail = 1'b0;
+    if (route_beat && (32'(beat_row) < MESH_DIM)) begin
+      for (int part = 0; part < MESH_DIM - 1; part++) begin
+        link_fail |= ((beat_routes[part].east != ROUTE_NONE) !=
+                      beat_takes[part+1][ROUTER_IN_WEST]) ||
+            ((beat_routes[part+1].west != ROUTE_NONE) != beat_takes[part][ROUTER_IN_EAST]);
+      end
+      if (beat_row != '0) begin
+        for (int part = 0; part < MESH_DIM; part++) begin
+          link_fail |= (above_south_q[part] != beat_takes[part][ROUTER_IN_NORTH]) ||
+              ((beat_routes[part].north != ROUTE_NONE) != above_takes_south_q[part]);
+        end
+      end
+      if (!weight_beat) begin
+        link_fail |= (feeder_enable_q[{1'b0, beat_row}] != beat_takes[0][ROUTER_IN_WEST]) ||
+            (feeder_enable_q[MAX_MESH_DIM+32'(beat_row)] != beat_takes[MESH_DIM-1][ROUTER_IN_EAST]);
+      end
+    end
+  end
+
+  always_comb begin
+    beat_fail = link_fail;
+    if (route_beat) begin
       for (int part = 0; part < RoutesPerBeat; part++) begin
         beat_fail |= route_bad(beat_routes[part], 32'(beat_row), part, weight_beat);
 

@@ -527,6 +527,63 @@ module tb_hn_cmd_rules;
     return weight_units > (desc.layer.int4[0] ? 2 * PE_WEIGHT_BYTES : PE_WEIGHT_BYTES);
   endfunction
 
+  // Inputs that any output of a router selects: west, east, north, south
+  function automatic bit [3:0] route_takes(hn_route_t route);
+    /* verilator no_inline_task */
+    bit [3:0] takes;
+    hn_route_sel_e select[6];
+    select = '{route.north, route.south, route.east, route.west, route.local0, route.local1};
+    takes = '0;
+    foreach (select[out]) begin
+      if (select[out] == ROUTE_FROM_WEST) takes[0] = 1;
+      if (select[out] == ROUTE_FROM_EAST) takes[1] = 1;
+      if (select[out] == ROUTE_FROM_NORTH) takes[2] = 1;
+      if (select[out] == ROUTE_FROM_SOUTH) takes[3] = 1;
+    end
+    return takes;
+  endfunction
+
+  // Both ends of every link agree, and each feeder sends exactly when its edge input is selected
+  function automatic bit links_bad(desc_t desc);
+    /* verilator no_inline_task */
+    for (int network = 0; network < 2; network++) begin
+      for (int row = 0; row < MeshDim; row++) begin
+        for (int col = 0; col < MeshDim; col++) begin
+          hn_route_t here;
+          hn_route_t east;
+          hn_route_t south;
+          bit [3:0] here_takes;
+          here = (network == 1) ? desc.weight_routes[row*4+col] : desc.act_routes[row*4+col];
+          here_takes = route_takes(here);
+          if (col + 1 < MeshDim) begin
+            bit [3:0] east_takes;
+            east = (network == 1) ? desc.weight_routes[row*4+col+1] : desc.act_routes[row*4+col+1];
+            east_takes = route_takes(east);
+            if ((here.east != ROUTE_NONE) != east_takes[0]) return 1;
+            if ((east.west != ROUTE_NONE) != here_takes[1]) return 1;
+          end
+          if (row + 1 < MeshDim) begin
+            bit [3:0] south_takes;
+            south = (network == 1) ? desc.weight_routes[(row+1)*4+col] :
+                desc.act_routes[(row+1)*4+col];
+            south_takes = route_takes(south);
+            if ((here.south != ROUTE_NONE) != south_takes[2]) return 1;
+            if ((south.north != ROUTE_NONE) != here_takes[3]) return 1;
+          end
+        end
+      end
+    end
+    for (int row = 0; row < MeshDim; row++) begin
+      bit [3:0] west_edge;
+      bit [3:0] east_edge;
+      west_edge = route_takes(desc.act_routes[row*4]);
+      east_edge = route_takes(desc.act_routes[row*4+MeshDim-1]);
+      if (desc.feeders[row].enable != west_edge[0]) return 1;
+      if (desc.feeders[4+row].enable != east_edge[1]) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit route_bad(desc_t desc);
     /* verilator no_inline_task */
     for (int cluster = 0; cluster < 16; cluster++) begin
@@ -536,7 +593,7 @@ module tb_hn_cmd_rules;
       if ((desc.act_routes[cluster].local1 != ROUTE_NONE) != ports[1]) return 1;
       if ((desc.weight_routes[cluster].local0 != ROUTE_NONE) != ports[2]) return 1;
     end
-    return psum_routes_bad(desc);
+    return links_bad(desc) || psum_routes_bad(desc);
   endfunction
 
   // Every pass of every cluster that reaches post-processing, pixel by pixel
@@ -949,17 +1006,60 @@ module tb_hn_cmd_rules;
     return 0;
   endfunction
 
-  // Set the local ports of both networks to the listeners, from inputs that have a source
+  // Route both networks as trees from the west input of router (0, 0): east along row 0 up to the
+  // last column with a listener, then south down each column to its last listener
   function automatic desc_t route_to_listeners(desc_t desc);
     /* verilator no_inline_task */
-    for (int cluster = 0; cluster < 16; cluster++) begin
-      bit [2:0] ports;
-      ports = listeners(desc, cluster);
-      desc.act_routes[cluster].local0 = ports[0] ? ROUTE_FROM_WEST : ROUTE_NONE;
-      desc.act_routes[cluster].local1 = ports[1] ? ROUTE_FROM_EAST : ROUTE_NONE;
-      desc.weight_routes[cluster].local0 = !ports[2] ? ROUTE_NONE :
-          ((cluster < 4) ? ROUTE_FROM_WEST : ROUTE_FROM_NORTH);
+    for (int network = 0; network < 2; network++) begin
+      bit wants[16];
+      int last_col;
+      int last_row[4];
+      last_col = -1;
+      last_row = '{-1, -1, -1, -1};
+      for (int cluster = 0; cluster < 16; cluster++) begin
+        bit [2:0] ports;
+        ports = listeners(desc, cluster);
+        wants[cluster] = (network == 1) ? ports[2] : (ports[1:0] != '0);
+        if (wants[cluster]) begin
+          if (cluster % 4 > last_col) last_col = cluster % 4;
+          if (cluster / 4 > last_row[cluster%4]) last_row[cluster%4] = cluster / 4;
+        end
+      end
+      for (int cluster = 0; cluster < 16; cluster++) begin
+        hn_route_t route;
+        hn_route_sel_e tree_input;
+        bit [2:0] ports;
+        int row;
+        int col;
+        row = cluster / 4;
+        col = cluster % 4;
+        ports = listeners(desc, cluster);
+        tree_input = (row == 0) ? ROUTE_FROM_WEST : ROUTE_FROM_NORTH;
+        route = '0;
+        if ((row == 0) && (col < last_col)) route.east = ROUTE_FROM_WEST;
+        if (row < last_row[col]) route.south = tree_input;
+        if (network == 1) begin
+          route.local0 = ports[2] ? tree_input : ROUTE_NONE;
+          desc.weight_routes[cluster] = route;
+        end else begin
+          route.local0 = ports[0] ? tree_input : ROUTE_NONE;
+          route.local1 = ports[1] ? tree_input : ROUTE_NONE;
+          desc.act_routes[cluster] = route;
+        end
+      end
     end
+    return desc;
+  endfunction
+
+  // Feed the base layer's cluster 0 from the east feeder of row 0 instead of program 0
+  function automatic desc_t feed_from_east(desc_t desc);
+    /* verilator no_inline_task */
+    desc.feeders[4] = desc.feeders[0];
+    desc.feeders[0] = '0;
+    for (int col = 1; col < 4; col++) begin
+      desc.act_routes[col].west = ROUTE_FROM_EAST;
+    end
+    desc.act_routes[0].local0 = ROUTE_FROM_EAST;
     return desc;
   endfunction
 
@@ -1373,12 +1473,14 @@ module tb_hn_cmd_rules;
     desc = feeder_desc(0);
     desc.feeders[5] = desc.feeders[0];
     desc.feeders[5].base = 16'd200;
-    run_case("east feeder of row 1 past the region", desc, int'(FIELD_FEEDER));
     desc.feeders[5].enable = 1'b0;
-    run_case("the same program disabled", desc, 0);
-    desc.feeders[5].enable = 1'b1;
-    desc.feeders[5].base   = 16'd0;
-    desc.feeders[5].count3 = 16'd0;
+    run_case("east feeder of row 1 past the region, disabled", desc, 0);
+    desc = feed_from_east(feeder_desc(0));
+    run_case("east feeder of row 0 alone", desc, 0);
+    desc.feeders[4].base = 16'd200;
+    run_case("east feeder of row 0 past the region", desc, int'(FIELD_FEEDER));
+    desc.feeders[4].base   = 16'd0;
+    desc.feeders[4].count3 = 16'd0;
     run_case("east feeder with a zero count", desc, int'(FIELD_FEEDER));
   endtask
 
@@ -1426,14 +1528,17 @@ module tb_hn_cmd_rules;
     run_case("selecting loop of 257", order_desc(257, 1, 1, 4'b0000, 4'b0001),
              int'(FIELD_LOOK_AHEAD));
     desc = order_desc(8, 2, 1, 4'b0000, 4'b0010);
-    desc.feeders[0].enable = 1'b0;
-    run_case("disabled program out of order", desc, 0);
-    desc = order_desc(1, 1, 1, 4'b0000, 4'b0000);
     desc.feeders[5] = desc.feeders[0];
-    desc.feeders[5].count0 = 16'd8;
-    desc.feeders[5].count1 = 16'd2;
-    desc.feeders[5].tag_col_select = 8'b0010;
-    run_case("east program of row 1 out of order", desc, int'(FIELD_LOOK_AHEAD));
+    desc.feeders[5].enable = 1'b0;
+    desc.feeders[0].count0 = 16'd1;
+    desc.feeders[0].count1 = 16'd1;
+    desc.feeders[0].tag_col_select = 8'b0000;
+    run_case("disabled program out of order", desc, 0);
+    desc = feed_from_east(order_desc(1, 1, 1, 4'b0000, 4'b0000));
+    desc.feeders[4].count0 = 16'd8;
+    desc.feeders[4].count1 = 16'd2;
+    desc.feeders[4].tag_col_select = 8'b0010;
+    run_case("east program of row 0 out of order", desc, int'(FIELD_LOOK_AHEAD));
 
     // Match windows: a PE takes 2^shift tag values
     desc = order_desc(4, 8, 1, 4'b0000, 4'b0001);
@@ -1726,6 +1831,83 @@ module tb_hn_cmd_rules;
     pool_cases();
     feeder_cases();
     order_cases();
+    link_cases();
+  endtask
+
+  // Clusters 0 and 1 of row 0, on activation ports local0 and local1
+  function automatic desc_t pair_desc();
+    /* verilator no_inline_task */
+    desc_t desc;
+    desc = base_desc();
+    desc.mapping.cluster_enable = 16'h0003;
+    desc.placements[1].lcol = 8'd1;
+    desc.mapping.act_port.col_mask = 8'hff;
+    desc.mapping.act_port.col_mult = 8'd1;
+    desc.mapping.out_ch.col_mask = 8'hff;
+    desc.mapping.out_ch.col_mult = 8'd8;
+    return route_to_listeners(desc);
+  endfunction
+
+  // Each way to break the link and feeder rules, one at a time
+  task automatic link_cases();
+    desc_t desc;
+    $display("tb_hn_cmd_rules: link and feeder rules");
+    run_case("pair of clusters on one row", pair_desc(), 0);
+    run_case("column of two clusters", chain_desc(2), 0);
+    run_case("east feeder alone", feed_from_east(route_to_listeners(base_desc())), 0);
+
+    // Link outputs into a router that does not take them
+    desc = route_to_listeners(base_desc());
+    desc.act_routes[0].east = ROUTE_FROM_WEST;
+    run_case("east output into a router that takes no west input", desc, int'(FIELD_ROUTE));
+    desc = route_to_listeners(base_desc());
+    desc.act_routes[0].south = ROUTE_FROM_WEST;
+    run_case("south output into a router that takes no north input", desc, int'(FIELD_ROUTE));
+    desc = route_to_listeners(base_desc());
+    desc.feeders[4] = desc.feeders[0];
+    for (int col = 1; col < 4; col++) desc.act_routes[col].west = ROUTE_FROM_EAST;
+    run_case("west output into a router that takes no east input", desc, int'(FIELD_ROUTE));
+    desc = route_to_listeners(base_desc());
+    desc.feeders[1] = desc.feeders[0];
+    desc.act_routes[4].north = ROUTE_FROM_WEST;
+    run_case("north output into a router that takes no south input", desc, int'(FIELD_ROUTE));
+    desc = route_to_listeners(base_desc());
+    desc.weight_routes[0].south = ROUTE_FROM_WEST;
+    run_case("weight south output into a router that takes no north input", desc,
+             int'(FIELD_ROUTE));
+
+    // Inputs taken with no output behind them
+    desc = pair_desc();
+    desc.act_routes[0].east = ROUTE_NONE;
+    run_case("west input taken without the east output beside it", desc, int'(FIELD_ROUTE));
+    desc = chain_desc(2);
+    desc.act_routes[0].south = ROUTE_NONE;
+    run_case("north input taken without the south output above", desc, int'(FIELD_ROUTE));
+    desc = route_to_listeners(base_desc());
+    desc.feeders[0].enable = 1'b0;
+    desc.act_routes[0].local0 = ROUTE_FROM_EAST;
+    run_case("east input taken without the west output beside it", desc, int'(FIELD_ROUTE));
+    desc = route_to_listeners(base_desc());
+    desc.feeders[0].enable = 1'b0;
+    desc.act_routes[0].local0 = ROUTE_FROM_SOUTH;
+    run_case("south input taken without the north output below", desc, int'(FIELD_ROUTE));
+    desc = chain_desc(2);
+    desc.weight_routes[0].south = ROUTE_NONE;
+    run_case("weight north input taken without the south output above", desc, int'(FIELD_ROUTE));
+
+    // Feeders against their edge inputs
+    desc = route_to_listeners(base_desc());
+    desc.feeders[1] = desc.feeders[0];
+    run_case("west feeder whose edge input is not taken", desc, int'(FIELD_ROUTE));
+    desc = route_to_listeners(base_desc());
+    desc.feeders[0].enable = 1'b0;
+    run_case("west edge input taken from a disabled feeder", desc, int'(FIELD_ROUTE));
+    desc = route_to_listeners(base_desc());
+    desc.feeders[4] = desc.feeders[0];
+    run_case("east feeder whose edge input is not taken", desc, int'(FIELD_ROUTE));
+    desc = feed_from_east(route_to_listeners(base_desc()));
+    desc.feeders[4].enable = 1'b0;
+    run_case("east edge input taken from a disabled feeder", desc, int'(FIELD_ROUTE));
   endtask
 
   // ---------------------------------------------------------------------------
