@@ -207,6 +207,21 @@ case, the row says so.
      - ``test-cmd-rules`` (each part of the condition at its limit and one
        past it, and 200 random loop nests against the rule model),
        ``test-top-faults-fields`` (a refused program, then a bit-exact job).
+   * - A route table in which router (0, 0) sends its west input to its
+       south output while router (1, 0) reads no north input. The south
+       link fills and is never read, and the multicast at router (0, 0)
+       stops the feeder after three flits. An input that no link
+       or feeder feeds stops the layer too, because its router waits for
+       the flit with ``last`` set before it switches tables. Validation
+       passed both, so bad input cost a reset.
+     - high (hang)
+     - Validation refuses with ``FIELD_ROUTE`` every table in which the
+       two ends of a link disagree, and every activation table that selects
+       an edge input whose feeder program is not enabled, or leaves the edge
+       input of an enabled program unselected.
+     - ``test-cmd-rules`` (each way of breaking both rules on both
+       networks), ``test-top-faults-fields`` (the south link above, then
+       a bit-exact job).
 
 Protocol models
 ===============

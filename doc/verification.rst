@@ -59,6 +59,7 @@ Tests
      - The decoder's validation against a model of the legality rules
        written from the specification: chains, spill and reload, several
        fmaps, the run limit, each way of breaking the route listener rule,
+       the link rule and the feeder edge rule,
        output widths, every rule at its limit and one past it, 400
        random mappings, and 200 random feeder loop nests against the
        look-ahead rule.
@@ -205,7 +206,10 @@ Tests
        and ``FIELD_GATHER`` is covered by ``test-top-pool-limits``. A last
        case breaks ``FIELD_LOOK_AHEAD`` with a program whose PE rows take
        their channel groups of every column before the next PE row takes
-       any.
+       any. A final case lets router (0, 0) drive its south output into a
+       router that does not read it, which must be refused with
+       ``FIELD_ROUTE``. The testbench's rule model does not check links, so
+       that case is not run through it.
      - in ``make test``
    * - ``test-top-faults-abort``
      - An abort after 2,000 lanes of a 1x1 layer on every cluster, an abort

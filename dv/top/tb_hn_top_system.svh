@@ -732,7 +732,47 @@ task automatic test_faults_fields();
   // Feeder order that breaks the PE look-ahead
   sys_illegal(FIELD_LOOK_AHEAD);
   sys_clean_job($sformatf("faults_clean_field%0d", FIELD_LOOK_AHEAD));
+
+  // Link into a router that never reads it
+  sys_illegal_link();
+  sys_clean_job("faults_clean_link");
   check_axil("faults fields");
+endtask
+
+// Route table whose router (0, 0) also drives its south output, which router (1, 0) does not
+// read. The testbench's rule model does not check links, so the case is not run through it.
+task automatic sys_illegal_link();
+  hn_tb_conv_case layer_case;
+  hn_tb_record_expect_t expected[$];
+  bit [7:0] d[];
+  hn_route_t route;
+  string what;
+  int index;
+  what = "illegal link";
+  layer_case = new("illegal_link");
+  layer_case.set_directed(MESH_DIM);
+  layer_case.fill(env.rng);
+  env.prepare_place(layer_case, 0, 1'b0);
+  layer_case.write_memory(env.memory);
+  layer_case.build_descriptor(d);
+  route = hn_route_t'(sys_get(d, DESC_OFF_ACT_ROUTES, DESC_ROUTE_BYTES));
+  route.south = ROUTE_FROM_WEST;
+  hn_tb_put(d, DESC_OFF_ACT_ROUTES, 1024'(route), DESC_ROUTE_BYTES);
+  route = hn_route_t'(sys_get(d, DESC_OFF_ACT_ROUTES + 4 * DESC_ROUTE_BYTES, DESC_ROUTE_BYTES));
+  env.check(route.north == ROUTE_NONE && route.south != ROUTE_FROM_NORTH &&
+                route.local0 != ROUTE_FROM_NORTH && route.local1 != ROUTE_FROM_NORTH,
+            $sformatf("%s: router (1, 0) reads no north input", what));
+  index = env.ring_tail;
+  env.put_descriptor(d);
+  env.flits.enabled = 1'b0;
+  env.mark_counters();
+  env.doorbell();
+  expected.push_back(env.fault_exact(env.next_job, index, FAULT_ILLEGAL_DESC, 64'(FIELD_ROUTE), 0
+                     ));
+  env.next_job++;
+  sys_finish(expected, 40000, what);
+  sys_close_unpredicted(what);
+  env.sample_fault(int'(FAULT_ILLEGAL_DESC));
 endtask
 
 // Write ABORT once the trigger of a case is seen, and expect one abort record for the job
