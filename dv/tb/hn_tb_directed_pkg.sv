@@ -18,6 +18,19 @@ package hn_tb_directed_pkg;
     bit record;
     longint times[int][$];
 
+    // Bank, feeder and output-stage cycles of the counted span
+    longint span;
+    longint bank_busy[GB_BANKS];
+    longint bank_conflict[GB_BANKS];
+    longint feeder_busy[$];
+    longint feeder_buffer_wait[$];
+    longint feeder_credit_wait[$];
+    longint feeder_mesh_wait[$];
+    longint feeder_row_wait[$];
+    longint out_valid[$];
+    longint out_pairs[$];
+    longint out_wait[$];
+
     function new(int port_count);
       ports = port_count;
       reads = new[port_count];
@@ -36,6 +49,76 @@ package hn_tb_directed_pkg;
       end
       total = 0;
       times.delete();
+      span = 0;
+      foreach (bank_busy[b]) begin
+        bank_busy[b] = 0;
+        bank_conflict[b] = 0;
+      end
+      foreach (feeder_busy[f]) begin
+        feeder_busy[f] = 0;
+        feeder_buffer_wait[f] = 0;
+        feeder_credit_wait[f] = 0;
+        feeder_mesh_wait[f] = 0;
+        feeder_row_wait[f] = 0;
+      end
+      foreach (out_valid[c]) begin
+        out_valid[c] = 0;
+        out_pairs[c] = 0;
+        out_wait[c] = 0;
+      end
+    endfunction
+
+    // Give each feeder and output-stage monitor its own counter slot
+    function int add_feeder();
+      feeder_busy.push_back(0);
+      feeder_buffer_wait.push_back(0);
+      feeder_credit_wait.push_back(0);
+      feeder_mesh_wait.push_back(0);
+      feeder_row_wait.push_back(0);
+      return feeder_busy.size() - 1;
+    endfunction
+
+    function int add_output();
+      out_valid.push_back(0);
+      out_pairs.push_back(0);
+      out_wait.push_back(0);
+      return out_valid.size() - 1;
+    endfunction
+
+    function longint total_of(ref longint values[$]);
+      longint value;
+      value = 0;
+      foreach (values[i]) value += values[i];
+      return value;
+    endfunction
+
+    function longint max_of(ref longint values[$]);
+      longint value;
+      value = 0;
+      foreach (values[i]) if (values[i] > value) value = values[i];
+      return value;
+    endfunction
+
+    // Print the bank, feeder and output-stage figures of the counted span
+    function void report(string what);
+      string line;
+      longint outputs;
+      $display("%s: bank cycles over %0d counted cycles (busy / both requested)", what, span);
+      line = "";
+      foreach (bank_busy[b]) line = {line, $sformatf(" b%0d %0d/%0d", b, bank_busy[b], bank_conflict[b])};
+      $display("%s:%s", what, line);
+      $display(
+          "%s: feeder cycles summed over %0d feeders: busy %0d, buffer wait %0d, output queue full %0d, mesh wait %0d, row buffer wait %0d",
+          what, feeder_busy.size(), total_of(feeder_busy), total_of(feeder_buffer_wait),
+          total_of(feeder_credit_wait), total_of(feeder_mesh_wait), total_of(feeder_row_wait));
+      $display("%s: busiest feeder %0d busy cycles, longest buffer wait %0d cycles", what,
+               max_of(feeder_busy), max_of(feeder_buffer_wait));
+      outputs = 0;
+      foreach (out_valid[c]) if (out_pairs[c] != 0) outputs++;
+      $display(
+          "%s: output stages sending %0d: %0d pairs in %0d valid cycles, %0d of them waiting, busiest stage valid %0d cycles",
+          what, outputs, total_of(out_pairs), total_of(out_valid), total_of(out_wait),
+          max_of(out_valid));
     endfunction
 
     function void count(int port, bit write, longint cycle);

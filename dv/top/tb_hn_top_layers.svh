@@ -183,6 +183,10 @@ task automatic test_depthwise_perf();
       buffer.sum_of(gb_port_feeder(MESH_DIM, 0), gb_port_feeder(MESH_DIM, 2 * MESH_DIM - 1)),
       buffer.sum_of(gb_port_post_write(MESH_DIM, 0), gb_port_post_write(MESH_DIM, MESH_DIM - 1)),
       buffer.sum_of(gb_port_post_read(MESH_DIM, 0), gb_port_post_read(MESH_DIM, MESH_DIM - 1)));
+  buffer.report("depthwise perf");
+  $display("depthwise perf: output stages sent %0.1f psums a cycle over the %0d-cycle window",
+           window > 0 ? 2.0 * real'(buffer.total_of(buffer.out_pairs)) / real'(window) : 0.0,
+           window);
   env.check(macs == products && lanes == products, $sformatf(
             "depthwise perf: MAC_ACTIVE %0d and the PE lanes %0d equal the %0d products",
             macs,

@@ -15,4 +15,5 @@ dv/tb/hn_tb_probe.sv
 dv/tb/hn_tb_cluster_probe.sv
 dv/tb/hn_tb_bind.sv
 dv/tb/hn_tb_directed_monitor.sv
+dv/tb/hn_tb_perf_monitor.sv
 dv/top/tb_hn_top.sv
