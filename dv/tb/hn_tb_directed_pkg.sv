@@ -6,6 +6,10 @@ package hn_tb_directed_pkg;
   import hn_ref_model_pkg::*;
   import hn_mapping_model_pkg::*;
 
+  // Row buffer of a feeder, as the specification states it
+  localparam int FEEDER_ROW_WORDS = 128;
+  localparam int FEEDER_REUSE_MAX = 3;
+
   // Accesses accepted at the buffer's requester ports
   class hn_tb_buffer_counts;
     bit enabled;
@@ -411,6 +415,30 @@ package hn_tb_directed_pkg;
       layer.output_region =
           wide_region(model.result_height * model.result_width * out_groups(), row_cursor);
       layer.param_region = wide_region(out_groups() * 16, row_cursor);
+    endfunction
+
+    // Region on the four banks from first_bank, starting at a row of its own cursor
+    function hn_region_t half_region(int words, int first_bank, ref int row_cursor);
+      hn_region_t region;
+      region = '0;
+      region.first_bank = GB_BANK_W'(first_bank);
+      region.bank_log2 = 2'd2;
+      region.base_row = GB_ROW_W'(row_cursor);
+      region.row_count = 12'((words + 3) / 4);
+      row_cursor += (words + 3) / 4;
+      if (row_cursor > GB_ROWS) error("regions do not fit in the buffer");
+      return region;
+    endfunction
+
+    // Keep feeder reads and packer writes on separate banks: input on banks 0 to 3, output and
+    // parameters on banks 4 to 7
+    function void place_split_regions(ref int input_cursor, ref int output_cursor,
+                                      input bit param_with_input);
+      layer.input_region = half_region(input_words.size() / 8, 0, input_cursor);
+      layer.output_region =
+          half_region(model.result_height * model.result_width * out_groups(), 4, output_cursor);
+      if (param_with_input) layer.param_region = half_region(out_groups() * 16, 0, input_cursor);
+      else layer.param_region = half_region(out_groups() * 16, 4, output_cursor);
     endfunction
 
     // Depthwise 3x3 on rows: filter rows on PE rows 0 to 2, output rows and channel halves on PE
@@ -1604,11 +1632,25 @@ package hn_tb_directed_pkg;
     endfunction
 
     // Buffer reads the feeders make, one for each flit inside the tile
+    // Window rows that a feeder takes from its row buffer in every pass after the first
+    function int reuse_rows(hn_feeder_prog_t prog);
+      for (int rows = FEEDER_REUSE_MAX; rows >= 1; rows--) begin
+        if (prog.count3 >= 16'd2 && prog.x_pass_step == 16'd0 && prog.y_pass_step == 16'd0
+            && rows <= int'(prog.count0) - 1
+            && prog.stride3 == 16'((longint'(prog.count0) - longint'(rows)) * longint'(prog.stride0))
+            && longint'(rows) * longint'(prog.count1) * longint'(prog.count2) <= longint'(FEEDER_ROW_WORDS))
+          return rows;
+      end
+      return 0;
+    endfunction
+
     function int feeder_reads();
       int reads;
       reads = 0;
       foreach (feeder[f]) begin
+        int reuse;
         if (!feeder[f].enable) continue;
+        reuse = reuse_rows(feeder[f]);
         for (int l3 = 0; l3 < int'(feeder[f].count3); l3++) begin
           for (int l2 = 0; l2 < int'(feeder[f].count2); l2++) begin
             for (int l1 = 0; l1 < int'(feeder[f].count1); l1++) begin
@@ -1617,7 +1659,7 @@ package hn_tb_directed_pkg;
               x = int'($signed(feeder[f].x_start)) + l1 + l3 * int'($signed(feeder[f].x_pass_step));
               y = int'($signed(feeder[f].y_start)) + l2 + l3 * int'($signed(feeder[f].y_pass_step));
               if (x >= 0 && x < int'(layer.in_width) && y >= 0 && y < int'(layer.in_height))
-                reads += int'(feeder[f].count0);
+                reads += int'(feeder[f].count0) - (l3 != 0 ? reuse : 0);
             end
           end
         end

@@ -109,7 +109,7 @@ bind hn_feeder hn_tb_feeder_monitor u_tb_feeder_monitor (
     .gbuf_ready (gbuf_ready),
     .issue_valid(issue_valid),
     .credit_ok  (credit_ok),
-    .row_wait   (1'b0),
+    .row_wait   (issue_valid & credit_ok & ~row_ok),
     .mesh_valid (mesh_valid),
     .mesh_ready (mesh_ready)
 );

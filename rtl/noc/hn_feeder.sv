@@ -3,7 +3,8 @@
 module hn_feeder
   import hn_pkg::*;
 #(
-    parameter int FIFO_DEPTH = 8
+    parameter int FIFO_DEPTH = 8,
+    parameter int ROW_WORDS  = 128
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -11,6 +12,9 @@ module hn_feeder
     input  logic                         stop,
     input  logic                         start,
     input  hn_feeder_prog_t              start_program,
+    input  logic            [      15:0] start_window_words,
+    input  logic                         start_plane_small,
+    input  logic            [      15:0] start_plane_words,
     input  logic                         layer_parity,
     input  logic            [      15:0] in_width,
     input  logic            [      15:0] in_height,
@@ -29,8 +33,20 @@ module hn_feeder
   localparam int Latency = GB_READ_LATENCY;
   localparam int CreditWidth = $clog2(FIFO_DEPTH + 1);
   localparam logic [CreditWidth-1:0] CreditFull = CreditWidth'(FIFO_DEPTH);
+  localparam int RowPointerWidth = $clog2(ROW_WORDS);
+  localparam int RowCountWidth = $clog2(ROW_WORDS + 1);
+  localparam logic [RowCountWidth-1:0] RowFull = RowCountWidth'(ROW_WORDS);
+  localparam int RowReadLatency = 2;
+  localparam int RowReadStage = Latency - RowReadLatency - 1;
+  localparam int ReuseWidth = 2;
+
+  if (RowReadStage < 0) begin : gen_latency_check
+    $error("hn_feeder needs a buffer read latency of at least 3");
+  end
 
   typedef struct packed {
+    logic reuse;
+    logic keep;
     logic pad;
     hn_tag_t tag;
   } feed_entry_t;
@@ -91,7 +107,31 @@ module hn_feeder
   logic fifo_pop;
   logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_level_unused;
   logic [20:0] program_unused;
-  logic [3:0] checked_unused;
+  logic [4:0] checked_unused;
+
+  // Row buffer
+  logic [ReuseWidth-1:0] reuse_rows;
+  logic [ReuseWidth-1:0] reuse_rows_q;
+  logic [15:0] reuse_gap;
+  logic [3:1] reuse_match;
+  logic [3:1] reuse_fits;
+  logic reuse_allowed;
+  logic [15:0] rows_after;
+  logic entry_reuse;
+  logic entry_keep;
+  logic head_reads;
+  logic row_ok;
+  logic [RowCountWidth-1:0] row_landed_q;
+  logic [RowCountWidth-1:0] row_free_q;
+  logic [RowPointerWidth-1:0] row_write_pointer_q;
+  logic [RowPointerWidth-1:0] row_read_pointer_q;
+  logic row_claim;
+  logic row_reserve;
+  logic row_land;
+  logic row_write;
+  logic row_read;
+  logic row_rd_valid;
+  logic [WORD_W-1:0] row_rd_data;
 
   assign program_runs = start_program.enable & (start_program.count0 != '0) & (start_program.count1 != '0)
       & (start_program.count2 != '0) & (start_program.count3 != '0);
@@ -129,6 +169,36 @@ module hn_feeder
       tag_col_select_q <= start_program.tag_col_select[3:0];
       row_all_q <= start_program.row_all;
       col_all_q <= start_program.col_all;
+    end
+  end
+
+  // Find how many leading window rows each pass takes from the previous one. The program reuses R
+  // rows when stride3 = (count0 - R) * stride0, so count0 * stride0 - stride3 = R * stride0.
+  assign reuse_gap = start_window_words - start_program.stride3;
+  assign reuse_match[1] = (reuse_gap == start_program.stride0);
+  assign reuse_match[2] = (reuse_gap == {start_program.stride0[14:0], 1'b0});
+  assign reuse_match[3] = (reuse_gap == start_program.stride0 + {start_program.stride0[14:0], 1'b0});
+  assign reuse_fits[1] = start_plane_small & (start_plane_words <= 16'(ROW_WORDS));
+  assign reuse_fits[2] = start_plane_small & (start_plane_words <= 16'(ROW_WORDS / 2));
+  assign reuse_fits[3] = start_plane_small & (start_plane_words <= 16'(ROW_WORDS / 3));
+  assign reuse_allowed = (start_program.count3 > 16'd1) & (start_program.x_pass_step == '0)
+      & (start_program.y_pass_step == '0);
+
+  always_comb begin
+    reuse_rows = '0;
+    for (int rows = 1; rows <= 3; rows++) begin
+      if (reuse_allowed && reuse_match[rows] && reuse_fits[rows]
+          && (start_program.count0 > 16'(rows))) begin
+        reuse_rows = ReuseWidth'(rows);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reuse_rows_q <= '0;
+    end else if (start) begin
+      reuse_rows_q <= reuse_rows;
     end
   end
 
@@ -251,7 +321,16 @@ module hn_feeder
   // Positions outside the tile become zero words
   assign position_inside = ~x_value[15] & (x_value < in_width) & ~y_value[15] & (y_value < in_height);
 
+  // Mark the leading rows of later passes as reused and the trailing rows of earlier ones as kept
+  assign rows_after = count_last_q[0] - loop_index_q[0];
+  assign entry_reuse = (reuse_rows_q != '0) & (loop_index_q[3] != '0)
+      & (loop_index_q[0][15:ReuseWidth] == '0) & (loop_index_q[0][ReuseWidth-1:0] < reuse_rows_q);
+  assign entry_keep = (reuse_rows_q != '0) & ~loop_end[3] & (rows_after[15:ReuseWidth] == '0)
+      & (rows_after[ReuseWidth-1:0] < reuse_rows_q);
+
   // Issue queue, which keeps the buffer's ready away from the walker
+  assign issue_in.entry.reuse = entry_reuse;
+  assign issue_in.entry.keep = entry_keep;
   assign issue_in.entry.pad = ~position_inside;
   assign issue_in.entry.tag.layer_parity = layer_parity;
   assign issue_in.entry.tag.pass_parity = loop_index_q[3][0];
@@ -278,10 +357,15 @@ module hn_feeder
       .level    (issue_level_unused)
   );
 
+  // A reused word waits until it has landed, and a kept word until it has a slot. A word that is
+  // both frees the slot it reads, which its own write takes three cycles later.
   assign credit_ok = (credit_q != '0);
-  assign issue_fire = issue_valid & credit_ok & (issue_head.entry.pad | gbuf_ready) & ~flush;
+  assign head_reads = ~issue_head.entry.pad & ~issue_head.entry.reuse;
+  assign row_ok = (~issue_head.entry.reuse | (row_landed_q != '0))
+      & (~issue_head.entry.keep | issue_head.entry.reuse | (row_free_q != '0));
+  assign issue_fire = issue_valid & credit_ok & row_ok & (~head_reads | gbuf_ready) & ~flush;
 
-  assign gbuf_valid = issue_valid & ~issue_head.entry.pad & credit_ok;
+  assign gbuf_valid = issue_valid & head_reads & credit_ok & row_ok;
   assign gbuf_req.write = 1'b0;
   assign gbuf_req.region = input_region;
   assign gbuf_req.index = issue_head.index;
@@ -323,7 +407,71 @@ module hn_feeder
   assign delay_out = delay_entry_q[Latency-1];
   assign delay_push = delay_valid_q[Latency-1] & ~flush;
   assign fifo_in_flit.tag = delay_out.tag;
-  assign fifo_in_flit.data = delay_out.pad ? '0 : rsp_data;
+
+  always_comb begin
+    if (delay_out.reuse) begin
+      fifo_in_flit.data = row_rd_data;
+    end else if (delay_out.pad) begin
+      fifo_in_flit.data = '0;
+    end else begin
+      fifo_in_flit.data = rsp_data;
+    end
+  end
+
+  // Row buffer occupancy, claimed at issue and filled as kept words leave the latency line
+  assign row_claim = issue_fire & issue_head.entry.reuse;
+  assign row_reserve = issue_fire & issue_head.entry.keep;
+  assign row_land = delay_push & delay_out.keep;
+  assign row_read = delay_valid_q[RowReadStage] & delay_entry_q[RowReadStage].reuse & ~flush;
+  assign row_write = row_land;
+
+  // Keep the counts across layer starts: a finished layer leaves them at empty, and clearing them
+  // at a start could strand words of the previous layer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_landed_q <= '0;
+      row_free_q   <= RowFull;
+    end else if (flush || row_claim || row_reserve || row_land) begin
+      if (flush) begin
+        row_landed_q <= '0;
+        row_free_q   <= RowFull;
+      end else begin
+        row_landed_q <= row_landed_q + RowCountWidth'(row_land) - RowCountWidth'(row_claim);
+        row_free_q   <= row_free_q + RowCountWidth'(row_claim) - RowCountWidth'(row_reserve);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_write_pointer_q <= '0;
+    end else if (flush || row_write) begin
+      row_write_pointer_q <= flush ? '0 : row_write_pointer_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_read_pointer_q <= '0;
+    end else if (flush || row_read) begin
+      row_read_pointer_q <= flush ? '0 : row_read_pointer_q + 1'b1;
+    end
+  end
+
+  hn_rf_1r1w #(
+      .ROWS (ROW_WORDS),
+      .WIDTH(WORD_W)
+  ) u_row_buffer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (row_write),
+      .wr_addr (row_write_pointer_q),
+      .wr_data (fifo_in_flit.data),
+      .rd_en   (row_read),
+      .rd_addr (row_read_pointer_q),
+      .rd_valid(row_rd_valid),
+      .rd_data (row_rd_data)
+  );
 
   // Output queue toward the mesh
   hn_noc_fifo #(
@@ -343,7 +491,7 @@ module hn_feeder
   );
 
   // Read data timing and queue room are guaranteed by construction and checked by assertions
-  assign checked_unused = {rsp_valid, fifo_in_ready, address_value[15:GB_INDEX_W]};
+  assign checked_unused = {rsp_valid, fifo_in_ready, row_rd_valid, address_value[15:GB_INDEX_W]};
 
   assign fifo_pop = mesh_valid & mesh_ready & ~flush;
 

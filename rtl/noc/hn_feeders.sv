@@ -46,6 +46,11 @@ module hn_feeders
   logic done_q;
   hn_feeder_prog_t [Feeders-1:0] cfg_program;
 
+  // Products that the feeders need at the start to find their row reuse
+  logic [Feeders-1:0][15:0] shadow_window_words_q;
+  logic [Feeders-1:0] shadow_plane_small_q;
+  logic [Feeders-1:0][15:0] shadow_plane_words_q;
+
   // Program index per feeder: west feeders use 0.., east feeders 4..
   always_comb begin
     for (int feeder = 0; feeder < Feeders; feeder++) begin
@@ -76,6 +81,19 @@ module hn_feeders
       shadow_width_q   <= cmd_feeder_cfg.in_width;
       shadow_height_q  <= cmd_feeder_cfg.in_height;
       shadow_region_q  <= cmd_feeder_cfg.input_region;
+    end
+  end
+
+  // Form the window and plane sizes as the configuration is taken. The plane product is taken
+  // only when both counts are at most 256, so it cannot wrap.
+  always_ff @(posedge clk) begin
+    if (cfg_take) begin
+      for (int feeder = 0; feeder < Feeders; feeder++) begin
+        shadow_window_words_q[feeder] <= cfg_program[feeder].count0 * cfg_program[feeder].stride0;
+        shadow_plane_small_q[feeder] <= (cfg_program[feeder].count1[15:8] == '0)
+            & (cfg_program[feeder].count2[15:8] == '0);
+        shadow_plane_words_q[feeder] <= cfg_program[feeder].count1[7:0] * cfg_program[feeder].count2[7:0];
+      end
     end
   end
 
@@ -143,6 +161,9 @@ module hn_feeders
         .stop         (cmd_sources_stop),
         .start        (layer_start),
         .start_program(shadow_program_q[feeder]),
+        .start_window_words(shadow_window_words_q[feeder]),
+        .start_plane_small(shadow_plane_small_q[feeder]),
+        .start_plane_words(shadow_plane_words_q[feeder]),
         .layer_parity (active_parity_q),
         .in_width     (active_width_q),
         .in_height    (active_height_q),

@@ -16,6 +16,7 @@ module tb_hn_feeder_unit
   localparam int Feeders = 2 * MESH_DIM;
   localparam int Latency = GB_READ_LATENCY;
   localparam int StallLimit = 3000;
+  localparam int RowWords = 128;
 
   typedef struct {
     int layer;
@@ -71,6 +72,8 @@ module tb_hn_feeder_unit
   int errors;
   int flits_checked;
   int pad_flits;
+  int reused_flits;
+  int reuse_programs;
   longint cycle;
   longint last_progress;
   int ready_percent;
@@ -85,12 +88,27 @@ module tb_hn_feeder_unit
     return {16'(region.base_row) ^ 16'h5A00, 8'(epoch), 8'(region.first_bank), 18'd0, index};
   endfunction
 
+  // Window rows that a program takes from its row buffer in every pass after the first
+  function automatic int reuse_rows(hn_feeder_prog_t prog);
+    for (int rows = 3; rows >= 1; rows--) begin
+      if (prog.count3 >= 16'd2 && prog.x_pass_step == 16'd0 && prog.y_pass_step == 16'd0
+          && rows <= int'(prog.count0) - 1
+          && prog.stride3 == 16'((longint'(prog.count0) - longint'(rows)) * longint'(prog.stride0))
+          && longint'(rows) * longint'(prog.count1) * longint'(prog.count2) <= longint'(RowWords))
+        return rows;
+    end
+    return 0;
+  endfunction
+
   // Reference loop nest of one prog
   task automatic model_program(int feeder, hn_feeder_prog_t prog, logic parity, logic [15:0] width,
                                logic [15:0] height, hn_region_t region, int layer);
     int total;
     int position;
+    int reuse;
     if (!prog.enable) return;
+    reuse = reuse_rows(prog);
+    if (reuse != 0) reuse_programs++;
     total = int'(prog.count0) * int'(prog.count1) * int'(prog.count2) * int'(prog.count3);
     position = 0;
     for (int l3 = 0; l3 < int'(prog.count3); l3++) begin
@@ -125,7 +143,11 @@ module tb_hn_feeder_unit
             flit.tag.col_all = prog.col_all;
             flit.tag.row = 8'(row_sum);
             flit.tag.col = 8'(col_sum);
-            if (x >= 0 && x < int'(width) && y >= 0 && y < int'(height)) begin
+            if (l3 != 0 && l0 < reuse) begin
+              flit.data = (x >= 0 && x < int'(width) && y >= 0 && y < int'(height)) ?
+                  memory_word(region, address[GB_INDEX_W-1:0]) : '0;
+              reused_flits++;
+            end else if (x >= 0 && x < int'(width) && y >= 0 && y < int'(height)) begin
               read_t read;
               read.layer  = layer;
               read.index  = address[GB_INDEX_W-1:0];
@@ -192,6 +214,106 @@ module tb_hn_feeder_unit
     end
     cfg_queue.push_back(layer_cfg);
     layer_count++;
+  endtask
+
+  // Random layer whose passes share window rows, so that the row buffer carries them
+  task automatic build_reuse_layer();
+    hn_feeder_cfg_t layer_cfg;
+    layer_cfg = '0;
+    layer_cfg.layer_parity = layer_count[0];
+    layer_cfg.in_width = 16'($urandom_range(9, 2));
+    layer_cfg.in_height = 16'($urandom_range(6, 2));
+    layer_cfg.input_region.first_bank = 3'($urandom);
+    layer_cfg.input_region.bank_log2 = 2'($urandom);
+    layer_cfg.input_region.base_row = 11'($urandom);
+    layer_cfg.input_region.row_count = 12'($urandom);
+    reads_left[layer_count] = 0;
+    for (int feeder = 0; feeder < Feeders; feeder++) begin
+      hn_feeder_prog_t prog;
+      int slot;
+      int rows;
+      int plane;
+      slot = (feeder < MESH_DIM) ? feeder : MAX_MESH_DIM + feeder - MESH_DIM;
+      prog = '0;
+      prog.enable = ($urandom_range(99) < 90);
+      prog.base = 16'($urandom_range(16383));
+      prog.count0 = 16'($urandom_range(5, 2));
+      rows = $urandom_range(3, 1);
+      if (rows > int'(prog.count0) - 1) rows = int'(prog.count0) - 1;
+      prog.count3 = 16'($urandom_range(4, 2));
+      prog.count2 = 16'($urandom_range(3, 1));
+      plane = RowWords / (rows * int'(prog.count2));
+
+      // Fill the row buffer exactly, overfill it by one row of words, or leave it part empty
+      case ($urandom_range(5))
+        0: prog.count1 = 16'(plane);
+        1: prog.count1 = 16'(plane + 1);
+        default: prog.count1 = 16'($urandom_range(12, 1));
+      endcase
+      prog.stride0 = ($urandom_range(9) == 0) ? 16'd0 : signed_range(-40, 40);
+      prog.stride1 = signed_range(-300, 300);
+      prog.stride2 = signed_range(-3000, 3000);
+      prog.stride3 = 16'((int'(prog.count0) - rows) * int'($signed(prog.stride0)));
+      prog.x_start = signed_range(-1, 2);
+      prog.y_start = signed_range(-1, 1);
+      prog.tag_row_base = 8'($urandom);
+      prog.tag_col_base = 8'($urandom);
+      prog.tag_row_select = {4'd0, 4'($urandom)};
+      prog.tag_col_select = {4'd0, 4'($urandom)};
+      prog.row_all = 1'($urandom_range(1));
+      prog.col_all = 1'($urandom_range(1));
+      layer_cfg.programs[slot] = prog;
+      model_program(feeder, prog, layer_cfg.layer_parity, layer_cfg.in_width, layer_cfg.in_height,
+                    layer_cfg.input_region, layer_count);
+    end
+    cfg_queue.push_back(layer_cfg);
+    layer_count++;
+  endtask
+
+  // Two shaped layers: a stride-2 window over an odd width padded at both edges, which reuses one
+  // row, and a plane of 256 columns, whose low-byte product would wrap to 0 and must reuse nothing
+  task automatic build_shaped_layers();
+    for (int shape = 0; shape < 2; shape++) begin
+      hn_feeder_cfg_t layer_cfg;
+      layer_cfg = '0;
+      layer_cfg.layer_parity = layer_count[0];
+      layer_cfg.in_width = 16'd15;
+      layer_cfg.in_height = 16'd1;
+      layer_cfg.input_region.bank_log2 = 2'd3;
+      layer_cfg.input_region.row_count = 12'd2047;
+      reads_left[layer_count] = 0;
+      for (int feeder = 0; feeder < Feeders; feeder++) begin
+        hn_feeder_prog_t prog;
+        int slot;
+        slot = (feeder < MESH_DIM) ? feeder : MAX_MESH_DIM + feeder - MESH_DIM;
+        prog = '0;
+        prog.enable = 1'b1;
+        prog.count2 = 16'd1;
+        prog.count3 = 16'd2;
+        prog.tag_row_select = 8'b0001;
+        prog.col_all = 1'b1;
+        if (shape == 0) begin
+          prog.base = 16'(feeder % 2);
+          prog.count0 = 16'd9;
+          prog.stride0 = 16'd30;
+          prog.count1 = 16'd17;
+          prog.stride1 = 16'd2;
+          prog.stride3 = 16'd240;
+          prog.x_start = 16'hFFFF;
+        end else begin
+          prog.base = 16'(feeder);
+          prog.count0 = 16'd2;
+          prog.stride0 = 16'd1;
+          prog.count1 = 16'd256;
+          prog.stride3 = 16'd1;
+        end
+        layer_cfg.programs[slot] = prog;
+        model_program(feeder, prog, layer_cfg.layer_parity, layer_cfg.in_width,
+                      layer_cfg.in_height, layer_cfg.input_region, layer_count);
+      end
+      cfg_queue.push_back(layer_cfg);
+      layer_count++;
+    end
   endtask
 
   function automatic bit all_drained();
@@ -309,8 +431,8 @@ module tb_hn_feeder_unit
   task automatic finish_phase(string phase, int errors_before);
     if (errors == errors_before) begin
       passed++;
-      $display("%s: %s passed (%0d flits checked, %0d padding)", NAME, phase, flits_checked,
-               pad_flits);
+      $display("%s: %s passed (%0d flits checked, %0d padding, %0d from row buffers of %0d programs)",
+               NAME, phase, flits_checked, pad_flits, reused_flits, reuse_programs);
     end else begin
       failed++;
       $display("%s: %s FAILED (%0d errors)", NAME, phase, errors - errors_before);
@@ -337,6 +459,8 @@ module tb_hn_feeder_unit
     errors = 0;
     flits_checked = 0;
     pad_flits = 0;
+    reused_flits = 0;
+    reuse_programs = 0;
     cycle = 0;
     last_progress = 0;
     epoch = 0;
@@ -396,6 +520,64 @@ module tb_hn_feeder_unit
       run_to_drain("flush");
     end
     finish_phase("flush", errors_before);
+
+    // Row reuse, back to back with plain layers, at full rate and under backpressure
+    errors_before = errors;
+    $display("%s: row buffer layers", NAME);
+    ready_percent = 100;
+    mesh_percent  = 100;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      if ($urandom_range(3) == 0) build_layer();
+      else build_reuse_layer();
+    end
+    layers_built = layer_count;
+    run_to_drain("row buffer");
+    for (int batch = 0; batch < 2; batch++) begin
+      ready_percent = $urandom_range(90, 30);
+      mesh_percent  = $urandom_range(90, 10);
+      for (int layer = 0; layer < LAYERS; layer++) build_reuse_layer();
+      layers_built = layer_count;
+      for (int burst = 0; burst < 10; burst++) begin
+        repeat ($urandom_range(40, 5)) @(negedge clk);
+        sources_stop = 1'b1;
+        repeat ($urandom_range(20, 1)) @(negedge clk);
+        sources_stop = 1'b0;
+      end
+      run_to_drain("row buffer backpressure");
+    end
+    finish_phase("row buffer", errors_before);
+
+    // Stride-2 odd width and a plane past the row buffer
+    errors_before = errors;
+    $display("%s: shaped row buffer layers", NAME);
+    ready_percent = 70;
+    mesh_percent  = 60;
+    build_shaped_layers();
+    layers_built = layer_count;
+    run_to_drain("shaped");
+    finish_phase("shaped", errors_before);
+
+    // Flush with row buffers partly filled, then fresh layers that reuse rows
+    errors_before = errors;
+    $display("%s: flush with rows held", NAME);
+    for (int round = 0; round < 4; round++) begin
+      for (int layer = 0; layer < 3; layer++) build_reuse_layer();
+      layers_built = layer_count;
+      repeat ($urandom_range(60, 3)) @(negedge clk);
+      flush = 1'b1;
+      repeat ($urandom_range(3, 1)) @(negedge clk);
+      start_epoch();
+      flush = 1'b0;
+      last_progress = cycle;
+      for (int layer = 0; layer < 3; layer++) build_reuse_layer();
+      layers_built = layer_count;
+      run_to_drain("flush with rows held");
+    end
+    if (reused_flits == 0) begin
+      $display("%s: ERROR no flit came from a row buffer", NAME);
+      errors++;
+    end
+    finish_phase("flush with rows held", errors_before);
 
     done = 1'b1;
   end

@@ -3,7 +3,8 @@
 module hn_feeder_checker
   import hn_pkg::*;
 #(
-    parameter int FIFO_DEPTH = 8
+    parameter int FIFO_DEPTH = 8,
+    parameter int ROW_WORDS  = 128
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -21,9 +22,23 @@ module hn_feeder_checker
     input logic                                  fifo_in_ready,
     input logic       [     GB_READ_LATENCY-1:0] delay_valid_q,
     input logic                                  delay_pad,
+    input logic                                  delay_reuse,
     input logic       [$clog2(FIFO_DEPTH+1)-1:0] credit_q,
-    input logic                                  walk_valid_q
+    input logic                                  walk_valid_q,
+    input logic                                  issue_fire,
+    input logic                                  head_reuse,
+    input logic                                  head_keep,
+    input logic                                  head_waits_row,
+    input logic       [ $clog2(ROW_WORDS+1)-1:0] row_landed_q,
+    input logic       [ $clog2(ROW_WORDS+1)-1:0] row_free_q,
+    input logic                                  row_write,
+    input logic                                  row_read,
+    input logic       [    $clog2(ROW_WORDS)-1:0] row_write_pointer_q,
+    input logic       [    $clog2(ROW_WORDS)-1:0] row_read_pointer_q,
+    input logic                                  row_rd_valid
 );
+
+  localparam int RowCountWidth = $clog2(ROW_WORDS + 1);
 
   localparam int CreditWidth = $clog2(FIFO_DEPTH + 1);
 
@@ -58,12 +73,45 @@ module hn_feeder_checker
 
   // Check read data arrives exactly with its entry
   a_rsp_with_entry :
-  assert property (delay_valid_q[GB_READ_LATENCY-1] && !delay_pad |-> rsp_valid)
+  assert property (delay_valid_q[GB_READ_LATENCY-1] && !delay_pad && !delay_reuse |-> rsp_valid)
   else $error("hn_feeder: read data missing at the end of the latency line");
 
   a_rsp_expected :
-  assert property (rsp_valid && (flush_recent_q == '0) |-> delay_valid_q[GB_READ_LATENCY-1] && !delay_pad)
+  assert property (rsp_valid && (flush_recent_q == '0)
+      |-> delay_valid_q[GB_READ_LATENCY-1] && !delay_pad && !delay_reuse)
   else $error("hn_feeder: read data without a request");
+
+  // Check the row buffer returns a word for every reused entry
+  a_row_data :
+  assert property (delay_valid_q[GB_READ_LATENCY-1] && delay_reuse |-> row_rd_valid)
+  else $error("hn_feeder: row buffer word missing at the end of the latency line");
+
+  // Check the row buffer counts stay in range and cover the words in flight
+  a_row_landed_range :
+  assert property (row_landed_q <= RowCountWidth'(ROW_WORDS))
+  else $error("hn_feeder: row buffer holds %0d words", row_landed_q);
+
+  a_row_free_range :
+  assert property (row_free_q <= RowCountWidth'(ROW_WORDS))
+  else $error("hn_feeder: row buffer has %0d free slots", row_free_q);
+
+  a_row_claim_landed :
+  assert property (issue_fire && head_reuse |-> row_landed_q != '0)
+  else $error("hn_feeder: reused word issued before it landed");
+
+  a_row_reserve_free :
+  assert property (issue_fire && head_keep && !head_reuse |-> row_free_q != '0)
+  else $error("hn_feeder: kept word issued into a full row buffer");
+
+  a_row_same_slot :
+  assert property (row_write && row_read |-> row_write_pointer_q != row_read_pointer_q)
+  else $error("hn_feeder: row buffer slot read and written in one cycle");
+
+  // Check a layer starts with an empty row buffer
+  a_row_empty_at_start :
+  assert property (start |-> row_landed_q == '0 && row_free_q == RowCountWidth'(ROW_WORDS)
+      && row_write_pointer_q == row_read_pointer_q)
+  else $error("hn_feeder: layer started with %0d words in the row buffer", row_landed_q);
 
   // Check the output queue always has room for returning data
   a_queue_room :
@@ -88,5 +136,23 @@ module hn_feeder_checker
 
   c_pad :
   cover property (delay_valid_q[GB_READ_LATENCY-1] && delay_pad);
+
+  c_row_reuse :
+  cover property (issue_fire && head_reuse && !head_keep);
+
+  c_row_keep :
+  cover property (issue_fire && head_keep && !head_reuse);
+
+  c_row_reuse_keep :
+  cover property (issue_fire && head_reuse && head_keep);
+
+  c_row_wait :
+  cover property (head_waits_row);
+
+  c_row_full :
+  cover property (row_free_q == '0);
+
+  c_row_reuse_pad :
+  cover property (delay_valid_q[GB_READ_LATENCY-1] && delay_reuse && delay_pad);
 
 endmodule

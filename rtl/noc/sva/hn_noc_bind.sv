@@ -43,7 +43,8 @@ bind hn_mesh hn_mesh_checker #(
 );
 
 bind hn_feeder hn_feeder_checker #(
-    .FIFO_DEPTH(FIFO_DEPTH)
+    .FIFO_DEPTH(FIFO_DEPTH),
+    .ROW_WORDS (ROW_WORDS)
 ) u_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -61,8 +62,20 @@ bind hn_feeder hn_feeder_checker #(
     .fifo_in_ready(fifo_in_ready),
     .delay_valid_q(delay_valid_q),
     .delay_pad    (delay_out.pad),
+    .delay_reuse  (delay_out.reuse),
     .credit_q     (credit_q),
-    .walk_valid_q (walk_valid_q)
+    .walk_valid_q (walk_valid_q),
+    .issue_fire   (issue_fire),
+    .head_reuse   (issue_valid & issue_head.entry.reuse),
+    .head_keep    (issue_valid & issue_head.entry.keep),
+    .head_waits_row(issue_valid & credit_ok & ~row_ok),
+    .row_landed_q (row_landed_q),
+    .row_free_q   (row_free_q),
+    .row_write    (row_write),
+    .row_read     (row_read),
+    .row_write_pointer_q(row_write_pointer_q),
+    .row_read_pointer_q(row_read_pointer_q),
+    .row_rd_valid (row_rd_valid)
 );
 
 bind hn_feeders hn_feeders_checker u_checker (
