@@ -438,6 +438,49 @@ of l3, ``layer_parity`` is the layer's, and ``last`` is set on the final
 flit of the program. Flits leave in loop order at up to one a cycle. A
 feeder issues a read only when it has room for the data.
 
+Row buffer
+----------
+
+Consecutive passes of a row-stationary program often read some of the same
+window rows. A 3x3 depthwise pass over four output rows reads six input
+rows, and the next pass starts two rows further down with the last two of
+them. Each feeder therefore keeps those rows in a row buffer of 128 words
+(``FEEDER_ROW_WORDS``) and sends them from there in the next pass, so each
+input row is read from the global buffer once per layer. The flits are the
+same as without the row buffer. Only the buffer reads change.
+
+At the start of a layer the feeder takes the reuse count R as the largest
+value from 1 to 3 (``FEEDER_REUSE_MAX``) for which all of these hold, and
+as 0 when none does:
+
+* ``count3`` is at least 2.
+* ``x_pass_step`` and ``y_pass_step`` are 0.
+* R is at most ``count0 - 1``.
+* ``stride3`` equals ``(count0 - R) * stride0`` modulo 2^16.
+* ``R * count1 * count2`` is at most 128.
+
+In every pass after the first, an iteration with ``l0 < R`` takes its word
+from the row buffer and reads nothing from the global buffer, whether it
+is inside the tile or padding. In every pass but the last, an iteration
+with ``l0 >= count0 - R`` also writes the word it sends (read data, row
+buffer data or a zero) into the row buffer. Under these rules iteration
+(l0, l1, l2, l3 + 1) with ``l0 < R`` has the word index and the padding of
+iteration (l0 + count0 - R, l1, l2, l3). The scoreboard keeps other
+phases from writing the input region while its layer feeds (see `Hazard
+scoreboard`_), so the word is the one the loop nest names, unless the
+layer's own output region overlaps its input region. No descriptor field
+selects the row buffer, and the validation rules are unchanged.
+
+A feeder reads the global buffer exactly for the iterations inside the
+tile that do not take their word from the row buffer, in loop order. The
+row buffer is empty at the start of every layer, because the last pass
+keeps nothing and reuses all that the pass before it kept, and a flush
+empties it. The words of a layer are therefore never seen by another.
+
+A word that is taken from the row buffer waits at the head of the feeder
+until the word it reuses has left the read latency line, at most
+``GB_READ_LATENCY`` cycles after that word's issue.
+
 Route tables
 ============
 

@@ -92,7 +92,12 @@ Tests
    * - ``test-noc``
      - Routers and meshes with random legal multicast trees, back-to-back
        layers and flush, feeders with zero padding and tags against an
-       independent loop-nest model, the weight path parser.
+       independent loop-nest model, the weight path parser. The feeder
+       model also predicts which words come from the row buffer. Programs
+       that reuse one to three rows fill the row buffer exactly, overfill
+       it by one row, or leave it part empty, back to back with plain
+       layers, under backpressure, source stops and a flush with rows held,
+       with a stride-2 window over an odd width and a plane of 256 columns.
      - in ``make test``
    * - ``test-pe``
      - PE products and psum order against an independent 1-D convolution
