@@ -207,6 +207,44 @@ case, the row says so.
      - ``test-cmd-rules`` (each part of the condition at its limit and one
        past it, and 200 random loop nests against the rule model),
        ``test-top-faults-fields`` (a refused program, then a bit-exact job).
+   * - A feeder keeps the window rows that the next pass reads again. If
+       the start of the next layer cleared the row buffer while reused
+       entries of the old layer still waited in the issue queue, they would
+       wait forever, or read the new layer's rows.
+     - high (hang, wrong data)
+     - The row buffer is cleared only at a flush and at reset. A layer
+       starts only after its predecessor's last entry has left the read
+       latency line, and a finished layer leaves the buffer empty, which
+       the feeder checker asserts at every start.
+     - ``test-noc`` (back-to-back layers that switch between reusing and
+       plain programs, under backpressure and source stops).
+   * - A program with ``count1 = count2 = 256`` and one reusable row. A
+       low-byte product of the counts wraps to 0, passes the 128-word
+       limit, and the feeder hangs when the 129th kept word finds no slot.
+     - high (hang)
+     - The plane size is taken only when both counts are below 256, and
+       the limit is checked against the full product.
+     - ``test-noc`` (a program of 256 columns whose low-byte product is
+       0 reuses nothing).
+   * - The parameter reads of post-processing were left out of the cycle
+       budget of the depthwise layer, and the feeder banks were claimed to
+       be free of conflicts although eight feeders share four banks.
+     - medium (target)
+     - The input is placed on banks 0 to 3 and the output on banks 4 to 7,
+       so feeder reads never meet packer writes, and the budget is stated
+       as a floor. The test prints the parameter reads, each bank's busy
+       and conflict cycles, the feeder stalls and the output-stage
+       occupancy, from which the placement of the parameters is to be
+       chosen.
+     - ``test-top-depthwise-perf``, not yet run with the row buffer.
+   * - A stride-2 depthwise layer of odd width with padding at a tile edge
+       was thought not to reach the row buffer.
+     - low
+     - None needed. The corner layer is 15 rows high, so each tile runs two
+       passes and reuses one row, and the right tile is padded by the
+       feeders.
+     - ``test-top-corners``, and ``test-noc`` (a 15-wide stride-2 window
+       padded at both edges).
 
 Protocol models
 ===============

@@ -1582,3 +1582,60 @@ measured total above does not yet include that change. Accepting the next
 layer's pass-0 weights into the free weight half before the layer switch
 would hide the weight load at each tile start, but it is not built, because
 the switch delivers a flit only to PEs already on the flit's layer.
+
+Where the depthwise cycles go
+-----------------------------
+
+The depthwise run maps one channel group to each of the eight feeders.
+Feeder program r (west) or 4 + r (east) of mesh row r serves the two
+clusters on its side of the row, so cluster row r computes channel groups
+2r and 2r + 1. In each cluster, PE rows 0 to 2 hold the filter rows and the
+four PE columns take two output rows and the two 4-channel halves of the
+word. A pass covers four output rows and reads six input rows, with the
+window row in ``l0`` and the tag row equal to it, so one flit reaches every
+PE on its diagonal in both clusters. Seven passes cover the 28 rows. Each PE
+spends 6 cycles on a pixel (12 products on two multipliers). The DMA writes
+the zero rows above and below the tile and the zero column at its left, and
+the feeders pad the right column.
+
+Every unit of the path has a floor of its own, computed from the mapping and
+the rules of this specification:
+
+.. list-table:: Depthwise floors by unit
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Unit
+     - Cycles
+     - Basis
+   * - Processing elements
+     - 1,176
+     - 28 pixels in each of 7 passes, 6 cycles a pixel.
+   * - Feeders and activation links
+     - 1,260
+     - 6 window rows of 30 positions in each of 7 passes, one flit a
+       cycle per feeder.
+   * - Cluster output stages
+     - 1,568
+     - Each pixel of a cluster gives 8 pairs (4 chain-end PEs of 2 pairs
+       each) at one pair a cycle, for 196 pixels.
+   * - Post-processing write ports
+     - 1,568
+     - 6,272 output words on four ports.
+   * - Buffer banks without the row buffer
+     - 2,002
+     - 9,744 feeder reads (the two rows that consecutive passes share are
+       read twice) and 6,272 writes on eight banks.
+   * - Buffer banks with the row buffer
+     - 1,740
+     - 6,960 feeder reads on the four input banks 0 to 3, with the output
+       and its writes on banks 4 to 7.
+
+Without the row buffer the measured layer took 3,376 cycles (26.1%
+MAC-active), so the banks served their 16,016 feeder and packer accesses at
+59% of their peak. The row buffer removes the 2,784 repeated reads, and the
+placement keeps feeder reads and packer writes on separate banks, so the
+feeders contend only with each other. The eight feeders share the four
+input banks in pairs, so the 1,740-cycle floor needs every input bank busy
+in every cycle. It is a floor, not an estimate. The layer has not yet been
+measured with the row buffer.
