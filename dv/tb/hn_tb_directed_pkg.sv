@@ -430,8 +430,8 @@ package hn_tb_directed_pkg;
       return region;
     endfunction
 
-    // Keep feeder reads and packer writes on separate banks: input on banks 0 to 3, output and
-    // parameters on banks 4 to 7
+    // Keep feeder reads and packer writes on separate banks, the input on banks 0 to 3 and the
+    // output on banks 4 to 7, with the parameters on either side
     function void place_split_regions(ref int input_cursor, ref int output_cursor,
                                       input bit param_with_input);
       layer.input_region = half_region(input_words.size() / 8, 0, input_cursor);

@@ -107,6 +107,7 @@ task automatic test_depthwise_perf();
   hn_tb_directed_pkg::hn_tb_plan plan;
   hn_tb_directed_pkg::hn_tb_buffer_counts buffer;
   int cursor;
+  int output_cursor;
   int first_index;
   bit seen;
   longint cycles;
@@ -130,7 +131,9 @@ task automatic test_depthwise_perf();
   plan.model.run();
   plan.build_depthwise(env.rng, 4, 2, 1'b0);
   cursor = 0;
-  plan.place_regions(cursor);
+  output_cursor = 0;
+  if ($test$plusargs("shared_banks")) plan.place_regions(cursor);
+  else plan.place_split_regions(cursor, output_cursor, $test$plusargs("param_with_input"));
   plan.place_memory(env.arena);
   plan.write_memory(env.memory);
   env.knobs.add_window(plan.output_address - 64,
