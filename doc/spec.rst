@@ -443,6 +443,49 @@ of l3, ``layer_parity`` is the layer's, and ``last`` is set on the final
 flit of the program. Flits leave in loop order at up to one a cycle. A
 feeder issues a read only when it has room for the data.
 
+Row buffer
+----------
+
+Consecutive passes of a row-stationary program often read some of the same
+window rows. A 3x3 depthwise pass over four output rows reads six input
+rows, and the next pass starts two rows further down with the last two of
+them. Each feeder therefore keeps those rows in a row buffer of 128 words
+(``FEEDER_ROW_WORDS``) and sends them from there in the next pass, so each
+input row is read from the global buffer once per layer. The flits are the
+same as without the row buffer. Only the buffer reads change.
+
+At the start of a layer the feeder takes the reuse count R as the largest
+value from 1 to 3 (``FEEDER_REUSE_MAX``) for which all of these hold, and
+as 0 when none does:
+
+* ``count3`` is at least 2.
+* ``x_pass_step`` and ``y_pass_step`` are 0.
+* R is at most ``count0 - 1``.
+* ``stride3`` equals ``(count0 - R) * stride0`` modulo 2^16.
+* ``R * count1 * count2`` is at most 128.
+
+In every pass after the first, an iteration with ``l0 < R`` takes its word
+from the row buffer and reads nothing from the global buffer, whether it
+is inside the tile or padding. In every pass but the last, an iteration
+with ``l0 >= count0 - R`` also writes the word it sends (read data, row
+buffer data or a zero) into the row buffer. Under these rules iteration
+(l0, l1, l2, l3 + 1) with ``l0 < R`` has the word index and the padding of
+iteration (l0 + count0 - R, l1, l2, l3). The scoreboard keeps other
+phases from writing the input region while its layer feeds (see `Hazard
+scoreboard`_), so the word is the one the loop nest names, unless the
+layer's own output region overlaps its input region. No descriptor field
+selects the row buffer, and the validation rules are unchanged.
+
+A feeder reads the global buffer exactly for the iterations inside the
+tile that do not take their word from the row buffer, in loop order. The
+row buffer is empty at the start of every layer, because the last pass
+keeps nothing and reuses all that the pass before it kept, and a flush
+empties it. The words of a layer are therefore never seen by another.
+
+A word that is taken from the row buffer waits at the head of the feeder
+until the word it reuses has left the read latency line, at most
+``GB_READ_LATENCY`` cycles after that word's issue.
+
 Route tables
 ============
 
@@ -1621,3 +1664,61 @@ the next layer's pass-0 weights into its free weight half before the layer
 switch (see `Layer and pass parity`_), which can hide the weight load at the
 second and third tile starts but not at the first, which follows the
 doorbell. The table has not been measured again with either change.
+
+
+Where the depthwise cycles go
+-----------------------------
+
+The depthwise run maps one channel group to each of the eight feeders.
+Feeder program r (west) or 4 + r (east) of mesh row r serves the two
+clusters on its side of the row, so cluster row r computes channel groups
+2r and 2r + 1. In each cluster, PE rows 0 to 2 hold the filter rows and the
+four PE columns take two output rows and the two 4-channel halves of the
+word. A pass covers four output rows and reads six input rows, with the
+window row in ``l0`` and the tag row equal to it, so one flit reaches every
+PE on its diagonal in both clusters. Seven passes cover the 28 rows. Each PE
+spends 6 cycles on a pixel (12 products on two multipliers). The DMA writes
+the zero rows above and below the tile and the zero column at its left, and
+the feeders pad the right column.
+
+Every unit of the path has a floor of its own, computed from the mapping and
+the rules of this specification:
+
+.. list-table:: Depthwise floors by unit
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Unit
+     - Cycles
+     - Basis
+   * - Processing elements
+     - 1,176
+     - 28 pixels in each of 7 passes, 6 cycles a pixel.
+   * - Feeders and activation links
+     - 1,260
+     - 6 window rows of 30 positions in each of 7 passes, one flit a
+       cycle per feeder.
+   * - Cluster output stages
+     - 1,568
+     - Each pixel of a cluster gives 8 pairs (4 chain-end PEs of 2 pairs
+       each) at one pair a cycle, for 196 pixels.
+   * - Post-processing write ports
+     - 1,568
+     - 6,272 output words on four ports.
+   * - Buffer banks without the row buffer
+     - 2,002
+     - 9,744 feeder reads (the two rows that consecutive passes share are
+       read twice) and 6,272 writes on eight banks.
+   * - Buffer banks with the row buffer
+     - 1,740
+     - 6,960 feeder reads on the four input banks 0 to 3, with the output
+       and its writes on banks 4 to 7.
+
+Without the row buffer the measured layer took 3,376 cycles (26.1%
+MAC-active), so the banks served their 16,016 feeder and packer accesses at
+59% of their peak. The row buffer removes the 2,784 repeated reads, and the
+placement keeps feeder reads and packer writes on separate banks, so the
+feeders contend only with each other. The eight feeders share the four
+input banks in pairs, so the 1,740-cycle floor needs every input bank busy
+in every cycle. It is a floor, not an estimate. The layer has not yet been
+measured with the row buffer.

@@ -6,6 +6,10 @@ package hn_tb_directed_pkg;
   import hn_ref_model_pkg::*;
   import hn_mapping_model_pkg::*;
 
+  // Row buffer of a feeder, as the specification states it
+  localparam int FEEDER_ROW_WORDS = 128;
+  localparam int FEEDER_REUSE_MAX = 3;
+
   // Accesses accepted at the buffer's requester ports
   class hn_tb_buffer_counts;
     bit enabled;
@@ -17,6 +21,19 @@ package hn_tb_directed_pkg;
     longint total;
     bit record;
     longint times[int][$];
+
+    // Bank, feeder and output-stage cycles of the counted span
+    longint span;
+    longint bank_busy[GB_BANKS];
+    longint bank_conflict[GB_BANKS];
+    longint feeder_busy[$];
+    longint feeder_buffer_wait[$];
+    longint feeder_credit_wait[$];
+    longint feeder_mesh_wait[$];
+    longint feeder_row_wait[$];
+    longint out_valid[$];
+    longint out_pairs[$];
+    longint out_wait[$];
 
     function new(int port_count);
       ports = port_count;
@@ -36,6 +53,76 @@ package hn_tb_directed_pkg;
       end
       total = 0;
       times.delete();
+      span = 0;
+      foreach (bank_busy[b]) begin
+        bank_busy[b] = 0;
+        bank_conflict[b] = 0;
+      end
+      foreach (feeder_busy[f]) begin
+        feeder_busy[f] = 0;
+        feeder_buffer_wait[f] = 0;
+        feeder_credit_wait[f] = 0;
+        feeder_mesh_wait[f] = 0;
+        feeder_row_wait[f] = 0;
+      end
+      foreach (out_valid[c]) begin
+        out_valid[c] = 0;
+        out_pairs[c] = 0;
+        out_wait[c] = 0;
+      end
+    endfunction
+
+    // Give each feeder and output-stage monitor its own counter slot
+    function int add_feeder();
+      feeder_busy.push_back(0);
+      feeder_buffer_wait.push_back(0);
+      feeder_credit_wait.push_back(0);
+      feeder_mesh_wait.push_back(0);
+      feeder_row_wait.push_back(0);
+      return feeder_busy.size() - 1;
+    endfunction
+
+    function int add_output();
+      out_valid.push_back(0);
+      out_pairs.push_back(0);
+      out_wait.push_back(0);
+      return out_valid.size() - 1;
+    endfunction
+
+    function longint total_of(ref longint values[$]);
+      longint value;
+      value = 0;
+      foreach (values[i]) value += values[i];
+      return value;
+    endfunction
+
+    function longint max_of(ref longint values[$]);
+      longint value;
+      value = 0;
+      foreach (values[i]) if (values[i] > value) value = values[i];
+      return value;
+    endfunction
+
+    // Print the bank, feeder and output-stage figures of the counted span
+    function void report(string what);
+      string line;
+      longint outputs;
+      $display("%s: bank cycles over %0d counted cycles (busy / both requested)", what, span);
+      line = "";
+      foreach (bank_busy[b]) line = {line, $sformatf(" b%0d %0d/%0d", b, bank_busy[b], bank_conflict[b])};
+      $display("%s:%s", what, line);
+      $display(
+          "%s: feeder cycles summed over %0d feeders: busy %0d, buffer wait %0d, output queue full %0d, mesh wait %0d, row buffer wait %0d",
+          what, feeder_busy.size(), total_of(feeder_busy), total_of(feeder_buffer_wait),
+          total_of(feeder_credit_wait), total_of(feeder_mesh_wait), total_of(feeder_row_wait));
+      $display("%s: busiest feeder %0d busy cycles, longest buffer wait %0d cycles", what,
+               max_of(feeder_busy), max_of(feeder_buffer_wait));
+      outputs = 0;
+      foreach (out_valid[c]) if (out_pairs[c] != 0) outputs++;
+      $display(
+          "%s: output stages sending %0d: %0d pairs in %0d valid cycles, %0d of them waiting, busiest stage valid %0d cycles",
+          what, outputs, total_of(out_pairs), total_of(out_valid), total_of(out_wait),
+          max_of(out_valid));
     endfunction
 
     function void count(int port, bit write, longint cycle);
@@ -328,6 +415,30 @@ package hn_tb_directed_pkg;
       layer.output_region =
           wide_region(model.result_height * model.result_width * out_groups(), row_cursor);
       layer.param_region = wide_region(out_groups() * 16, row_cursor);
+    endfunction
+
+    // Region on the four banks from first_bank, starting at a row of its own cursor
+    function hn_region_t half_region(int words, int first_bank, ref int row_cursor);
+      hn_region_t region;
+      region = '0;
+      region.first_bank = GB_BANK_W'(first_bank);
+      region.bank_log2 = 2'd2;
+      region.base_row = GB_ROW_W'(row_cursor);
+      region.row_count = 12'((words + 3) / 4);
+      row_cursor += (words + 3) / 4;
+      if (row_cursor > GB_ROWS) error("regions do not fit in the buffer");
+      return region;
+    endfunction
+
+    // Keep feeder reads and packer writes on separate banks, the input on banks 0 to 3 and the
+    // output on banks 4 to 7, with the parameters on either side
+    function void place_split_regions(ref int input_cursor, ref int output_cursor,
+                                      input bit param_with_input);
+      layer.input_region = half_region(input_words.size() / 8, 0, input_cursor);
+      layer.output_region =
+          half_region(model.result_height * model.result_width * out_groups(), 4, output_cursor);
+      if (param_with_input) layer.param_region = half_region(out_groups() * 16, 0, input_cursor);
+      else layer.param_region = half_region(out_groups() * 16, 4, output_cursor);
     endfunction
 
     // Depthwise 3x3 on rows: filter rows on PE rows 0 to 2, output rows and channel halves on PE
@@ -1521,11 +1632,25 @@ package hn_tb_directed_pkg;
     endfunction
 
     // Buffer reads the feeders make, one for each flit inside the tile
+    // Window rows that a feeder takes from its row buffer in every pass after the first
+    function int reuse_rows(hn_feeder_prog_t prog);
+      for (int rows = FEEDER_REUSE_MAX; rows >= 1; rows--) begin
+        if (prog.count3 >= 16'd2 && prog.x_pass_step == 16'd0 && prog.y_pass_step == 16'd0
+            && rows <= int'(prog.count0) - 1
+            && prog.stride3 == 16'((longint'(prog.count0) - longint'(rows)) * longint'(prog.stride0))
+            && longint'(rows) * longint'(prog.count1) * longint'(prog.count2) <= longint'(FEEDER_ROW_WORDS))
+          return rows;
+      end
+      return 0;
+    endfunction
+
     function int feeder_reads();
       int reads;
       reads = 0;
       foreach (feeder[f]) begin
+        int reuse;
         if (!feeder[f].enable) continue;
+        reuse = reuse_rows(feeder[f]);
         for (int l3 = 0; l3 < int'(feeder[f].count3); l3++) begin
           for (int l2 = 0; l2 < int'(feeder[f].count2); l2++) begin
             for (int l1 = 0; l1 < int'(feeder[f].count1); l1++) begin
@@ -1534,7 +1659,7 @@ package hn_tb_directed_pkg;
               x = int'($signed(feeder[f].x_start)) + l1 + l3 * int'($signed(feeder[f].x_pass_step));
               y = int'($signed(feeder[f].y_start)) + l2 + l3 * int'($signed(feeder[f].y_pass_step));
               if (x >= 0 && x < int'(layer.in_width) && y >= 0 && y < int'(layer.in_height))
-                reads += int'(feeder[f].count0);
+                reads += int'(feeder[f].count0) - (l3 != 0 ? reuse : 0);
             end
           end
         end

@@ -107,6 +107,7 @@ task automatic test_depthwise_perf();
   hn_tb_directed_pkg::hn_tb_plan plan;
   hn_tb_directed_pkg::hn_tb_buffer_counts buffer;
   int cursor;
+  int output_cursor;
   int first_index;
   bit seen;
   longint cycles;
@@ -130,7 +131,9 @@ task automatic test_depthwise_perf();
   plan.model.run();
   plan.build_depthwise(env.rng, 4, 2, 1'b0);
   cursor = 0;
-  plan.place_regions(cursor);
+  output_cursor = 0;
+  if ($test$plusargs("shared_banks")) plan.place_regions(cursor);
+  else plan.place_split_regions(cursor, output_cursor, $test$plusargs("param_with_input"));
   plan.place_memory(env.arena);
   plan.write_memory(env.memory);
   env.knobs.add_window(plan.output_address - 64,
@@ -183,6 +186,10 @@ task automatic test_depthwise_perf();
       buffer.sum_of(gb_port_feeder(MESH_DIM, 0), gb_port_feeder(MESH_DIM, 2 * MESH_DIM - 1)),
       buffer.sum_of(gb_port_post_write(MESH_DIM, 0), gb_port_post_write(MESH_DIM, MESH_DIM - 1)),
       buffer.sum_of(gb_port_post_read(MESH_DIM, 0), gb_port_post_read(MESH_DIM, MESH_DIM - 1)));
+  buffer.report("depthwise perf");
+  $display("depthwise perf: output stages sent %0.1f psums a cycle over the %0d-cycle window",
+           window > 0 ? 2.0 * real'(buffer.total_of(buffer.out_pairs)) / real'(window) : 0.0,
+           window);
   env.check(macs == products && lanes == products, $sformatf(
             "depthwise perf: MAC_ACTIVE %0d and the PE lanes %0d equal the %0d products",
             macs,
