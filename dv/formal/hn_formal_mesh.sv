@@ -102,7 +102,7 @@ module hn_formal_mesh
     return legal;
   endfunction
 
-  // Links between routers: every used output feeds a used input, and back
+  // Link rule: every used output feeds a used input, and back
   function automatic logic links_joined(hn_route_t [Routers-1:0] routes);
     logic joined;
     joined = 1'b1;
@@ -226,7 +226,8 @@ module hn_formal_mesh
     end
   end
 
-  // Sources: each sends its layers in order and skips a layer its edge input does not carry
+  // Sources: each sends its layers in order and skips a layer its edge input does not carry, which
+  // is the feeder rule
   logic [Sources-1:0] source_parity_q;
   logic [Sources-1:0] source_enabled;
   logic [Sources-1:0] source_valid;

@@ -11,11 +11,14 @@ cd "$root"
 limit=${FORMAL_TIMEOUT:-240}
 work=$(realpath -m "${FORMAL_WORK:-${BUILD_DIR:-build}/formal}")
 
-# Name, job file and task of each proof
+# Name, job file and tasks of each proof; a proof with several tasks passes when every task passes
 proofs=(
-  "mesh_delivery mesh.sby delivery"
-  "mesh_progress mesh.sby progress"
+  "mesh_delivery mesh_delivery.sby r00,r01,r10,r11"
+  "mesh_progress mesh_progress.sby -"
   "pe_fill pe_fill.sby -"
+  "scoreboard scoreboard.sby -"
+  "dma_slots dma_slots.sby -"
+  "psum_order psum_order.sby -"
 )
 
 command -v sby >/dev/null 2>&1 || { echo "formal: sby not found on PATH"; exit 1; }
@@ -36,15 +39,29 @@ for entry in "${proofs[@]}"; do
   echo "formal: $name running, limit $limit s"
   start=$(date +%s)
   status=0
-  rm -rf "$work/$name"
+  rm -rf "$work/$name" "$work/$name.log"
+  mkdir -p "$work/$name"
   if [ "$task" = "-" ]; then
-    (cd dv/formal && timeout "$limit" sby -f "$job" -d "$work/$name") > "$work/$name.log" 2>&1 || status=$?
+    tasks=(-)
   else
-    (cd dv/formal && timeout "$limit" sby -f "$job" -d "$work/$name" "$task") > "$work/$name.log" 2>&1 || status=$?
+    IFS=, read -r -a tasks <<< "$task"
   fi
+  left=$limit
+  for one in "${tasks[@]}"; do
+    if [ "$left" -le 0 ]; then status=124; break; fi
+    begun=$(date +%s)
+    if [ "$one" = "-" ]; then
+      (cd dv/formal && timeout "$left" sby -f "$job" -d "$work/$name/run") >> "$work/$name.log" 2>&1 || status=$?
+    else
+      echo "formal: $name task $one"
+      (cd dv/formal && timeout "$left" sby -f "$job" -d "$work/$name/$one" "$one") >> "$work/$name.log" 2>&1 || status=$?
+    fi
+    left=$(( left - ($(date +%s) - begun) ))
+    if [ "$status" -ne 0 ]; then break; fi
+  done
   times > "$work/$name.times"
   spent=$(( $(date +%s) - start ))
-  if [ "$status" -eq 0 ] && grep -q "DONE (PASS" "$work/$name.log"; then
+  if [ "$status" -eq 0 ] && [ "$(grep -c "DONE (PASS" "$work/$name.log")" -eq "${#tasks[@]}" ]; then
     echo "formal: $name passed in $spent s"
     passed=$((passed + 1))
   else
