@@ -17,7 +17,8 @@ bind hn_psum hn_psum_checker #(
     .spill_gbuf_req           (spill_gbuf_req),
     .reload_gbuf_valid        (reload_gbuf_valid),
     .gbuf_reload_ready        (gbuf_reload_ready),
-    .reload_gbuf_req          (reload_gbuf_req)
+    .reload_gbuf_req          (reload_gbuf_req),
+    .layer_start              (start_q)
 );
 
 bind hn_psum_spill hn_psum_spill_checker #(

@@ -19,7 +19,8 @@ module hn_psum_checker
     input hn_gb_req_t    [         MESH_DIM-1:0] spill_gbuf_req,
     input logic          [         MESH_DIM-1:0] reload_gbuf_valid,
     input logic          [         MESH_DIM-1:0] gbuf_reload_ready,
-    input hn_gb_req_t    [         MESH_DIM-1:0] reload_gbuf_req
+    input hn_gb_req_t    [         MESH_DIM-1:0] reload_gbuf_req,
+    input logic                                  layer_start
 );
 
   // Count configurations taken and not yet released
@@ -84,6 +85,47 @@ module hn_psum_checker
         reload_gbuf_req[row].region
     )))
     else $error("hn_psum: row %0d reload read outside the spill region", row);
+  end
+
+  // Count the accepted spill writes and reload reads of each buffer word in the layer
+  int unsigned word_writes[int];
+  int unsigned word_reads[int];
+  logic [MESH_DIM-1:0] reload_early;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cmd_flush || layer_start) begin
+      word_writes.delete();
+      word_reads.delete();
+    end else begin
+      for (int row = 0; row < MESH_DIM; row++) begin
+        if (spill_gbuf_valid[row] && gbuf_spill_ready[row]) begin
+          word_writes[int'(spill_gbuf_req[row].index)] =
+              word_writes[int'(spill_gbuf_req[row].index)] + 1;
+        end
+        if (reload_gbuf_valid[row] && gbuf_reload_ready[row]) begin
+          word_reads[int'(reload_gbuf_req[row].index)] =
+              word_reads[int'(reload_gbuf_req[row].index)] + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int row = 0; row < MESH_DIM; row++) begin
+      int word;
+      word = int'(reload_gbuf_req[row].index);
+      reload_early[row] = reload_gbuf_valid[row] && gbuf_reload_ready[row] &&
+          ((word_reads.exists(word) ? word_reads[word] : 0) >=
+           (word_writes.exists(word) ? word_writes[word] : 0));
+    end
+  end
+
+  // Check a reload read of a word is accepted only after its spill write of this layer
+  for (genvar row = 0; row < MESH_DIM; row++) begin : gen_order
+    a_reload_after_spill :
+    assert property (disable iff (!rst_n || cmd_flush) !reload_early[row])
+    else $error("hn_psum: row %0d reload read of word %0d before its spill write", row,
+                reload_gbuf_req[row].index);
   end
 
   for (genvar cluster = 0; cluster < MESH_DIM * MESH_DIM; cluster++) begin : gen_cluster
