@@ -22,8 +22,102 @@ module hn_cmd_scoreboard_checker
     input logic                              store_conflict,
     input logic                              load_query_q,
     input logic                              compute_query_q,
-    input logic                              store_query_q
+    input logic                              store_query_q,
+    input logic [SLOT_W-1:0]                 head_slot,
+    input logic [SLOT_W-1:0]                 load_query_slot,
+    input logic [$clog2(LOADS)-1:0]          load_query_xfer,
+    input logic [SLOT_W-1:0]                 load_ok_slot,
+    input logic [$clog2(LOADS)-1:0]          load_ok_xfer,
+    input logic [SLOT_W-1:0]                 compute_query_slot,
+    input logic [SLOT_W-1:0]                 compute_ok_slot,
+    input logic [SLOT_W-1:0]                 store_query_slot,
+    input logic [SLOT_W-1:0]                 store_ok_slot,
+    input hn_cmd_sb_region_t [SLOTS-1:0][SB_REGIONS-1:0] region_q,
+    input hn_cmd_mem_range_t [SLOTS-1:0][XFERS-1:0] range_q
 );
+
+  // Access of one unreleased region of a slot against every unreleased region of an earlier phase
+  function automatic logic meets(hn_cmd_sb_region_t a, hn_cmd_sb_region_t b);
+    return ((a.banks & b.banks) != '0) && (ROW_END_W'(a.row_first) < b.row_end) &&
+        (ROW_END_W'(b.row_first) < a.row_end);
+  endfunction
+
+  function automatic logic region_writes(int region);
+    return (region <= SB_LOAD_PARAM) || (region == SB_COMPUTE_OUTPUT) ||
+        (region == SB_COMPUTE_SPILL);
+  endfunction
+
+  function automatic int region_phase(int region);
+    return (region <= SB_LOAD_PARAM) ? 0 : ((region <= SB_COMPUTE_SPILL) ? 1 : 2);
+  endfunction
+
+  function automatic logic hazard(logic [SLOT_W-1:0] slot, int own);
+    logic found;
+    found = 1'b0;
+    for (int other = 0; other < SLOTS; other++) begin
+      logic older;
+      older = SLOT_W'(SLOT_W'(other) - head_slot) < SLOT_W'(slot - head_slot);
+      for (int region = 0; region < SB_REGIONS; region++) begin
+        if (pending_q[other][region] && (region_writes(region) || region_writes(own)) &&
+            (older || ((SLOT_W'(other) == slot) && (region_phase(region) < region_phase(own)))) &&
+            meets(region_q[other][region], region_q[slot][own])) begin
+          found = 1'b1;
+        end
+      end
+      if (older && (own < LOADS) && pending_q[other][SB_STORE] &&
+          (range_q[slot][own].first < range_q[other][XFER_STORE].last) &&
+          (range_q[other][XFER_STORE].first < range_q[slot][own].last)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Phase starts that the phase engine takes, with the hazards they would meet
+  logic load_start;
+  logic compute_start;
+  logic store_start;
+  logic load_hazard;
+  logic compute_hazard;
+  logic store_hazard;
+
+  // An answer is two cycles behind its query, so a slot refilled since then is not judged
+  logic [SLOTS-1:0] refilled_q;
+  logic [SLOTS-1:0] refilled_qq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refilled_q  <= '0;
+      refilled_qq <= '0;
+    end else begin
+      refilled_q  <= '0;
+      refilled_qq <= refilled_q;
+      if (insert_valid) begin
+        refilled_q[insert_slot] <= 1'b1;
+      end
+    end
+  end
+
+  assign load_start = load_ok && load_query_valid && (load_query_slot == load_ok_slot) &&
+      (load_query_xfer == load_ok_xfer) && !refilled_q[load_ok_slot] &&
+      !refilled_qq[load_ok_slot];
+  assign compute_start = compute_ok && compute_query_valid &&
+      (compute_query_slot == compute_ok_slot) && !refilled_q[compute_ok_slot] &&
+      !refilled_qq[compute_ok_slot];
+  assign store_start = store_ok && store_query_valid && (store_query_slot == store_ok_slot) &&
+      !refilled_q[store_ok_slot] && !refilled_qq[store_ok_slot];
+
+  always_comb begin
+    load_hazard = pending_q[load_ok_slot][SB_LOAD_INPUT+int'(load_ok_xfer)] &&
+        hazard(load_ok_slot, SB_LOAD_INPUT + int'(load_ok_xfer));
+    compute_hazard = 1'b0;
+    for (int region = SB_COMPUTE_FIRST; region <= SB_COMPUTE_LAST; region++) begin
+      if (pending_q[compute_ok_slot][region] && hazard(compute_ok_slot, region)) begin
+        compute_hazard = 1'b1;
+      end
+    end
+    store_hazard = pending_q[store_ok_slot][SB_STORE] && hazard(store_ok_slot, SB_STORE);
+  end
 
   default clocking @(posedge clk);
   endclocking
@@ -71,6 +165,21 @@ module hn_cmd_scoreboard_checker
       load_query_valid || compute_query_valid || store_query_valid, 2
   ))
   else $error("hn_cmd_scoreboard: result without a query");
+
+  // No phase starts while an earlier phase still holds a region it conflicts with
+  a_load_after_producer :
+  assert property (load_start |-> !load_hazard)
+  else $error("hn_cmd_scoreboard: load of slot %0d started over an unreleased region", load_ok_slot);
+
+  a_compute_after_producer :
+  assert property (compute_start |-> !compute_hazard)
+  else $error("hn_cmd_scoreboard: compute of slot %0d started over an unreleased region",
+              compute_ok_slot);
+
+  a_store_after_producer :
+  assert property (store_start |-> !store_hazard)
+  else $error("hn_cmd_scoreboard: store of slot %0d started over an unreleased region",
+              store_ok_slot);
 
   c_load_waits :
   cover property (load_query_q && load_conflict);
