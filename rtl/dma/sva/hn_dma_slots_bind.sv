@@ -26,5 +26,7 @@ bind hn_dma_slots hn_dma_slots_checker #(
     .command_valid_q    (command_valid_q),
     .command_cancelled_q(command_cancelled_q),
     .close_valid        (close_valid),
-    .slot_close         (slot_close)
+    .slot_close         (slot_close),
+    .slot_seq_q         (slot_seq_q),
+    .done               (done)
 );

@@ -29,7 +29,9 @@ module hn_dma_slots_checker
     input logic                             command_valid_q,
     input logic                             command_cancelled_q,
     input logic                             close_valid,
-    input logic [SLOT_W-1:0]                slot_close
+    input logic [SLOT_W-1:0]                slot_close,
+    input hn_seq_t [SLOTS-1:0]              slot_seq_q,
+    input hn_dma_rsp_t                      done
 );
 
   localparam logic [PENDING_W-1:0] PendingMax = '1;
@@ -122,6 +124,28 @@ module hn_dma_slots_checker
     c_close :
     cover property (close_valid && slot_close == SLOT_W'(slot));
   end
+
+  // Check a slot keeps its command and its count moves only by events naming it
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_own
+    a_slot_held :
+    assert property (slot_busy_q[slot] && !close_valid |=> slot_busy_q[slot] &&
+                     $stable(slot_seq_q[slot]))
+    else $error("hn_dma_slots: slot %0d changed owner while busy", slot);
+
+    a_retire_own :
+    assert property (count_hits[slot] == '0 && retire_hits[slot] == '0
+                     |=> $stable(slot_pending_q[slot]))
+    else $error("hn_dma_slots: count of slot %0d moved by another slot's event", slot);
+  end
+
+  // Check each response names the command of the slot that closed
+  hn_seq_t close_seq;
+
+  assign close_seq = slot_seq_q[slot_close];
+
+  a_done_own :
+  assert property (close_live |=> done_valid && done.seq == $past(close_seq))
+  else $error("hn_dma_slots: response does not carry its own command's sequence number");
 
   // Check a response follows exactly the closes of uncancelled slots
   a_done_close :
