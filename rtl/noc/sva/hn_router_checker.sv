@@ -128,6 +128,44 @@ module hn_router_checker
     ) > 1));
   end
 
+  // Count the heads each input passed and each output took in the active layer
+  logic [ROUTER_INPUTS-1:0][7:0] input_passed_q;
+  logic [Outputs-1:0][7:0] output_took_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      input_passed_q <= '0;
+      output_took_q  <= '0;
+    end else if (flush || table_switch) begin
+      input_passed_q <= '0;
+      output_took_q  <= '0;
+    end else begin
+      for (int port = 0; port < ROUTER_INPUTS; port++) begin
+        input_passed_q[port] <= input_passed_q[port] + 8'(input_pop[port]);
+      end
+      for (int out = 0; out < Outputs; out++) begin
+        output_took_q[out] <= output_took_q[out] + 8'(out_valid[out] && out_ready[out]);
+      end
+    end
+  end
+
+  // Check every output takes each head of its selected input once and in order, as proved
+  for (genvar out = 0; out < Outputs; out++) begin : g_delivery
+    logic [7:0] passed;
+
+    always_comb begin
+      passed = '0;
+      for (int port = 0; port < ROUTER_INPUTS; port++) begin
+        passed |= active_select_q[out][port] ? input_passed_q[port] : 8'd0;
+      end
+    end
+
+    a_out_in_step :
+    assert property (active_valid_q && (active_select_q[out] != '0)
+                     |-> output_took_q[out] == passed + 8'(output_sent_q[out]))
+    else $error("hn_router(%0d,%0d): output %0d out of step with its input", ROW, COL, out);
+  end
+
   // Check a table switch leaves no branch half served
   a_switch_clean :
   assert property (table_switch |-> (output_sent_q == '0))
