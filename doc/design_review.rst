@@ -51,7 +51,10 @@ case, the row says so.
        back-to-back layers that change the delivery mode of both networks,
        with the flit scoreboard at every PE, and fail (known issue).
        ``test-top-fold-corners`` changes the routes while a chain drains,
-       and fails while chaining is refused.
+       and fails while chaining is refused. ``make formal`` proves, at
+       every router of the 2x2 mesh, that each output passes the flits of
+       its selected input once and in order across a switch on the parity
+       bit (``mesh_delivery``, unbounded, by k-induction).
    * - A residual layer's feeders finish and the residual region is marked
        free. The next descriptor's load lands there, and the last output
        rows add the wrong residual. Reload regions have the same problem.
@@ -61,8 +64,8 @@ case, the row says so.
        reads at the feeders' last word.
      - ``test-cmd`` (scoreboard against an independent model),
        ``test-top-random`` (residual layers), and the scoreboard model in
-       ``model/``. Formal proof of the scoreboard ordering: not written
-       yet.
+       ``model/``. ``make formal`` proves the scoreboard ordering
+       (``scoreboard``, unbounded, by k-induction).
    * - An SLVERR on a younger descriptor's load drains the whole block while
        an older descriptor is storing, so the older output is cut off and
        its job gets no record. Stale weight flits survive the drain into the
@@ -161,7 +164,9 @@ case, the row says so.
        the previous pass's write of it is counted.
      - ``test-psum`` (passes of eight psums that race reload against
        spill), ``test-top-fold-corners`` (the same race through the whole
-       block under 300 cycles of read latency).
+       block under 300 cycles of read latency). The psum checker asserts
+       the order per buffer word in every test. Its formal proof
+       (``psum_order``) reaches no result within its limit (known issue).
    * - The weight read is issued from the descriptor's first beat, before
        the semaphore wait. When the semaphore guards weights written by
        another agent, the old weights are read.

@@ -523,65 +523,139 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``. Each
 harness instantiates a small build of a unit, drives its inputs freely or
-under the assumptions given below, and states its property as one immediate
-assertion. Every proof uses the ``abc pdr`` engine, which either proves the
-property in every reachable state, without a depth bound, or returns a
-counterexample. A proof that fails, ends undecided, stops on an error or
-runs past ``FORMAL_TIMEOUT`` seconds (240 by default) fails the target,
-unless ``dv/known_failing.txt`` lists it as ``formal-NAME`` with its reason.
-Such a proof is still run and reported. The delivery and progress proofs of
-the mesh are listed there today, because neither reaches a result within
-its limit. The runner prints one line per proof and ends with ``N passed, N
-failed, N failed as known issues``.
+under the assumptions given below, and states its property as immediate
+assertions. A proof uses one of two engines. ``abc pdr`` proves the
+property in every reachable state or returns a counterexample. K-induction
+(``smtbmc`` with yices or bitwuzla) checks the property from reset up to
+the stated depth and then shows that any run of that many cycles in which
+the assertions hold is followed by a cycle in which they hold again, which
+also proves them in every reachable state. The k-induction harnesses add
+strengthening invariants, written as further assertions over the unit's
+registers, so that the induction step closes. The invariants are proved
+along with the property. Both engines give unbounded proofs. No proof in
+the table is bounded.
+
+A proof that fails, ends undecided, stops on an error or runs past
+``FORMAL_TIMEOUT`` seconds (240 by default) fails the target, unless
+``dv/known_failing.txt`` lists it as ``formal-NAME`` with its reason. Such a
+proof is still run and reported. A proof with several tasks shares its
+limit among them and passes only when every task passes. The runner prints
+one line per proof and ends with ``N passed, N failed, N failed as known
+issues``. You run one proof with ``bash dv/formal/run.sh NAME``.
 
 .. list-table:: Proofs
    :header-rows: 1
-   :widths: 16 24 60
+   :widths: 16 22 14 48
 
    * - Proof
      - Harness
+     - Engine
      - Property
    * - ``mesh_delivery``
-     - ``hn_formal_mesh`` on the 2x2 mesh, with ``PROGRESS = 0``
-     - Every flit that reaches a local port comes from the source that the
-       route table of its layer parity connects to that port. A symbolic
-       flit of a symbolic source reaches each port of its layer's set at
-       most once, no earlier flit of that source reaches the port after it,
-       and no later flit reaches a port of its set before it.
+     - ``hn_formal_router`` at each of the four router positions of the
+       2x2 mesh (tasks ``r00`` to ``r11``)
+     - k-induction, depth 3
+     - Every flit that an output takes comes from the input that the route
+       table of its layer parity selects for that output. A symbolic flit
+       of a symbolic input reaches each output of its layer's set once, no
+       earlier flit of that input reaches the output after it, and no later
+       flit reaches an output of its set before it.
    * - ``mesh_progress``
-     - ``hn_formal_mesh`` with ``PROGRESS = 1``
+     - ``hn_formal_mesh`` on the 2x2 mesh, with ``PROGRESS = 1``
+     - ``abc pdr``
      - With every local port ready at least once every 2 cycles, every
-       source that its table uses offering a flit in every cycle, layers of
-       at most 2 flits and the next configuration always offered, the
+       feeder that its table uses offering a flit in every cycle, layers of
+       at most 2 flits and the next configuration always offered, a
        symbolic flit reaches every port of its set within 24 cycles of
        entering the mesh.
    * - ``pe_fill``
      - ``hn_formal_pe_fill`` on one PE
+     - ``abc pdr``
      - The PE takes no weight flit and runs no layer between a reset and
-       its first configuration or flush. The switch takes a flit only from a
-       PE that is ready for it.
+       its first configuration or flush.
+   * - ``scoreboard``
+     - ``hn_formal_scoreboard`` on the hazard scoreboard
+     - k-induction, depth 4
+     - No phase of a descriptor is granted while a region of an older
+       descriptor, or of an earlier phase of the same descriptor, that
+       overlaps one of its own regions is unreleased, where one of the two
+       accesses writes. No load is granted while an older store to an
+       overlapping memory range is unfinished.
+   * - ``dma_slots``
+     - ``hn_formal_dma_slots`` on the read engine's slot table (8 slots)
+     - k-induction, depth 3
+     - A slot is not given to a second command while the items of the
+       command that holds it are outstanding or its last item is unissued.
+       The command's answer comes once, only after all its own items have
+       retired, and carries its own sequence number. Its pending count
+       moves only by events that name its slot.
+   * - ``psum_order``
+     - ``hn_formal_psum_order`` on the 2x2 psum unit
+     - ``abc pdr``
+     - A reload read of a buffer word is accepted only after more spill
+       writes of that word than reload reads of it were accepted in the
+       same layer.
 
-The mesh harness holds two symbolic route tables, one for each layer
-parity, so every layer switch changes between the active and the shadow
-table. Each source sends its layers in order, with ``last`` on the final
-flit of each layer, and skips a layer in which its edge input is not
-selected. The sources write their own number and the order class of each
-flit (before, tracked or after the symbolic flit) into the flit data, which
-the routers do not read. The tables obey the route rules of the block
-specification and two further rules that those rules do not state: a link
-output is selected exactly when the router behind it selects the matching
-input, and a feeder sends in a layer exactly when its edge input is
-selected. Without the first rule a flit can be sent to an input that no
-output of the next router selects. That case was not run. The flush input
-is held low.
+Mesh delivery by composition
+----------------------------
 
-``pe_fill`` has its concurrent form in the PE checker
-(``a_fill_written``), which runs in every test with a PE. The mesh
-properties need the source marks in the flit data, so they have no
-concurrent form in the checkers. The router and mesh checkers keep the
-per-router rules that delivery rests on (``a_out_source``, ``a_lockstep``
-and ``a_switch_clean``). Proofs of the hazard scoreboard, the DMA slot table
-and the spill and reload order are not written yet.
+The delivery proof runs on one router at a time, at each of the four
+positions of the 2x2 mesh, because a proof of the whole mesh did not close.
+The router harness holds two symbolic route tables, one for each layer
+parity, which obey the route rules of the block specification for that
+position, and loads them alternately into the shadow table whenever it is
+free. Each input is fed by a source that sends its layers in order, with
+``last`` on the final flit of each layer, and skips every layer in which the
+router's table does not select the input. Sources and outputs take any
+timing.
+
+The result carries over to the mesh. In the 2x2 mesh each input is fed by a
+feeder or by one output of a neighbouring router, and a flit crosses at most
+three routers, because an east or west output passes only the flits that
+came in on the far side and a north or south output never takes flits from
+its own side. The harness assumes two route rules that the specification
+does not state:
+
+- link rule: a link output is selected exactly when the router behind it
+  selects the matching input, and the reverse;
+- feeder rule: a feeder sends in a layer exactly when its edge input is
+  selected.
+
+Under both rules the flits that reach any router input are a prefix of a
+stream that the harness sources can send. For an edge input this follows
+from the feeder rule. For a link input it follows from the proof of the
+router upstream and the link rule, taken along the path of the flit. The
+router reads only the parity and ``last`` bits of a flit, so the marks that
+the harness writes into the data bits stand for any data. The mesh loads
+every shadow table in the same cycle once all are empty, which is one of the
+load times that the harness allows. Every local port therefore receives the
+flits of the source that its layer's tables connect to it, in source order,
+each once, across layer switches. The two tables repeat with period two,
+so the proof covers every pair of consecutive tables but not every longer
+sequence. The wiring of ``hn_mesh`` was read, not proved. The flush input is held low. Delivery is a safety property; that
+every flit arrives is the progress property, which is not proved.
+
+The scoreboard harness models the descriptor ring: descriptors are inserted
+behind the youngest, the oldest retires only once all its regions are
+released and no query named it in that or the previous cycle, queries name
+only descriptors in flight, and a load or store query names only a region
+that is not yet released. Regions of used entries are legal, as validation
+ensures. The DMA harness tracks the only command that carries a symbolic
+sequence number and assumes of the item events what the slot checker
+asserts of them in every DMA test. The DMA read engine's AXI tag table
+(``hn_dma_read``) is not covered. The psum harness limits a layer to at
+most 3 spill words and 4 passes, returns read data three cycles after each
+accepted read, and lets each reload stream read its own cluster's spill.
+
+Each proved property also runs in simulation as concurrent SVA in the
+unit's checker: ``a_out_in_step`` in the router checker (every output takes
+each head of its selected input once and in order), ``a_load_after_producer``,
+``a_compute_after_producer`` and ``a_store_after_producer`` in the
+scoreboard checker, ``a_slot_held``, ``a_retire_own`` and ``a_done_own`` in
+the DMA slot checker, ``a_reload_after_spill`` in the psum checker, and
+``a_fill_written`` in the PE checker. The scoreboard assertions judge only
+the phase starts that the phase engine takes, and no answer to a slot that
+was refilled since its query.
 
 .. list-table:: Results on this revision
    :header-rows: 1
@@ -590,18 +664,26 @@ and the spill and reload order are not written yet.
    * - Proof
      - Result
    * - ``mesh_delivery``
-     - No result. The engine was stopped after 1,200 s at frame 7, on an
-       8-core machine with a load of about 30.
+     - Passed in 22 s of wall time for the four tasks, by k-induction at
+       depth 3.
    * - ``mesh_progress``
-     - No result. The engine was stopped after 1,200 s at frame 26 on the
-       same machine.
+     - No result. The engine was stopped at the 240 s limit. A trial of
+       900 s stopped at frame 27.
    * - ``pe_fill``
-     - Passed in 223 s of wall time and 22 s of CPU time on the same
-       machine (``make formal-pe-fill``).
+     - Passed in 10 s.
+   * - ``scoreboard``
+     - Passed in 90 s, by k-induction at depth 4.
+   * - ``dma_slots``
+     - Passed in 6 s, by k-induction at depth 3.
+   * - ``psum_order``
+     - No result. The engine was stopped at the 240 s limit at frame 9.
 
-One whole ``make formal`` with the default limit took 17 min 24 s of wall
-time and 181 s of CPU time on the same machine, and ended with 1 passed and 2
-failed, because both mesh proofs reached the limit without a result.
+These times come from one ``make formal`` pinned to two cores of an 8-core
+machine that was building a simulator on the same cores at the time. The
+run took 10 min 9 s of wall time and ended with 4 passed and 2 failed as
+known issues. It counted 156 s of user CPU time, which leaves out most of the
+time of the two engines that were stopped at their limit, so the whole run
+uses about 10 CPU minutes.
 
 Two mutant rows are settled by proofs. ``make formal-equiv-router`` builds a
 miter of the mutated router against the router of the unmutated tree,
@@ -611,7 +693,9 @@ router reads only the parity and ``last`` bits of a flit. ``make
 formal-pe-fill`` runs the ``pe_fill`` proof above. Together with the fact that
 ``fill_half_q`` is read only where a weight take writes the scratchpad or
 advances the fill position, it shows that the reset value of ``fill_half_q``
-is never read.
+is never read. That fact was read from the RTL. A miter of the mutated PE
+against the original PE, built like the router miter, reached no result
+with ``abc pdr`` in 600 s, so row 27 still rests on that reading.
 
 Continuous integration
 ======================
