@@ -8,9 +8,9 @@ concrete cases through it step by step and recomputed its budgets. A second
 review of the revised plan found five more cases. The fixes below are part of
 the block specification.
 
-The last column names the test or run that covers each case. The
-verification plan says which of these tests exist. Where no test covers a
-case, the row says so.
+The last column names the test or run that covers each case, with its
+result in the last run of that target on this revision, or "not run" where
+the target was not run on it. Where no test covers a case, the row says so.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -31,9 +31,12 @@ case, the row says so.
        cluster and bank.
      - The power manager's checker asserts in every simulation that a
        cluster with anything waiting at its ports runs in the next cycle.
-       ``test-top-random`` runs layers with up to 300 cycles of read
-       latency. A directed doorbell with every cluster gated and every bank
-       asleep: test not written yet.
+       ``test-top-random`` (not run) runs layers with up to 300
+       cycles of read latency. ``test-power`` (not run) wakes a fully
+       gated block by a doorbell and stalls memory in mid-layer.
+       ``test-top-wake`` (not run, listed as a known issue) rings a doorbell with every
+       cluster gated and every bank asleep, and stalls memory for 400
+       cycles in a two-pass layer.
    * - A depthwise layer is followed by a chained 1x1 layer. The cluster
        switches its psum routing when the last activation flit arrives, so
        the depthwise layer's last psums go down the chain. The weight
@@ -44,14 +47,15 @@ case, the row says so.
        the end of its own layer leaves it. The cluster switch holds
        next-layer flits until the target PEs have finished. An end marker
        follows the last psum pair to the packer.
-     - ``test-noc`` (back-to-back layers with different route tables and
-       parities, flits checked at every local port), ``test-pe``, and
-       ``test-top-random`` (back-to-back 1x1 layers with a flit scoreboard
-       at every PE). ``test-top-modes`` and ``test-top-2x2-modes`` run seven
-       back-to-back layers that change the delivery mode of both networks,
-       with the flit scoreboard at every PE, and fail (known issue).
-       ``test-top-fold-corners`` changes the routes while a chain drains,
-       and fails while chaining is refused.
+     - ``test-noc`` (not run, back-to-back layers with different route
+       tables and parities, flits checked at every local port), ``test-pe``
+       (not run), and ``test-top-random`` (not run, back-to-back
+       1x1 layers with a flit scoreboard at every PE). ``test-top-modes``
+       (not run, listed as a known issue) and ``test-top-2x2-modes`` (not run)
+       run seven back-to-back layers that change the delivery mode of both
+       networks, with the flit scoreboard at every PE.
+       ``test-top-fold-corners`` (not run) changes the routes
+       while a chain drains.
    * - A residual layer's feeders finish and the residual region is marked
        free. The next descriptor's load lands there, and the last output
        rows add the wrong residual. Reload regions have the same problem.
@@ -59,10 +63,10 @@ case, the row says so.
      - Each region is released by its own last access. Residual and
        parameter reads are released at the layer's last output word, input
        reads at the feeders' last word.
-     - ``test-cmd`` (scoreboard against an independent model),
-       ``test-top-random`` (residual layers), and the scoreboard model in
-       ``model/``. Formal proof of the scoreboard ordering: not written
-       yet.
+     - ``test-cmd-scoreboard`` (passes, against an
+       independent model), ``test-top-random`` (not run, residual
+       layers), and the scoreboard model in ``model/`` (not run). Formal
+       proof of the scoreboard ordering: not written yet.
    * - An SLVERR on a younger descriptor's load drains the whole block while
        an older descriptor is storing, so the older output is cut off and
        its job gets no record. Stale weight flits survive the drain into the
@@ -74,19 +78,21 @@ case, the row says so.
        loading only after the previous job retired. The drain stops the
        feeders and weight parser first, then flushes and clears all
        configurations.
-     - ``test-top-faults`` (a read SLVERR among outstanding reads, an
-       illegal descriptor and an abort mid-layer, each followed by a job
-       that must be bit-exact), ``test-dma`` (cancel with reads and writes
-       in flight), ``test-cmd``. An SLVERR while an older descriptor
-       stores: test not written yet.
+     - ``test-top-faults`` (not run, a read SLVERR among
+       outstanding reads and illegal descriptors, each followed by a job
+       that must be bit-exact), ``test-top-faults-more``
+       (not run, an SLVERR on a younger load while an older
+       descriptor stores), ``test-top-faults-abort``
+       (not run), ``test-dma`` (passes, cancel with
+       reads and writes in flight), ``test-cmd-flow`` (passes).
    * - With four jobs queued a fifth doorbell is dropped. A later doorbell
        is accepted and its job spans both tails, losing a record and a fault
        boundary.
      - medium (lost record)
      - A refused doorbell sets a sticky error, and doorbells are refused
        until software clears it.
-     - ``test-top-jobs`` (full queue, clear, ring again, count records),
-       ``test-cmd``.
+     - ``test-top-jobs`` (not run, full queue, clear, ring again,
+       count records), ``test-cmd-flow`` (passes).
    * - With the bank taken as word index mod 8, channel group g of each
        pixel sits in bank g. A 64-channel depthwise layer then loads only a
        few banks, and its MAC-active ceiling falls to about 46%, which
@@ -94,9 +100,7 @@ case, the row says so.
      - high (target missed)
      - An XOR bank swizzle inside each region. A PE takes a whole flit or
        one 4-channel half. The stated ceilings include the 56% lane limit.
-     - ``test-top-depthwise-perf`` measures the layer at 3,429 cycles
-       (25.7%) from the first flit to the last output word, against 2,205
-       allowed, so the target is missed (known issue).
+     - ``test-top-depthwise-perf`` (not run, listed as a known issue).
    * - The pointwise 28x28, 64 to 128 layer does not fit. Input (50,176 B)
        and output (100,352 B) together exceed 128 KiB, so a single resident
        phase cannot exist.
@@ -104,7 +108,7 @@ case, the row says so.
      - The input stays resident and the output leaves in ping-pong row tiles
        of at most 11 rows, with stores overlapped and next-pass weights
        preloaded (at most 48 bytes per PE per pass).
-     - ``test-top-pointwise-perf``
+     - ``test-top-pointwise-perf`` (not run)
    * - Two 64-cycle memory round trips and 72 cycles of the block's own
        latency leave no margin on the 200-cycle doorbell target. The weight
        read waited for validation, and the clusters to wake were unknown
@@ -113,7 +117,8 @@ case, the row says so.
      - The weight read is issued from the descriptor's first beat, the
        doorbell wakes everything, and the parser reads each beat as it
        lands. The stage budget is 153 cycles, leaving 47.
-     - Doorbell-to-first-MAC measurement after sleep: test not written yet.
+     - ``test-top-wake`` (not run, listed as a known issue) measures the doorbell to the
+       first active lane after sleep.
    * - A depthwise mapping with 4 channels per cluster sends channels 0 to 3
        of a pixel through one lane pair and 4 to 7 through another, so no
        packer can write the whole word.
@@ -121,16 +126,22 @@ case, the row says so.
      - Each cluster that feeds post-processing must produce complete
        aligned 8-channel groups for each pixel. The command processor
        rejects other mappings with ``FIELD_OUTPUT_GROUP``.
-     - ``test-cmd`` (the rule, with legal and rejected channel steps).
-       Depthwise mappings at the top level: test not written yet.
+     - ``test-cmd-rules`` (passes, the rule, with legal and
+       rejected channel steps). Depthwise mappings at the top level:
+       ``test-top-corners`` (not run),
+       ``test-top-depthwise-perf`` (not run, listed as a known issue) and
+       ``test-top-rs-random`` (not run).
    * - In INT4 mode two multiplier halves share one activation. In a
        depthwise layer the two filters belong to different channels, so the
        product a[c] x w[c+1] was formed and a[c+1] x w[c+1] never was.
      - high (wrong data)
      - In an INT4 depthwise layer each multiplier takes its own channel's
        nibble and the other half idles.
-     - ``test-pe`` (random depthwise layers with INT4 weights). Depthwise
-       layers at the top level: test not written yet.
+     - ``test-pe`` (not run, random depthwise layers with INT4 weights).
+       At the top level ``test-top-rs-random`` (not run) and
+       ``test-top-2x2-rs-random`` (not run) must generate
+       depthwise layers, and the covergroup ``cg_rs_kind`` crosses them
+       with INT4 weights.
    * - Two figures in the plan were wrong. Two 24-bit psums need a 48-bit
        link, and the write round trip is 332 cycles, not 316.
      - low
@@ -143,7 +154,9 @@ case, the row says so.
      - A younger descriptor's load waits for an older unfinished store whose
        memory range overlaps its own, until that store's last write
        response.
-     - ``test-cmd`` (scoreboard). Top-level case: test not written yet.
+     - ``test-cmd-scoreboard`` (passes), ``test-top-host``
+       (not run, a store and a younger load of the same memory
+       range in one job).
    * - In a multi-pass mapping the feeders start the next pass while a PE
        still works on the current one. The PE takes next-pass activations as
        current data, and next-pass weights overwrite the weights in use.
@@ -151,7 +164,8 @@ case, the row says so.
      - A pass parity bit in each tag. Next-pass activation flits wait in
        the cluster switch until the target PE has switched pass. Next-pass
        weights go into the free half of the weight scratchpad.
-     - ``test-pe``, ``test-top-random`` (multi-pass mappings).
+     - ``test-pe`` (not run), ``test-top-random`` (not run,
+       multi-pass mappings).
    * - A psum spilled in pass k is reloaded in pass k+1. The reload read of a
        word can reach its bank before the spill write of that word, which
        still waits at another port, and the stale psum is added.
@@ -159,17 +173,19 @@ case, the row says so.
      - The spill writer counts, per spill stream and pass, the words the
        buffer has accepted. The reload reader requests a word only after
        the previous pass's write of it is counted.
-     - ``test-psum`` (passes of eight psums that race reload against
-       spill), ``test-top-fold-corners`` (the same race through the whole
-       block under 300 cycles of read latency).
+     - ``test-psum`` (not run, passes of eight psums that race reload
+       against spill), ``test-top-fold-corners`` (not run,
+       the same race through the whole block under 300 cycles of read
+       latency).
    * - The weight read is issued from the descriptor's first beat, before
        the semaphore wait. When the semaphore guards weights written by
        another agent, the old weights are read.
      - high (wrong data)
      - The ``sem_wait`` flag is in the first beat. When it is set, the weight
        read waits until the wait succeeds.
-     - ``test-cmd-flow``, ``test-top-host`` (the weights change in memory
-       while the descriptor waits, and the new weights are used).
+     - ``test-cmd-flow`` (passes), ``test-top-host``
+       (not run, the weights change in memory while the descriptor
+       waits, and the new weights are used).
    * - A padded layer runs on a buffer-resident input. Coordinates outside
        the tensor read neighbouring words (the previous row's last pixel,
        or words outside the region) instead of zeros.
@@ -177,10 +193,11 @@ case, the row says so.
      - Feeders send zero flits without a buffer read for coordinates outside
        the tensor. The DMA pads tile loads, and the feeders pad
        buffer-resident inputs.
-     - ``test-noc`` (feeder padding against an independent model of the
-       loop nest), ``test-top-corners`` (the right tile of a stride-2
-       depthwise layer padded by the feeders) and ``test-top-depthwise-perf``
-       (padding 1 on a resident tensor).
+     - ``test-noc`` (not run, feeder padding against an independent
+       model of the loop nest), ``test-top-corners`` (not run,
+       the right tile of a stride-2 depthwise layer padded by the feeders)
+       and ``test-top-depthwise-perf`` (not run, listed as a known issue, padding
+       1 on a resident tensor).
    * - An abort while a weight read of the aborted layer waits for staging
        ring space. The read reserves its slots in the cycles between the
        end of the flush and the DMA cancel, the cancel drops its data, and
@@ -190,8 +207,8 @@ case, the row says so.
      - The feeders and the weight parser stay stopped until the cancel, and
        the weight path grants no ring slots while they are stopped. The
        weight path checker asserts it.
-     - ``test-top-faults-abort`` (abort while a spill drains, followed by
-       a clean job)
+     - ``test-top-faults-abort`` (not run, abort while a
+       spill drains, followed by a clean job)
    * - A feeder program sends every position of one PE before the first
        position of the next, for example a pooled layer whose PE rows take
        whole rows of eight outputs. The first PE fills its window and drain
@@ -204,9 +221,10 @@ case, the row says so.
        look-ahead rule with ``FIELD_LOOK_AHEAD``, by a sufficient condition
        on the loop that selects the PEs and the flits a PE takes per
        iteration of the loops outside it.
-     - ``test-cmd-rules`` (each part of the condition at its limit and one
-       past it, and 200 random loop nests against the rule model),
-       ``test-top-faults-fields`` (a refused program, then a bit-exact job).
+     - ``test-cmd-rules`` (passes, each part of the condition at
+       its limit and one past it, and 200 random loop nests against the
+       rule model), ``test-top-faults-fields`` (not run, a
+       refused program, then a bit-exact job).
 
 Next-layer weight preload
 =========================
@@ -237,15 +255,17 @@ carries and name no test.
        whatever the run state. An assertion checks that a preloaded layer
        starts computing in the half its preload wrote, and another that a
        layer with no preload starts empty in half 0.
-     - ``test-pe`` (random layers, the switch model takes every preload it
-       can), ``test-cluster`` case ``preload``.
+     - ``test-pe`` (not run, random layers, the switch model takes
+       every preload it can), ``test-cluster`` (not run) case
+       ``preload``, ``test-top-preload-tiles`` (not run).
    * - Every planned preload follows a four-pass tile, so the next layer
        always starts in half 0 and a start half forced to 0 passes every
        test.
      - medium (test gap)
      - Layers of 3, 1, 2, 1, 3 and 2 passes in a row, so that layers start
        in both halves. The test fails unless some layer starts in half 1.
-     - ``test-cluster`` case ``preload``, ``test-pe``.
+     - ``test-cluster`` (not run) case ``preload``, ``test-pe``
+       (not run).
    * - A fully preloaded one-pass layer lets the weight port leave it before
        a PE has finished the layer before it. If the sequencer then reused
        that PE's slot, the port would be on the PE's own slot two layers
@@ -257,8 +277,10 @@ carries and name no test.
        port only when the PE's pending bit is set in the port's slot. Both
        rules are stated in the specification, and the switch checker
        asserts that an active PE owes its slot.
-     - ``test-cluster`` cases ``preload`` (one-pass layers after three-pass
-       layers) and ``random``. The layer-change model has not been rerun
+     - ``test-cluster`` (not run) cases ``preload`` (one-pass layers
+       after three-pass layers) and ``random``, ``test-top-preload-stall``
+       (not run, one-pass layers preloaded while the layer
+       ahead waits for memory). The layer-change model has not been rerun
        with the preload.
    * - Overlapped psum layers. A reload stream moves to the next layer while
        its last read of the current one is in flight, and the returning pair
@@ -267,23 +289,23 @@ carries and name no test.
      - high (hang)
      - The parity and the end flag are stored with each read when it is
        issued.
-     - ``test-psum`` (parity and end marker of every reload pair checked
-       against the model, with layers overlapping).
+     - ``test-psum`` (not run, parity and end marker of every reload
+       pair checked against the model, with layers overlapping).
    * - Overlapped psum layers. A reload stream leaves its layer while its
        last read still waits for a bank, so the done pulse releases the
        spill region too early.
      - medium (ordering)
      - Each request queue counts the requests of each entry that it still
        holds, and a layer is reported only when its count is zero.
-     - ``test-psum`` (each done pulse is checked against the accepted reads
-       of its own layer).
+     - ``test-psum`` (not run, each done pulse is checked against the
+       accepted reads of its own layer).
    * - Overlapped psum layers gain nothing when two layers share one spill
        region, because the scoreboard holds the region until the done pulse.
      - low (performance)
      - The specification states that the overlap needs spill regions that
        do not overlap.
-     - ``test-psum`` (a layer on the region of the layer before it is held
-       until that layer's done pulse).
+     - ``test-psum`` (not run, a layer on the region of the layer
+       before it is held until that layer's done pulse).
    * - The planned memory stall in the middle of a tile cannot stall the
        feeders of a resident input, and a correct design preloads only in
        the last pass, so the check would fail against correct RTL.
@@ -292,6 +314,8 @@ carries and name no test.
        feeders.
      - Not built. The cluster case ``preload`` holds the next layer's
        weights instead, which cuts two preloads short.
+       ``test-top-preload-stall`` (not run) holds a
+       layer's input load and its store in memory, not its feeders.
    * - Early wake. The enables of a refused descriptor's clusters were to
        fall 17 cycles after the verdict, but the fault flush that follows
        keeps them on.
@@ -312,21 +336,23 @@ carries and name no test.
      - low (energy)
      - The RTL is kept. The specification now gives the third cycle after
        the accepted write, and only an accepted doorbell wakes the block.
-     - ``test-top-wake`` and ``test-top-idle``, not rerun for this change.
+     - ``test-top-wake`` (not run, listed as a known issue) and ``test-top-idle``
+       (not run).
    * - The abort case with a preload was to go into a test that already
        hangs after an abort in a spill drain, so its verdict could not be
        told apart.
      - medium (test gap)
      - The flush with preloaded words is tested in the cluster testbench on
        its own. No top-level abort case was added.
-     - ``test-cluster-folds`` case ``preload_flush``.
+     - ``test-cluster-folds`` (not run) case
+       ``preload_flush``.
    * - The expected pointwise gain used older figures. The result is about
        16,630 to 16,650 cycles from doorbell to interrupt, 70 to 110 cycles
        inside the 16,725 limit, not 75.5%.
      - low (performance)
      - Only the measured figure counts, and the breakdown must be measured
        again rather than adjusted.
-     - ``test-top-pointwise-perf``, not rerun for this change.
+     - ``test-top-pointwise-perf`` (not run).
 
 Psum overlap
 ============
@@ -351,8 +377,8 @@ reviewed in the same way before the RTL was written.
      - The done rule is a level. The oldest unreported entry is reported
        once it is two cycles old, or once its reads are accepted if it
        reloads.
-     - ``test-psum`` (a layer that does not spill right after a spilling
-       layer, reported after it).
+     - ``test-psum`` (not run, a layer that does not spill right after
+       a spilling layer, reported after it).
    * - The reported flag of an entry is never cleared. The entry's next
        layer is then either never reported (hang) or freed without a
        report, which charges every later report to the wrong layer and
@@ -361,7 +387,8 @@ reviewed in the same way before the RTL was written.
      - The flag is cleared when the entry is freed. The checker asserts
        that an entry is freed only after its report, and that every report
        is for the oldest unreported entry.
-     - ``test-psum`` (20 layers through the two entries, with the checker).
+     - ``test-psum`` (not run, 20 layers through the two entries, with
+       the checker).
    * - The reload stream's issued-read count had no clear point once the
        common layer start was gone. Counted across layers, the first read of
        the next layer is issued before its spill write. Cleared at the load
@@ -369,7 +396,8 @@ reviewed in the same way before the RTL was written.
      - high (wrong data)
      - The count and the walk counters are cleared when the stream starts a
        layer. The checker asserts a zero count after each start.
-     - ``test-psum`` (every reloaded value checked against the model).
+     - ``test-psum`` (not run, every reloaded value checked against the
+       model).
    * - A stream's last read loses the row arbitration for a cycle. If its
        walk already counted as ended, the layer was reported before the read
        was accepted, or the read took the next layer's region and parity.
@@ -377,29 +405,30 @@ reviewed in the same way before the RTL was written.
      - A walk ends only in the cycle after its last request enters the
        request queue, and each request takes its entry, region and parity
        from the stream's layer in that cycle.
-     - ``test-psum`` (each done pulse is checked against the accepted reads
-       of its own layer).
+     - ``test-psum`` (not run, each done pulse is checked against the
+       accepted reads of its own layer).
    * - One request count per row and entry would count both request queues
        of a row, reach 4 and wrap to 0 in two bits, and report a layer
        early.
      - high (wrong data)
      - One count per request queue and entry. The checker bounds the two
        counts of one queue at 2.
-     - ``test-psum`` (with the checker).
+     - ``test-psum`` (not run, with the checker).
    * - The plan claimed that a younger entry can never drain before an
        older one. A stream whose last read of the older layer waits at a
        bank passes at once through a younger layer that does not enable it.
      - low (text)
      - The claim was removed. Report and release order rest on the two
        order pointers alone.
-     - The checker asserts the report order in every ``test-psum`` run.
+     - The checker asserts the report order in every ``test-psum`` run
+       (not run).
    * - The spill parity check, if made on every waiting head pair, fails on
        a pair of a layer whose configuration still waits at the full port.
      - low (false failure)
      - The parity is compared only when the walk takes the pair, against
        the layer being walked.
-     - ``test-psum`` (the cluster models run ahead to a layer whose
-       configuration has not been taken).
+     - ``test-psum`` (not run, the cluster models run ahead to a layer
+       whose configuration has not been taken).
    * - The specification still said that the unit works on one layer at a
        time and keeps a shadow, and gave the done of a layer without reloads
        as the time it becomes active.

@@ -14,6 +14,9 @@ seeds, from a random initial state, with the bound assertions on, and end
 by printing ``N passed, N failed``.
 
 You run all tests with ``make test``, or one with ``make <test name>``.
+Every test below is in ``make test``. The status column gives the result of
+the last run of each target on this revision, or "not run" where the target
+was not run on it.
 
 Tests
 =====
@@ -29,12 +32,12 @@ Tests
      - FIFO, skid buffer, round-robin arbiter, clock gate and the memory
        wrappers with their sleep handshake and retention, under random
        valid and ready patterns.
-     - in ``make test``
+     - passes
    * - ``test-header``
      - The offsets, sizes, field positions and enumeration values of the C
        header ``include/hn_regs.h`` against the RTL package, through DPI-C.
        The header is also compiled as strict C99.
-     - in ``make test``
+     - passes
    * - ``test-gen``
      - The layer generator of the random top-level tests without the design,
        on the 4x4 and 2x2 mesh, with and without channel folds, on two
@@ -43,18 +46,18 @@ Tests
        must fit every result, at least one layer must be 14 or more pixels
        wide, and every layer kind and delivery mode must appear. The test
        only counts its layers and samples no covergroup.
-     - in ``make test``
+     - passes
    * - ``test-cmd-scoreboard``
      - The hazard scoreboard against an independent model of its ordering
        rule, with random regions, out-of-order releases, the store and
        load memory-range rule and the spill region.
-     - in ``make test``
+     - passes
    * - ``test-cmd-flow``
      - The whole command processor with a simple memory and unit model: a
        three-descriptor job, illegal descriptors with their field
        identifiers, a failing load, recovery, a doorbell into a full queue,
        the psum configuration handshake and the release of the spill region.
-     - in ``make test``
+     - passes
    * - ``test-cmd-rules``
      - The decoder's validation against a model of the legality rules
        written from the specification: chains, spill and reload, several
@@ -62,24 +65,24 @@ Tests
        output widths, every rule at its limit and one past it, 400
        random mappings, and 200 random feeder loop nests against the
        look-ahead rule.
-     - in ``make test``
+     - passes
    * - ``test-regs``
      - Reset values and access types of every register, SLVERR on unmapped
        addresses, write-one-to-clear interrupt status, the 64-bit counters
        with their atomic reads, and an access in the first cycle after
        reset, under random AXI4-Lite backpressure.
-     - in ``make test``
+     - passes
    * - ``test-dma``
      - Tile loads with padding, stores, weight stream reservation, record
        and semaphore traffic, 4 KB boundaries, out-of-order and interleaved
        read data with up to 300 cycles of latency, error responses, cancel
        and reset under traffic, and other reads passing five weight reads
        that wait for ring space.
-     - in ``make test``
+     - passes
    * - ``test-gbuf``
      - Bank swizzle, per-bank arbitration of every requester port, read
        latency, bank sleep and wake.
-     - in ``make test``
+     - passes
    * - ``test-psum``
      - The spill writers and reload readers with the real buffer in the 2x2
        and the 4x4 build, against an independent model of the sums over
@@ -94,12 +97,12 @@ Tests
        makes it, and the cluster models run ahead to a layer whose
        configuration waits at the full port. The clusters are models, not
        the output stage.
-     - in ``make test``
+     - not run
    * - ``test-noc``
      - Routers and meshes with random legal multicast trees, back-to-back
        layers and flush, feeders with zero padding and tags against an
        independent loop-nest model, the weight path parser.
-     - in ``make test``
+     - not run
    * - ``test-pe``
      - PE products and psum order against an independent 1-D convolution
        model (random taps, strides, channels, groups, filters, passes, one,
@@ -107,7 +110,7 @@ Tests
        activations, chained input), and the longest runs of -128 x -128 and
        -8 x -128. The weight driver takes every preload that the PE offers,
        and the test fails unless full preloads start layers in both halves.
-     - in ``make test``
+     - not run
    * - ``test-cluster``, ``test-cluster-folds``
      - Whole clusters with the switch, sequencer, PEs and output stage, with
        flush and reset while flits wait. The cases ``preload``, ``fallback``
@@ -121,19 +124,19 @@ Tests
        testbench models, with chained, reloaded, spilled and both-at-once
        pairs, several fmaps, and a flush in mid-stream, under random
        backpressure on every port.
-     - in ``make test``
+     - not run
    * - ``test-post``
      - Post-processing arithmetic against an independent model, parameter
        cache, packing of whole words, 2x2 max and average pooling on odd and
        even shapes with ReLU, ReLU6 and residual, the gather table at its
        limit and one word past it, end-of-layer report, flush and reset
        under traffic.
-     - in ``make test``
+     - not run
    * - ``test-power``
      - Cluster clock hold, idle hysteresis, wake on doorbell into a fully
        gated block, a long memory stall in mid-layer, every enable low
        within 64 cycles of the last record, bank sleep and wake.
-     - in ``make test``
+     - not run
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -146,27 +149,27 @@ Tests
      - The reference model against worked values and against ConvInteger,
        and generated 1x1 and unfolded row-stationary mappings through the
        mapping interpreter.
-     - in ``make test``
+     - not run
    * - ``test-top-fold-mapping``
      - Folded row-stationary mappings from the generator through the
        mapping interpreter, without the design.
-     - in ``make test``
+     - not run
    * - ``test-top-tiny``, ``test-top-tiny-pair``
      - One pixel through one PE, and one pixel through one PE in each of
        two clusters so that each weight packet reaches both.
-     - in ``make test``
+     - not run
    * - ``test-top-1x1``
      - One 8x8, 64 to 64 channel 1x1 layer through all units and all 16
        clusters, bit-exact to the model, with the record, the interrupt, the
        flit scoreboard and MAC_ACTIVE. Also run on the 2x2 build as
        ``test-top-2x2-1x1``.
-     - in ``make test``
+     - not run
    * - ``test-top-random``
      - Random 1x1 layers (INT8 and INT4, q of 4 or 8, residual, multi-pass
        mappings, random regions and transfer shapes) under backpressure and
        up to 300 cycles of read latency. Also run on the 2x2 build as
        ``test-top-2x2-random``.
-     - in ``make test``
+     - not run
    * - ``test-top-rs-random``
      - Random row-stationary layers from constrained-random layer choices
        (1x1, 2x2 and 3x3 convolution at stride 1 and 2, depthwise, fully
@@ -176,29 +179,29 @@ Tests
        that read each other's output in the buffer, under backpressure and
        up to 300 cycles of interleaved read latency. Also run on the 2x2
        build as ``test-top-2x2-rs-random``.
-     - in ``make test``
+     - not run
    * - ``test-top-folds-random``
      - The same generator with cluster chains of two to four rows, two to
        four channel passes with spill and reload, or both.
-     - in ``make test``
+     - not run
    * - ``test-top-jobs``
      - Four queued jobs, a refused fifth doorbell with its overflow
        interrupt, clear and ring again, and the five records in order. The
        counters are compared over all five jobs.
-     - in ``make test``
+     - not run
    * - ``test-top-reset``
      - A reset in mid-traffic followed by a read in the first cycle after
        it ends, a second reset followed by a write in the first cycle after
        it ends, the idle status and the completion queue index after reset,
        then a clean job.
-     - in ``make test``
+     - not run
    * - ``test-top-faults``
      - A read SLVERR on the eleventh input burst under 300 cycles of read
        latency, a bad magic, and a spilling cluster in a layer of one
        channel pass. Each writes a fault record that is compared field by
        field, drains, and leaves the next job bit-exact, with the counters
        compared around every job.
-     - in ``make test``
+     - not run
    * - ``test-top-faults-more``
      - A read SLVERR returned while at least 20 reads are outstanding (the
        memory model counts them), a read DECERR on the weight stream, SLVERR
@@ -206,7 +209,7 @@ Tests
        descriptor's load while the older descriptor stores. The older one
        must complete and write its record. Each case is checked as in
        ``test-top-faults``.
-     - in ``make test``
+     - not run
    * - ``test-top-faults-fields``
      - An illegal descriptor for each field identifier from
        ``FIELD_MAGIC`` to ``FIELD_LOOK_AHEAD`` except the reserved value 11
@@ -214,33 +217,34 @@ Tests
        must find exactly that field broken, and the record must name it.
        Each case is checked as in ``test-top-faults``. The
        ``FIELD_UNSUPPORTED`` case enables a cluster outside the build, so
-       it runs only on a build smaller than 4x4 (``test-top-2x2-faults-fields``),
-       and ``FIELD_GATHER`` is covered by ``test-top-pool-limits``. A last
+       it runs only on a build smaller than 4x4 (``test-top-2x2-faults-fields``).
+       The ``FIELD_GATHER`` case is a pooled layer whose nine PEs of two
+       fmaps each open nine pooled words for one pair of pixels. A last
        case breaks ``FIELD_LOOK_AHEAD`` with a program whose PE rows take
        their channel groups of every column before the next PE row takes
        any.
-     - in ``make test``
+     - not run
    * - ``test-top-faults-abort``
      - An abort after 2,000 lanes of a 1x1 layer on every cluster, an abort
        when the feeders finish a layer chained down every mesh column, and
        an abort after the first four spill words of a layer of two channel
        passes. Each abort must be accepted before post-processing reports
        the layer. Each case is checked as in ``test-top-faults``.
-     - in ``make test``, passes
+     - not run
    * - ``test-top-idle``
      - Every one of the 16 cluster clock enables low from 64 cycles after
        the write response of the job's last record, on a layer that uses
        four clusters. Then a tensor is loaded, every bank sleeps for at least
        200 cycles, the tensor is overwritten in memory, and a layer that
        reads it from the buffer must be bit-exact without reading memory.
-     - in ``make test``
+     - not run
    * - ``test-top-idle-unused``
      - A job of one layer and a job of two layers, each on four clusters.
        Every other cluster must be gated within 20 cycles of the accepted
        doorbell write, which covers the doorbell wake and the 16-cycle idle
        count, and an assertion in the power probe then holds its clock
        enable low until the interrupt.
-     - in ``make test``
+     - not run
    * - ``test-top-wake``
      - Doorbell to the first active lane after sleep against the 200-cycle
        target, with the input and parameters resident and a fixed read
@@ -248,8 +252,7 @@ Tests
        gated and banks all asleep must raise every cluster clock enable
        within two cycles. A memory stall of 400 cycles in the middle of a
        two-pass layer must not gate a used cluster. No case may hang.
-     - in ``make test``, fails (known issue): 217 cycles, and the cluster
-       clock enables rise three cycles after a doorbell into a gated block
+     - not run, listed as a known issue
    * - ``test-top-host``
      - Three jobs into a completion queue of two entries, where the third
        record must wait until software advances ``CQ_HEAD``. A store and a
@@ -258,13 +261,13 @@ Tests
        wait polled at least 64 cycles apart while the weights change in
        memory, with no load, weight read or product before the semaphore is
        set, and a signal written after the store's last write response.
-     - in ``make test``
+     - not run
    * - ``test-top-mutate``
      - Thirty descriptors with one field changed at random. Each must be
        refused with a field that the testbench's rule model finds broken,
        and a bit-exact job follows, or its legal change must be followed by
        the model and the layer completes bit-exact.
-     - in ``make test``
+     - not run
    * - ``test-top-pointwise-perf``
      - MAC-active on the 28x28, 64 to 128 pointwise layer with the input
        resident and the output in three ping-pong row tiles, against the
@@ -273,20 +276,20 @@ Tests
        layer. The test also prints the figure from doorbell to interrupt,
        which adds the descriptor, the weight load and the store of the
        three tiles to memory.
-     - in ``make test``
+     - not run
    * - ``test-top-depthwise-perf``
      - MAC-active on the 28x28x64 depthwise 3x3 layer (stride 1, padding 1)
        with its tensors resident, from the first feeder read to the last
        output word written, against the 40% target (2,205 cycles). The
        output is bit-exact, and ``MAC_ACTIVE`` and ``GB_ACCESS`` must equal
        the testbench's own counts at the PEs and at the buffer ports.
-     - in ``make test``, fails (known issue): 3,376 cycles, 26.1%
+     - not run, listed as a known issue
    * - ``test-top-conv-access``
      - Buffer accesses per MAC on the 14x14, 64 to 64 3x3 convolution, folded
        over four channel passes with chains down each mesh column, spill and
        reload, against the 0.1 target (722,534 accesses). ``GB_ACCESS`` must
        equal the count taken at the buffer ports.
-     - in ``make test``
+     - not run
    * - ``test-top-modes``, ``test-top-2x2-modes``
      - One job of seven layers whose consecutive layers change the delivery
        mode of both networks (grouped multicast, high reuse, high bandwidth
@@ -294,36 +297,55 @@ Tests
        weight packets). The feed of each layer must start before the layer
        ahead writes its last output word, and the flit scoreboard checks
        every flit at every PE.
-     - in ``make test``, the 4x4 target fails (known issue): all seven
-       layers finish bit-exact, but the two high-reuse layers start feeding
-       after the layer ahead has written its last output word
+     - ``test-top-modes`` not run, listed as a known issue,
+       ``test-top-2x2-modes`` not run
    * - ``test-top-corners``
      - Two column tiles of a stride-2 depthwise layer of odd width, the left
        tile padded by the DMA and the right tile's edge by the feeders, a
        first layer of three input channels, and a fully connected layer of
        128 input channels in two channel passes.
-     - in ``make test``
+     - not run
    * - ``test-top-fold-corners``
      - The longest 24-bit run in a cluster (64 products) with -128 x -128
        and with -8 x -128, the same run chained down a mesh column followed
        at once by a layer with other routes, and a fully connected layer of
        two channel passes in which each cluster spills eight psums a pass,
        under 300 cycles of read latency.
-     - in ``make test``
+     - not run
    * - ``test-top-pool``
      - A 2x2 max-pooled layer after ReLU and a 2x2 average-pooled layer
        without an activation, so that negative sums are rounded, each
        bit-exact to the model. The feeder sends every pixel of one PE
        before the next PE's, so each PE takes no more pixels than it holds
        ahead of the output stage (four with one fmap, two with two fmaps).
-     - in ``make test``
+     - not run
    * - ``test-top-pool-limits``
      - A pooled layer with exactly 8 open pooled words for every two pixels,
        which must complete bit-exact, one with 9, which must be refused with
        ``FIELD_GATHER``, and one whose windows are split over two clusters,
        which must be refused with ``FIELD_POOL_WINDOW``. Each refusal is
        followed by a bit-exact pooled layer.
-     - in ``make test``
+     - not run
+   * - ``test-top-preload-tiles``
+     - A 12x28, 64 to 128 pointwise layer in three row tiles of four rows
+       with the input resident, followed in the same job by a 4x4, 32 to 64
+       3x3 convolution over two channel passes at 48 weight bytes a pass.
+       The flit scoreboard records when each PE takes each layer's flits,
+       and at every layer change some weight flits of the next layer must
+       reach a PE before its last activation flit of the layer ahead, so
+       before it can have switched. Every output is bit-exact and every flit
+       is counted at its PE.
+     - not run
+   * - ``test-top-preload-stall``
+     - Two jobs of three 1x1 layers (grouped, interleaved and grouped
+       multicast). In the first the memory holds the middle layer's input
+       reads for 6,000 cycles, and in the second its store's write
+       responses for 8,000 cycles. The last layer's weight read must return
+       while the middle layer waits, and in the first job some of its
+       weight flits must reach a PE before that PE's last activation flit of
+       the middle layer. Every output is bit-exact and every flit is counted
+       at its PE.
+     - not run
 
 Each directed layer is written out field by field in
 ``dv/tb/hn_tb_directed_pkg.sv`` and is run through that package's own
@@ -405,13 +427,13 @@ it runs. Every declared bin is meant to be hit by ``make test``.
      - The six fault codes
      - Every fault record that matches its expected fields, in any test
    * - ``cg_field``
-     - Every field identifier that validation can report, 17 bins.
+     - Every field identifier that validation can report, 18 bins.
        ``FIELD_RUN_LIMIT`` has none, because no descriptor that passes the
        scratchpad rule breaks it.
      - Illegal-descriptor records whose detail the test checks:
        ``test-top-faults-fields``, ``test-top-2x2-faults-fields`` (for
-       ``FIELD_UNSUPPORTED``), ``test-top-pool-limits`` (for
-       ``FIELD_GATHER``) and every other test that checks a record's detail
+       ``FIELD_UNSUPPORTED``), ``test-top-pool-limits`` and every other test
+       that checks a record's detail
    * - ``cg_reset``
      - Reset with no job open, and reset after a job's first product and
        before its interrupt
@@ -423,7 +445,12 @@ had yet. Each layer asks for a kind that no layer has had, and once every
 kind has appeared, for a kind and weight width that no layer has had. It
 asks, on each network, for a mode whose change from the previous layer has
 not occurred, preferring modes from which changes remain open. The three
-targets start this choice at different points, so their runs differ. The
+targets start this choice at different points, so their runs differ, and
+each favours its own third of the 16 changes of a network (the change from
+mode a to mode b when ``(4a + b) mod 3`` equals 0 for
+``test-top-rs-random``, 1 for ``test-top-folds-random`` and 2 for
+``test-top-2x2-rs-random``). ``test-top-folds-random`` also asks for a fold
+kind that no layer has had, channel passes first. The
 generator's requests are soft, so a layer whose input rules out the request
 takes another choice.
 
@@ -510,7 +537,10 @@ unit is above 96% of lines and 97% of branches. The per-unit table is in the
 README. 128 of the 129 covergroup bins are hit. The bin of a generated layer
 folded over channel passes is hit by no random target on its fixed seeds,
 and is listed in ``dv/known_failing.txt``. 53 of the 54 cover properties of
-the bound checkers are hit. They are counted but are not a target.
+the bound checkers are hit. They are counted but are not a target. These
+figures were taken before ``cg_field`` gained its ``FIELD_LOOK_AHEAD`` bin
+and before the random targets were steered toward fold kinds and their own
+thirds of the mode changes, and ``make coverage`` has not been run since.
 
 Other checks
 ============
