@@ -42,7 +42,11 @@ module hn_cmd_decode
     output hn_fault_field_e                  verdict_field,
     output hn_cmd_summary_t                  verdict_summary,
     output logic            [SB_REGIONS-1:0] verdict_used,
-    output logic                             busy
+    output logic                             busy,
+
+    // Early wake of the descriptor in decode
+    output logic [MESH_DIM*MESH_DIM-1:0] wake_cluster_hold,
+    output logic [         GB_BANKS-1:0] wake_bank_hold
 );
 
   localparam int LastBeat = (DESC_OFF_WEIGHT_ROUTES + MAX_CLUSTERS * DESC_ROUTE_BYTES) /
@@ -600,6 +604,23 @@ module hn_cmd_decode
     verdict_used[SB_COMPUTE_SPILL] = compute && spill_used;
     verdict_used[SB_STORE] = flags_q.store;
   end
+
+  // Wake what the descriptor names while the checks run
+  hn_cmd_wake #(
+      .MESH_DIM(MESH_DIM)
+  ) u_wake (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .compute     (capture_enable_q),
+      .beat_valid  (data_valid),
+      .beat_index  (data_beat),
+      .verdict     (verdict_fire),
+      .layer       (layer),
+      .mapping     (mapping),
+      .cluster_hold(wake_cluster_hold),
+      .bank_hold   (wake_bank_hold)
+  );
 
   assign verdict_valid = verdict_fire;
   assign verdict_slot  = slot_q;
