@@ -153,7 +153,6 @@ module hn_cmd_decode
   logic [Streams-1:0] stream_open;
   logic [Streams-1:0] stream_ready;
   logic [Streams-1:0] stream_last;
-  logic [StreamW-1:0] stream_previous_q;
   logic [StreamW-1:0] pick;
   logic [RouteWait-1:0] route_wait_q;
   logic [DESC_BEAT_W-1:0] request_beat;
@@ -164,16 +163,20 @@ module hn_cmd_decode
       (stream_beat_q[StreamLayer] > DESC_BEAT_W'(MappingLastBeat));
   assign stream_open[StreamRoutes] = route_wait_q[RouteWait-1];
 
-  // Take the next ready stream after the one read last
+  // Take the ready stream whose checks take longest after its last beat: the layer sections
+  // feed the cluster walks, then the programs the feeder checks and the front the transfer
+  // check. The route check needs no cycle after its beat.
+  localparam int PickOrder[Streams] = '{StreamRoutes, StreamFront, StreamPrograms, StreamLayer};
+
   always_comb begin
     for (int stream = 0; stream < Streams; stream++) begin
       stream_ready[stream] = stream_open[stream] && !stream_read_q[stream] &&
           beat_arrived[slot_q][stream_beat_q[stream]];
     end
-    pick = stream_previous_q;
-    for (int step = Streams; step >= 1; step--) begin
-      if (stream_ready[StreamW'(32'(stream_previous_q)+step)]) begin
-        pick = StreamW'(32'(stream_previous_q) + step);
+    pick = StreamW'(StreamLayer);
+    for (int rank = 0; rank < Streams; rank++) begin
+      if (stream_ready[PickOrder[rank]]) begin
+        pick = StreamW'(PickOrder[rank]);
       end
     end
   end
@@ -196,19 +199,16 @@ module hn_cmd_decode
     if (!rst_n) begin
       stream_beat_q <= StreamFirst;
       stream_read_q <= '0;
-      stream_previous_q <= '0;
-      route_wait_q <= '0;
+      route_wait_q  <= '0;
     end else if (clear || start_decode) begin
       stream_beat_q <= StreamFirst;
       stream_read_q <= '0;
-      stream_previous_q <= '0;
-      route_wait_q <= '0;
+      route_wait_q  <= '0;
     end else begin
       route_wait_q <= {route_wait_q[RouteWait-2:0], route_wait_q[0] || stream_last[StreamLayer]};
       if (read_fire) begin
         stream_beat_q[pick] <= stream_beat_q[pick] + 1'b1;
         stream_read_q[pick] <= stream_last[pick];
-        stream_previous_q   <= pick;
       end
     end
   end
