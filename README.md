@@ -75,7 +75,7 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 | MAC-active, 28x28 pointwise, 64 to 128 channels, input resident | at least 75% | 89.7% (13,992 cycles from the first feeder read to the last output word written to the buffer); 73.0% over the whole job from doorbell to interrupt (17,172 cycles), which adds the descriptor, the weight load and the store of the three output tiles to memory | `make test-top-pointwise-perf` |
 | MAC-active, 28x28x64 depthwise 3x3, stride 1, padding 1, tensors resident | at least 40% (2,205 cycles) | 26.0% (3,389 cycles from the first feeder read to the last output word) | `make test-top-depthwise-perf` |
 | Buffer accesses per MAC, 14x14 3x3, 64 to 64 | at most 0.1 | 0.0069 (50,078 accesses over 7,225,344 products, folded over four channel passes with chains, spill and reload) | `make test-top-conv-access` |
-| Doorbell to first MAC, after sleep, input resident, 64-cycle read latency | at most 200 cycles | 209 cycles (205 on the previous revision, before the pooling check's walk ran for every layer) | `make test-top-wake` |
+| Doorbell to first MAC, after sleep, input resident, 64-cycle read latency | at most 200 cycles | 220 cycles, bound by the weight stream (validation ends at cycle 154) | `make test-top-wake` |
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
 | Clusters that a mapping leaves out | gated for the whole layer | gated within 20 cycles of the doorbell and held low until the interrupt, in a one-layer and a two-layer job | `make test-top-idle-unused` |
 | Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack -306.8 ps, 2,979 failing endpoints (3,517,458 cells, 737,186 flops, 567,486 um2) | `make synth SYNTH_KEEP_MODULES=1` |
@@ -107,7 +107,7 @@ The layout flow and the equivalence check have been run only on the global buffe
 - The full 4x4 build misses the 425 MHz clock by 306.8 ps in synthesis (`make synth`). The failing paths, worst first, are in the command processor's validation checks (the feeder bound, -307 ps, its operand products and shifts; the pooling check, -258 ps; the fold check, -175 ps; the mapping check, -70 ps), in the cluster output stage (-202 ps, from the PE select through the chained add, a change that the last commit takes back; before it the stage missed by 17 ps in a synthesis of the cluster alone), in the psum reload walk and the post-processing read slots, whose paths start at the DMA's landing FIFO and cross the buffer's combinational request-to-grant path (-115 ps and -63 ps), in the post-processing pairs (-35 ps) and in the DMA's write-data burst FIFO (-39 ps). The validation checks were shortened once (trees for the pooled maxima, registered operands, narrower feeder products), and the timing has not been taken again since.
 - The depthwise MAC-active figure is 26.0%, short of the 40% target (`test-top-depthwise-perf`), after two attempts. The output stage sends one pair a cycle and each cluster row's post-processing write port has the same floor, about 1,568 cycles of the 2,205, and the buffer banks serve about 9,744 feeder reads, 6,272 output writes and 504 parameter reads in the layer, so bank conflicts stall the write ports. A feeder row cache that would serve the rows shared by consecutive passes from a register file is designed but not built.
 - The pointwise target is met over the layer's own window, but over the whole job, from doorbell to interrupt with the descriptor, the weight load and the store of the output tiles to memory, the figure is 73.0%. The next layer's weights are not yet taken into the idle half of the weight scratchpad before the layer switch.
-- Doorbell to first MAC takes 209 cycles against the 200-cycle target, after two attempts (205 cycles on the previous revision), and a doorbell into a gated block raises the cluster clock enables after three cycles, where the specification gives the next cycle (`test-top-wake`). The pooling check now walks every layer to count shared output words, which added about 4 cycles to validation. Waking the clusters and banks of a descriptor while it is still being validated is proposed and not built.
+- Doorbell to first MAC takes 220 cycles against the 200-cycle target, and a doorbell into a gated block raises the cluster clock enables in the third cycle after the accepted write, which the test checks against the second (`test-top-wake`). The decoder now reads a descriptor's beats in four streams as they land and the clusters and banks a descriptor names wake while it is validated, which ends validation at cycle 154 instead of 183. The first lane then waits for the first bytes of the weight stream, whose bursts the memory interleaves (see the specification's performance section).
 - A feeder program must deliver activations in nearly the order in which the output stage takes the PEs' pixels (specification, "Look-ahead between PEs"). The command processor does not check this rule, so a descriptor that breaks it passes validation and stops its layer with flits waiting at a cluster port, and only an abort ends it. The directed and generated layers keep to the rule; the generator therefore keeps its results at most 4 pixels wide.
 - `test-top-modes` on the 4x4 build runs all seven layers bit-exact, but the two high-reuse layers start feeding only after the layer ahead has written its last output word (layer 1 at cycle 1,091 against 1,006, layer 4 at 2,187 against 2,110), where the test requires the next layer to start while the previous one drains. The cause is not yet found. The 2x2 build passes the same test.
 - `FIELD_RUN_LIMIT` can never fire. The scratchpad rule limits a 24-bit run to 64 products (16 per PE times four PE rows), far below the 511 and 8,191 limits, so the longest legal runs are tested bit-exact instead of a run one product too long.
