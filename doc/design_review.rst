@@ -264,8 +264,8 @@ case, the row says so.
      - The specification is corrected to the third cycle, because the
        register file, the job queue and the power manager each register
        the doorbell once.
-     - ``test-top-wake`` checks the rise. It still expects the next cycle
-       and fails (known issue).
+     - ``test-top-wake`` checks the rise. It still expects it by the second
+       cycle and fails (known issue).
    * - A refused doorbell into a gated block. The interface's list of
        requests that meet does not say whether it wakes anything.
      - low (unspecified outcome)
