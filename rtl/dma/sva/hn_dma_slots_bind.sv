@@ -28,5 +28,5 @@ bind hn_dma_slots hn_dma_slots_checker #(
     .close_valid        (close_valid),
     .slot_close         (slot_close),
     .slot_seq_q         (slot_seq_q),
-    .done               (done)
+    .done_seq           (done.seq)
 );

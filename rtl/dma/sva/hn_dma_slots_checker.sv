@@ -31,7 +31,7 @@ module hn_dma_slots_checker
     input logic                             close_valid,
     input logic [SLOT_W-1:0]                slot_close,
     input hn_seq_t [SLOTS-1:0]              slot_seq_q,
-    input hn_dma_rsp_t                      done
+    input hn_seq_t                          done_seq
 );
 
   localparam logic [PENDING_W-1:0] PendingMax = '1;
@@ -144,7 +144,7 @@ module hn_dma_slots_checker
   assign close_seq = slot_seq_q[slot_close];
 
   a_done_own :
-  assert property (close_live |=> done_valid && done.seq == $past(close_seq))
+  assert property (close_live |=> done_valid && done_seq == $past(close_seq))
   else $error("hn_dma_slots: response does not carry its own command's sequence number");
 
   // Check a response follows exactly the closes of uncancelled slots

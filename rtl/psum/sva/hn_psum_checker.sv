@@ -88,23 +88,23 @@ module hn_psum_checker
   end
 
   // Count the accepted spill writes and reload reads of each buffer word in the layer
-  int unsigned word_writes[int];
-  int unsigned word_reads[int];
+  logic [7:0] word_writes_q[GB_WORDS];
+  logic [7:0] word_reads_q[GB_WORDS];
   logic [MESH_DIM-1:0] reload_early;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cmd_flush || layer_start) begin
-      word_writes.delete();
-      word_reads.delete();
+      for (int word = 0; word < GB_WORDS; word++) begin
+        word_writes_q[word] <= '0;
+        word_reads_q[word]  <= '0;
+      end
     end else begin
       for (int row = 0; row < MESH_DIM; row++) begin
         if (spill_gbuf_valid[row] && gbuf_spill_ready[row]) begin
-          word_writes[int'(spill_gbuf_req[row].index)] =
-              word_writes[int'(spill_gbuf_req[row].index)] + 1;
+          word_writes_q[spill_gbuf_req[row].index] <= word_writes_q[spill_gbuf_req[row].index] + 1'b1;
         end
         if (reload_gbuf_valid[row] && gbuf_reload_ready[row]) begin
-          word_reads[int'(reload_gbuf_req[row].index)] =
-              word_reads[int'(reload_gbuf_req[row].index)] + 1;
+          word_reads_q[reload_gbuf_req[row].index] <= word_reads_q[reload_gbuf_req[row].index] + 1'b1;
         end
       end
     end
@@ -112,11 +112,8 @@ module hn_psum_checker
 
   always_comb begin
     for (int row = 0; row < MESH_DIM; row++) begin
-      int word;
-      word = int'(reload_gbuf_req[row].index);
       reload_early[row] = reload_gbuf_valid[row] && gbuf_reload_ready[row] &&
-          ((word_reads.exists(word) ? word_reads[word] : 0) >=
-           (word_writes.exists(word) ? word_writes[word] : 0));
+          (word_reads_q[reload_gbuf_req[row].index] >= word_writes_q[reload_gbuf_req[row].index]);
     end
   end
 
