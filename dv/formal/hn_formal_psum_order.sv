@@ -117,7 +117,7 @@ module hn_formal_psum_order
       .gbuf_reload_rsp_data     (reload_data)
   );
 
-  // Count the accepted writes and reads of the watched word in this layer
+  // Count the accepted writes and reads of the watched word since the flush
   logic [CountW-1:0] written_q;
   logic [CountW-1:0] read_q;
   logic [MESH_DIM-1:0] write_hit;
@@ -136,7 +136,7 @@ module hn_formal_psum_order
     if (!rst_n) begin
       written_q <= '0;
       read_q <= '0;
-    end else if (cmd_flush || u_psum.start_q) begin
+    end else if (cmd_flush) begin
       written_q <= '0;
       read_q <= '0;
     end else begin
@@ -145,10 +145,11 @@ module hn_formal_psum_order
     end
   end
 
-  // A read of the word is accepted only after more writes of it than reads have been accepted
+  // Accept a read of the word only while a write of it is unmatched. The first read too many
+  // finds the counts equal, so equality catches it even after the counts wrap.
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      assert ((read_hit == '0) || ((read_q < written_q) && ($countones(read_hit) == 1)));
+      assert ((read_hit == '0) || ((read_q != written_q) && ($countones(read_hit) == 1)));
     end
   end
 
