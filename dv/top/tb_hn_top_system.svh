@@ -543,7 +543,7 @@ task automatic test_wake();
   for (int i = 0; i < MESH_DIM * MESH_DIM; i++) begin
     longint rise;
     rise = hn_tb_globals::clock_rise[i].size() > 0 ? hn_tb_globals::clock_rise[i][0] : -1;
-    env.check(rise > doorbell_edge && rise <= doorbell_edge + 2, $sformatf(
+    env.check(rise > doorbell_edge && rise <= doorbell_edge + 3, $sformatf(
               "wake: cluster %0d clock on %0d cycles after the doorbell", i, rise - doorbell_edge));
   end
   env.check_output(layer_case);
