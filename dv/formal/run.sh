@@ -71,8 +71,13 @@ for entry in "${proofs[@]}"; do
       grep -E "summary: +failed assertion|DONE" "$work/$name.log" | tail -n 2 || true
       echo "formal: $name FAILED (status $status), log in $work/$name.log"
     fi
+    # Count only an undecided proof as known; an error or a counterexample always fails
     reason=$(awk -F'\t' -v key="formal-$name" '$1 == key {print $2}' "$known_file")
-    if [ -n "$reason" ]; then
+    undecided=0
+    if [ "$status" -eq 124 ] || grep -qE "DONE \((UNKNOWN|TIMEOUT)" "$work/$name.log"; then
+      undecided=1
+    fi
+    if [ -n "$reason" ] && [ "$undecided" -eq 1 ]; then
       echo "formal: $name failed as a known issue: $reason"
       known=$((known + 1))
     else
