@@ -509,83 +509,6 @@ reviewed in the same way before the RTL was written.
      - ``test-top-corners``, and ``test-noc`` (a 15-wide stride-2 window
        padded at both edges).
 
-   * - Doorbell to first MAC after sleep: the memory interleaves the four
-       bursts of the ring read, each completes near the end of the 64-beat
-       window, and the decoder, reading one stream, leaves the feeder
-       programs and route tables until the last burst has landed. The
-       verdict then comes near cycle 166, and with 34 cycles to the first
-       lane the 200-cycle target has no margin.
-     - medium (target)
-     - The decoder reads four in-order streams (front, layer sections,
-       feeder programs, route tables) side by side, the programs once the
-       mapping is read and the route tables three cycles after the
-       placements. The mapping and pool walks run as two halves. The
-       first lane is then bound by the weight stream (see the
-       performance section of the specification), and the target is not
-       met.
-     - ``test-top-wake`` prints the cycle of every step. It fails (known
-       issue).
-   * - A descriptor decoded while a layer runs names a cluster that the
-       running layer leaves gated. An early wake from its mapping section
-       runs that cluster before any layer is offered to it, against the
-       rule that an unused cluster stays gated.
-     - medium (specified rule)
-     - A decoded descriptor raises its early cluster hold only while no
-       validated layer holds any cluster. The specification's idle rule
-       lists the early hold.
-     - ``test-top-idle-unused`` (unchanged), ``test-top-idle``.
-   * - Compute descriptor A is legal and descriptor B starts decode in the
-       next cycle. An assertion that ties the early hold to the descriptor
-       in decode fires, because A's hold is still up.
-     - low (false assertion)
-     - The hold drops four cycles after its own verdict whatever the next
-       decode does, and the checker compares each held cluster with the
-       mapping register that raised it.
-     - The early wake checker, in every top-level test.
-   * - Two halves of the mapping walk fail different fields in the same
-       cycle, or burst 1 lands before burst 0, and the reported field
-       depends on which rule was seen first.
-     - low (reported field)
-     - None needed. The field is the lowest failing identifier over every
-       rule, taken at the verdict from sticky failure bits, so the time of
-       detection never enters.
-     - ``test-cmd-rules`` (field against the rule model).
-   * - A 1x1 layer without residual or spill has zero residual and spill
-       regions, which decode as bank 0, so the early bank hold wakes bank 0
-       for every such descriptor.
-     - low (energy)
-     - The early bank hold covers the input, output and parameter regions,
-       the residual region only with ``residual_enable``, never the spill
-       region, and no region with a row count of 0.
-     - ``test-top-idle`` (banks asleep after the layer).
-   * - A doorbell into a gated block raises the cluster clock enables in
-       the third cycle after the accepted write, where the specification
-       gives the next cycle.
-     - medium (specified figure)
-     - The specification is corrected to the third cycle, because the
-       register file, the job queue and the power manager each register
-       the doorbell once.
-     - ``test-top-wake`` checks the rise. It still expects it by the second
-       cycle and fails (known issue).
-   * - A refused doorbell into a gated block. The interface's list of
-       requests that meet does not say whether it wakes anything.
-     - low (unspecified outcome)
-     - Only a doorbell that the job queue accepts wakes the block. The
-       interface states it with the doorbell cycle.
-     - No test yet.
-   * - A refused descriptor with an early hold. The plan had the clusters
-       gate 17 cycles after the hold drops, but the fault sequence's flush
-       runs every cluster for 32 cycles first.
-     - low (plan text)
-     - The enables fall 17 cycles after the flush ends.
-     - ``test-top-faults-fields``, ``test-top-faults-abort``.
-   * - The halves of the walks in the 2x2 build named clusters 0 to 3 in
-       the 4x4 indexing, which misses clusters 4 and 5.
-     - low (wrong clusters)
-     - The walk index is compact and mapped to the 4x4 indexing, so the
-       halves are clusters 0 and 1, and 4 and 5.
-     - ``test-top-2x2-random`` (not run on this change).
-
 Protocol models
 ===============
 

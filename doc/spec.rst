@@ -1227,18 +1227,6 @@ that have effects. A descriptor that breaks a rule is faulted with
 ``FAULT_ILLEGAL_DESC`` and the field identifier below in the record's detail
 word. When a descriptor breaks several rules, the record names one of them.
 
-The decoder reads a descriptor's beats from the descriptor store as they
-land, in four streams that each keep beat order: the front (weight stream,
-semaphores and transfers), the layer sections (layer, mapping and
-placements), the feeder programs and the route tables. It takes one beat a
-cycle, from the next stream after the one it read last whose next beat has
-landed. The feeder programs wait until the mapping section has been read,
-and the route tables until three cycles after the placements. The memory
-may interleave the bursts of the ring read, and no stream then waits for
-another stream's burst. The verdict comes once every stream is read and
-every check is done, and the order in which rules fail does not change the
-field reported.
-
 .. list-table:: Legality rules
    :header-rows: 1
    :widths: 24 8 68
@@ -1498,8 +1486,6 @@ the last of them:
 
 * An unretired, validated layer includes the cluster and has not drained
   there.
-* The compute descriptor being validated includes the cluster, as described
-  under the early wake below.
 * The cluster reports itself busy.
 * A valid is waiting at one of its activation, weight, chain or reload
   inputs, or a configuration is offered to it.
@@ -1521,8 +1507,8 @@ completes the handshake itself, without waking the cluster. A cluster that
 the mapping leaves out is never held by its layer, is never busy, is sent no
 flit and is offered no configuration. Once its clock enable is low, it
 stays low from the offer of the layer's configuration until the offer of a
-later layer that includes the cluster, unless a doorbell wake, an early
-wake or a flush comes first. The cluster then takes exactly that later layer's
+later layer that includes the cluster, unless a doorbell wake or a flush
+comes first. The cluster then takes exactly that later layer's
 configuration. Its switch ports follow the layers in the order the
 sequencer publishes them, so the skipped layer does not disturb the layer
 order, although the cluster may see two layers of the same parity in a row.
@@ -1546,19 +1532,6 @@ macro, and a request to a bank that is not awake waits. Buffer contents
 survive sleep. When the block is idle all clusters are gated and all banks
 sleep. ``POWER_STATUS`` shows the clock-on bit of each cluster and the
 awake bit of each bank.
-
-The descriptor being validated starts the early wake of what it names,
-before its verdict. Once its layer and mapping sections have been read, a
-compute descriptor holds the banks of its input, output and parameter
-regions, and of its residual region when ``residual_enable`` is set. Regions
-with a row count of 0 hold nothing. While no validated layer holds any
-cluster, it also holds the clusters its ``cluster_enable`` mask includes, so
-a cluster that a running layer leaves out is never woken this way. The early
-holds end in the fourth cycle after the verdict, legal or not. A legal
-descriptor's own layer and regions hold the same clusters and banks from then
-on. After a refused descriptor they fall to the idle rule, and the cluster
-clock enables fall in the 17th cycle after the fault sequence's flush ends. The fault sequence's clear
-ends the early holds at once.
 
 Reset
 =====
@@ -1636,84 +1609,6 @@ memory. The ``MAC_ACTIVE`` counter gives the sum.
        layout.
      - ``make synth`` (full array, slow corner; the README gives the
        result) and ``make pnr`` (2x2 build, not yet run to the end)
-
-Where the doorbell-to-first-MAC cycles go
------------------------------------------
-
-``make test-top-wake`` prints the cycle of each step of the wake path,
-counted from the accepted doorbell write. The table gives one run (seed 1,
-64-cycle read latency, every cluster gated and every bank asleep before the
-doorbell). The memory model returns the beats of concurrent bursts in random
-order, so the landing cycles differ from run to run.
-
-.. list-table:: Doorbell to first MAC, measured
-   :header-rows: 1
-   :widths: 12 88
-
-   * - Cycle
-     - Step
-   * - 3
-     - The doorbell wake raises every cluster clock enable (the clusters gate
-       again 16 idle cycles later) and the ring read is handed to the DMA.
-   * - 8
-     - The ring read leaves on AXI as four 256-byte bursts.
-   * - 74
-     - Beat 0 lands in the descriptor store. The 64 beats land by cycle 137,
-       the four bursts interleaved (beat 55 at 103, beat 15 at 124, beat 31
-       at 125, beat 47 at 137).
-   * - 77
-     - The weight read, started from beat 0, is handed to the DMA.
-   * - 80
-     - The decoder reads its first beat (beat 16, layer stream).
-   * - 124
-     - The early cluster and bank holds rise (mapping section read).
-   * - 130
-     - Beat 31 is read and the layer, mapping, pool, fold and chain checks
-       start.
-   * - 137
-     - The layer check is done.
-   * - 142 to 151
-     - The feeder programs (beat 47 at 142), the front (beat 14 at 143) and
-       the route tables (beat 55 at 151) are read.
-   * - 149
-     - The mapping walks, the fold, chain and look-ahead checks are done, and
-       the first weight beat lands in the staging ring.
-   * - 151 to 153
-     - The pool walks (151), the feeder bound check (152) and the transfer
-       check (153) are done.
-   * - 154
-     - Verdict.
-   * - 155
-     - The clusters and the weight path take their configurations.
-   * - 160
-     - The feeders take their configuration, after the scoreboard's compute
-       query.
-   * - 162 to 170
-     - The first weight flit leaves the weight path (162), the first feeder
-       reads the buffer (163), and the first weight and activation flits
-       reach a PE (169 and 170).
-   * - 180
-     - 32 beats of the weight stream have landed and 16 weight flits have
-       reached PEs.
-   * - 212
-     - 64 beats of the weight stream have landed.
-   * - 220
-     - The first lane is active.
-
-The first lane waits for the weight stream, not for validation. The weight
-read is issued as soon as beat 0 lands, and its first beat arrives at cycle
-149, after the 64-cycle latency. The memory interleaves the bursts of the
-weight read as it does those of the ring read, so the stream's first bytes
-arrive spread over the time in which the whole read lands. The beats land
-about one a cycle, but the weight path sends the stream in order and had
-passed only 16 flits (8 beats) to the PEs by cycle 180, when 32 beats had
-landed. When the decoder read its beats in one stream, in beat order, the
-same test measured the verdict at cycle 183 and the first lane at 217, so
-the verdict moved by 29 cycles and the first lane did not. The 200-cycle
-target is therefore missed (known issue). Meeting it
-needs the first bytes of the weight stream earlier, for example by reading a
-descriptor's first 256 weight bytes as a read of their own ahead of the
-rest, or by returning the bursts of one weight read in order.
 
 Where the pointwise cycles go
 -----------------------------

@@ -259,11 +259,11 @@ Tests
        target, with the input and parameters resident and a fixed read
        latency of 64 cycles. A doorbell into a block whose clusters are all
        gated and banks all asleep must raise every cluster clock enable
-       by the third cycle after the accepted doorbell write. A memory stall of 400 cycles in the middle of a
-       two-pass layer must not gate a used cluster. No case may hang.
-     - in ``make test``, fails (known issue): 220 cycles, bound by the
-       weight stream. The test prints the cycle of each step of the wake
-       path.
+       by the third cycle after the accepted doorbell write. A memory stall
+       of 400 cycles in the middle of a two-pass layer must not gate a used
+       cluster. No case may hang.
+     - in ``make test``, fails (known issue): 217 cycles against the
+       200-cycle target.
    * - ``test-top-host``
      - Three jobs into a completion queue of two entries, where the third
        record must wait until software advances ``CQ_HEAD``. A store and a

@@ -323,137 +323,6 @@ task automatic test_idle_unused();
   check_axil("idle unused");
 endtask
 
-// Wake path milestones, as edges in the order they were first seen
-longint wake_edges[string];
-string wake_order[$];
-
-function automatic longint wake_takes(longint takes[int]);
-  longint total = 0;
-  foreach (takes[key]) total += takes[key];
-  return total;
-endfunction
-
-// Record the steps of the next job until its first active lane
-task automatic wake_trace(int cycles);
-  string names[$];
-  bit seen[$];
-  longint weight_base = wake_takes(env.flits.weight_takes);
-  longint act_base = wake_takes(env.flits.act_takes);
-  int weight_beats = 0;
-  bit parse;
-  bit [DESC_BEAT_W-1:0] beat;
-  names = '{
-      "ring read to DMA",
-      "ring read on AXI",
-      "weight read to DMA",
-      "beat 0 landed",
-      "beat 15 landed",
-      "beat 31 landed",
-      "beat 47 landed",
-      "beat 55 landed",
-      "beat 0 parsed",
-      "beat 14 parsed",
-      "beat 16 parsed",
-      "beat 31 parsed",
-      "beat 47 parsed",
-      "beat 55 parsed",
-      "layer check done",
-      "mapping walks done",
-      "pool walks done",
-      "fold check done",
-      "chain check done",
-      "transfers checked",
-      "feeder bound checked",
-      "look-ahead checked",
-      "verdict",
-      "early cluster hold",
-      "cluster clock enable",
-      "cluster configuration taken",
-      "weight path configuration taken",
-      "feeder configuration taken",
-      "first weight beat landed",
-      "weight flit leaves weight path",
-      "first feeder buffer read",
-      "activation flit leaves a feeder",
-      "weight flit at a PE",
-      "activation flit at a PE",
-      "16 weight flits at PEs",
-      "32 weight beats landed",
-      "64 weight beats landed",
-      "lane active"
-  };
-  wake_edges.delete();
-  wake_order.delete();
-  repeat (cycles) begin
-    @(negedge clk);
-    weight_beats += int'(u_dut.dma_wpath_write_valid);
-    parse = u_dut.u_cmd.u_decode.data_valid;
-    beat = u_dut.u_cmd.u_decode.data_beat;
-    seen = '{
-        u_dut.cmd_dma_read_valid
-        &&
-        u_dut.dma_cmd_read_ready
-        &&
-        u_dut.cmd_dma_read_cmd.kind
-        ==
-        DMA_READ_DESC,
-        m_axi_arvalid && m_axi_arready,
-        u_dut.cmd_dma_read_valid
-        &&
-        u_dut.dma_cmd_read_ready
-        &&
-        u_dut.cmd_dma_read_cmd.kind
-        ==
-        DMA_READ_WEIGHTS,
-        u_dut.dma_cmd_desc_valid && u_dut.dma_cmd_desc_beat.beat == 0,
-        u_dut.dma_cmd_desc_valid && u_dut.dma_cmd_desc_beat.beat == 15,
-        u_dut.dma_cmd_desc_valid && u_dut.dma_cmd_desc_beat.beat == 31,
-        u_dut.dma_cmd_desc_valid && u_dut.dma_cmd_desc_beat.beat == 47,
-        u_dut.dma_cmd_desc_valid && u_dut.dma_cmd_desc_beat.beat == 55,
-        parse && beat == 0,
-        parse && beat == 14,
-        parse && beat == 16,
-        parse && beat == 31,
-        parse && beat == 47,
-        parse && beat == 55,
-        u_dut.u_cmd.u_decode.u_sections.layer_done,
-        wake_edges.exists("beat 31 parsed") && u_dut.u_cmd.u_decode.u_sections.map_done_q == '1,
-        wake_edges.exists("beat 31 parsed") && u_dut.u_cmd.u_decode.u_sections.pool_done_q == '1,
-        u_dut.u_cmd.u_decode.u_sections.fold_done,
-        u_dut.u_cmd.u_decode.u_sections.chain_done,
-        wake_edges.exists("beat 14 parsed") && u_dut.u_cmd.u_decode.xfers_done,
-        wake_edges.exists("beat 47 parsed") && !u_dut.u_cmd.u_decode.feeder_busy,
-        wake_edges.exists("beat 47 parsed") && !u_dut.u_cmd.u_decode.lookahead_busy,
-        u_dut.u_cmd.u_decode.verdict_valid,
-        |u_dut.u_cmd.wake_cluster_hold,
-        |u_dut.power_cluster_clk_on,
-        |(u_dut.cmd_cluster_cfg_valid & u_dut.cluster_cmd_cfg_ready),
-        u_dut.cmd_wpath_cfg_valid && u_dut.wpath_cmd_cfg_ready,
-        u_dut.cmd_feeder_cfg_valid && u_dut.feeder_cmd_cfg_ready,
-        u_dut.dma_wpath_write_valid,
-        u_dut.wpath_mesh_valid && u_dut.mesh_wpath_ready,
-        |(u_dut.feeder_gbuf_valid & u_dut.gbuf_feeder_ready),
-        |(u_dut.feeder_mesh_valid & u_dut.mesh_feeder_ready),
-        wake_takes(env.flits.weight_takes) != weight_base,
-        wake_takes(env.flits.act_takes) != act_base,
-        wake_takes(env.flits.weight_takes) - weight_base >= 16,
-        weight_beats >= 32,
-        weight_beats >= 64,
-        hn_tb_globals::first_lane_edge >= 0
-    };
-    foreach (names[i]) begin
-      if (seen[i] && !wake_edges.exists(names[i])) begin
-        // The PE monitors count takes and lanes at the edge before
-        wake_edges[names[i]] = names[i] inside {"weight flit at a PE", "activation flit at a PE",
-                                                "16 weight flits at PEs", "lane active"} ?
-            hn_tb_edge() - 1 : hn_tb_edge();
-        wake_order.push_back(names[i]);
-      end
-    end
-    if (hn_tb_globals::first_lane_edge >= 0) break;
-  end
-endtask
-
 // Test: doorbell to first MAC after sleep, doorbell into a gated block, a long memory stall
 task automatic test_wake();
   hn_tb_conv_case layer_case;
@@ -501,18 +370,12 @@ task automatic test_wake();
   env.knobs.fixed_read_latency = 64;
   env.mark_counters();
   hn_tb_globals::first_lane_edge = -1;
-  fork
-    wake_trace(1000);
-  join_none
   env.doorbell();
   doorbell_edge = env.axil.write_accept_edge;
   expected.push_back(env.completion(env.next_job, env.ring_tail - 1, 1));
   env.next_job++;
   sys_finish(expected, 60000, "wake first MAC");
   expected.delete();
-  foreach (wake_order[i]) begin
-    $display("wake: %4d %s", wake_edges[wake_order[i]] - doorbell_edge, wake_order[i]);
-  end
   latency = hn_tb_globals::first_lane_edge - doorbell_edge;
   $display("wake: doorbell to first MAC %0d cycles against the 200-cycle target", latency);
   env.check(hn_tb_globals::first_lane_edge >= 0 && latency <= 200, $sformatf(

@@ -2,7 +2,6 @@ rtl/cmd/hn_cmd_pkg.sv
 rtl/cmd/hn_cmd_jobs.sv
 rtl/cmd/hn_cmd_fetch.sv
 rtl/cmd/hn_cmd_xfer_check.sv
-rtl/cmd/hn_cmd_xfers.sv
 rtl/cmd/hn_cmd_layer_check.sv
 rtl/cmd/hn_cmd_cluster_walk.sv
 rtl/cmd/hn_cmd_end_ids.sv
@@ -13,8 +12,6 @@ rtl/cmd/hn_cmd_feeder_check.sv
 rtl/cmd/hn_cmd_lookahead_check.sv
 rtl/cmd/hn_cmd_chain_check.sv
 rtl/cmd/hn_cmd_route_check.sv
-rtl/cmd/hn_cmd_section_checks.sv
-rtl/cmd/hn_cmd_wake.sv
 rtl/cmd/hn_cmd_decode.sv
 rtl/cmd/hn_cmd_config.sv
 rtl/cmd/hn_cmd_scoreboard.sv

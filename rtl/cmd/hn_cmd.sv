@@ -213,8 +213,6 @@ module hn_cmd
   hn_cmd_summary_t verdict_summary;
   logic [SB_REGIONS-1:0] verdict_used;
   logic decode_busy;
-  logic [MESH_DIM*MESH_DIM-1:0] wake_cluster_hold;
-  logic [GB_BANKS-1:0] wake_bank_hold;
 
   hn_cmd_decode #(
       .MESH_DIM(MESH_DIM)
@@ -247,13 +245,10 @@ module hn_cmd
       .verdict_field     (verdict_field),
       .verdict_summary   (verdict_summary),
       .verdict_used      (verdict_used),
-      .busy              (decode_busy),
-      .wake_cluster_hold (wake_cluster_hold),
-      .wake_bank_hold    (wake_bank_hold)
+      .busy              (decode_busy)
   );
 
   // Phases
-  logic [MESH_DIM*MESH_DIM-1:0] phase_cluster_hold;
   logic [SLOT_W-1:0] head_slot;
   logic phase_busy;
   logic weights_request;
@@ -395,13 +390,12 @@ module hn_cmd
       .record                  (phase_record),
       .fault_ready             (fault_ready),
       .fault_record            (fault_record),
-      .cluster_hold            (phase_cluster_hold),
+      .cluster_hold            (cmd_power_cluster_hold),
       .layer_active            (cmd_regs_layer_active)
   );
 
   // Hazard scoreboard
   logic sb_busy;
-  logic [GB_BANKS-1:0] sb_bank_hold;
 
   hn_cmd_scoreboard u_scoreboard (
       .clk                (clk),
@@ -428,15 +422,9 @@ module hn_cmd
       .store_query_slot   (sb_store_query_slot),
       .store_ok           (sb_store_ok),
       .store_ok_slot      (sb_store_ok_slot),
-      .bank_hold          (sb_bank_hold),
+      .bank_hold          (cmd_power_bank_hold),
       .busy               (sb_busy)
   );
-
-  // Power holds of running layers and of the descriptor in decode. The descriptor wakes its
-  // clusters only while no validated layer holds any, so a running layer's unused clusters stay off.
-  assign cmd_power_cluster_hold = phase_cluster_hold |
-      ((phase_cluster_hold == '0) ? wake_cluster_hold : '0);
-  assign cmd_power_bank_hold = sb_bank_hold | wake_bank_hold;
 
   // Unit configurations
   hn_cmd_config #(

@@ -42,19 +42,16 @@ module hn_cmd_decode
     output hn_fault_field_e                  verdict_field,
     output hn_cmd_summary_t                  verdict_summary,
     output logic            [SB_REGIONS-1:0] verdict_used,
-    output logic                             busy,
-
-    // Early wake of the descriptor in decode
-    output logic [MESH_DIM*MESH_DIM-1:0] wake_cluster_hold,
-    output logic [         GB_BANKS-1:0] wake_bank_hold
+    output logic                             busy
 );
 
   localparam int LastBeat = (DESC_OFF_WEIGHT_ROUTES + MAX_CLUSTERS * DESC_ROUTE_BYTES) /
       AXI_BEAT_BYTES - 1;
   localparam int LayerFirstBeat = DESC_OFF_LAYER / AXI_BEAT_BYTES;
   localparam int PlacementLastBeat = DESC_OFF_FEEDERS / AXI_BEAT_BYTES - 1;
-  localparam int FrontLastBeat = XFER_FIRST_BEAT + XFERS * XFER_BEATS - 1;
+  localparam int XferLastBeat = XFER_FIRST_BEAT + XFERS * XFER_BEATS - 1;
   localparam int Fields = 20;
+  localparam int XferIndexW = $clog2(XFERS);
 
   // Bit of each field in the failure vectors
   localparam int FailMagic = int'(FIELD_MAGIC);
@@ -103,6 +100,7 @@ module hn_cmd_decode
 
   decode_state_e state_q;
   logic [SLOT_W-1:0] slot_q;
+  logic [DESC_BEAT_W-1:0] request_beat_q;
   logic capture_enable_q;
 
   // Read pipeline, matching the store's two-cycle read, then one register for the beat
@@ -120,98 +118,10 @@ module hn_cmd_decode
   assign start_decode = (state_q == DECODE_IDLE) && slot_fetching[slot_q] && head_arrived[slot_q] &&
       !slot_blocked[slot_q] &&
       (!(head_flags[slot_q].compute || head_flags[slot_q].weights) || config_free) && !clear;
-
-  // Read four streams side by side, each in beat order: the front (weights, semaphores and
-  // transfers), the layer sections, the feeder programs and the route tables. The memory
-  // interleaves the bursts of a descriptor, so no stream waits for another stream's burst.
-  // The programs wait for the layer and mapping sections, and the route tables for the
-  // placements and the listener stages of the route check.
-  localparam int Streams = 4;
-  localparam int StreamW = $clog2(Streams);
-  localparam int MappingLastBeat = DESC_OFF_PLACEMENT / AXI_BEAT_BYTES - 1;
-  localparam int RouteFirstBeat = DESC_OFF_ACT_ROUTES / AXI_BEAT_BYTES;
-  localparam int RouteWait = 3;
-  localparam logic [Streams-1:0][DESC_BEAT_W-1:0] StreamFirst = {
-    DESC_BEAT_W'(RouteFirstBeat),
-    DESC_BEAT_W'(PlacementLastBeat + 1),
-    DESC_BEAT_W'(LayerFirstBeat),
-    DESC_BEAT_W'(0)
-  };
-  localparam logic [Streams-1:0][DESC_BEAT_W-1:0] StreamLast = {
-    DESC_BEAT_W'(LastBeat),
-    DESC_BEAT_W'(RouteFirstBeat - 1),
-    DESC_BEAT_W'(PlacementLastBeat),
-    DESC_BEAT_W'(FrontLastBeat)
-  };
-  localparam int StreamFront = 0;
-  localparam int StreamLayer = 1;
-  localparam int StreamPrograms = 2;
-  localparam int StreamRoutes = 3;
-
-  logic [Streams-1:0][DESC_BEAT_W-1:0] stream_beat_q;
-  logic [Streams-1:0] stream_read_q;
-  logic [Streams-1:0] stream_open;
-  logic [Streams-1:0] stream_ready;
-  logic [Streams-1:0] stream_last;
-  logic [StreamW-1:0] pick;
-  logic [RouteWait-1:0] route_wait_q;
-  logic [DESC_BEAT_W-1:0] request_beat;
-
-  assign stream_open[StreamFront] = 1'b1;
-  assign stream_open[StreamLayer] = 1'b1;
-  assign stream_open[StreamPrograms] = stream_read_q[StreamLayer] ||
-      (stream_beat_q[StreamLayer] > DESC_BEAT_W'(MappingLastBeat));
-  assign stream_open[StreamRoutes] = route_wait_q[RouteWait-1];
-
-  // Take the ready stream whose checks take longest after its last beat: the layer sections
-  // feed the cluster walks, then the programs the feeder checks and the front the transfer
-  // check. The route check needs no cycle after its beat.
-  localparam int PickOrder[Streams] = '{StreamRoutes, StreamFront, StreamPrograms, StreamLayer};
-
-  always_comb begin
-    for (int stream = 0; stream < Streams; stream++) begin
-      stream_ready[stream] = stream_open[stream] && !stream_read_q[stream] &&
-          beat_arrived[slot_q][stream_beat_q[stream]];
-    end
-    pick = StreamW'(StreamLayer);
-    for (int rank = 0; rank < Streams; rank++) begin
-      if (stream_ready[PickOrder[rank]]) begin
-        pick = StreamW'(PickOrder[rank]);
-      end
-    end
-  end
-
-  assign request_beat = stream_beat_q[pick];
-  assign read_valid = (state_q == DECODE_READ) && (stream_ready != '0) && !clear;
-  assign read_addr = {slot_q, request_beat};
+  assign read_valid = (state_q == DECODE_READ) && beat_arrived[slot_q][request_beat_q] && !clear;
+  assign read_addr = {slot_q, request_beat_q};
   assign read_fire = read_valid && read_grant;
-
-  always_comb begin
-    for (int stream = 0; stream < Streams; stream++) begin
-      stream_last[stream] = read_fire && (pick == StreamW'(stream)) &&
-          (stream_beat_q[stream] == StreamLast[stream]);
-    end
-  end
-
-  assign all_read = ((stream_read_q | stream_last) == '1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stream_beat_q <= StreamFirst;
-      stream_read_q <= '0;
-      route_wait_q  <= '0;
-    end else if (clear || start_decode) begin
-      stream_beat_q <= StreamFirst;
-      stream_read_q <= '0;
-      route_wait_q  <= '0;
-    end else begin
-      route_wait_q <= {route_wait_q[RouteWait-2:0], route_wait_q[0] || stream_last[StreamLayer]};
-      if (read_fire) begin
-        stream_beat_q[pick] <= stream_beat_q[pick] + 1'b1;
-        stream_read_q[pick] <= stream_last[pick];
-      end
-    end
-  end
+  assign all_read = read_fire && (request_beat_q == DESC_BEAT_W'(LastBeat));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,7 +134,7 @@ module hn_cmd_decode
   end
 
   always_ff @(posedge clk) begin
-    pipe_beat_q <= {pipe_beat_q[1:0], request_beat};
+    pipe_beat_q <= {pipe_beat_q[1:0], request_beat_q};
   end
 
   // Register the store's read data before any rule looks at it
@@ -244,20 +154,26 @@ module hn_cmd_decode
     if (!rst_n) begin
       state_q <= DECODE_IDLE;
       slot_q <= '0;
+      request_beat_q <= '0;
       capture_enable_q <= 1'b0;
     end else if (clear) begin
       state_q <= DECODE_IDLE;
       slot_q <= restart_slot;
+      request_beat_q <= '0;
       capture_enable_q <= 1'b0;
     end else begin
       case (state_q)
         DECODE_IDLE: begin
           if (start_decode) begin
             state_q <= DECODE_READ;
+            request_beat_q <= '0;
             capture_enable_q <= head_flags[slot_q].compute;
           end
         end
         DECODE_READ: begin
+          if (read_fire) begin
+            request_beat_q <= request_beat_q + 1'b1;
+          end
           if (all_read) begin
             state_q <= DECODE_WAIT;
           end
@@ -322,37 +238,113 @@ module hn_cmd_decode
     end
   end
 
-  // Tile transfers
-  logic xfers_done;
-  logic [XFERS-1:0] xfer_legal;
-  hn_cmd_mem_range_t [XFERS-1:0] xfer_ranges;
-  hn_region_t [XFERS-1:0] xfer_regions;
+  // Assemble tile transfers and check them in the transfer pipeline
+  logic [1:0] xfer_part_q;
+  logic [XferIndexW-1:0] xfer_index_q;
+  logic [XFER_BEATS-2:0][AXI_DATA_W-1:0] xfer_beats_q;
+  hn_region_t [XFERS-1:0] xfer_region_q;
+  logic xfer_push;
+  hn_xfer_t xfer_assembled;
+  logic in_xfer_beats;
 
-  hn_cmd_xfers u_xfers (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (clear),
-      .start     (start_decode),
-      .beat_valid(data_valid),
-      .beat_index(data_beat),
-      .beat_data (beat_data_q),
-      .done      (xfers_done),
-      .legal     (xfer_legal),
-      .ranges    (xfer_ranges),
-      .regions   (xfer_regions)
+  assign in_xfer_beats = data_valid && (data_beat >= DESC_BEAT_W'(XFER_FIRST_BEAT)) &&
+      (data_beat <= DESC_BEAT_W'(XferLastBeat));
+  assign xfer_push = in_xfer_beats && (xfer_part_q == 2'(XFER_BEATS - 1));
+
+  always_comb begin
+    xfer_assembled = {beat_data_q, xfer_beats_q[1], xfer_beats_q[0]};
+
+    // Stores have no padding
+    if (xfer_index_q == XferIndexW'(XFER_STORE)) begin
+      xfer_assembled.pad_before1 = '0;
+      xfer_assembled.pad_after1  = '0;
+      xfer_assembled.pad_before2 = '0;
+      xfer_assembled.pad_after2  = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xfer_part_q  <= '0;
+      xfer_index_q <= '0;
+    end else if (clear || start_decode) begin
+      xfer_part_q  <= '0;
+      xfer_index_q <= '0;
+    end else if (in_xfer_beats) begin
+      xfer_part_q <= xfer_push ? 2'd0 : xfer_part_q + 1'b1;
+      if (xfer_push) begin
+        xfer_index_q <= xfer_index_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_xfer_beats && !xfer_push) begin
+      xfer_beats_q[xfer_part_q[0]] <= beat_data_q;
+    end
+    if (xfer_push) begin
+      xfer_region_q[xfer_index_q] <= xfer_assembled.region;
+    end
+  end
+
+  logic xfer_result_valid;
+  logic [XferIndexW-1:0] xfer_result_index;
+  logic xfer_result_legal;
+  hn_cmd_mem_range_t xfer_result_range;
+  hn_cmd_mem_range_t [XFERS-1:0] xfer_range_q;
+  logic [XFERS-1:0] xfer_legal_q;
+  logic [XFERS-1:0] xfer_done_q;
+
+  hn_cmd_xfer_check u_xfer_check (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (xfer_push),
+      .in_index (xfer_index_q),
+      .in_xfer  (xfer_assembled),
+      .out_valid(xfer_result_valid),
+      .out_index(xfer_result_index),
+      .out_legal(xfer_result_legal),
+      .out_range(xfer_result_range)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xfer_done_q <= '0;
+    end else if (clear || start_decode) begin
+      xfer_done_q <= '0;
+    end else if (xfer_result_valid) begin
+      xfer_done_q[xfer_result_index] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xfer_result_valid) begin
+      xfer_legal_q[xfer_result_index] <= xfer_result_legal;
+      xfer_range_q[xfer_result_index] <= xfer_result_range;
+    end
+  end
 
   // Layer and mapping rules run once the placements are captured
   logic late_start_q;
-  logic sections_done;
+  logic layer_done;
+  logic layer_done_q;
+  logic map_done;
+  logic map_done_q;
   logic fail_shape;
   logic fail_region;
   logic fail_scratchpad;
   logic fail_unsupported;
   logic fail_channel_block;
   logic fail_output_group;
+  logic fold_done;
+  logic fold_done_q;
   logic fail_psum_route;
   logic fail_spill_region;
+  logic pool_done;
+  logic pool_done_q;
+  logic chain_done;
+  logic chain_done_q;
   logic fail_chain;
   logic fail_pool_window;
   logic fail_gather;
@@ -366,31 +358,113 @@ module hn_cmd_decode
     end
   end
 
-  hn_cmd_section_checks #(
+  hn_cmd_layer_check #(
       .MESH_DIM(MESH_DIM)
-  ) u_sections (
+  ) u_layer_check (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (clear),
+      .start           (late_start_q),
+      .layer           (layer),
+      .mapping         (mapping),
+      .placements      (placements),
+      .done            (layer_done),
+      .fail_shape      (fail_shape),
+      .fail_region     (fail_region),
+      .fail_scratchpad (fail_scratchpad),
+      .fail_unsupported(fail_unsupported)
+  );
+
+  hn_cmd_map_check #(
+      .MESH_DIM(MESH_DIM)
+  ) u_map_check (
       .clk               (clk),
       .rst_n             (rst_n),
       .clear             (clear),
-      .restart           (start_decode),
       .start             (late_start_q),
       .layer             (layer),
       .mapping           (mapping),
       .placements        (placements),
-      .done              (sections_done),
-      .fail_shape        (fail_shape),
-      .fail_region       (fail_region),
-      .fail_scratchpad   (fail_scratchpad),
-      .fail_unsupported  (fail_unsupported),
+      .done              (map_done),
       .fail_channel_block(fail_channel_block),
-      .fail_output_group (fail_output_group),
-      .fail_psum_route   (fail_psum_route),
-      .fail_spill_region (fail_spill_region),
-      .fail_chain        (fail_chain),
-      .fail_pool_window  (fail_pool_window),
-      .fail_gather       (fail_gather),
-      .fail_shared_words (fail_shared_words)
+      .fail_output_group (fail_output_group)
   );
+
+  hn_cmd_fold_check #(
+      .MESH_DIM(MESH_DIM)
+  ) u_fold_check (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .start            (late_start_q),
+      .layer            (layer),
+      .mapping          (mapping),
+      .placements       (placements),
+      .done             (fold_done),
+      .fail_psum_route  (fail_psum_route),
+      .fail_spill_region(fail_spill_region)
+  );
+
+  hn_cmd_pool_check #(
+      .MESH_DIM(MESH_DIM)
+  ) u_pool_check (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (clear),
+      .start            (late_start_q),
+      .layer            (layer),
+      .mapping          (mapping),
+      .placements       (placements),
+      .done             (pool_done),
+      .fail_pool_window (fail_pool_window),
+      .fail_gather      (fail_gather),
+      .fail_shared_words(fail_shared_words)
+  );
+
+  hn_cmd_chain_check #(
+      .MESH_DIM(MESH_DIM)
+  ) u_chain_check (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .start     (late_start_q),
+      .mapping   (mapping),
+      .placements(placements),
+      .done      (chain_done),
+      .fail_chain(fail_chain)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      layer_done_q <= 1'b0;
+      map_done_q   <= 1'b0;
+      fold_done_q  <= 1'b0;
+      pool_done_q  <= 1'b0;
+      chain_done_q <= 1'b0;
+    end else if (clear || start_decode) begin
+      layer_done_q <= 1'b0;
+      map_done_q   <= 1'b0;
+      fold_done_q  <= 1'b0;
+      pool_done_q  <= 1'b0;
+      chain_done_q <= 1'b0;
+    end else begin
+      if (chain_done) begin
+        chain_done_q <= 1'b1;
+      end
+      if (pool_done) begin
+        pool_done_q <= 1'b1;
+      end
+      if (layer_done) begin
+        layer_done_q <= 1'b1;
+      end
+      if (map_done) begin
+        map_done_q <= 1'b1;
+      end
+      if (fold_done) begin
+        fold_done_q <= 1'b1;
+      end
+    end
+  end
 
   // Take the weight stream end one cycle after beat 0, out of the wide add
   logic [AXI_ADDR_W:0] weight_end_q;
@@ -517,7 +591,8 @@ module hn_cmd_decode
 
   assign compute = flags_q.compute;
   assign xfer_used = {flags_q.store, flags_q.load_param, flags_q.load_residual, flags_q.load_input};
-  assign checks_done = (pipe_valid_q == '0) && !weight_end_check_q && !feeder_busy && !lookahead_busy && xfers_done && sections_done;
+  assign checks_done = (pipe_valid_q == '0) && !weight_end_check_q && !feeder_busy && !lookahead_busy && (xfer_done_q == '1) && layer_done_q && map_done_q && fold_done_q &&
+      pool_done_q && chain_done_q;
 
   always_comb begin
     fail_all = fail_q;
@@ -526,10 +601,10 @@ module hn_cmd_decode
       fail_all[FailFeeder] = 1'b0;
       fail_all[FailLookAhead] = 1'b0;
     end
-    fail_all[FailXferInput] = xfer_used[XFER_INPUT] && !xfer_legal[XFER_INPUT];
-    fail_all[FailXferResidual] = xfer_used[XFER_RESIDUAL] && !xfer_legal[XFER_RESIDUAL];
-    fail_all[FailXferParam] = xfer_used[XFER_PARAM] && !xfer_legal[XFER_PARAM];
-    fail_all[FailXferStore] = xfer_used[XFER_STORE] && !xfer_legal[XFER_STORE];
+    fail_all[FailXferInput] = xfer_used[XFER_INPUT] && !xfer_legal_q[XFER_INPUT];
+    fail_all[FailXferResidual] = xfer_used[XFER_RESIDUAL] && !xfer_legal_q[XFER_RESIDUAL];
+    fail_all[FailXferParam] = xfer_used[XFER_PARAM] && !xfer_legal_q[XFER_PARAM];
+    fail_all[FailXferStore] = xfer_used[XFER_STORE] && !xfer_legal_q[XFER_STORE];
     fail_all[FailLayerShape] = compute && fail_shape;
     fail_all[FailRoute] = compute && (fail_q[FailRoute] || fail_psum_route || fail_chain);
     fail_all[FailRegion] = compute && (fail_region || fail_spill_region);
@@ -579,16 +654,16 @@ module hn_cmd_decode
     verdict_summary.flags = flags_q;
     verdict_summary.residual_enable = compute && layer.residual_enable[0];
     verdict_summary.cluster_enable = compute ? (mapping.cluster_enable & BuildClusters) : '0;
-    verdict_summary.regions[SB_LOAD_INPUT] = xfer_regions[XFER_INPUT];
-    verdict_summary.regions[SB_LOAD_RESIDUAL] = xfer_regions[XFER_RESIDUAL];
-    verdict_summary.regions[SB_LOAD_PARAM] = xfer_regions[XFER_PARAM];
+    verdict_summary.regions[SB_LOAD_INPUT] = xfer_region_q[XFER_INPUT];
+    verdict_summary.regions[SB_LOAD_RESIDUAL] = xfer_region_q[XFER_RESIDUAL];
+    verdict_summary.regions[SB_LOAD_PARAM] = xfer_region_q[XFER_PARAM];
     verdict_summary.regions[SB_COMPUTE_INPUT] = layer.input_region;
     verdict_summary.regions[SB_COMPUTE_RESIDUAL] = layer.residual_region;
     verdict_summary.regions[SB_COMPUTE_PARAM] = layer.param_region;
     verdict_summary.regions[SB_COMPUTE_OUTPUT] = layer.output_region;
     verdict_summary.regions[SB_COMPUTE_SPILL] = layer.spill_region;
-    verdict_summary.regions[SB_STORE] = xfer_regions[XFER_STORE];
-    verdict_summary.ranges = xfer_ranges;
+    verdict_summary.regions[SB_STORE] = xfer_region_q[XFER_STORE];
+    verdict_summary.ranges = xfer_range_q;
     verdict_summary.sem_wait_address = sem_wait_address_q;
     verdict_summary.sem_wait_value = sem_wait_value_q;
     verdict_summary.sem_signal_address = sem_signal_address_q;
@@ -604,23 +679,6 @@ module hn_cmd_decode
     verdict_used[SB_COMPUTE_SPILL] = compute && spill_used;
     verdict_used[SB_STORE] = flags_q.store;
   end
-
-  // Wake what the descriptor names while the checks run
-  hn_cmd_wake #(
-      .MESH_DIM(MESH_DIM)
-  ) u_wake (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (clear),
-      .compute     (capture_enable_q),
-      .beat_valid  (data_valid),
-      .beat_index  (data_beat),
-      .verdict     (verdict_fire),
-      .layer       (layer),
-      .mapping     (mapping),
-      .cluster_hold(wake_cluster_hold),
-      .bank_hold   (wake_bank_hold)
-  );
 
   assign verdict_valid = verdict_fire;
   assign verdict_slot  = slot_q;

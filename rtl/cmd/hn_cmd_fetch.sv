@@ -63,43 +63,18 @@ module hn_cmd_fetch
 
   logic [DESC_NUMBER_W-1:0] number_q;
   logic [SLOTS-1:0][DESC_NUMBER_W-1:0] slot_number_q;
+  logic [RING_INDEX_W-1:0] ring_mask;
+  logic [RING_INDEX_W-1:0] ring_position;
   logic [SLOT_W-1:0] next_slot;
-
-  // Form the ring address in two registered steps from the ring registers and the head, so
-  // that no path runs from them through the add into the issue unit. A request waits until
-  // the address was formed from the present head, which costs two cycles after each fetch
-  // and nothing after a doorbell.
-  logic [RING_INDEX_W-1:0] position_q;
-  logic [RING_INDEX_W-1:0] position_head_q;
-  logic [AXI_ADDR_W-1:0] base_q;
-  logic [AXI_ADDR_W-1:0] address_q;
-  logic [RING_INDEX_W-1:0] address_head_q;
-  logic address_current;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      position_q <= '0;
-      position_head_q <= '0;
-      base_q <= '0;
-      address_q <= '0;
-      address_head_q <= '0;
-    end else begin
-      position_q <= ring_head & (ring_size - 1'b1);
-      position_head_q <= ring_head;
-      base_q <= ring_base;
-      address_q <= base_q + (AXI_ADDR_W'(position_q) << DescAlign);
-      address_head_q <= position_head_q;
-    end
-  end
-
-  assign address_current = (address_head_q == ring_head);
 
   // Request the next descriptor of the job while its slot is free
   assign next_slot = number_q[SLOT_W-1:0];
+  assign ring_mask = ring_size - 1'b1;
+  assign ring_position = ring_head & ring_mask;
   assign read_request = ring_enable & job_valid & ~job_fetch_done & ~fetch_block &
-      slot_free[next_slot] & address_current & ~clear;
+      slot_free[next_slot] & ~clear;
   assign read_seq = '{job: job_seq, desc: {number_q, READ_MAIN}};
-  assign read_address = address_q;
+  assign read_address = ring_base + (AXI_ADDR_W'(ring_position) << DescAlign);
 
   assign fetch_advance = read_request & read_grant;
   assign alloc_valid = fetch_advance;

@@ -4,9 +4,7 @@ module hn_cmd_map_check
   import hn_pkg::*;
   import hn_cmd_pkg::*;
 #(
-    parameter int MESH_DIM = 4,
-    parameter int FIRST    = 0,
-    parameter int COUNT    = MESH_DIM * MESH_DIM
+    parameter int MESH_DIM = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,12 +47,11 @@ module hn_cmd_map_check
 
   logic walking;
   logic [ClusterW-1:0] cluster_q;
-  logic [ClusterW-1:0] walk_cluster;
   logic walk_last;
 
   // Walk the clusters one a cycle; every pass of a cluster is judged at once from pass 0
   hn_cmd_cluster_walk #(
-      .COUNT  (COUNT),
+      .COUNT  (Clusters),
       .INDEX_W(ClusterW)
   ) u_walk (
       .clk    (clk),
@@ -131,12 +128,11 @@ module hn_cmd_map_check
 
   localparam int DimW = (MESH_DIM > 1) ? $clog2(MESH_DIM) : 1;
 
-  assign walk_cluster = cluster_q + ClusterW'(FIRST);
   assign cluster_index = $clog2(
       MAX_CLUSTERS
-  )'((32'(walk_cluster >> DimW) << $clog2(
+  )'((32'(cluster_q >> DimW) << $clog2(
       MAX_MESH_DIM
-  )) | 32'(walk_cluster & ClusterW'(MESH_DIM - 1)));
+  )) | 32'(cluster_q & ClusterW'(MESH_DIM - 1)));
 
   // A spilling cluster sends its last channel pass to post-processing
   assign walk_used = mapping.cluster_enable[cluster_index] &&

@@ -4,9 +4,7 @@ module hn_cmd_pool_check
   import hn_pkg::*;
   import hn_cmd_pkg::*;
 #(
-    parameter int MESH_DIM = 4,
-    parameter int FIRST    = 0,
-    parameter int COUNT    = MESH_DIM * MESH_DIM
+    parameter int MESH_DIM = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -198,7 +196,6 @@ module hn_cmd_pool_check
   // Walk every cluster, and in each cluster every pair of fmaps
   logic walking;
   logic [ClusterW-1:0] cluster_q;
-  logic [ClusterW-1:0] walk_cluster;
   logic cluster_last;
   logic [FmapW-1:0] fmap_a_q;
   logic [FmapW-1:0] fmap_b_q;
@@ -209,7 +206,7 @@ module hn_cmd_pool_check
   assign walk_end = cluster_end && cluster_last;
 
   hn_cmd_cluster_walk #(
-      .COUNT  (COUNT),
+      .COUNT  (Clusters),
       .INDEX_W(ClusterW)
   ) u_walk (
       .clk    (clk),
@@ -269,12 +266,11 @@ module hn_cmd_pool_check
   logic [7:0] lcol_q;
   logic cluster_used_q;
 
-  assign walk_cluster = cluster_q + ClusterW'(FIRST);
   assign cluster_index = $clog2(
       MAX_CLUSTERS
-  )'((32'(walk_cluster >> DimW) << $clog2(
+  )'((32'(cluster_q >> DimW) << $clog2(
       MAX_MESH_DIM
-  )) | 32'(walk_cluster & ClusterW'(MESH_DIM - 1)));
+  )) | 32'(cluster_q & ClusterW'(MESH_DIM - 1)));
 
   always_ff @(posedge clk) begin
     if (walking) begin

@@ -63,9 +63,6 @@ module tb_hn_cmd_rules;
   logic psum_cfg_valid;
   hn_psum_cfg_t psum_cfg;
 
-  logic [MeshDim*MeshDim-1:0] wake_cluster_hold;
-  logic [GB_BANKS-1:0] wake_bank_hold;
-
   hn_cmd_decode #(
       .MESH_DIM(MeshDim)
   ) u_decode (
@@ -97,9 +94,7 @@ module tb_hn_cmd_rules;
       .verdict_field     (verdict_field),
       .verdict_summary   (verdict_summary),
       .verdict_used      (verdict_used),
-      .busy              (decode_busy),
-      .wake_cluster_hold (wake_cluster_hold),
-      .wake_bank_hold    (wake_bank_hold)
+      .busy              (decode_busy)
   );
 
   hn_cmd_config #(

@@ -7,5 +7,3 @@ bind hn_cmd_jobs hn_cmd_jobs_checker u_checker (.*);
 bind hn_cmd_phase hn_cmd_phase_checker u_checker (.*);
 
 bind hn_cmd hn_cmd_port_checker #(.MESH_DIM(MESH_DIM)) u_checker (.*);
-
-bind hn_cmd_wake hn_cmd_wake_checker #(.MESH_DIM(MESH_DIM)) u_checker (.*);

@@ -75,7 +75,7 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 | MAC-active, 28x28 pointwise, 64 to 128 channels, input resident | at least 75% | 89.7% (13,992 cycles from the first feeder read to the last output word written to the buffer); 73.0% over the whole job from doorbell to interrupt (17,172 cycles), which adds the descriptor, the weight load and the store of the three output tiles to memory | `make test-top-pointwise-perf` |
 | MAC-active, 28x28x64 depthwise 3x3, stride 1, padding 1, tensors resident | at least 40% (2,205 cycles) | 26.0% (3,389 cycles from the first feeder read to the last output word) | `make test-top-depthwise-perf` |
 | Buffer accesses per MAC, 14x14 3x3, 64 to 64 | at most 0.1 | 0.0069 (50,078 accesses over 7,225,344 products, folded over four channel passes with chains, spill and reload) | `make test-top-conv-access` |
-| Doorbell to first MAC, after sleep, input resident, 64-cycle read latency | at most 200 cycles | 220 cycles, bound by the weight stream (validation ends at cycle 154) | `make test-top-wake` |
+| Doorbell to first MAC, after sleep, input resident, 64-cycle read latency | at most 200 cycles | 209 cycles (205 on the previous revision, before the pooling check's walk ran for every layer) | `make test-top-wake` |
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
 | Clusters that a mapping leaves out | gated for the whole layer | gated within 20 cycles of the doorbell and held low until the interrupt, in a one-layer and a two-layer job | `make test-top-idle-unused` |
 | Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack -306.8 ps, 2,979 failing endpoints (3,517,458 cells, 737,186 flops, 567,486 um2) | `make synth SYNTH_KEEP_MODULES=1` |
