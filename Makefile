@@ -79,8 +79,12 @@ VSIM_GROUPS ?= --output-groups 0
 # Every testbench counts line and branch coverage and covergroup bins, so that make coverage reads
 # the runs of make test. Toggle coverage stays off. Set VSIM_COVERAGE to nothing to build without.
 VSIM_COVERAGE ?= --coverage-line --coverage-user
+# Loops whose body holds more than 300 statements stay loops. At the simulator's default the nested
+# loops of the testbenches were unrolled into thousands of copies, most of the generated C++ (the
+# cluster testbench 94 MB against 11 MB), at no gain in simulation speed.
+VSIM_UNROLL ?= --unroll-stmts 300
 VSIM_FLAGS = --binary $(VSIM_WARN) --timescale 1ns/1ps --assert --x-assign unique --x-initial unique \
-	$(VSIM_COVERAGE) -j $(NPROC) $(VSIM_GROUPS) $(addprefix -MAKEFLAGS ,$(VSIM_OPT) $(if $(CCACHE),OBJCACHE=$(CCACHE))) \
+	$(VSIM_COVERAGE) $(VSIM_UNROLL) -j $(NPROC) $(VSIM_GROUPS) $(addprefix -MAKEFLAGS ,$(VSIM_OPT) $(if $(CCACHE),OBJCACHE=$(CCACHE))) \
 	$(VERILATOR_WAIVERS) $(VERILATOR_SVA_WAIVERS) $(VSIM_EXTRA)
 VSIM_RUN_FLAGS ?= +verilator+rand+reset+2
 SIM_DIR := $(BUILD_DIR)
