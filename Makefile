@@ -73,6 +73,10 @@ VSIM_EXTRA ?=
 # Verilator's slow files hold code that runs once at time zero, so they compile without
 # optimization. At -O1 they took about a fifth of the top-level build.
 VSIM_OPT ?= OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
+# These testbenches simulate for seconds but compiled for minutes, so their generated C++ is
+# compiled without optimization. The post-processing testbench then took 330 s of CPU against 440 s.
+VSIM_OPT_QUICK := OPT_FAST=-O0 OPT_GLOBAL=-O1 OPT_SLOW=-O0
+VSIM_QUICK_TARGETS := test-post test-gen test-header test-pe test-psum test-cmd-scoreboard test-cmd-flow test-cmd-rules
 # Every generated C++ file compiles on its own. The simulator otherwise joins them into one file
 # per build job, and a change to any module then misses the compiler cache for its whole group.
 VSIM_GROUPS ?= --output-groups 0
@@ -153,6 +157,8 @@ KNOWN_FAILING := dv/known_failing.txt
 
 TEST_TARGETS :=
 -include $(wildcard dv/unit/*/unit.mk) dv/top/top.mk
+
+$(VSIM_QUICK_TARGETS): VSIM_OPT = $(VSIM_OPT_QUICK)
 
 .PHONY: help tools-check lint lint-lib lint-top elab elab-lib elab-top test coverage mutants model format-check clean
 .PHONY: synth pnr equiv gate-sim
