@@ -160,6 +160,10 @@ TEST_TARGETS :=
 
 $(VSIM_QUICK_TARGETS): VSIM_OPT = $(VSIM_OPT_QUICK)
 
+# The psum testbench joins its rows to the buffer ports in a loop whose body passes the unroll limit,
+# and the simulator then reports the ports as a combinational loop, so that build keeps the default
+test-psum: VSIM_UNROLL =
+
 .PHONY: help tools-check lint lint-lib lint-top elab elab-lib elab-top test coverage mutants model format-check clean
 .PHONY: synth pnr equiv gate-sim
 
