@@ -64,7 +64,7 @@ The top-level tests run 1x1, strided and padded depthwise, three-channel first l
 | `make synth-units` | Synthesis and timing of each unit on its own (not in CI) |
 | `make pnr`, `make equiv` | Layout of the 2x2 build and its equivalence check (release steps, not in CI) |
 
-`make test` runs the targets side by side (`TEST_JOBS`, the core count by default), longest first, and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default, 300 for the three row-stationary generator tests), which then counts as failed. Every target prints the CPU time it used, and the generated C++ of every testbench is compiled through ccache, with its cache in `build/ccache`. Tests listed in `dv/known_failing.txt` are run and reported but do not fail the step. Every simulator build counts line, branch and covergroup coverage, so `make coverage` reads the runs of `make test` instead of running the suite again. To keep the builds short, the simulator unrolls no loop whose body holds more than 300 statements (the psum testbench keeps the default), and the testbenches that simulate for only seconds (`VSIM_QUICK_TARGETS` in the Makefile) compile their generated C++ without optimization. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
+`make test` runs the targets side by side (`TEST_JOBS`, the core count by default), longest first, and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default, 300 for the three row-stationary generator tests), which then counts as failed. Every target prints the CPU time it used, and the generated C++ of every testbench is compiled through ccache, with its cache in `build/ccache`. Tests listed in `dv/known_failing.txt` are run and reported but do not fail the step. Every simulator build counts line, branch and covergroup coverage, so `make coverage` reads the runs of `make test` instead of running the suite again. To keep the builds short, the simulator unrolls no loop whose body holds more than 300 statements (the psum testbench keeps the default), and the testbenches that simulate for only seconds (`VSIM_QUICK_TARGETS` in the Makefile) compile their generated C++ without optimization. With these settings the 16 unit targets of `make test` used 2,020 s of CPU against 2,839 s before, and the shared cluster build 117 s against 644 s, with the same coverage points hit; the top-level builds have not yet been timed with them. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
 
 On the revision before the unroll limit and the unoptimized builds, `.ci/run` on a clean clone with an empty HOME, using all eight cores of the machine, passed in 37 minutes (lint 2, test 22, coverage and elaboration under a minute each, formal 9, mutants 4), and its processes used about 174 CPU-minutes (lint 5, test 133, formal 9, mutants 27). `make test` reported 47 targets passed and 4 failed as known issues, `make formal` 4 proofs passed and 2 undecided as known issues, and `make mutants` 28 rows killed and 2 proved equivalent. On two cores the CPU time alone comes to about 87 minutes if both cores stay busy; a whole run pinned to two cores has not been timed on this revision (see the known issues).
 
