@@ -62,6 +62,12 @@ run_row() {
   # shellcheck disable=SC2086
   timeout "$limit" make -C "$copy" --no-print-directory $target MUTANT_REFERENCE="$root" > "$log" 2>&1 \
     || status=$?
+
+  # Row 27 also needs the reset miter of the PE, which proves the mutated PE equal to the original
+  if [ "$id" = 27 ] && [ "$status" -eq 0 ]; then
+    (cd "$copy" && EQUIV_TIMEOUT=${FORMAL_TIMEOUT:-240} EQUIV_WORK=build/formal/equiv_pe \
+      timeout "$limit" bash dv/formal/equiv.sh pe "$root") >> "$log" 2>&1 || status=$?
+  fi
   times > "$work/$id.times"
   cpu=$(awk 'NR == 2 {total = 0; for (field = 1; field <= 2; field++) {split($field, part, /[ms]/);
     total += part[1] * 60 + part[2]} printf "%d\n", total + 0.5}' "$work/$id.times")

@@ -135,6 +135,12 @@ module hn_pe_checker
   assert property (weight_take || preload_take || layer_active |-> fill_written_q)
   else $error("hn_pe: weight taken before the first configuration after reset");
 
+  // Check the preload count stays clear until then, so the reset value of the fill half never
+  // picks the half a layer starts in
+  a_preload_clear_unwritten :
+  assert property (!fill_written_q |-> (preload_word_q == '0))
+  else $error("hn_pe: preload counted before the first configuration after reset");
+
   a_mac_lanes_range :
   assert property (mac_lanes <= 3'(LANES_PER_PE))
   else $error("hn_pe: more than four lanes reported");
