@@ -5,7 +5,9 @@ module hn_formal_router
 #(
     parameter int MESH_DIM = 2,
     parameter int ROW = 0,
-    parameter int COL = 0
+    parameter int COL = 0,
+    parameter bit PROGRESS = 1'b0,
+    parameter int SINK_WAIT = 2
 ) (
     input logic clk,
     input hn_route_t [1:0] table_in,
@@ -418,6 +420,96 @@ module hn_formal_router
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assert (invariant_ok);
+    end
+  end
+
+  // Progress: with every output ready at least once every SINK_WAIT cycles, a head that may pass
+  // leaves within SINK_WAIT cycles, whatever the sources and the configuration do
+  if (PROGRESS) begin : g_progress
+    localparam int WaitW = $clog2(SINK_WAIT + 1);
+
+    logic [Outputs-1:0] output_exists;
+    logic [Outputs-1:0][WaitW-1:0] sink_wait_q;
+    logic [ROUTER_INPUTS-1:0] head_free;
+    logic [ROUTER_INPUTS-1:0][WaitW-1:0] head_wait_q;
+    logic progress_ok;
+
+    always_comb begin
+      output_exists = '1;
+      output_exists[ROUTER_OUT_NORTH] = (ROW > 0);
+      output_exists[ROUTER_OUT_SOUTH] = (ROW < MESH_DIM - 1);
+      output_exists[ROUTER_OUT_EAST] = (COL < MESH_DIM - 1);
+      output_exists[ROUTER_OUT_WEST] = (COL > 0);
+    end
+
+    // Count the cycles each output has not been ready, and limit them
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sink_wait_q <= '0;
+      end else begin
+        for (int out = 0; out < Outputs; out++) begin
+          if (out_ready[out]) begin
+            sink_wait_q[out] <= '0;
+          end else if (sink_wait_q[out] != WaitW'(SINK_WAIT)) begin
+            sink_wait_q[out] <= sink_wait_q[out] + 1'b1;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int out = 0; out < Outputs; out++) begin
+        assume (!output_exists[out] || out_ready[out] ||
+                (sink_wait_q[out] < WaitW'(SINK_WAIT - 1)));
+      end
+    end
+
+    // Count the cycles each head has been free to pass without leaving
+    always_comb begin
+      for (int port = 0; port < ROUTER_INPUTS; port++) begin
+        head_free[port] = head_pass[port] && ((u_router.active_select_q[0][port] ||
+            u_router.active_select_q[1][port] || u_router.active_select_q[2][port] ||
+            u_router.active_select_q[3][port] || u_router.active_select_q[4][port] ||
+            u_router.active_select_q[5][port]));
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_wait_q <= '0;
+      end else begin
+        for (int port = 0; port < ROUTER_INPUTS; port++) begin
+          if (!head_free[port] || u_router.input_pop[port]) begin
+            head_wait_q[port] <= '0;
+          end else if (head_wait_q[port] != WaitW'(SINK_WAIT)) begin
+            head_wait_q[port] <= head_wait_q[port] + 1'b1;
+          end
+        end
+      end
+    end
+
+    // A free head leaves by its SINK_WAIT-th cycle, and each branch that has not taken it yet
+    // was not ready in any cycle of its wait
+    always_comb begin
+      progress_ok = 1'b1;
+      for (int port = 0; port < ROUTER_INPUTS; port++) begin
+        if (head_free[port]) begin
+          progress_ok &= (head_wait_q[port] < WaitW'(SINK_WAIT));
+          for (int out = 0; out < Outputs; out++) begin
+            if (u_router.active_select_q[out][port] && !u_router.output_sent_q[out]) begin
+              progress_ok &= (sink_wait_q[out] >= head_wait_q[port]);
+            end
+          end
+        end else begin
+          progress_ok &= (head_wait_q[port] == '0);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        assert (progress_ok);
+      end
     end
   end
 

@@ -14,6 +14,7 @@ work=$(realpath -m "${FORMAL_WORK:-${BUILD_DIR:-build}/formal}")
 # Name, job file and tasks of each proof; a proof with several tasks passes when every task passes
 proofs=(
   "mesh_delivery mesh_delivery.sby r00,r01,r10,r11"
+  "router_progress router_progress.sby r00,r01,r10,r11"
   "mesh_progress mesh_progress.sby -"
   "pe_fill pe_fill.sby -"
   "scoreboard scoreboard.sby -"

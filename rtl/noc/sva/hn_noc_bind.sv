@@ -22,6 +22,7 @@ bind hn_router hn_router_checker #(
     .active_parity_q(active_parity_q),
     .output_sent_q  (output_sent_q),
     .input_pop      (input_pop),
+    .input_done_q   (input_done_q),
     .head_valid     (head_valid),
     .head_flit      (head_flit),
     .table_switch   (table_switch)

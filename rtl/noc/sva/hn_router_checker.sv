@@ -24,6 +24,7 @@ module hn_router_checker
     input logic                                                             active_parity_q,
     input logic      [ROUTER_OUT_LOCAL0+LOCAL_PORTS-1:0]                    output_sent_q,
     input logic      [                ROUTER_INPUTS-1:0]                    input_pop,
+    input logic      [                ROUTER_INPUTS-1:0]                    input_done_q,
     input logic      [                ROUTER_INPUTS-1:0]                    head_valid,
     input hn_flit_t  [                ROUTER_INPUTS-1:0]                    head_flit,
     input logic                                                             table_switch
@@ -164,6 +165,31 @@ module hn_router_checker
     assert property (active_valid_q && (active_select_q[out] != '0)
                      |-> output_took_q[out] == passed + 8'(output_sent_q[out]))
     else $error("hn_router(%0d,%0d): output %0d out of step with its input", ROW, COL, out);
+  end
+
+  // Check a head that may pass leaves in the cycle in which every branch that selects it can take
+  // it, which is the step of the router progress proof
+  for (genvar port = 0; port < ROUTER_INPUTS; port++) begin : g_progress
+    logic head_free;
+    logic branches_open;
+
+    always_comb begin
+      branches_open = 1'b1;
+      head_free = head_valid[port] && active_valid_q && !input_done_q[port]
+          && (head_flit[port].tag.layer_parity == active_parity_q);
+      for (int out = 0; out < Outputs; out++) begin
+        if (active_select_q[out][port] && !(output_sent_q[out] || out_ready[out])) begin
+          branches_open = 1'b0;
+        end
+      end
+      head_free &= (active_select_q[0][port] || active_select_q[1][port] || active_select_q[2][port]
+                    || active_select_q[3][port] || active_select_q[ROUTER_OUT_LOCAL0][port]
+                    || active_select_q[Outputs-1][port]);
+    end
+
+    a_head_progress :
+    assert property (head_free && branches_open |-> input_pop[port])
+    else $error("hn_router(%0d,%0d): input %0d held while every branch could take it", ROW, COL, port);
   end
 
   // Check a table switch leaves no branch half served
