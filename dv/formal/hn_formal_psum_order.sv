@@ -6,7 +6,8 @@ module hn_formal_psum_order
 #(
     parameter int MESH_DIM = 2,
     parameter int MAX_WORDS = 3,
-    parameter int MAX_PASSES = 4
+    parameter int MAX_PASSES = 4,
+    parameter int MAX_LAYERS = 3
 ) (
     input logic clk,
     input logic [GB_INDEX_W-1:0] watch_in,
@@ -22,7 +23,9 @@ module hn_formal_psum_order
 );
 
   localparam int Clusters = MESH_DIM * MESH_DIM;
-  localparam int CountW = $clog2(MAX_PASSES + 2);
+  localparam int LayerW = $clog2(MAX_LAYERS + 1);
+  // A layer writes one buffer word at most once per pass, because cluster ranges do not overlap
+  localparam int CountW = $clog2(MAX_LAYERS * MAX_PASSES + 2);
 
   // Reset in the first cycle only
   logic rst_n = 1'b0;
@@ -40,10 +43,25 @@ module hn_formal_psum_order
     end
   end
 
-  // Small layers: at most MAX_WORDS spill words and MAX_PASSES passes, built clusters only,
-  // and each reload stream reading its own spilling cluster
+  // Count the layers taken since the last flush
+  logic cfg_ready;
+  logic [LayerW-1:0] layers_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      layers_q <= '0;
+    end else if (cmd_flush) begin
+      layers_q <= '0;
+    end else if (cfg_valid && cfg_ready) begin
+      layers_q <= layers_q + 1'b1;
+    end
+  end
+
+  // Small layers: at most MAX_LAYERS layers between flushes, at most MAX_WORDS spill words and
+  // MAX_PASSES passes, built clusters only, and each reload stream reading its own spilling cluster
   always_comb begin
     if (cfg_valid) begin
+      assume (32'(layers_q) < MAX_LAYERS);
       assume ((cfg.spill_words != '0) && (32'(cfg.spill_words) <= MAX_WORDS));
       assume ((32'(cfg.channel_passes) <= MAX_PASSES) && (32'(cfg.passes) <= MAX_PASSES));
       for (int row = 0; row < MAX_MESH_DIM; row++) begin
@@ -75,7 +93,6 @@ module hn_formal_psum_order
   end
 
   // Design under proof
-  logic cfg_ready;
   logic done;
   logic [Clusters-1:0] spill_cluster_ready;
   logic [Clusters-1:0] reload_cluster_valid;
@@ -145,11 +162,15 @@ module hn_formal_psum_order
     end
   end
 
-  // Accept a read of the word only while a write of it is unmatched. The first read too many
-  // finds the counts equal, so equality catches it even after the counts wrap.
+  // Accept reads of the word only while as many writes of it are unmatched. Two rows may read
+  // the word in one cycle when two layers or two clusters place a word there.
+  logic [CountW:0] read_total;
+
+  assign read_total = {1'b0, read_q} + (CountW + 1)'($countones(read_hit));
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      assert ((read_hit == '0) || ((read_q != written_q) && ($countones(read_hit) == 1)));
+      assert (read_total <= {1'b0, written_q});
     end
   end
 

@@ -145,11 +145,37 @@ module hn_psum_checker
     end
   end
 
+  // Flag a read that finds fewer unmatched writes than the rows ahead of it reading the same word
+  // in the same cycle need
+  logic [MESH_DIM-1:0] reload_shared_early;
+
+  always_comb begin
+    for (int row = 0; row < MESH_DIM; row++) begin
+      logic [7:0] ahead;
+      logic [7:0] unmatched;
+      ahead = '0;
+      for (int other = 0; other < row; other++) begin
+        if (reload_gbuf_valid[other] && gbuf_reload_ready[other]
+            && (reload_gbuf_req[other].index == reload_gbuf_req[row].index)) begin
+          ahead = ahead + 8'd1;
+        end
+      end
+      unmatched = word_writes_q[reload_gbuf_req[row].index] - word_reads_q[reload_gbuf_req[row].index];
+      reload_shared_early[row] = reload_gbuf_valid[row] && gbuf_reload_ready[row] && (ahead != '0)
+          && (unmatched <= ahead);
+    end
+  end
+
   // Check a reload read of a word is accepted only after a spill write of it
   for (genvar row = 0; row < MESH_DIM; row++) begin : gen_order
     a_reload_after_spill :
     assert property (disable iff (!rst_n || cmd_flush) !reload_early[row])
     else $error("hn_psum: row %0d reload read of word %0d before its spill write", row,
+                reload_gbuf_req[row].index);
+
+    a_reload_after_spill_shared :
+    assert property (disable iff (!rst_n || cmd_flush) !reload_shared_early[row])
+    else $error("hn_psum: row %0d reload read of word %0d shares too few spill writes", row,
                 reload_gbuf_req[row].index);
   end
 
