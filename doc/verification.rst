@@ -614,6 +614,16 @@ issues``. You run one proof with ``bash dv/formal/run.sh NAME``.
        of a symbolic input reaches each output of its layer's set once, no
        earlier flit of that input reaches the output after it, and no later
        flit reaches an output of its set before it.
+   * - ``router_progress``
+     - ``hn_formal_router`` with ``PROGRESS = 1`` at each of the four router
+       positions of the 2x2 mesh (tasks ``r00`` to ``r11``)
+     - k-induction, depth 3
+     - With every output of the router ready at least once in every 2
+       cycles (K = 2), a head that may pass (its parity is that of the active
+       table, its input has not passed its last flit and the table selects the
+       input) leaves its input stage within 2 cycles of becoming free to pass.
+       Sources, configuration and route tables take any timing, as in the
+       delivery proof.
    * - ``mesh_progress``
      - ``hn_formal_mesh`` on the 2x2 mesh, with ``PROGRESS = 1``
      - ``abc pdr``
@@ -646,9 +656,10 @@ issues``. You run one proof with ``bash dv/formal/run.sh NAME``.
    * - ``psum_order``
      - ``hn_formal_psum_order`` on the 2x2 psum unit
      - ``abc pdr``
-     - A reload read of a buffer word is accepted only after more spill
-       writes of that word than reload reads of it were accepted in the
-       same layer.
+     - The reload reads of a symbolic buffer word accepted since the last
+       flush, those of the current cycle included, never outnumber the spill
+       writes of that word accepted in earlier cycles. Two rows may read the
+       word in one cycle.
 
 Mesh delivery by composition
 ----------------------------
@@ -686,8 +697,39 @@ load times that the harness allows. Every local port therefore receives the
 flits of the source that its layer's tables connect to it, in source order,
 each once, across layer switches. The two tables repeat with period two,
 so the proof covers every pair of consecutive tables but not every longer
-sequence. The wiring of ``hn_mesh`` was read, not proved. The flush input is held low. Delivery is a safety property; that
-every flit arrives is the progress property, which is not proved.
+sequence. The wiring of ``hn_mesh`` was read, not proved. The flush input is held low. Delivery is a safety property. That
+every flit arrives is the progress property below.
+
+Router progress
+---------------
+
+The ``router_progress`` proof runs router by router, in the delivery
+harness and with its strengthening invariants. Every output that has a
+neighbour or a sink must be ready at least once in every K = 2 cycles,
+and nothing else is assumed. The proved step is that a head that may pass
+leaves its input stage within K cycles. Each output that selects the head
+offers it until it takes it, and takes it in its first ready cycle, and the
+stage pops the head in the cycle in which its last branch takes it. The
+proof holds for any source and configuration timing and any legal pair of
+route tables.
+
+The step does not yet give a bound on the time a flit spends in the mesh.
+A flit also waits while its layer is not the active one at a router, and
+that wait ends only when every other input of the router has passed its
+last flit of the earlier layer and the mesh has loaded the next table into
+every router. Along the longest route (three routers) the wait therefore
+depends on the feeders, on the other routers' layers and on the
+configuration, which the router harness leaves free. A link output, in
+turn, is ready at least once every K cycles only while the router behind it
+takes flits of its active layer, so the K assumption holds at the local
+ports but is not shown for the links. The mesh bound is the open
+``mesh_progress`` proof. With every local port ready at least once every 2
+cycles, eager feeders, layers of at most 2 flits and the next configuration
+always offered, it states that a symbolic flit reaches every port of its
+set within 24 cycles of entering the mesh. That proof has not been decided.
+
+Other harnesses and results
+---------------------------
 
 The scoreboard harness models the descriptor ring: descriptors are inserted
 behind the youngest, the oldest retires only once all its regions are
@@ -698,8 +740,16 @@ ensures. The DMA harness tracks the only command that carries a symbolic
 sequence number and assumes of the item events what the slot checker
 asserts of them in every DMA test. The DMA read engine's AXI tag table
 (``hn_dma_read``) is not covered. The psum harness limits a layer to at
-most 3 spill words and 4 passes, returns read data three cycles after each
-accepted read, and lets each reload stream read its own cluster's spill.
+most 3 spill words and 4 passes, allows at most 3 layers between flushes,
+returns read data three cycles after each accepted read, and lets each
+reload stream read its own cluster's spill. It compares buffer indices
+only, not regions, so words of different layers or clusters that share an
+index are counted together. Every count is exact, because 3 layers of at
+most 4 passes write one word at most 12 times. An earlier form of the
+assertion allowed one read of the word per cycle. The base case of a
+k-induction run found, at step 8, two rows that read the same word in one
+cycle after two clusters of the 4x4 indexing had each written it, which is
+correct, so the assertion was widened to the form above.
 
 Each proved property also runs in simulation as concurrent SVA in the
 unit's checker: ``a_out_in_step`` in the router checker (every output takes
@@ -707,8 +757,15 @@ each head of its selected input once and in order), ``a_load_after_producer``,
 ``a_compute_after_producer`` and ``a_store_after_producer`` in the
 scoreboard checker, ``a_slot_held``, ``a_retire_own`` and ``a_done_own`` in
 the DMA slot checker, ``a_reload_after_spill`` in the psum checker, and
-``a_fill_written`` in the PE checker. The scoreboard assertions judge only
-the phase starts that the phase engine takes, and no answer to a slot that
+``a_fill_written`` in the PE checker. The router checker's
+``a_head_progress`` holds the step of the router progress proof: a head
+that may pass leaves in any cycle in which every branch that selects it
+has taken it or is ready. The psum checker's
+``a_reload_after_spill_shared`` counts, like the proof, the reads of one
+word by several rows in the same cycle. The PE checker's
+``a_preload_clear_unwritten`` holds the miter invariant that the preload
+count stays zero until the first configuration or flush. The scoreboard
+assertions judge only the phase starts that the phase engine takes, and no answer to a slot that
 was refilled since its query.
 
 .. list-table:: Results on this revision
@@ -718,38 +775,54 @@ was refilled since its query.
    * - Proof
      - Result
    * - ``mesh_delivery``
-     - Passed in 22 s of wall time for the four tasks, by k-induction at
+     - Passed in 55 s of wall time for the four tasks, by k-induction at
+       depth 3.
+   * - ``router_progress``
+     - Passed in 63 s of wall time for the four tasks, by k-induction at
        depth 3.
    * - ``mesh_progress``
-     - No result. The engine was stopped at the 240 s limit. A trial of
-       900 s stopped at frame 27.
+     - No result. The engine was stopped at the 240 s limit at frame 26.
    * - ``pe_fill``
-     - Passed in 10 s.
+     - Passed in 15 s.
    * - ``scoreboard``
-     - Passed in 90 s, by k-induction at depth 4.
+     - Passed in 128 s, by k-induction at depth 4.
    * - ``dma_slots``
-     - Passed in 6 s, by k-induction at depth 3.
+     - Passed in 20 s, by k-induction at depth 3.
    * - ``psum_order``
-     - No result. The engine was stopped at the 240 s limit at frame 9.
+     - No result. The engine was stopped at the 240 s limit at frame 6. A
+       trial of 20 minutes on the same loaded machine stopped at frame 7.
 
-These times come from one ``make formal`` pinned to two cores of an 8-core
-machine that was building a simulator on the same cores at the time. The
-run took 10 min 9 s of wall time and ended with 4 passed and 2 failed as
-known issues. It counted 156 s of user CPU time, which leaves out most of the
-time of the two engines that were stopped at their limit, so the whole run
-uses about 10 CPU minutes.
+These times come from one ``make formal`` pinned to six cores of an 8-core
+machine on which several simulator builds and other proofs ran at the same
+time, so the wall times are long. The run took 12 min 41 s of wall time and
+ended with 5 passed and 2 failed as known issues. It counted 102 s of user
+and system CPU time, of which the new ``router_progress`` proof took 15 s.
+The count leaves out most of the time of the two engines that were stopped
+at their limit, so the whole run uses about 10 CPU minutes.
 
 Two mutant rows are settled by proofs. ``make formal-equiv-router`` builds a
 miter of the mutated router against the router of the unmutated tree,
 starts both from reset with all storage at zero, and proves every output
 equal in every cycle. Flit data is one bit wide in that miter, because the
-router reads only the parity and ``last`` bits of a flit. ``make
-formal-pe-fill`` runs the ``pe_fill`` proof above. Together with the fact that
-``fill_half_q`` is read only where a weight take writes the scratchpad or
-advances the fill position, it shows that the reset value of ``fill_half_q``
-is never read. That fact was read from the RTL. A miter of the mutated PE
-against the original PE, built like the router miter, reached no result
-with ``abc pdr`` in 600 s, so row 27 still rests on that reading.
+router reads only the parity and ``last`` bits of a flit.
+
+Row 27 runs its table target, ``make formal-pe-fill``, and then
+``dv/formal/equiv.sh pe``, a miter of the mutated PE against the original
+PE from reset. Every output is compared in every cycle. The script lists
+the registers of the original PE and writes an assertion that each of them
+but ``fill_half_q`` is equal in both copies, so the miter follows renamed or
+added registers without change. ``fill_half_q`` must be equal once a
+configuration or flush has come since reset. Before that, the PE must not
+be running and its preload count (``preload_word_q``) must be zero. The
+harness names only these two registers and the PE ports. Before the proof,
+``dv/formal/miter_merge.py`` makes every cell of the mutated copy read the
+original copy's register in place of its own compared register. The mutated
+registers are still computed and compared, so the first cycle in which the
+plain miter would fail is a cycle in which this one fails too. The logic
+that both copies share then merges, and k-induction at depth 3 passes in
+about 12 s of CPU time. Without that step the solver had not finished the
+induction step after 10 minutes. The copy is mutated by the mutants runner,
+never by a switch in the design.
 
 Continuous integration
 ======================
