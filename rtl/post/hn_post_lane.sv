@@ -18,6 +18,7 @@ module hn_post_lane
   localparam int OPERAND_W = HALF_W + 1;
   localparam int CROSS_W = HALF_W * 2 + 1;
   localparam int WORD_HALF_W = PRODUCT_W / 2;
+  localparam int QUARTER_W = WORD_HALF_W / 2;
   localparam logic signed [PRODUCT_W-1:0] ClampMax = PRODUCT_W'((1 << (LANE_CLAMP_W - 1)) - 1);
   localparam logic signed [PRODUCT_W-1:0] ClampMin = -PRODUCT_W'(1 << (LANE_CLAMP_W - 1));
 
@@ -85,6 +86,9 @@ module hn_post_lane
   logic [PRODUCT_W-1:0] save_next;
   logic [PRODUCT_W-1:0] carry_next;
   logic [WORD_HALF_W:0] low_next;
+  logic [QUARTER_W:0] quarter_low;
+  logic [WORD_HALF_W-QUARTER_W-1:0] quarter_high_clear;
+  logic [WORD_HALF_W-QUARTER_W-1:0] quarter_high_carry;
   logic [WORD_HALF_W-1:0] high_next;
   logic signed [PRODUCT_W-1:0] shifted;
   logic [LANE_CLAMP_W-1:0] value_next;
@@ -221,8 +225,18 @@ module hn_post_lane
     end
   end
 
-  // Add the high halves with the low carry, wrapping at 64 bits
-  assign high_next = save_high_s4 + carry_high_s4 + WORD_HALF_W'(carry_s4);
+  // Add the high halves with the low carry, wrapping at 64 bits. Synthesis builds ripple adders,
+  // so the sum is split in two quarters and the upper one is formed for both carries and picked
+  // by the lower one's carry out.
+  assign quarter_low = (QUARTER_W + 1)'(save_high_s4[QUARTER_W-1:0])
+      + (QUARTER_W + 1)'(carry_high_s4[QUARTER_W-1:0]) + (QUARTER_W + 1)'(carry_s4);
+  assign quarter_high_clear = save_high_s4[WORD_HALF_W-1:QUARTER_W]
+      + carry_high_s4[WORD_HALF_W-1:QUARTER_W];
+  assign quarter_high_carry = save_high_s4[WORD_HALF_W-1:QUARTER_W]
+      + carry_high_s4[WORD_HALF_W-1:QUARTER_W] + (WORD_HALF_W - QUARTER_W)'(1);
+  assign high_next = {
+    quarter_low[QUARTER_W] ? quarter_high_carry : quarter_high_clear, quarter_low[QUARTER_W-1:0]
+  };
 
   always_ff @(posedge clk) begin
     if (valid_s4) begin
