@@ -116,7 +116,38 @@ module hn_psum_checker
   // Count the accepted spill writes and reload reads of each buffer word since the flush
   logic [7:0] word_writes_q[GB_WORDS];
   logic [7:0] word_reads_q[GB_WORDS];
+  logic [MESH_DIM-1:0] spill_accept;
+  logic [MESH_DIM-1:0] reload_accept;
+  logic [MESH_DIM-1:0][7:0] spill_same;
+  logic [MESH_DIM-1:0][7:0] reload_same;
+  logic [MESH_DIM-1:0][7:0] reload_before;
   logic [MESH_DIM-1:0] reload_early;
+
+  // Count the rows that meet on one word in a cycle. Two open layers can use one word index in
+  // different regions, so each row adds every same-cycle access of its index at once.
+  always_comb begin
+    for (int row = 0; row < MESH_DIM; row++) begin
+      spill_accept[row]  = spill_gbuf_valid[row] && gbuf_spill_ready[row];
+      reload_accept[row] = reload_gbuf_valid[row] && gbuf_reload_ready[row];
+    end
+    for (int row = 0; row < MESH_DIM; row++) begin
+      spill_same[row] = '0;
+      reload_same[row] = '0;
+      reload_before[row] = '0;
+      for (int other = 0; other < MESH_DIM; other++) begin
+        if (spill_accept[other] && spill_gbuf_req[other].index == spill_gbuf_req[row].index) begin
+          spill_same[row] = spill_same[row] + 8'd1;
+        end
+        if (reload_accept[other] && reload_gbuf_req[other].index == reload_gbuf_req[row].index)
+        begin
+          reload_same[row] = reload_same[row] + 8'd1;
+          if (other < row) begin
+            reload_before[row] = reload_before[row] + 8'd1;
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || cmd_flush) begin
@@ -126,11 +157,13 @@ module hn_psum_checker
       end
     end else begin
       for (int row = 0; row < MESH_DIM; row++) begin
-        if (spill_gbuf_valid[row] && gbuf_spill_ready[row]) begin
-          word_writes_q[spill_gbuf_req[row].index] <= word_writes_q[spill_gbuf_req[row].index] + 1'b1;
+        if (spill_accept[row]) begin
+          word_writes_q[spill_gbuf_req[row].index] <= word_writes_q[spill_gbuf_req[row].index]
+              + spill_same[row];
         end
-        if (reload_gbuf_valid[row] && gbuf_reload_ready[row]) begin
-          word_reads_q[reload_gbuf_req[row].index] <= word_reads_q[reload_gbuf_req[row].index] + 1'b1;
+        if (reload_accept[row]) begin
+          word_reads_q[reload_gbuf_req[row].index] <= word_reads_q[reload_gbuf_req[row].index]
+              + reload_same[row];
         end
       end
     end
@@ -140,8 +173,8 @@ module hn_psum_checker
   // layers, because two layers can be open, so equality is the test.
   always_comb begin
     for (int row = 0; row < MESH_DIM; row++) begin
-      reload_early[row] = reload_gbuf_valid[row] && gbuf_reload_ready[row] &&
-          (word_reads_q[reload_gbuf_req[row].index] == word_writes_q[reload_gbuf_req[row].index]);
+      reload_early[row] = reload_accept[row] && (word_reads_q[reload_gbuf_req[row].index]
+          + reload_before[row] == word_writes_q[reload_gbuf_req[row].index]);
     end
   end
 
