@@ -1137,10 +1137,12 @@ The spill writer counts, per spilling cluster, the words of the layer that
 the buffer has accepted. The reload reader counts, per reloading cluster,
 the reads it has issued. It issues read n of a cluster only when the count
 of the cluster's source has passed n, so a reload never reads a word whose
-spill write still waits at a bank port. Both counts are 16 bits wide and
-are compared for equality only. This is exact because the writer is never
-more than W words ahead of the reader: the pair that pass kc writes into
-word j already contains the pass kc reload of word j. For the same reason
+spill write still waits at a bank port. The reader registers the count
+that it compares, so it sees a write in the cycle after the buffer accepts
+it. Both counts are 16 bits wide and are compared for equality only. This
+is exact because the writer is never more than W words ahead of the
+reader: the pair that pass kc writes into word j already contains the pass
+kc reload of word j. For the same reason
 the write of word j in pass kc can reach the buffer only after the read of
 word j in pass kc has returned, so a reload never sees a value that is one
 pass too new. Both arguments need the reloading cluster to lie in the chain

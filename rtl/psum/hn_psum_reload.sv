@@ -83,6 +83,9 @@ module hn_psum_reload
     logic [RELOAD_LEVEL_W-1:0] credit_q;
     logic [SOURCE_W-1:0] source_q;
     logic [PSUM_COUNT_W-1:0] requested_q;
+    logic [PSUM_COUNT_W-1:0] written_q;
+    logic [SOURCE_W-1:0] count_source;
+    logic count_entry;
     logic [GB_INDEX_W-1:0] base;
     logic next_entry;
     // A stream reads only some fields of the layer it walks and the layer it starts next
@@ -152,7 +155,23 @@ module hn_psum_reload
       end
     end
 
-    assign written = (written_count[source_q][current_entry[stream]] != requested_q);
+    // Register the source's count, selected with the layer that the stream walks from the next
+    // cycle on, so that the wide select ends at a flop and not in the arbiter. The count is then
+    // a cycle old, which only delays a read.
+    assign count_source = start[stream] ? next_source : source_q;
+    assign count_entry  = start[stream] ? next_entry : current_entry[stream];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        written_q <= '0;
+      end else if (flush) begin
+        written_q <= '0;
+      end else begin
+        written_q <= written_count[count_source][count_entry];
+      end
+    end
+
+    assign written = (written_q != requested_q);
     assign requested_count[stream] = requested_q;
     assign source_count[stream] = written_count[source_q][current_entry[stream]];
 
