@@ -96,15 +96,14 @@ module hn_cluster_switch
     logic [LAYER_SEQ_W-1:0] layer_q;
     logic [LAYER_SEQ_W-1:0] layer_distance;
     logic layer_published;
-    logic layer_open;
     logic layer_skip;
-    logic [PES_PER_CLUSTER-1:0] listener;
-    logic blocked;
-    logic all_ready;
-    logic [PES_PER_CLUSTER-1:0] on_slot;
     logic [PES_PER_CLUSTER-1:0] next_on_pe;
-    logic [PES_PER_CLUSTER-1:0] reach;
-    logic [PES_PER_CLUSTER-1:0] pe_ready;
+    logic [1:0] slot_listened;
+    logic [1:0] slot_blocked;
+    logic [1:0] slot_fire;
+    logic [1:0][PES_PER_CLUSTER-1:0] slot_match;
+    logic [1:0][PES_PER_CLUSTER-1:0] slot_on;
+    logic [1:0][PES_PER_CLUSTER-1:0] slot_next_on_pe;
     logic [1:0][PES_PER_CLUSTER-1:0] match_next;
     logic [1:0][PES_PER_CLUSTER-1:0] match_held;
     logic [1:0][PES_PER_CLUSTER-1:0] match_q;
@@ -174,20 +173,69 @@ module hn_cluster_switch
 
     // Follow the layers in publish order; the two newest layers sit in the slots
     assign layer_distance = publish_count - layer_q;
-    assign layer_published = (layer_distance != '0);
+    assign layer_published = (publish_count != layer_q);
     assign layer_slot = layer_q[0];
     assign common = slot_common[layer_slot];
 
-    // Find the PEs of the port's layer that listen on this port
-    for (genvar pe = 0; pe < PES_PER_CLUSTER; pe++) begin : g_listener
-      assign listener[pe] = slot_ids[layer_slot][pe].enabled
-          & (IsWeight | (slot_ids[layer_slot][pe].act_port == PortBit));
+    // Work out the delivery for the layer of either slot, and pick the port's own slot last,
+    // because the layer count arrives late and every PE's scratchpad write waits on the take
+    for (genvar slot = 0; slot < 2; slot++) begin : g_candidate
+      localparam logic SlotBit = 1'(slot);
+      logic [PES_PER_CLUSTER-1:0] listener;
+      logic [PES_PER_CLUSTER-1:0] on_slot;
+      logic [PES_PER_CLUSTER-1:0] next_on_pe;
+      logic [PES_PER_CLUSTER-1:0] reach;
+      logic [PES_PER_CLUSTER-1:0] pe_ready;
+      logic [PES_PER_CLUSTER-1:0] match;
+
+      // Find the PEs of the slot's layer that listen on this port
+      for (genvar pe = 0; pe < PES_PER_CLUSTER; pe++) begin : g_listener
+        assign listener[pe] = slot_ids[slot][pe].enabled
+            & (IsWeight | (slot_ids[slot][pe].act_port == PortBit));
+      end
+
+      // Hold the flit while a PE that still owes this layer has not switched to it. A PE is on
+      // the port's layer only on its own slot, because a slot is republished only after every PE
+      // has finished its layer there.
+      for (genvar pe = 0; pe < PES_PER_CLUSTER; pe++) begin : g_pe
+        assign on_slot[pe] = pe_active[pe] & (pe_slot[pe] == SlotBit);
+        if (port == PortWeight) begin : g_weight
+          // Reach a PE that still runs the layer before the port's layer and can preload it. The
+          // pending bit tells the PE's next layer from the one it has already finished.
+          assign next_on_pe[pe] = pe_active[pe] & (pe_slot[pe] != SlotBit)
+              & slot_pending[slot][pe] & pe_preload_open[pe];
+          assign pe_ready[pe] = on_slot[pe]
+              ? pe_weight_room[pe] & (pe_weight_parity[pe] == head_flit_q.tag.pass_parity)
+              : pe_preload_room[pe] & ~head_flit_q.tag.pass_parity;
+        end else begin : g_act
+          assign next_on_pe[pe] = 1'b0;
+          assign pe_ready[pe] = pe_act_room[pe]
+              & (pe_act_parity[pe] == head_flit_q.tag.pass_parity);
+        end
+        assign reach[pe] = on_slot[pe] | next_on_pe[pe];
+        assign match[pe] = reach[pe] & match_q[slot][pe];
+      end
+
+      // Let a weight flit pass the PEs it does not match, so that a PE the next layer leaves out
+      // never holds the preload of the others
+      if (port == PortWeight) begin : g_weight_block
+        assign slot_blocked[slot] = ((slot_pending[slot][PES_PER_CLUSTER-1:0] & ~reach
+            & match_q[slot]) != '0);
+      end else begin : g_act_block
+        assign slot_blocked[slot] = ((slot_pending[slot][PES_PER_CLUSTER-1:0] & ~on_slot) != '0);
+      end
+
+      assign slot_listened[slot] = (listener != '0);
+      assign slot_fire[slot] = head_valid_q & slot_listened[slot] & ~slot_blocked[slot]
+          & ((match & ~pe_ready) == '0);
+      assign slot_match[slot] = match;
+      assign slot_on[slot] = on_slot;
+      assign slot_next_on_pe[slot] = next_on_pe;
     end
 
     // Skip a published layer that has no listener on this port, because the routes send it no
     // flits. A flit that arrives ahead of its layer's publication waits at the head.
-    assign layer_open = layer_published & (listener != '0);
-    assign layer_skip = layer_published & (listener == '0);
+    assign layer_skip = layer_published & ~slot_listened[layer_slot];
 
     // Close the layer at its last flit or when it is skipped
     always_ff @(posedge clk or negedge rst_n) begin
@@ -206,38 +254,10 @@ module hn_cluster_switch
     assign port_layer_parity[port] = common.layer_parity;
     assign port_distance[port] = layer_distance;
 
-    // Hold the flit while a PE that still owes this layer has not switched to it. A PE is on the
-    // port's layer only on its own slot, because a slot is republished only after every PE has
-    // finished its layer there.
-    for (genvar pe = 0; pe < PES_PER_CLUSTER; pe++) begin : g_pe
-      assign on_slot[pe] = pe_active[pe] & (pe_slot[pe] == layer_slot);
-      if (port == PortWeight) begin : g_weight
-        // Reach a PE that still runs the layer before the port's layer and can preload it. The
-        // pending bit tells the PE's next layer from the one it has already finished.
-        assign next_on_pe[pe] = pe_active[pe] & (pe_slot[pe] != layer_slot)
-            & slot_pending[layer_slot][pe] & pe_preload_open[pe];
-        assign pe_ready[pe] = on_slot[pe]
-            ? pe_weight_room[pe] & (pe_weight_parity[pe] == head_flit_q.tag.pass_parity)
-            : pe_preload_room[pe] & ~head_flit_q.tag.pass_parity;
-      end else begin : g_act
-        assign next_on_pe[pe] = 1'b0;
-        assign pe_ready[pe] = pe_act_room[pe] & (pe_act_parity[pe] == head_flit_q.tag.pass_parity);
-      end
-      assign reach[pe] = on_slot[pe] | next_on_pe[pe];
-      assign port_match[port][pe] = reach[pe] & match_q[layer_slot][pe];
-      assign port_on_slot[port][pe] = on_slot[pe];
-    end
-
-    // Let a weight flit pass the PEs it does not match, so that a PE the next layer leaves out
-    // never holds the preload of the others
-    if (port == PortWeight) begin : g_weight_block
-      assign blocked = ((slot_pending[layer_slot][PES_PER_CLUSTER-1:0] & ~reach
-          & match_q[layer_slot]) != '0);
-    end else begin : g_act_block
-      assign blocked = ((slot_pending[layer_slot][PES_PER_CLUSTER-1:0] & ~on_slot) != '0);
-    end
-    assign all_ready = ((port_match[port] & ~pe_ready) == '0);
-    assign head_fire[port] = head_valid_q & layer_open & ~blocked & all_ready;
+    assign next_on_pe = slot_next_on_pe[layer_slot];
+    assign port_match[port] = slot_match[layer_slot];
+    assign port_on_slot[port] = slot_on[layer_slot];
+    assign head_fire[port] = layer_published & slot_fire[layer_slot];
   end
 
   // Each PE sees the head of the activation port it listens to in its own layer

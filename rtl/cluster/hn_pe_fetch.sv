@@ -107,7 +107,7 @@ module hn_pe_fetch
   logic preload_last_word;
   logic start_half;
   logic [WEIGHT_WORD_W-1:0] preload_index;
-  logic [WEIGHT_WORD_W-1:0] write_index;
+  logic [WEIGHT_WORDS-1:0] write_word;
 
   assign preload_open_next = run & ~cfg_idle & cfg_q.weight_double & cfg_valid & cfg.enabled
       & cfg.weight_double & (cfg.passes != '0) & (cfg.outputs != '0) & (cfg.weight_flits != '0);
@@ -119,7 +119,12 @@ module hn_pe_fetch
   assign preload_last_word = (preload_word_q == cfg.weight_flits - 1'b1);
   assign preload_index = fill_half_q ? HalfWordBase + WEIGHT_WORD_W'(preload_word_q)
       : WEIGHT_WORD_W'(preload_word_q);
-  assign write_index = preload_take ? preload_index : fill_index;
+
+  // Decode both write positions from flops, so the late takes only gate each word's enable
+  for (genvar word = 0; word < WEIGHT_WORDS; word++) begin : g_write_word
+    assign write_word[word] = (weight_take & (fill_index == WEIGHT_WORD_W'(word)))
+        | (preload_take & (preload_index == WEIGHT_WORD_W'(word)));
+  end
 
   // A layer starts in the half its preload wrote. The half comes from the preload count, not
   // from run, because the take of the next layer can come several cycles after run falls.
@@ -149,9 +154,11 @@ module hn_pe_fetch
   end
 
   // Store weight words
-  always_ff @(posedge clk) begin
-    if (weight_take || preload_take) begin
-      weight_q[write_index] <= weight_flit.data;
+  for (genvar word = 0; word < WEIGHT_WORDS; word++) begin : g_weight_word
+    always_ff @(posedge clk) begin
+      if (write_word[word]) begin
+        weight_q[word] <= weight_flit.data;
+      end
     end
   end
 
