@@ -97,7 +97,10 @@ module hn_cluster_switch
     logic [LAYER_SEQ_W-1:0] layer_distance;
     logic layer_published;
     logic layer_skip;
+    // The PEs reached ahead of their layer are read by the bound checker only
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [PES_PER_CLUSTER-1:0] next_on_pe;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [1:0] slot_listened;
     logic [1:0] slot_blocked;
     logic [1:0] slot_fire;
@@ -183,7 +186,7 @@ module hn_cluster_switch
       localparam logic SlotBit = 1'(slot);
       logic [PES_PER_CLUSTER-1:0] listener;
       logic [PES_PER_CLUSTER-1:0] on_slot;
-      logic [PES_PER_CLUSTER-1:0] next_on_pe;
+      logic [PES_PER_CLUSTER-1:0] next_layer_on_pe;
       logic [PES_PER_CLUSTER-1:0] reach;
       logic [PES_PER_CLUSTER-1:0] pe_ready;
       logic [PES_PER_CLUSTER-1:0] match;
@@ -202,17 +205,17 @@ module hn_cluster_switch
         if (port == PortWeight) begin : g_weight
           // Reach a PE that still runs the layer before the port's layer and can preload it. The
           // pending bit tells the PE's next layer from the one it has already finished.
-          assign next_on_pe[pe] = pe_active[pe] & (pe_slot[pe] != SlotBit)
+          assign next_layer_on_pe[pe] = pe_active[pe] & (pe_slot[pe] != SlotBit)
               & slot_pending[slot][pe] & pe_preload_open[pe];
           assign pe_ready[pe] = on_slot[pe]
               ? pe_weight_room[pe] & (pe_weight_parity[pe] == head_flit_q.tag.pass_parity)
               : pe_preload_room[pe] & ~head_flit_q.tag.pass_parity;
         end else begin : g_act
-          assign next_on_pe[pe] = 1'b0;
+          assign next_layer_on_pe[pe] = 1'b0;
           assign pe_ready[pe] = pe_act_room[pe]
               & (pe_act_parity[pe] == head_flit_q.tag.pass_parity);
         end
-        assign reach[pe] = on_slot[pe] | next_on_pe[pe];
+        assign reach[pe] = on_slot[pe] | next_layer_on_pe[pe];
         assign match[pe] = reach[pe] & match_q[slot][pe];
       end
 
@@ -230,7 +233,7 @@ module hn_cluster_switch
           & ((match & ~pe_ready) == '0);
       assign slot_match[slot] = match;
       assign slot_on[slot] = on_slot;
-      assign slot_next_on_pe[slot] = next_on_pe;
+      assign slot_next_on_pe[slot] = next_layer_on_pe;
     end
 
     // Skip a published layer that has no listener on this port, because the routes send it no
