@@ -48,24 +48,35 @@ module hn_cmd_jobs
   logic overflow_event_q;
   logic wake_q;
 
-  logic [RING_INDEX_W-1:0] doorbell_span;
+  logic [RING_INDEX_W:0] limit_q;
+  logic full_q;
+
   logic doorbell_same;
+  logic doorbell_behind;
+  logic doorbell_beyond;
+  logic doorbell_too_far;
   logic doorbell_refuse;
   logic doorbell_accept;
   logic job_pop;
 
-  // Check a doorbell against the queue and the ring size
-  assign doorbell_span = doorbell_tail - tail_q;
-  assign doorbell_same = (doorbell_span == '0);
+  // Check a doorbell against the queue and the ring size. The span from the tail to the new tail,
+  // modulo 2^16, exceeds the ring size exactly when the new tail, plus 2^16 if it lies below the
+  // tail, exceeds the tail plus the ring size. That sum is kept in a register, so the new tail
+  // meets only compares.
+  assign doorbell_same = (doorbell_tail == tail_q);
+  assign doorbell_behind = (doorbell_tail < tail_q);
+  assign doorbell_beyond = (doorbell_tail > limit_q[RING_INDEX_W-1:0]);
+  assign doorbell_too_far = doorbell_behind ? (!limit_q[RING_INDEX_W] || doorbell_beyond) :
+      (!limit_q[RING_INDEX_W] && doorbell_beyond);
   assign doorbell_refuse = doorbell_valid & ~doorbell_same &
-      (overflow_q | (count_q == CountW'(Depth)) |
-       ((RING_INDEX_W + 1)'(doorbell_span) > (RING_INDEX_W + 1)'(ring_size)));
+      (overflow_q | full_q | doorbell_too_far);
   assign doorbell_accept = doorbell_valid & ~doorbell_same & ~doorbell_refuse;
   assign job_pop = job_valid & (job_retire | job_skip);
 
-  // Queue of job end indices
+  // Write the free entry on every doorbell, so that its end index waits for no check. Only an
+  // accepted doorbell moves the write pointer, and only the entries it has passed are read.
   always_ff @(posedge clk) begin
-    if (doorbell_accept) begin
+    if (doorbell_valid && !full_q) begin
       end_q[write_ptr_q] <= doorbell_tail;
     end
   end
@@ -77,6 +88,23 @@ module hn_cmd_jobs
     end else if (doorbell_accept) begin
       write_ptr_q <= write_ptr_q + 1'b1;
       tail_q <= doorbell_tail;
+    end
+  end
+
+  // Track the tail plus the ring size. The ring size comes in a cycle late, which no doorbell
+  // sees, because the ring registers are written only while the queue is idle and the register
+  // file takes at most one write every other cycle.
+  logic [RING_INDEX_W:0] limit_from_doorbell;
+  logic [RING_INDEX_W:0] limit_from_tail;
+
+  assign limit_from_doorbell = (RING_INDEX_W + 1)'(doorbell_tail) + (RING_INDEX_W + 1)'(ring_size);
+  assign limit_from_tail = (RING_INDEX_W + 1)'(tail_q) + (RING_INDEX_W + 1)'(ring_size);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_q <= '0;
+    end else begin
+      limit_q <= doorbell_accept ? limit_from_doorbell : limit_from_tail;
     end
   end
 
@@ -93,8 +121,10 @@ module hn_cmd_jobs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
+      full_q  <= 1'b0;
     end else if (doorbell_accept != job_pop) begin
       count_q <= doorbell_accept ? count_q + 1'b1 : count_q - 1'b1;
+      full_q  <= doorbell_accept && (count_q == CountW'(Depth - 1));
     end
   end
 

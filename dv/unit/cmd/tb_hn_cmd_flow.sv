@@ -1068,6 +1068,33 @@ module tb_hn_cmd_flow;
       expect_record(21, RECORD_FAULT, FAULT_ILLEGAL_DESC, 19, 24, int'(FIELD_UNSUPPORTED), 0);
     end
 
+    // Leave the last job queued behind a disabled ring, so that the case can end the test
+    $display("tb_hn_cmd_flow: doorbells past the ring size or behind the tail");
+    ring_cfg.enable = 1'b0;
+    irq_overflows   = 0;
+    begin
+      int base_tail;
+      int tails[2];
+      base_tail = int'(status.ring_tail);
+      tails = '{base_tail + 17, base_tail - 1};
+      foreach (tails[index]) begin
+        ring(tails[index]);
+        repeat (2) @(negedge clk);
+        check(status.overflow_error, $sformatf("doorbell to %0d refused", tails[index]));
+        check(status.ring_tail == 16'(base_tail), $sformatf("ring tail %0d", status.ring_tail));
+        check(status.jobs_queued == 3'd0, $sformatf("%0d jobs queued", status.jobs_queued));
+        clear_overflow = 1'b1;
+        @(negedge clk);
+        clear_overflow = 1'b0;
+      end
+      check(irq_overflows == 2, $sformatf("%0d overflow events", irq_overflows));
+      ring(base_tail + 16);
+      repeat (2) @(negedge clk);
+      check(!status.overflow_error, "doorbell of a whole ring accepted");
+      check(status.ring_tail == 16'(base_tail + 16), $sformatf("ring tail %0d", status.ring_tail));
+      check(status.jobs_queued == 3'd1, $sformatf("%0d jobs queued", status.jobs_queued));
+    end
+
     $display("tb_hn_cmd_flow: %0d passed, %0d failed", passed, failed);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

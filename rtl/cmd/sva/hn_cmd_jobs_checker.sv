@@ -11,7 +11,11 @@ module hn_cmd_jobs_checker
     input logic                                 doorbell_refuse,
     input logic                                 job_pop,
     input logic                                 overflow_q,
-    input logic                                 clear_overflow
+    input logic                                 clear_overflow,
+    input logic                                 doorbell_valid,
+    input logic [             RING_INDEX_W-1:0] doorbell_tail,
+    input logic [             RING_INDEX_W-1:0] tail_q,
+    input logic [             RING_INDEX_W-1:0] ring_size
 );
 
   default clocking @(posedge clk);
@@ -40,6 +44,20 @@ module hn_cmd_jobs_checker
   a_sticky :
   assert property (overflow_q && !clear_overflow |=> overflow_q)
   else $error("hn_cmd_jobs: overflow error dropped without a clear");
+
+  // Refusal against the rule on the span from the tail, once the ring size has settled
+  localparam int CountW = $clog2(JOB_QUEUE_DEPTH + 1);
+
+  logic [RING_INDEX_W-1:0] span;
+  logic refuse_expected;
+
+  assign span = doorbell_tail - tail_q;
+  assign refuse_expected = (span != '0) &&
+      (overflow_q || (count_q == CountW'(JOB_QUEUE_DEPTH)) || (span > ring_size));
+
+  a_refuse_rule :
+  assert property (doorbell_valid && $stable(ring_size) |-> doorbell_refuse == refuse_expected)
+  else $error("hn_cmd_jobs: doorbell span %0d against ring size %0d", span, ring_size);
 
   c_refused :
   cover property (doorbell_refuse);
