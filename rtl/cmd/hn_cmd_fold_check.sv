@@ -207,12 +207,12 @@ module hn_cmd_fold_check
 
   // Stage 4: pairs of a pass, and the spill region against its need
   logic valid4_q;
-  logic [SAT_WORDS_W:0] pass_pairs_q;
+  hn_cmd_sat_product_t pass_pairs_q;
   logic spill_need_bad_q;
 
   always_ff @(posedge clk) begin
     if (valid3_q) begin
-      pass_pairs_q <= sat_product(pass_pairs_operands_q);
+      pass_pairs_q <= sat_multiply(pass_pairs_operands_q);
       spill_need_bad_q <= spill_need_q > CapacityW'(region_words(layer.spill_region));
     end
   end
@@ -222,8 +222,9 @@ module hn_cmd_fold_check
 
   always_ff @(posedge clk) begin
     if (valid4_q) begin
-      spill_region_bad_q <= uses_spill_q && (!region_legal_q || spill_need_bad_q ||
-          (pass_pairs_q != (SAT_WORDS_W + 1)'(mapping.spill_words)));
+      spill_region_bad_q <= uses_spill_q &&
+          (!region_legal_q || spill_need_bad_q ||
+           (sat_cap(pass_pairs_q) != (SAT_WORDS_W + 1)'(mapping.spill_words)));
     end
   end
 

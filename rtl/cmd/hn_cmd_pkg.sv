@@ -198,14 +198,30 @@ package hn_cmd_pkg;
     return operands;
   endfunction
 
-  function automatic logic [SAT_WORDS_W:0] sat_product(hn_cmd_sat_operands_t operands);
-    logic [SAT_OPERAND_W+SAT_NARROW_W-1:0] product;
-    product = (SAT_OPERAND_W + SAT_NARROW_W)'(operands.narrow) *
-        (SAT_OPERAND_W + SAT_NARROW_W)'(operands.wide);
-    if (operands.big || (product[SAT_OPERAND_W+SAT_NARROW_W-1:SAT_WORDS_W] != '0)) begin
+  localparam int SAT_PRODUCT_W = SAT_OPERAND_W + SAT_NARROW_W;
+
+  typedef struct packed {
+    logic big;
+    logic [SAT_PRODUCT_W-1:0] product;
+  } hn_cmd_sat_product_t;
+
+  // Where the multiply fills its stage, the cap is applied in the next stage
+  function automatic hn_cmd_sat_product_t sat_multiply(hn_cmd_sat_operands_t operands);
+    hn_cmd_sat_product_t result;
+    result.big = operands.big;
+    result.product = SAT_PRODUCT_W'(operands.narrow) * SAT_PRODUCT_W'(operands.wide);
+    return result;
+  endfunction
+
+  function automatic logic [SAT_WORDS_W:0] sat_cap(hn_cmd_sat_product_t result);
+    if (result.big || (result.product[SAT_PRODUCT_W-1:SAT_WORDS_W] != '0)) begin
       return SAT_WORDS_CAP;
     end
-    return (SAT_WORDS_W + 1)'(product);
+    return (SAT_WORDS_W + 1)'(result.product);
+  endfunction
+
+  function automatic logic [SAT_WORDS_W:0] sat_product(hn_cmd_sat_operands_t operands);
+    return sat_cap(sat_multiply(operands));
   endfunction
 
 endpackage

@@ -151,12 +151,12 @@ module hn_cmd_xfer_check
     end
   end
 
-  // Stage 4: low halves of the stride terms, and the two word products
+  // Stage 4: low halves of the stride terms, and the two word products before their cap
   logic [Terms-1:0][LowW:0] term_low_q;
   logic [Terms-1:0][HalfW-LowW-1:0] half_low_top_q;
   logic [Terms-1:0][HighTopW-1:0] half_high_top_q;
-  logic [WordsW:0] words_a_q;
-  logic [WordsW:0] words_b_q;
+  hn_cmd_sat_product_t words_a_q;
+  hn_cmd_sat_product_t words_b_q;
   logic simple_ok4_q;
   logic [AXI_ADDR_W-1:0] address4_q;
   logic [15:0] run_bytes4_q;
@@ -170,8 +170,8 @@ module hn_cmd_xfer_check
         half_low_top_q[term] <= half_low_q[term][HalfW-1:LowW];
         half_high_top_q[term] <= half_high_q[term][HalfW-1:LowW-HalfShift];
       end
-      words_a_q <= sat_product(words_a_operands_q);
-      words_b_q <= sat_product(words_b_operands_q);
+      words_a_q <= sat_multiply(words_a_operands_q);
+      words_b_q <= sat_multiply(words_b_operands_q);
       simple_ok4_q <= simple_ok3_q;
       address4_q <= address3_q;
       run_bytes4_q <= run_bytes3_q;
@@ -196,18 +196,20 @@ module hn_cmd_xfer_check
       end
       sum_a_low_q <= (LowW + 1)'(term_low_q[0][LowW-1:0]) + (LowW + 1)'(term_low_q[1][LowW-1:0]);
       sum_b_low_q <= (LowW + 1)'(term_low_q[2][LowW-1:0]) + (LowW + 1)'(run_bytes4_q);
-      words_operands_q <= sat_operands(SAT_OPERAND_W'(words_a_q), SAT_OPERAND_W'(words_b_q));
+      words_operands_q <= sat_operands(
+          SAT_OPERAND_W'(sat_cap(words_a_q)), SAT_OPERAND_W'(sat_cap(words_b_q))
+      );
       simple_ok5_q <= simple_ok4_q;
       address5_q <= address4_q;
       capacity5_q <= capacity4_q;
     end
   end
 
-  // Stage 6: high halves of the partial sums, low half of the extent, and the word count
+  // Stage 6: high halves of the partial sums, low half of the extent, and the word product
   logic [SumHighW-1:0] sum_a_high_q;
   logic [SumHighW-1:0] sum_b_high_q;
   logic [LowW:0] extent_low_q;
-  logic [WordsW:0] words_q;
+  hn_cmd_sat_product_t words_q;
   logic simple_ok6_q;
   logic [AXI_ADDR_W-1:0] address6_q;
   logic [GB_INDEX_W:0] capacity6_q;
@@ -218,7 +220,7 @@ module hn_cmd_xfer_check
           SumHighW'(sum_a_low_q[LowW]);
       sum_b_high_q <= SumHighW'(term_high_q[2]) + SumHighW'(sum_b_low_q[LowW]);
       extent_low_q <= (LowW + 1)'(sum_a_low_q[LowW-1:0]) + (LowW + 1)'(sum_b_low_q[LowW-1:0]);
-      words_q <= sat_product(words_operands_q);
+      words_q <= sat_multiply(words_operands_q);
       simple_ok6_q <= simple_ok5_q;
       address6_q <= address5_q;
       capacity6_q <= capacity5_q;
@@ -236,7 +238,7 @@ module hn_cmd_xfer_check
     if (valid_q[5]) begin
       extent_high_q <= sum_a_high_q + sum_b_high_q + SumHighW'(extent_low_q[LowW]);
       end_low_q <= (LowW + 1)'(address6_q[LowW-1:0]) + (LowW + 1)'(extent_low_q[LowW-1:0]);
-      fits_q <= ((WordsW + 1)'(words_q) <= (WordsW + 1)'(capacity6_q));
+      fits_q <= ((WordsW + 1)'(sat_cap(words_q)) <= (WordsW + 1)'(capacity6_q));
       simple_ok7_q <= simple_ok6_q;
       address7_q <= address6_q;
     end
