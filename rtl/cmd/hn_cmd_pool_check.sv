@@ -588,6 +588,7 @@ module hn_cmd_pool_check
   // passes, then compare them with the limits
   logic [2:0] final_q;
   partial_t row_extent_partial_q;
+  logic [RowW-1:0] row_extent_top_q;
   partial_t col_extent_partial_q;
   logic [ExtentW-1:0] row_extent_q;
   logic [ExtentW-1:0] col_extent_q;
@@ -603,20 +604,16 @@ module hn_cmd_pool_check
     end
   end
 
-  function automatic partial_t row_products(logic [ValueW-1:0] left, logic [RowW-1:0] right);
-    partial_t partial;
-    partial.high = RowPartialW'(left) * RowPartialW'(right[RowW-1:ByteW]);
-    partial.low  = RowPartialW'(left) * RowPartialW'(right[ByteW-1:0]);
-    return partial;
-  endfunction
-
   always_ff @(posedge clk) begin
     if (gathered_end_q) begin
-      row_extent_partial_q <= row_products(channel_passes_q, row_highest_q);
+      // Take the row bits above the low 16 as a product of their own, so that every product
+      // multiplies by at most a byte
+      row_extent_partial_q <= byte_products(channel_passes_q, row_highest_q[ValueW-1:0]);
+      row_extent_top_q <= RowW'(channel_passes_q) * RowW'(row_highest_q[RowW-1:ValueW]);
       col_extent_partial_q <= byte_products(channel_passes_q, col_highest_q);
     end
     if (final_q[0]) begin
-      row_extent_q <= partial_sum(row_extent_partial_q);
+      row_extent_q <= partial_sum(row_extent_partial_q) + (ExtentW'(row_extent_top_q) << ValueW);
       col_extent_q <= partial_sum(col_extent_partial_q);
     end
     if (final_q[1]) begin
