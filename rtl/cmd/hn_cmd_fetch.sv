@@ -63,14 +63,23 @@ module hn_cmd_fetch
 
   logic [DESC_NUMBER_W-1:0] number_q;
   logic [SLOTS-1:0][DESC_NUMBER_W-1:0] slot_number_q;
-  logic [RING_INDEX_W-1:0] ring_mask;
+  logic [RING_INDEX_W-1:0] ring_mask_q;
   logic [RING_INDEX_W-1:0] ring_position;
   logic [SLOT_W-1:0] next_slot;
 
+  // Keep the ring mask in a register. It follows a ring size write a cycle late, before any
+  // fetch can use it, because the ring size is written only while fetch is disabled.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_mask_q <= '0;
+    end else begin
+      ring_mask_q <= ring_size - 1'b1;
+    end
+  end
+
   // Request the next descriptor of the job while its slot is free
   assign next_slot = number_q[SLOT_W-1:0];
-  assign ring_mask = ring_size - 1'b1;
-  assign ring_position = ring_head & ring_mask;
+  assign ring_position = ring_head & ring_mask_q;
   assign read_request = ring_enable & job_valid & ~job_fetch_done & ~fetch_block &
       slot_free[next_slot] & ~clear;
   assign read_seq = '{job: job_seq, desc: {number_q, READ_MAIN}};

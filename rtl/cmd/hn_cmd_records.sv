@@ -102,10 +102,19 @@ module hn_cmd_records
   record_state_e state_q;
   logic [RING_INDEX_W-1:0] tail_q;
   logic queue_full;
-  logic [RING_INDEX_W-1:0] cq_mask;
+  logic [RING_INDEX_W-1:0] cq_mask_q;
 
   assign queue_full = (tail_q - cq_head) == cq_size;
-  assign cq_mask = cq_size - 1'b1;
+
+  // Keep the queue mask in a register. It follows a queue size write a cycle late, before any
+  // record can use it, because the size is written only while no record is waiting.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_mask_q <= '0;
+    end else begin
+      cq_mask_q <= cq_size - 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,7 +163,7 @@ module hn_cmd_records
             (head.kind == RECORD_FAULT) ? WRITE_FAULT : WRITE_COMPLETION
           }
       };
-  assign write_address = cq_base + (AXI_ADDR_W'(tail_q & cq_mask) << RecordAlign);
+  assign write_address = cq_base + (AXI_ADDR_W'(tail_q & cq_mask_q) << RecordAlign);
 
   // Producer index and events
   logic done_ok;
