@@ -19,6 +19,10 @@ TOP_TESTS_2X2 := 1x1 random modes rs-random faults-fields
 # Lint owns warnings, so a warning does not stop the simulation build
 $(TOP_DIR)/sim_top $(SIM_DIR)/top2x2/sim_top2x2: VSIM_WARN = -Wno-fatal
 
+# Count only covergroup bins in the 4x4 build. Its 256 PEs made line coverage a quarter of its C++, and
+# the unit builds and the 2x2 build, which holds every unit, reach the same lines.
+$(TOP_DIR)/sim_top: VSIM_COVERAGE := $(filter --coverage-user,$(VSIM_COVERAGE))
+
 # Keep the simulator's grouping of the C++ files here. No mutant row rebuilds these testbenches,
 # so they gain nothing from the cache.
 $(TOP_DIR)/sim_top $(SIM_DIR)/top2x2/sim_top2x2: VSIM_GROUPS =
