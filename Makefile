@@ -35,17 +35,36 @@ SYNTH_PARAMS ?= MESH_DIM=4
 SYNTH_FILE_LISTS ?= $(HN_FILES)
 PNR_CONFIG := syn/config.mk
 PNR_REPORT := syn/pnr_report.tcl
-PNR_DIR ?= $(BUILD_DIR)/pnr
 PNR_TOP ?= $(HN_TOP)
 PNR_PARAMS ?= MESH_DIM=2
+PNR_NAME ?= $(PNR_TOP)
+PNR_DIR ?= $(BUILD_DIR)/pnr/$(PNR_NAME)
 PNR_FILE_LISTS ?= $(HN_FILES)
 PNR_NETLIST = $(PNR_DIR)/$(PNR_TOP).v
 PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/$(PNR_TOP)_2x2/base
 PNR_REPORTS := $(PNR_DIR)/flow/reports/asap7/$(PNR_TOP)_2x2/base
+# Units of the 2x2 build laid out one at a time: label, top, parameters
+PNR_UNITS ?= power regs wpath weight_mesh act_mesh feeders dma gbuf
+PNR_UNIT_power := hn_power MESH_DIM=2
+PNR_UNIT_regs := hn_regs MESH_DIM=2
+PNR_UNIT_wpath := hn_wpath
+PNR_UNIT_weight_mesh := hn_mesh MESH_DIM=2 LOCAL_PORTS=1
+PNR_UNIT_act_mesh := hn_mesh MESH_DIM=2 LOCAL_PORTS=2
+PNR_UNIT_feeders := hn_feeders MESH_DIM=2
+PNR_UNIT_dma := hn_dma
+PNR_UNIT_gbuf := hn_gbuf PORTS=16
+PNR_UNIT_cluster := hn_cluster
+PNR_UNIT_cmd := hn_cmd MESH_DIM=2
+PNR_UNIT_psum := hn_psum MESH_DIM=2
+PNR_UNIT_post := hn_post MESH_DIM=2
+PNR_UNITS_TABLE := $(BUILD_DIR)/pnr/units.txt
+# The gate-level test runs on the synthesized 2x2 build, without the testbench's bound monitors,
+# which reach into modules that synthesis flattens
 GATE_SIM_DIR := $(BUILD_DIR)/gate-sim
+GATE_SIM_NETLIST := $(GATE_SIM_DIR)/synth/$(HN_TOP).v
 GATE_SIM_TOP ?= tb_hn_top
-GATE_SIM_FILES ?= rtl/hn_pkg.sv -f $(MACRO_MODELS) -f dv/top/top.f
-GATE_SIM_TEST ?= 1x1
+GATE_SIM_FILES ?= rtl/hn_pkg.sv -f $(MACRO_MODELS) $(filter-out dv/tb/hn_tb_bind.sv,$(shell cat dv/top/top.f))
+GATE_SIM_TEST ?= gate
 
 # Library units that are linted and elaborated on their own
 LIB_FILES := rtl/common/common.f rtl/mem/mem.f
@@ -151,12 +170,12 @@ TEST_TARGETS :=
 -include $(wildcard dv/unit/*/unit.mk) dv/top/top.mk
 
 .PHONY: help tools-check lint lint-lib lint-top elab elab-lib elab-top test coverage mutants model format-check clean
-.PHONY: synth pnr equiv gate-sim
+.PHONY: synth pnr equiv gate-sim pnr-units pnr-table
 
 help:
 	@echo "Targets: lint test coverage elab formal mutants model format-check clean"
 	@echo "Also: lint-lib lint-top elab-lib elab-top, and one test-* target per test"
-	@echo "Release: synth pnr equiv gate-sim"
+	@echo "Release: synth pnr equiv gate-sim pnr-units pnr-unit-LABEL pnr-table"
 
 # Tools that no package registry serves must already be installed
 tools-check:
@@ -382,16 +401,17 @@ synth:
 	@awk '$$1 == "worst_setup_slack_ps" && $$2 < 0 { exit 1 }' $(SYNTH_DIR)/summary.txt \
 		|| { echo "synth: negative setup slack, paths in $(SYNTH_DIR)/setup_paths.rpt"; exit 1; }
 
-# Layout of the reduced build to routing at both corners, then the sign-off report
+# Layout of one build or unit to routing at both corners, then the sign-off report
 pnr:
 	@$(SYNTH_CHECK)
 	@$(PNR_CHECK)
 	@$(call need_files,$(PNR_FILE_LISTS) $(SYNTH_SDC) $(PNR_CONFIG) $(PNR_REPORT),pnr)
-	@echo "pnr: synthesis of $(PNR_TOP) $(PNR_PARAMS)"
+	@echo "pnr: synthesis of $(PNR_NAME) ($(PNR_TOP) $(PNR_PARAMS))"
+	@rm -f $(PNR_REPORTS)/hn_signoff.txt
 	$(call synth_run,$(PNR_TOP),$(PNR_PARAMS),$(PNR_FILE_LISTS),$(PNR_DIR)/synth)
 	@cat $(PNR_DIR)/synth/summary.txt
 	@cmp -s $(PNR_DIR)/synth/$(PNR_TOP).v $(PNR_NETLIST) || cp $(PNR_DIR)/synth/$(PNR_TOP).v $(PNR_NETLIST)
-	@echo "pnr: layout of $(PNR_TOP) to routing, log in $(PNR_DIR)/flow.log"
+	@echo "pnr: layout of $(PNR_NAME) to routing, log in $(PNR_DIR)/flow.log"
 	$(call pnr_flow,$(PNR_CONFIG),$(PNR_DIR)/flow,$(PNR_TOP),$(PNR_NETLIST),route) \
 		> $(abspath $(PNR_DIR))/flow.log 2>&1 || { tail -n 40 $(abspath $(PNR_DIR))/flow.log; echo "pnr: layout failed"; exit 1; }
 	@echo "pnr: sign-off report"
@@ -399,20 +419,87 @@ pnr:
 		> $(abspath $(PNR_DIR))/report.log 2>&1 || { tail -n 40 $(abspath $(PNR_DIR))/report.log; echo "pnr: sign-off failed"; exit 1; }
 	@cat $(PNR_REPORTS)/hn_signoff.txt
 
-# Equivalence of the routed reduced build to its RTL, after make pnr
+# Equivalence of the routed netlist to its RTL, after make pnr with the same PNR_NAME
 equiv:
 	@$(call need_files,$(PNR_RESULTS)/hn_route.v,equiv)
 	@test -d $(PNR_DIR)/synth/stages || { echo "equiv: missing $(PNR_DIR)/synth/stages, run make pnr"; exit 1; }
+	@rm -f $(PNR_DIR)/equiv.txt
 	@$(EQUIV_RUN) $(PNR_DIR)/equiv $(PNR_TOP) $(PNR_RESULTS)/hn_route.v $(PNR_DIR)/synth/stages -- \
 		$(EQUIV_REF_OPTIONS) $(addprefix -G ,$(PNR_PARAMS)) $(addprefix -f ,$(PNR_FILE_LISTS))
+	@echo "equivalent" > $(PNR_DIR)/equiv.txt
 
-# One top-level test on the synthesized reduced build, started from X, after make pnr
+# One row of the unit table from a sign-off summary; a missing line leaves a dash and fails the row
+PNR_ROW_FORMAT := %-12s %-10s %8s %10s %13s %5s %8s %8s %8s %8s %10s %6s\n
+PNR_ROW_AWK := $$1 == "cells" { cells = $$2 } $$1 == "area_um2" { area = $$2 } \
+	$$1 == "signal_nets" { nets = $$2 } $$1 == "routed_nets" { routed = $$2 } $$1 == "drc_violations" { drc = $$2 } \
+	$$1 == "corner" { setup[$$2] = $$4; hold[$$2] = $$6 } $$1 == "result" { result = $$2 } \
+	END { row = (result == "pass" && status == 0 && proof == "equivalent") ? "pass" : "fail"; \
+	if (cells == "" || area == "" || routed == "" || drc == "" || !("WC" in setup) || !("BC" in setup)) row = "fail"; \
+	printf "$(PNR_ROW_FORMAT)", unit, top, d(cells), d(area), d(routed) "/" d(nets), d(drc), d(setup["WC"]), \
+	d(hold["WC"]), d(setup["BC"]), d(hold["BC"]), proof, row } \
+	function d(value) { return value == "" ? "-" : value }
+
+# Layout and equivalence of one unit: make pnr-unit-LABEL, with LABEL from PNR_UNITS. The unit's
+# row of the table is written whether or not the steps pass.
+pnr_unit_vars = PNR_NAME=$(1) PNR_TOP=$(firstword $(PNR_UNIT_$(1))) PNR_PARAMS="$(wordlist 2,9,$(PNR_UNIT_$(1)))"
+pnr-unit-%:
+	@test -n "$(PNR_UNIT_$*)" || { echo "pnr-unit-$*: no unit $* (PNR_UNIT_$* is not set)"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/pnr/$*
+	@rm -f $(BUILD_DIR)/pnr/$*/row.txt
+	@status=0; \
+	$(MAKE) --no-print-directory pnr $(call pnr_unit_vars,$*) || status=1; \
+	$(MAKE) --no-print-directory equiv $(call pnr_unit_vars,$*) || status=1; \
+	summary=$(BUILD_DIR)/pnr/$*/flow/reports/asap7/$(firstword $(PNR_UNIT_$*))_2x2/base/hn_signoff.txt; \
+	test -f $$summary || summary=/dev/null; \
+	proof=$$(cat $(BUILD_DIR)/pnr/$*/equiv.txt 2>/dev/null || echo unproved); \
+	awk -v unit=$* -v top=$(firstword $(PNR_UNIT_$*)) -v proof=$$proof -v status=$$status \
+		'$(PNR_ROW_AWK)' $$summary > $(BUILD_DIR)/pnr/$*/row.txt; \
+	cat $(BUILD_DIR)/pnr/$*/row.txt; \
+	exit $$status
+
+# Every unit of PNR_UNITS in turn, then one row per unit. A unit whose layout, report or proof
+# is missing or failed makes the whole target fail.
+pnr-units:
+	@mkdir -p $(BUILD_DIR)/pnr
+	@for unit in $(PNR_UNITS); do \
+		echo "pnr-units: $$unit"; \
+		$(MAKE) --no-print-directory pnr-unit-$$unit > $(BUILD_DIR)/pnr/$$unit.log 2>&1 \
+			&& echo "pnr-units: $$unit passed" || echo "pnr-units: $$unit failed, log in $(BUILD_DIR)/pnr/$$unit.log"; \
+	done
+	@$(MAKE) --no-print-directory pnr-table
+
+# Table of the rows written so far
+pnr-table:
+	@{ printf '$(PNR_ROW_FORMAT)' unit top cells area_um2 routed drc setup_wc hold_wc setup_bc hold_bc equiv result; \
+		for unit in $(PNR_UNITS); do \
+			cat $(BUILD_DIR)/pnr/$$unit/row.txt 2>/dev/null || printf '%-12s no layout\n' $$unit; \
+		done; } | tee $(PNR_UNITS_TABLE)
+	@! grep -qv ' pass$$' <(tail -n +2 $(PNR_UNITS_TABLE)) || { echo "pnr-table: some units failed"; exit 1; }
+
+# Synthesis of the 2x2 build for the gate-level test. Its timing is reported by make synth and
+# does not stop the test.
+$(GATE_SIM_NETLIST): $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f) $(SYNTH_SDC) $(SYNTH_SCRIPT)
+	@echo "gate-sim: synthesis of $(HN_TOP) MESH_DIM=2"
+	@rm -f $@
+	@$(MAKE) --no-print-directory synth SYNTH_PARAMS=MESH_DIM=2 SYNTH_DIR=$(GATE_SIM_DIR)/synth || true
+	@$(call need_files,$@,gate-sim)
+
+# One top-level test on the synthesized 2x2 build, started from X
 gate-sim:
 	@$(GATE_SIM_CHECK)
-	@$(call need_files,$(PNR_NETLIST),gate-sim)
+	@$(SYNTH_CHECK)
+	@$(call need_files,$(HN_FILES) $(SYNTH_SDC) $(SYNTH_SCRIPT),gate-sim)
 	@mkdir -p $(GATE_SIM_DIR)
-	@echo "gate-sim: $(GATE_SIM_TOP) test $(GATE_SIM_TEST) on $(PNR_NETLIST)"
-	$(call gate_sim_run,$(PNR_NETLIST),$(GATE_SIM_TOP),-G MESH_DIM=2 $(GATE_SIM_FILES),+test=$(subst -,_,$(GATE_SIM_TEST)),$(GATE_SIM_DIR)/run.log)
+	@$(MAKE) --no-print-directory $(GATE_SIM_NETLIST)
+	@echo "gate-sim: $(GATE_SIM_TOP) test $(GATE_SIM_TEST) on $(GATE_SIM_NETLIST)"
+	@# Give a copy of the netlist the mesh parameter that the testbench sets; it has no other use
+	@sed -E '0,/^module $(HN_TOP) ?\(/s//module $(HN_TOP) #(parameter int MESH_DIM = 2) (/' \
+		$(GATE_SIM_NETLIST) > $(GATE_SIM_DIR)/$(HN_TOP)_gate.v
+	@grep -q '^module $(HN_TOP) #(parameter int MESH_DIM = 2)' $(GATE_SIM_DIR)/$(HN_TOP)_gate.v \
+		|| { echo "gate-sim: no module $(HN_TOP) header in $(GATE_SIM_NETLIST)"; exit 1; }
+	@start=$$(date +%s); \
+	$(call gate_sim_run,$(GATE_SIM_DIR)/$(HN_TOP)_gate.v,$(GATE_SIM_TOP),-G MESH_DIM=2 $(GATE_SIM_FILES),+test=$(subst -,_,$(GATE_SIM_TEST)),$(GATE_SIM_DIR)/run.log); \
+	echo "gate-sim: the run took $$(( $$(date +%s) - start )) s"
 	@grep -E '^([A-Za-z0-9_.-]+: )?[0-9]+ passed, [0-9]+ failed' $(GATE_SIM_DIR)/run.log \
 		| tail -n 1 | grep -Eq ' 0 failed$$' \
 		|| { echo "gate-sim: no clean summary, see $(GATE_SIM_DIR)/run.log"; exit 1; }

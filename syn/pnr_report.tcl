@@ -22,8 +22,33 @@ extract_parasitics -ext_model_file $::env(RCX_RULES)
 write_spef $results_dir/hn_route.spef
 read_spef $results_dir/hn_route.spef
 
-# Count signal nets without wires
+# Count the logic cells and their area, without fill, tap and other physical-only cells
 set block [ord::get_db_block]
+set physical_masters {}
+foreach master [find_physical_only_masters] {
+  dict set physical_masters [$master getName] 1
+}
+set cell_count 0
+set macro_count 0
+set cell_area 0.0
+set dbu [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[dict exists $physical_masters [$master getName]]} {
+    continue
+  }
+  incr cell_count
+  if {[$master isBlock]} {
+    incr macro_count
+  }
+  set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+}
+if {$cell_count == 0} {
+  puts "pnr: no logic cells in the routed design"
+  exit 1
+}
+
+# Count signal nets without wires
 set signal_nets 0
 set unrouted_nets {}
 foreach net [$block getNets] {
@@ -63,10 +88,14 @@ if {![regexp {"detailedroute__route__drc_errors"\s*:\s*([0-9]+)} $metrics -> drc
 set channel [open $drc_file r]
 set drc_text [read $channel]
 close $channel
-set drc_listed [regexp -all -line {^\s*violation type:} $drc_text]
-if {[string trim $drc_text] ne "" && $drc_listed == 0} {
-  puts "pnr: $drc_file lists violations in a form this report does not read"
-  exit 1
+set drc_listed 0
+foreach line [split $drc_text "\n"] {
+  if {[regexp {^\s*violation type:} $line]} {
+    incr drc_listed
+  } elseif {![regexp {^\s*$|^\s*(srcs|comment|bbox|layer)\s*[:=]} $line]} {
+    puts "pnr: unparsed line in $drc_file: $line"
+    exit 1
+  }
 }
 if {$drc_listed > $drc_count} {
   set drc_count $drc_listed
@@ -75,12 +104,27 @@ if {$drc_count > 0} {
   lappend failures "$drc_count routing violations"
 }
 
-# Time setup and hold at every corner
+# Time setup and hold at the slow and fast corners
 set corner_lines {}
+set corner_names {}
 foreach corner [sta::corners] {
-  set name [$corner name]
+  lappend corner_names [$corner name]
+}
+foreach name {WC BC} {
+  if {$name ni $corner_names} {
+    puts "pnr: no corner $name among $corner_names"
+    exit 1
+  }
+}
+foreach name $corner_names {
   set setup [worst_slack -max -corner $name]
   set hold [worst_slack -min -corner $name]
+  foreach slack [list $setup $hold] {
+    if {![string is double -strict $slack] || abs($slack) > 1e20} {
+      puts "pnr: no timed path at corner $name (slack $slack)"
+      exit 1
+    }
+  }
   lappend corner_lines [format "corner %s setup_ws %.1f hold_ws %.1f" $name $setup $hold]
   if {$setup < 0} {
     lappend failures "setup slack $setup at corner $name"
@@ -98,6 +142,9 @@ foreach corner [sta::corners] {
 set channel [open $summary_file w]
 puts $channel "design $::env(DESIGN_NAME)"
 puts $channel "instances [llength [$block getInsts]]"
+puts $channel "cells $cell_count"
+puts $channel "macros $macro_count"
+puts $channel [format "area_um2 %.1f" $cell_area]
 puts $channel "signal_nets $signal_nets"
 puts $channel "routed_nets $routed_nets"
 puts $channel "drc_violations $drc_count"
