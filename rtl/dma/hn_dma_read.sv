@@ -139,6 +139,8 @@ module hn_dma_read
   hn_dma_item_t                                             weight_item;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                                     weight_issue;
+  logic                                                     weight_claim;
+  logic                                                     weight_item_present;
   logic              [           SlotW-1:0]                 issue_slot;
   logic              [      AXI_ADDR_W-1:2]                 issue_address;
   logic              [DMA_ITEM_WORDS_W-1:0]                 issue_words;
@@ -303,8 +305,8 @@ module hn_dma_read
       .out_data (queue_out_data),
       .level    ()
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
+  // The held item is read only on the weight path
   hn_dma_split #(
       .SLOT_W     (SlotW),
       .BURST_WORDS(DMA_READ_BURST_WORDS)
@@ -318,6 +320,7 @@ module hn_dma_read
       .split_slot  (split_slot),
       .split_cancel(slot_cancelled[split_slot]),
       .item_valid  (item_valid),
+      .item_present(),
       .item_ready  (item_ready),
       .item_slot   (item_slot),
       .item        (item),
@@ -325,6 +328,7 @@ module hn_dma_read
       .issued_valid(issued_valid[0]),
       .issued_slot (issued_slot[0])
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Queue weight reads in command order behind the one being split
   // The queue level has no use here
@@ -364,6 +368,7 @@ module hn_dma_read
       .split_slot  (weight_split_slot),
       .split_cancel(slot_cancelled[weight_split_slot]),
       .item_valid  (weight_item_valid),
+      .item_present(weight_item_present),
       .item_ready  (weight_issue),
       .item_slot   (weight_item_slot),
       .item        (weight_item),
@@ -404,7 +409,11 @@ module hn_dma_read
 
   // Give a reserved weight burst the address channel first; it cannot take two cycles in a row
   assign weight_issue = weight_item_valid & reserved_q & burst_ready;
-  assign item_burst = item_valid & ~item.pad & burst_ready & ~weight_issue;
+
+  // Hold the other item back whenever a reserved weight item is held, cancelled or not. The cancel
+  // lookup then stays off the path into the splitter, and a cancel costs at most one idle cycle.
+  assign weight_claim = weight_item_present & reserved_q;
+  assign item_burst = item_valid & ~item.pad & burst_ready & ~weight_claim;
   assign burst_issue = weight_issue | item_burst;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -16,6 +16,7 @@ module hn_dma_split
     output logic         [SLOT_W-1:0] split_slot,
     input  logic                      split_cancel,
     output logic                      item_valid,
+    output logic                      item_present,
     input  logic                      item_ready,
     output logic         [SLOT_W-1:0] item_slot,
     output hn_dma_item_t              item,
@@ -125,6 +126,7 @@ module hn_dma_split
   end
 
   assign item_valid = item_valid_q & ~item_cancel;
+  assign item_present = item_valid_q;
   assign item_slot = item_slot_q;
   assign item = item_q;
 

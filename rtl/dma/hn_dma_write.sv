@@ -207,6 +207,8 @@ module hn_dma_write
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // The held item is read only on the weight path of the read engine
+  /* verilator lint_off PINCONNECTEMPTY */
   hn_dma_split #(
       .SLOT_W     (SlotW),
       .BURST_WORDS(DMA_WRITE_BURST_WORDS)
@@ -220,6 +222,7 @@ module hn_dma_write
       .split_slot  (split_slot),
       .split_cancel(slot_cancelled[split_slot]),
       .item_valid  (item_valid),
+      .item_present(),
       .item_ready  (item_ready),
       .item_slot   (item_slot),
       .item        (item),
@@ -227,6 +230,7 @@ module hn_dma_write
       .issued_valid(issued_valid),
       .issued_slot (issued_slot)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Pick the lowest free tag
   assign tag_free_onehot = ~tag_busy_q & (tag_busy_q + 1'b1);
