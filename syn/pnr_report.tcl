@@ -26,7 +26,10 @@ read_spef $results_dir/hn_route.spef
 set block [ord::get_db_block]
 set physical_masters {}
 foreach master [find_physical_only_masters] {
-  dict set physical_masters [$master getName] 1
+  if {[llength [info commands $master]] > 0} {
+    set master [$master getName]
+  }
+  dict set physical_masters $master 1
 }
 set cell_count 0
 set macro_count 0
