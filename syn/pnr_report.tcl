@@ -18,9 +18,13 @@ if {![info exists ::env(RCX_RULES)] || ![file exists $::env(RCX_RULES)]} {
   exit 1
 }
 define_process_corner -ext_model_index 0 X
-extract_parasitics -ext_model_file $::env(RCX_RULES)
-write_spef $results_dir/hn_route.spef
-read_spef $results_dir/hn_route.spef
+set extracted [expr {![catch {extract_parasitics -ext_model_file $::env(RCX_RULES)} extract_message]}]
+if {$extracted} {
+  write_spef $results_dir/hn_route.spef
+  read_spef $results_dir/hn_route.spef
+} else {
+  lappend failures "no extraction, so no timing: $extract_message"
+}
 
 # Count the logic cells and their area, without fill, tap and other physical-only cells
 set block [ord::get_db_block]
@@ -107,19 +111,25 @@ if {$drc_count > 0} {
   lappend failures "$drc_count routing violations"
 }
 
-# Time setup and hold at the slow and fast corners
+# Time setup and hold at the slow and fast corners; a layout that could not be extracted gets
+# no corner lines, which fails its row
 set corner_lines {}
 set corner_names {}
+if {!$extracted} {
+  set corner_names_checked {}
+} else {
+  set corner_names_checked {WC BC}
+}
 foreach corner [sta::corners] {
   lappend corner_names [$corner name]
 }
-foreach name {WC BC} {
+foreach name $corner_names_checked {
   if {$name ni $corner_names} {
     puts "pnr: no corner $name among $corner_names"
     exit 1
   }
 }
-foreach name $corner_names {
+foreach name $corner_names_checked {
   set setup [worst_slack -max -corner $name]
   set hold [worst_slack -min -corner $name]
   foreach slack [list $setup $hold] {
