@@ -1046,6 +1046,7 @@ module tb_hn_top;
   `include "tb_hn_top_flow.svh"
   `include "tb_hn_top_layers.svh"
   `include "tb_hn_top_preload.svh"
+  `include "tb_hn_top_gate.svh"
 
   initial begin
     longint unsigned seed;
@@ -1084,6 +1085,7 @@ module tb_hn_top;
       "preload_tiles": cycle_limit = 400000;
       "preload_stall": cycle_limit = 300000;
       "flow_order": cycle_limit = 100000;
+      "gate": cycle_limit = 100000;
       default: cycle_limit = 100000;
     endcase
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
@@ -1129,6 +1131,7 @@ module tb_hn_top;
       "preload_tiles": test_preload_tiles();
       "preload_stall": test_preload_stall();
       "flow_order": test_flow_order();
+      "gate": test_gate();
       default: env.check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d layer dumps in %s", test_name, env.dumps, env.dump_dir);
