@@ -53,10 +53,10 @@ task automatic test_gate();
   depthwise.build_depthwise(env.rng, 1, 1, 1'b0);
 
   // 3x3 convolution of three input channels on PE rows of filter rows
-  conv = conv_plan("gate_conv", 4 * MESH_DIM, 4 * MESH_DIM, 3, 8, 1, 1);
+  conv = conv_plan("gate_conv", 4 * MESH_DIM, 4 * MESH_DIM, 3, 16, 1, 1);
   conv.fill(env.rng, 1'b0, 10, 16);
   conv.model.run();
-  conv.build_conv_rows(env.rng, MESH_DIM, 1);
+  conv.build_conv_rows(env.rng, MESH_DIM, 2);
   if (!stage_plan(depthwise, cursor) || !stage_plan(conv, cursor)) return;
   plans.push_back(depthwise);
   plans.push_back(conv);
