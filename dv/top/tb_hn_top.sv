@@ -1083,6 +1083,7 @@ module tb_hn_top;
       "folds_random": cycle_limit = 1500000;
       "preload_tiles": cycle_limit = 400000;
       "preload_stall": cycle_limit = 300000;
+      "gate": cycle_limit = 100000;
       default: cycle_limit = 100000;
     endcase
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
@@ -1127,6 +1128,7 @@ module tb_hn_top;
       "folds_random": test_rs_random(3, 1'b1);
       "preload_tiles": test_preload_tiles();
       "preload_stall": test_preload_stall();
+      "gate": test_gate();
       default: env.check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d layer dumps in %s", test_name, env.dumps, env.dump_dir);
