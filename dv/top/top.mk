@@ -29,13 +29,14 @@ $(TOP_DIR)/sim_top: $(TOP_SOURCES) $(VSIM_STAMP)
 $(SIM_DIR)/top2x2/sim_top2x2: $(TOP_SOURCES) $(VSIM_STAMP)
 	$(call hn_vbuild,top2x2,tb_hn_top,-GMESH_DIM=2 $(TOP_FILES))
 
-# Run one test: $(call top_run,BINARY,TEST,LOGDIR)
-# A run passes when it prints a summary without failures and its layers recompute.
+# Run one test: $(call top_run,BINARY,TARGET,LOGDIR[,TEST])
+# TEST names the test when it is not TARGET. A run passes when it prints a summary without
+# failures and its layers recompute.
 define top_run
 	@rm -rf $(3) && mkdir -p $(3)
 	@echo "$(2): running seed $(TOP_SEED)"
 	@$(call hn_cover_note,$(3)/coverage.dat) true
-	@$(1) +verilator+seed+$(TOP_SEED) $(VSIM_RUN_FLAGS) +test=$(subst -,_,$(2)) +dump_dir=$(3) \
+	@$(1) +verilator+seed+$(TOP_SEED) $(VSIM_RUN_FLAGS) +test=$(subst -,_,$(or $(4),$(2))) +dump_dir=$(3) \
 		$(call hn_cover_args,$(3)/coverage.dat) 2>&1 | tee $(3)/run.log
 	@grep -E '^([A-Za-z0-9_.-]+: )?[0-9]+ passed, [0-9]+ failed' $(3)/run.log \
 		| tail -n 1 | grep -Eq ' 0 failed$$' \
@@ -52,6 +53,24 @@ $(addprefix test-top-2x2-,$(TOP_TESTS_2X2)): test-top-2x2-%: $(SIM_DIR)/top2x2/s
 	$(call top_run,$(SIM_DIR)/top2x2/sim_top2x2,$*,$(SIM_DIR)/top2x2/$*)
 
 TEST_TARGETS += $(addprefix test-top-,$(TOP_TESTS)) $(addprefix test-top-2x2-,$(TOP_TESTS_2X2))
+
+# Run the 1x1 test again with every variable starting at zero and at all ones, because the
+# runs above start from random values and would let a missing reset pass by chance
+TOP_INIT_TESTS := 1x1-zero 1x1-ones
+top_init_test = $(patsubst %-zero,%,$(patsubst %-ones,%,$(1)))
+
+test-top-%-zero: VSIM_RUN_FLAGS = +verilator+rand+reset+0
+test-top-%-ones: VSIM_RUN_FLAGS = +verilator+rand+reset+1
+
+.PHONY: $(addprefix test-top-,$(TOP_INIT_TESTS)) $(addprefix test-top-2x2-,$(TOP_INIT_TESTS))
+
+$(addprefix test-top-,$(TOP_INIT_TESTS)): test-top-%: $(TOP_DIR)/sim_top
+	$(call top_run,$(TOP_DIR)/sim_top,$*,$(TOP_DIR)/$*,$(call top_init_test,$*))
+
+$(addprefix test-top-2x2-,$(TOP_INIT_TESTS)): test-top-2x2-%: $(SIM_DIR)/top2x2/sim_top2x2
+	$(call top_run,$(SIM_DIR)/top2x2/sim_top2x2,$*,$(SIM_DIR)/top2x2/$*,$(call top_init_test,$*))
+
+TEST_TARGETS += $(addprefix test-top-,$(TOP_INIT_TESTS)) $(addprefix test-top-2x2-,$(TOP_INIT_TESTS))
 
 # Stop these runs after five minutes, where the cycle watchdog cannot fire because the generator's
 # constraint solving holds simulation time still. The stop counts as a failure, so raise the limit
