@@ -1088,18 +1088,20 @@ module tb_hn_top;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("cycle_limit=%d", cycle_limit));
 
+    env = new(axil, seed, MESH_DIM);
+    void'($value$plusargs("dump_dir=%s", env.dump_dir));
+    $display("%s: seed %0d, mesh %0dx%0d", test_name, seed, MESH_DIM, MESH_DIM);
+    env.axil.idle();
+
     // Release reset for the two edges the synchronizer takes to rise, then assert it again. The
     // simulator applies an asynchronous reset only on an edge, and the cluster clocks are gated
-    // during reset, so a synchronized reset that starts low would leave the clusters unreset.
+    // during reset, so a synchronized reset that starts low would leave the clusters unreset. The
+    // memory model runs once reset is released, so this follows the environment's construction.
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
     #0.25 rst_n = 1'b0;
 
-    env = new(axil, seed, MESH_DIM);
-    void'($value$plusargs("dump_dir=%s", env.dump_dir));
-    $display("%s: seed %0d, mesh %0dx%0d", test_name, seed, MESH_DIM, MESH_DIM);
-    env.axil.idle();
     if (test_name != "model" && test_name != "mapping") begin
       apply_reset(10);
       check_identity();
