@@ -31,10 +31,10 @@ the target was not run on it. Where no test covers a case, the row says so.
        cluster and bank.
      - The power manager's checker asserts in every simulation that a
        cluster with anything waiting at its ports runs in the next cycle.
-       ``test-top-random`` (not run) runs layers with up to 300
-       cycles of read latency. ``test-power`` (not run) wakes a fully
+       ``test-top-random`` (passes) runs layers with up to 300
+       cycles of read latency. ``test-power`` (passes) wakes a fully
        gated block by a doorbell and stalls memory in mid-layer.
-       ``test-top-wake`` (not run, listed as a known issue) rings a doorbell with every
+       ``test-top-wake`` (fails, listed as a known issue) rings a doorbell with every
        cluster gated and every bank asleep, and stalls memory for 400
        cycles in a two-pass layer.
    * - A depthwise layer is followed by a chained 1x1 layer. The cluster
@@ -80,12 +80,12 @@ the target was not run on it. Where no test covers a case, the row says so.
        loading only after the previous job retired. The drain stops the
        feeders and weight parser first, then flushes and clears all
        configurations.
-     - ``test-top-faults`` (not run, a read SLVERR among
+     - ``test-top-faults`` (passes, a read SLVERR among
        outstanding reads and illegal descriptors, each followed by a job
        that must be bit-exact), ``test-top-faults-more``
-       (not run, an SLVERR on a younger load while an older
+       (passes, an SLVERR on a younger load while an older
        descriptor stores), ``test-top-faults-abort``
-       (not run), ``test-dma`` (passes, cancel with
+       (passes), ``test-dma`` (passes, cancel with
        reads and writes in flight), ``test-cmd-flow`` (passes).
    * - With four jobs queued a fifth doorbell is dropped. A later doorbell
        is accepted and its job spans both tails, losing a record and a fault
@@ -93,7 +93,7 @@ the target was not run on it. Where no test covers a case, the row says so.
      - medium (lost record)
      - A refused doorbell sets a sticky error, and doorbells are refused
        until software clears it.
-     - ``test-top-jobs`` (not run, full queue, clear, ring again,
+     - ``test-top-jobs`` (passes, full queue, clear, ring again,
        count records), ``test-cmd-flow`` (passes).
    * - With the bank taken as word index mod 8, channel group g of each
        pixel sits in bank g. A 64-channel depthwise layer then loads only a
@@ -102,7 +102,7 @@ the target was not run on it. Where no test covers a case, the row says so.
      - high (target missed)
      - An XOR bank swizzle inside each region. A PE takes a whole flit or
        one 4-channel half. The stated ceilings include the 56% lane limit.
-     - ``test-top-depthwise-perf`` (not run, listed as a known issue).
+     - ``test-top-depthwise-perf`` (fails, listed as a known issue).
    * - The pointwise 28x28, 64 to 128 layer does not fit. Input (50,176 B)
        and output (100,352 B) together exceed 128 KiB, so a single resident
        phase cannot exist.
@@ -110,7 +110,7 @@ the target was not run on it. Where no test covers a case, the row says so.
      - The input stays resident and the output leaves in ping-pong row tiles
        of at most 11 rows, with stores overlapped and next-pass weights
        preloaded (at most 48 bytes per PE per pass).
-     - ``test-top-pointwise-perf`` (not run)
+     - ``test-top-pointwise-perf`` (passes)
    * - Two 64-cycle memory round trips and 72 cycles of the block's own
        latency leave no margin on the 200-cycle doorbell target. The weight
        read waited for validation, and the clusters to wake were unknown
@@ -119,7 +119,7 @@ the target was not run on it. Where no test covers a case, the row says so.
      - The weight read is issued from the descriptor's first beat, the
        doorbell wakes everything, and the parser reads each beat as it
        lands. The stage budget is 153 cycles, leaving 47.
-     - ``test-top-wake`` (not run, listed as a known issue) measures the doorbell to the
+     - ``test-top-wake`` (fails, listed as a known issue) measures the doorbell to the
        first active lane after sleep.
    * - A depthwise mapping with 4 channels per cluster sends channels 0 to 3
        of a pixel through one lane pair and 4 to 7 through another, so no
@@ -130,18 +130,18 @@ the target was not run on it. Where no test covers a case, the row says so.
        rejects other mappings with ``FIELD_OUTPUT_GROUP``.
      - ``test-cmd-rules`` (passes, the rule, with legal and
        rejected channel steps). Depthwise mappings at the top level:
-       ``test-top-corners`` (not run),
-       ``test-top-depthwise-perf`` (not run, listed as a known issue) and
-       ``test-top-rs-random`` (not run).
+       ``test-top-corners`` (passes),
+       ``test-top-depthwise-perf`` (fails, listed as a known issue) and
+       ``test-top-rs-random`` (passes).
    * - In INT4 mode two multiplier halves share one activation. In a
        depthwise layer the two filters belong to different channels, so the
        product a[c] x w[c+1] was formed and a[c+1] x w[c+1] never was.
      - high (wrong data)
      - In an INT4 depthwise layer each multiplier takes its own channel's
        nibble and the other half idles.
-     - ``test-pe`` (not run, random depthwise layers with INT4 weights).
-       At the top level ``test-top-rs-random`` (not run) and
-       ``test-top-2x2-rs-random`` (not run) must generate
+     - ``test-pe`` (passes, random depthwise layers with INT4 weights).
+       At the top level ``test-top-rs-random`` (passes) and
+       ``test-top-2x2-rs-random`` (passes) must generate
        depthwise layers, and the covergroup ``cg_rs_kind`` crosses them
        with INT4 weights.
    * - Two figures in the plan were wrong. Two 24-bit psums need a 48-bit
@@ -157,7 +157,7 @@ the target was not run on it. Where no test covers a case, the row says so.
        memory range overlaps its own, until that store's last write
        response.
      - ``test-cmd-scoreboard`` (passes), ``test-top-host``
-       (not run, a store and a younger load of the same memory
+       (passes, a store and a younger load of the same memory
        range in one job).
    * - In a multi-pass mapping the feeders start the next pass while a PE
        still works on the current one. The PE takes next-pass activations as
@@ -166,7 +166,7 @@ the target was not run on it. Where no test covers a case, the row says so.
      - A pass parity bit in each tag. Next-pass activation flits wait in
        the cluster switch until the target PE has switched pass. Next-pass
        weights go into the free half of the weight scratchpad.
-     - ``test-pe`` (not run), ``test-top-random`` (not run,
+     - ``test-pe`` (passes), ``test-top-random`` (passes,
        multi-pass mappings).
    * - A psum spilled in pass k is reloaded in pass k+1. The reload read of a
        word can reach its bank before the spill write of that word, which
@@ -187,7 +187,7 @@ the target was not run on it. Where no test covers a case, the row says so.
      - The ``sem_wait`` flag is in the first beat. When it is set, the weight
        read waits until the wait succeeds.
      - ``test-cmd-flow`` (passes), ``test-top-host``
-       (not run, the weights change in memory while the descriptor
+       (passes, the weights change in memory while the descriptor
        waits, and the new weights are used).
    * - A padded layer runs on a buffer-resident input. Coordinates outside
        the tensor read neighbouring words (the previous row's last pixel,
@@ -196,10 +196,10 @@ the target was not run on it. Where no test covers a case, the row says so.
      - Feeders send zero flits without a buffer read for coordinates outside
        the tensor. The DMA pads tile loads, and the feeders pad
        buffer-resident inputs.
-     - ``test-noc`` (not run, feeder padding against an independent
-       model of the loop nest), ``test-top-corners`` (not run,
+     - ``test-noc`` (passes, feeder padding against an independent
+       model of the loop nest), ``test-top-corners`` (passes,
        the right tile of a stride-2 depthwise layer padded by the feeders)
-       and ``test-top-depthwise-perf`` (not run, listed as a known issue, padding
+       and ``test-top-depthwise-perf`` (fails, listed as a known issue, padding
        1 on a resident tensor).
    * - An abort while a weight read of the aborted layer waits for staging
        ring space. The read reserves its slots in the cycles between the
@@ -210,7 +210,7 @@ the target was not run on it. Where no test covers a case, the row says so.
      - The feeders and the weight parser stay stopped until the cancel, and
        the weight path grants no ring slots while they are stopped. The
        weight path checker asserts it.
-     - ``test-top-faults-abort`` (not run, abort while a
+     - ``test-top-faults-abort`` (passes, abort while a
        spill drains, followed by a clean job)
    * - A feeder program sends every position of one PE before the first
        position of the next, for example a pooled layer whose PE rows take
@@ -272,17 +272,17 @@ carries and name no test.
        whatever the run state. An assertion checks that a preloaded layer
        starts computing in the half its preload wrote, and another that a
        layer with no preload starts empty in half 0.
-     - ``test-pe`` (not run, random layers, the switch model takes
-       every preload it can), ``test-cluster`` (not run) case
-       ``preload``, ``test-top-preload-tiles`` (not run).
+     - ``test-pe`` (passes, random layers, the switch model takes
+       every preload it can), ``test-cluster`` (passes) case
+       ``preload``, ``test-top-preload-tiles`` (passes).
    * - Every planned preload follows a four-pass tile, so the next layer
        always starts in half 0 and a start half forced to 0 passes every
        test.
      - medium (test gap)
      - Layers of 3, 1, 2, 1, 3 and 2 passes in a row, so that layers start
        in both halves. The test fails unless some layer starts in half 1.
-     - ``test-cluster`` (not run) case ``preload``, ``test-pe``
-       (not run).
+     - ``test-cluster`` (passes) case ``preload``, ``test-pe``
+       (passes).
    * - A fully preloaded one-pass layer lets the weight port leave it before
        a PE has finished the layer before it. If the sequencer then reused
        that PE's slot, the port would be on the PE's own slot two layers
@@ -294,9 +294,9 @@ carries and name no test.
        port only when the PE's pending bit is set in the port's slot. Both
        rules are stated in the specification, and the switch checker
        asserts that an active PE owes its slot.
-     - ``test-cluster`` (not run) cases ``preload`` (one-pass layers
+     - ``test-cluster`` (passes) cases ``preload`` (one-pass layers
        after three-pass layers) and ``random``, ``test-top-preload-stall``
-       (not run, one-pass layers preloaded while the layer
+       (passes, one-pass layers preloaded while the layer
        ahead waits for memory). The layer-change model has not been rerun
        with the preload.
    * - Overlapped psum layers. A reload stream moves to the next layer while
@@ -306,7 +306,7 @@ carries and name no test.
      - high (hang)
      - The parity and the end flag are stored with each read when it is
        issued.
-     - ``test-psum`` (not run, parity and end marker of every reload
+     - ``test-psum`` (passes, parity and end marker of every reload
        pair checked against the model, with layers overlapping).
    * - Overlapped psum layers. A reload stream leaves its layer while its
        last read still waits for a bank, so the done pulse releases the
@@ -314,14 +314,14 @@ carries and name no test.
      - medium (ordering)
      - Each request queue counts the requests of each entry that it still
        holds, and a layer is reported only when its count is zero.
-     - ``test-psum`` (not run, each done pulse is checked against the
+     - ``test-psum`` (passes, each done pulse is checked against the
        accepted reads of its own layer).
    * - Overlapped psum layers gain nothing when two layers share one spill
        region, because the scoreboard holds the region until the done pulse.
      - low (performance)
      - The specification states that the overlap needs spill regions that
        do not overlap.
-     - ``test-psum`` (not run, a layer on the region of the layer
+     - ``test-psum`` (passes, a layer on the region of the layer
        before it is held until that layer's done pulse).
    * - The planned memory stall in the middle of a tile cannot stall the
        feeders of a resident input, and a correct design preloads only in
@@ -331,7 +331,7 @@ carries and name no test.
        feeders.
      - Not built. The cluster case ``preload`` holds the next layer's
        weights instead, which cuts two preloads short.
-       ``test-top-preload-stall`` (not run) holds a
+       ``test-top-preload-stall`` (passes) holds a
        layer's input load and its store in memory, not its feeders.
    * - Early wake. The enables of a refused descriptor's clusters were to
        fall 17 cycles after the verdict, but the fault flush that follows
@@ -353,15 +353,15 @@ carries and name no test.
      - low (energy)
      - The RTL is kept. The specification now gives the third cycle after
        the accepted write, and only an accepted doorbell wakes the block.
-     - ``test-top-wake`` (not run, listed as a known issue) and ``test-top-idle``
-       (not run).
+     - ``test-top-wake`` (fails, listed as a known issue) and ``test-top-idle``
+       (passes).
    * - The abort case with a preload was to go into a test that already
        hangs after an abort in a spill drain, so its verdict could not be
        told apart.
      - medium (test gap)
      - The flush with preloaded words is tested in the cluster testbench on
        its own. No top-level abort case was added.
-     - ``test-cluster-folds`` (not run) case
+     - ``test-cluster-folds`` (passes) case
        ``preload_flush``.
    * - The expected pointwise gain used older figures. The result is about
        16,630 to 16,650 cycles from doorbell to interrupt, 70 to 110 cycles
@@ -369,7 +369,7 @@ carries and name no test.
      - low (performance)
      - Only the measured figure counts, and the breakdown must be measured
        again rather than adjusted.
-     - ``test-top-pointwise-perf`` (not run).
+     - ``test-top-pointwise-perf`` (passes).
 
 Psum overlap
 ============
@@ -394,7 +394,7 @@ reviewed in the same way before the RTL was written.
      - The done rule is a level. The oldest unreported entry is reported
        once it is two cycles old, or once its reads are accepted if it
        reloads.
-     - ``test-psum`` (not run, a layer that does not spill right after
+     - ``test-psum`` (passes, a layer that does not spill right after
        a spilling layer, reported after it).
    * - The reported flag of an entry is never cleared. The entry's next
        layer is then either never reported (hang) or freed without a
@@ -404,7 +404,7 @@ reviewed in the same way before the RTL was written.
      - The flag is cleared when the entry is freed. The checker asserts
        that an entry is freed only after its report, and that every report
        is for the oldest unreported entry.
-     - ``test-psum`` (not run, 20 layers through the two entries, with
+     - ``test-psum`` (passes, 20 layers through the two entries, with
        the checker).
    * - The reload stream's issued-read count had no clear point once the
        common layer start was gone. Counted across layers, the first read of
@@ -413,7 +413,7 @@ reviewed in the same way before the RTL was written.
      - high (wrong data)
      - The count and the walk counters are cleared when the stream starts a
        layer. The checker asserts a zero count after each start.
-     - ``test-psum`` (not run, every reloaded value checked against the
+     - ``test-psum`` (passes, every reloaded value checked against the
        model).
    * - A stream's last read loses the row arbitration for a cycle. If its
        walk already counted as ended, the layer was reported before the read
@@ -422,7 +422,7 @@ reviewed in the same way before the RTL was written.
      - A walk ends only in the cycle after its last request enters the
        request queue, and each request takes its entry, region and parity
        from the stream's layer in that cycle.
-     - ``test-psum`` (not run, each done pulse is checked against the
+     - ``test-psum`` (passes, each done pulse is checked against the
        accepted reads of its own layer).
    * - One request count per row and entry would count both request queues
        of a row, reach 4 and wrap to 0 in two bits, and report a layer
@@ -430,7 +430,7 @@ reviewed in the same way before the RTL was written.
      - high (wrong data)
      - One count per request queue and entry. The checker bounds the two
        counts of one queue at 2.
-     - ``test-psum`` (not run, with the checker).
+     - ``test-psum`` (passes, with the checker).
    * - The plan claimed that a younger entry can never drain before an
        older one. A stream whose last read of the older layer waits at a
        bank passes at once through a younger layer that does not enable it.
@@ -438,13 +438,13 @@ reviewed in the same way before the RTL was written.
      - The claim was removed. Report and release order rest on the two
        order pointers alone.
      - The checker asserts the report order in every ``test-psum`` run
-       (not run).
+       (passes).
    * - The spill parity check, if made on every waiting head pair, fails on
        a pair of a layer whose configuration still waits at the full port.
      - low (false failure)
      - The parity is compared only when the walk takes the pair, against
        the layer being walked.
-     - ``test-psum`` (not run, the cluster models run ahead to a layer
+     - ``test-psum`` (passes, the cluster models run ahead to a layer
        whose configuration has not been taken).
    * - The specification still said that the unit works on one layer at a
        time and keeps a shadow, and gave the done of a layer without reloads

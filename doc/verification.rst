@@ -98,7 +98,7 @@ Tests
        makes it, and the cluster models run ahead to a layer whose
        configuration waits at the full port. The clusters are models, not
        the output stage.
-     - not run
+     - passes
    * - ``test-noc``
      - Routers and meshes with random legal multicast trees, back-to-back
        layers and flush, feeders with zero padding and tags against an
@@ -108,7 +108,7 @@ Tests
        it by one row, or leave it part empty, back to back with plain
        layers, under backpressure, source stops and a flush with rows held,
        with a stride-2 window over an odd width and a plane of 256 columns.
-     - in ``make test``
+     - passes
    * - ``test-pe``
      - PE products and psum order against an independent 1-D convolution
        model (random taps, strides, channels, groups, filters, passes, one,
@@ -116,7 +116,7 @@ Tests
        activations, chained input), and the longest runs of -128 x -128 and
        -8 x -128. The weight driver takes every preload that the PE offers,
        and the test fails unless full preloads start layers in both halves.
-     - not run
+     - passes
    * - ``test-cluster``, ``test-cluster-folds``
      - Whole clusters with the switch, sequencer, PEs and output stage, with
        flush and reset while flits wait. The cases ``preload``, ``fallback``
@@ -130,19 +130,19 @@ Tests
        testbench models, with chained, reloaded, spilled and both-at-once
        pairs, several fmaps, and a flush in mid-stream, under random
        backpressure on every port.
-     - not run
+     - passes
    * - ``test-post``
      - Post-processing arithmetic against an independent model, parameter
        cache, packing of whole words, 2x2 max and average pooling on odd and
        even shapes with ReLU, ReLU6 and residual, the gather table at its
        limit and one word past it, end-of-layer report, flush and reset
        under traffic.
-     - not run
+     - passes
    * - ``test-power``
      - Cluster clock hold, idle hysteresis, wake on doorbell into a fully
        gated block, a long memory stall in mid-layer, every enable low
        within 64 cycles of the last record, bank sleep and wake.
-     - not run
+     - passes
 
 .. list-table:: Top-level tests
    :header-rows: 1
@@ -155,27 +155,39 @@ Tests
      - The reference model against worked values and against ConvInteger,
        and generated 1x1 and unfolded row-stationary mappings through the
        mapping interpreter.
-     - not run
+     - passes
    * - ``test-top-fold-mapping``
      - Folded row-stationary mappings from the generator through the
        mapping interpreter, without the design.
-     - not run
+     - passes
    * - ``test-top-tiny``, ``test-top-tiny-pair``
      - One pixel through one PE, and one pixel through one PE in each of
        two clusters so that each weight packet reaches both.
-     - not run
+     - passes
    * - ``test-top-1x1``
      - One 8x8, 64 to 64 channel 1x1 layer through all units and all 16
        clusters, bit-exact to the model, with the record, the interrupt, the
        flit scoreboard and MAC_ACTIVE. Also run on the 2x2 build as
        ``test-top-2x2-1x1``.
-     - not run
+     - passes
+   * - ``test-top-1x1-zero``, ``test-top-1x1-ones``,
+       ``test-top-2x2-1x1-zero``, ``test-top-2x2-1x1-ones``
+     - The 1x1 test on both builds with every variable starting at zero and
+       at all ones instead of random values, so that a result that depends
+       on an initial value fails.
+     - passes
+   * - ``test-top-2x2-gate``
+     - One job of an 8x8x8 depthwise 3x3 layer and an 8x8, 3 to 16 channel
+       3x3 layer, bit-exact, with every control output of the block checked
+       to be known from the end of reset on. It is the test that ``make
+       gate-sim`` runs on the synthesized 2x2 netlist.
+     - passes in RTL; not run on the netlist
    * - ``test-top-random``
      - Random 1x1 layers (INT8 and INT4, q of 4 or 8, residual, multi-pass
        mappings, random regions and transfer shapes) under backpressure and
        up to 300 cycles of read latency. Also run on the 2x2 build as
        ``test-top-2x2-random``.
-     - not run
+     - passes
    * - ``test-top-rs-random``
      - Random row-stationary layers from constrained-random layer choices
        (1x1, 2x2 and 3x3 convolution at stride 1 and 2, depthwise, fully
@@ -185,29 +197,29 @@ Tests
        that read each other's output in the buffer, under backpressure and
        up to 300 cycles of interleaved read latency. Also run on the 2x2
        build as ``test-top-2x2-rs-random``.
-     - not run
+     - passes
    * - ``test-top-folds-random``
      - The same generator with cluster chains of two to four rows, two to
        four channel passes with spill and reload, or both.
-     - not run
+     - passes
    * - ``test-top-jobs``
      - Four queued jobs, a refused fifth doorbell with its overflow
        interrupt, clear and ring again, and the five records in order. The
        counters are compared over all five jobs.
-     - not run
+     - passes
    * - ``test-top-reset``
      - A reset in mid-traffic followed by a read in the first cycle after
        it ends, a second reset followed by a write in the first cycle after
        it ends, the idle status and the completion queue index after reset,
        then a clean job.
-     - not run
+     - passes
    * - ``test-top-faults``
      - A read SLVERR on the eleventh input burst under 300 cycles of read
        latency, a bad magic, and a spilling cluster in a layer of one
        channel pass. Each writes a fault record that is compared field by
        field, drains, and leaves the next job bit-exact, with the counters
        compared around every job.
-     - not run
+     - passes
    * - ``test-top-faults-more``
      - A read SLVERR returned while at least 20 reads are outstanding (the
        memory model counts them), a read DECERR on the weight stream, SLVERR
@@ -215,7 +227,7 @@ Tests
        descriptor's load while the older descriptor stores. The older one
        must complete and write its record. Each case is checked as in
        ``test-top-faults``.
-     - not run
+     - passes
    * - ``test-top-faults-fields``
      - An illegal descriptor for each field identifier from
        ``FIELD_MAGIC`` to ``FIELD_LOOK_AHEAD`` except the reserved value 11
@@ -232,28 +244,28 @@ Tests
        router that does not read it, which must be refused with
        ``FIELD_ROUTE``. The testbench's rule model does not check links, so
        that case is not run through it.
-     - in ``make test``
+     - passes
    * - ``test-top-faults-abort``
      - An abort after 2,000 lanes of a 1x1 layer on every cluster, an abort
        when the feeders finish a layer chained down every mesh column, and
        an abort after the first four spill words of a layer of two channel
        passes. Each abort must be accepted before post-processing reports
        the layer. Each case is checked as in ``test-top-faults``.
-     - not run
+     - passes
    * - ``test-top-idle``
      - Every one of the 16 cluster clock enables low from 64 cycles after
        the write response of the job's last record, on a layer that uses
        four clusters. Then a tensor is loaded, every bank sleeps for at least
        200 cycles, the tensor is overwritten in memory, and a layer that
        reads it from the buffer must be bit-exact without reading memory.
-     - not run
+     - passes
    * - ``test-top-idle-unused``
      - A job of one layer and a job of two layers, each on four clusters.
        Every other cluster must be gated within 20 cycles of the accepted
        doorbell write, which covers the doorbell wake and the 16-cycle idle
        count, and an assertion in the power probe then holds its clock
        enable low until the interrupt.
-     - not run
+     - passes
    * - ``test-top-wake``
      - Doorbell to the first active lane after sleep against the 200-cycle
        target, with the input and parameters resident and a fixed read
@@ -262,7 +274,7 @@ Tests
        by the third cycle after the accepted doorbell write. A memory stall
        of 400 cycles in the middle of a two-pass layer must not gate a used
        cluster. No case may hang.
-     - in ``make test``, fails (known issue): 217 cycles against the
+     - fails, listed as a known issue
        200-cycle target.
    * - ``test-top-host``
      - Three jobs into a completion queue of two entries, where the third
@@ -272,13 +284,13 @@ Tests
        wait polled at least 64 cycles apart while the weights change in
        memory, with no load, weight read or product before the semaphore is
        set, and a signal written after the store's last write response.
-     - not run
+     - passes
    * - ``test-top-mutate``
      - Thirty descriptors with one field changed at random. Each must be
        refused with a field that the testbench's rule model finds broken,
        and a bit-exact job follows, or its legal change must be followed by
        the model and the layer completes bit-exact.
-     - not run
+     - passes
    * - ``test-top-pointwise-perf``
      - MAC-active on the 28x28, 64 to 128 pointwise layer with the input
        resident and the output in three ping-pong row tiles, against the
@@ -287,20 +299,20 @@ Tests
        layer. The test also prints the figure from doorbell to interrupt,
        which adds the descriptor, the weight load and the store of the
        three tiles to memory.
-     - not run
+     - passes
    * - ``test-top-depthwise-perf``
      - MAC-active on the 28x28x64 depthwise 3x3 layer (stride 1, padding 1)
        with its tensors resident, from the first feeder read to the last
        output word written, against the 40% target (2,205 cycles). The
        output is bit-exact, and ``MAC_ACTIVE`` and ``GB_ACCESS`` must equal
        the testbench's own counts at the PEs and at the buffer ports.
-     - not run, listed as a known issue
+     - fails, listed as a known issue
    * - ``test-top-conv-access``
      - Buffer accesses per MAC on the 14x14, 64 to 64 3x3 convolution, folded
        over four channel passes with chains down each mesh column, spill and
        reload, against the 0.1 target (722,534 accesses). ``GB_ACCESS`` must
        equal the count taken at the buffer ports.
-     - not run
+     - passes
    * - ``test-top-modes``, ``test-top-2x2-modes``
      - One job of seven layers whose consecutive layers change the delivery
        mode of both networks (grouped multicast, high reuse, high bandwidth
@@ -308,35 +320,34 @@ Tests
        weight packets). The feed of each layer must start before the layer
        ahead writes its last output word, and the flit scoreboard checks
        every flit at every PE.
-     - ``test-top-modes`` not run, listed as a known issue,
-       ``test-top-2x2-modes`` not run
+     - fails, listed as a known issue
    * - ``test-top-corners``
      - Two column tiles of a stride-2 depthwise layer of odd width, the left
        tile padded by the DMA and the right tile's edge by the feeders, a
        first layer of three input channels, and a fully connected layer of
        128 input channels in two channel passes.
-     - not run
+     - passes
    * - ``test-top-fold-corners``
      - The longest 24-bit run in a cluster (64 products) with -128 x -128
        and with -8 x -128, the same run chained down a mesh column followed
        at once by a layer with other routes, and a fully connected layer of
        two channel passes in which each cluster spills eight psums a pass,
        under 300 cycles of read latency.
-     - not run
+     - passes
    * - ``test-top-pool``
      - A 2x2 max-pooled layer after ReLU and a 2x2 average-pooled layer
        without an activation, so that negative sums are rounded, each
        bit-exact to the model. The feeder sends every pixel of one PE
        before the next PE's, so each PE takes no more pixels than it holds
        ahead of the output stage (four with one fmap, two with two fmaps).
-     - not run
+     - passes
    * - ``test-top-pool-limits``
      - A pooled layer with exactly 8 open pooled words for every two pixels,
        which must complete bit-exact, one with 9, which must be refused with
        ``FIELD_GATHER``, and one whose windows are split over two clusters,
        which must be refused with ``FIELD_POOL_WINDOW``. Each refusal is
        followed by a bit-exact pooled layer.
-     - not run
+     - passes
    * - ``test-top-preload-tiles``
      - A 12x28, 64 to 128 pointwise layer in three row tiles of four rows
        with the input resident, followed in the same job by a 4x4, 32 to 64
@@ -346,7 +357,7 @@ Tests
        reach a PE before its last activation flit of the layer ahead, so
        before it can have switched. Every output is bit-exact and every flit
        is counted at its PE.
-     - not run
+     - passes
    * - ``test-top-preload-stall``
      - Two jobs of three 1x1 layers (grouped, interleaved and grouped
        multicast). In the first the memory holds the middle layer's input
@@ -356,7 +367,7 @@ Tests
        weight flits must reach a PE before that PE's last activation flit of
        the middle layer. Every output is bit-exact and every flit is counted
        at its PE.
-     - not run
+     - passes
 
 Each directed layer is written out field by field in
 ``dv/tb/hn_tb_directed_pkg.sv`` and is run through that package's own

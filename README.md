@@ -48,7 +48,7 @@ These work today and are exercised by `make test`:
 - Cluster clock gating with idle hysteresis, bank sleep, and buffer contents kept through sleep. A layer's configuration is offered only to the clusters it uses, so clusters that a mapping leaves out stay gated for the whole layer.
 - Register file with the 64-bit cycle, MAC-active, stall and buffer-access counters. No stall cycle is counted while an aborted layer drains.
 
-The top-level tests run 1x1, strided and padded depthwise, three-channel first layers, fully connected layers folded over two channel passes, a 3x3 convolution folded over four channel passes with chains, spill and reload, chains down a mesh column followed at once by a layer on other routes, max and average pooled layers, and the pooled layer at the gather-table limit, each bit-exact to the reference model and recomputed by ConvInteger and NumPy. The constrained-random generator solves each layer and its mapping in one `randomize()` call on the tensor that the previous layer left in the buffer, and runs three jobs of three to six chained layers on both builds, with and without channel folds, under AXI backpressure, interleaved read data and up to 300 cycles of read latency. The delivery-mode job changes mode on both networks between seven back-to-back layers and finishes bit-exact on both builds. Two tests show the next layer's weights reaching the PEs before the layer switch, over three pointwise row tiles followed at once by a folded 3x3 convolution, and while a layer waits for its input or its store. The counters are checked exactly against the testbench's own counts around the jobs of the system tests.
+The top-level tests run 1x1, strided and padded depthwise, three-channel first layers, fully connected layers folded over two channel passes, a 3x3 convolution folded over four channel passes with chains, spill and reload, chains down a mesh column followed at once by a layer on other routes, max and average pooled layers, and the pooled layer at the gather-table limit, each bit-exact to the reference model and recomputed by ConvInteger and NumPy. The constrained-random generator solves each layer and its mapping in one `randomize()` call on the tensor that the previous layer left in the buffer, and runs three jobs of three to six chained layers on both builds, with and without channel folds, under AXI backpressure, interleaved read data and up to 300 cycles of read latency. The delivery-mode job changes mode on both networks between seven back-to-back layers and finishes bit-exact on both builds. Two tests show the next layer's weights reaching the PEs before the layer switch, over three pointwise row tiles followed at once by a folded 3x3 convolution, and while a layer waits for its input or its store. The counters are checked exactly against the testbench's own counts around the jobs of the system tests. The 1x1 test also runs on both builds with every variable starting at zero and at all ones, and the gate test runs a depthwise and a 3x3 layer on the 2x2 build with every control output checked to be known from the end of reset on.
 
 ## Running
 
@@ -62,28 +62,30 @@ The top-level tests run 1x1, strided and padded depthwise, three-channel first l
 | `make model` | The Murphi protocol models in `model/` (not in CI) |
 | `make synth` | Synthesis and timing of the full 4x4 build at the slow corner (not in CI); with `SYNTH_KEEP_MODULES=1` it also writes a netlist from which `tools/unit_cells.sh` counts the cells of each unit |
 | `make synth-units` | Synthesis and timing of each unit on its own (not in CI) |
-| `make pnr`, `make equiv` | Layout of the 2x2 build and its equivalence check (release steps, not in CI) |
+| `make pnr`, `make equiv` | Layout of the 2x2 build, or of one unit with `PNR_TOP`, `PNR_PARAMS` and `PNR_NAME`, and its equivalence check (release steps, not in CI) |
+| `make pnr-units`, `make pnr-table` | Layout and equivalence check of each unit of the 2x2 build in turn, and the table of their results |
+| `make gate-sim` | Synthesis of the 2x2 build and the gate test on its netlist, started from unknown values (release step, not in CI) |
 
-`make test` runs the targets side by side (`TEST_JOBS`, the core count by default), longest first, and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default, 300 for the three row-stationary generator tests), which then counts as failed. Every target prints the CPU time it used, and the generated C++ of every testbench is compiled through ccache, with its cache in `build/ccache`. Tests listed in `dv/known_failing.txt` are run and reported but do not fail the step. Every simulator build counts line, branch and covergroup coverage, so `make coverage` reads the runs of `make test` instead of running the suite again. To keep the builds short, the simulator unrolls no loop whose body holds more than 300 statements (the psum testbench keeps the default), and the testbenches that simulate for only seconds (`VSIM_QUICK_TARGETS` in the Makefile) compile their generated C++ without optimization. With these settings the 16 unit targets of `make test` used 2,020 s of CPU against 2,839 s before, and the shared cluster build 117 s against 644 s, with the same coverage points hit; the top-level builds have not yet been timed with them. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
+`make test` runs the targets side by side (`TEST_JOBS`, the core count by default), longest first, and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default, 300 for the three row-stationary generator tests), which then counts as failed. Every target prints the CPU time it used, and the generated C++ of every testbench is compiled through ccache, with its cache in `build/ccache`. Tests listed in `dv/known_failing.txt` are run and reported but do not fail the step. The simulator builds count coverage, so `make coverage` reads the runs of `make test` instead of running the suite again. The unit builds and the 2x2 top-level build count lines, branches and covergroup bins, and the 4x4 top-level build counts covergroup bins only, because line points in its 256 PEs made a quarter of its generated C++. To keep the builds short, the simulator unrolls no loop whose body holds more than 300 statements (the psum testbench keeps the default), and the testbenches that simulate for only seconds (`VSIM_QUICK_TARGETS` in the Makefile) compile their generated C++ without optimization. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
 
-On the revision before the unroll limit and the unoptimized builds, `.ci/run` on a clean clone with an empty HOME, using all eight cores of the machine, passed in 37 minutes (lint 2, test 22, coverage and elaboration under a minute each, formal 9, mutants 4), and its processes used about 174 CPU-minutes (lint 5, test 133, formal 9, mutants 27). `make test` reported 47 targets passed and 4 failed as known issues, `make formal` 4 proofs passed and 2 undecided as known issues, and `make mutants` 28 rows killed and 2 proved equivalent. On two cores the CPU time alone comes to about 87 minutes if both cores stay busy; a whole run pinned to two cores has not been timed on this revision (see the known issues).
+On this revision, `.ci/run` on a clean clone with an empty HOME, using the eight cores of the machine while a synthesis ran beside it on two threads, passed in 35 minutes (lint 3, test 21, coverage and elaboration under a minute each, formal 6, mutants 4), and its processes used about 130 CPU-minutes (lint 6, test 100, formal 5, mutants 19). `make test` reported 52 targets passed and 4 failed as known issues, `make formal` 5 proofs passed and 2 undecided as known issues, and `make mutants` 28 rows killed and 2 proved equivalent. A whole `.ci/run` pinned to two cores took 113 minutes 51 s on the previous revision, whose run used about 197 CPU-minutes; this revision has not been timed on two cores, and its CPU time alone comes to about 65 minutes per core.
 
 ## Measured results
 
-Each figure below was measured on seed 1 at the stated make target, on the RTL of this revision unless the row says otherwise. The synthesis figures come from the revision just before this one, which differs from it only in the command processor's descriptor decoder.
+Each figure below was measured on seed 1 at the stated make target, on the RTL of this revision unless the row says otherwise.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| MAC-active, 28x28 pointwise, 64 to 128 channels, input resident | at least 75% | 93.0% (13,482 cycles from the first feeder read to the last output word written to the buffer); 77.7% over the whole job from doorbell to interrupt (16,146 cycles), which adds the descriptor, the first weight load and the store of the three output tiles to memory | `make test-top-pointwise-perf` |
-| MAC-active, 28x28x64 depthwise 3x3, stride 1, padding 1, tensors resident | at least 40% (2,205 cycles) | 29.5% (2,987 cycles from the first feeder read to the last output word) | `make test-top-depthwise-perf` |
+| MAC-active, 28x28 pointwise, 64 to 128 channels, input resident | at least 75% | 93.0% (13,482 cycles from the first feeder read to the last output word written to the buffer); 77.5% over the whole job from doorbell to interrupt (16,179 cycles), which adds the descriptor, the first weight load and the store of the three output tiles to memory | `make test-top-pointwise-perf` |
+| MAC-active, 28x28x64 depthwise 3x3, stride 1, padding 1, tensors resident | at least 40% (2,205 cycles) | 29.3% (3,013 cycles from the first feeder read to the last output word; 2,987 on the previous revision) | `make test-top-depthwise-perf` |
 | Buffer accesses per MAC, 14x14 3x3, 64 to 64 | at most 0.1 | 0.0069 (50,078 accesses over 7,225,344 products, folded over four channel passes with chains, spill and reload) | `make test-top-conv-access` |
-| Doorbell to first MAC, after sleep, input resident, 64-cycle read latency | at most 200 cycles | 216 cycles | `make test-top-wake` |
+| Doorbell to first MAC, after sleep, input resident, 64-cycle read latency | at most 200 cycles | 213 cycles | `make test-top-wake` |
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
 | Clusters that a mapping leaves out | gated for the whole layer | gated within 20 cycles of the doorbell and held low until the interrupt, in a one-layer and a two-layer job | `make test-top-idle-unused` |
-| Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack -117.4 ps, 78,582 failing endpoints (3,647,825 cells, 755,989 flops, 586,893 um2) | `make synth SYNTH_KEEP_MODULES=1` |
-| Clock, 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold | not measured: the run was stopped at clock-tree synthesis on an earlier revision | `make pnr` |
+| Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack -34.4 ps, 13 failing endpoints (3,605,696 cells, 745,815 flops, 581,993 um2) | `make synth` |
+| Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold | five units meet setup and hold at both corners; the global buffer misses setup by 235.3 ps at the slow corner; the feeders and the weight path end routing with violations and are not timed; the clusters, post-processing, the command processor and the psum unit are not laid out (see the layout table) | `make pnr-units` |
 
-The synthesis figures are the synthesis tool's own estimate before placement. The cells of each unit, counted by `tools/unit_cells.sh` from the same run, are:
+The synthesis figures are the synthesis tool's own estimate before placement. The cells of each unit, counted by `tools/unit_cells.sh` from a full synthesis (`make synth SYNTH_KEEP_MODULES=1`) of an earlier revision, before this revision's timing changes, are:
 
 | Unit | Copies | Cells | Flops | Share of cells |
 |---|---|---|---|---|
@@ -102,14 +104,31 @@ The synthesis figures are the synthesis tool's own estimate before placement. Th
 | Power manager | 1 | 602 | 120 | 0.0% |
 | Reset synchronizer | 1 | 3 | 2 | 0.0% |
 
+### Layout
+
+The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). These rows were measured before this revision's timing changes to the clusters, post-processing, the psum unit and the command processor, none of which is in a laid-out unit. Whether the DMA row includes this revision's change to the DMA read engine was not recorded. Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros.
+
+| Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Setup / hold, fast | Equivalent | Result |
+|---|---|---|---|---|---|---|---|---|
+| Power manager | 351 | 46.9 | 399 of 399 | 0 | +100.7 / +17.1 | +168.6 / +29.3 | yes | pass |
+| Registers | 3,281 | 472.7 | 3,490 of 3,490 | 0 | +303.2 / +26.6 | +389.7 / +28.3 | yes | pass |
+| Weight mesh | 10,958 | 1,437.4 | 11,347 of 11,347 | 0 | +727.0 / +20.4 | +1,069.6 / +13.3 | yes | pass |
+| Activation mesh | 11,965 | 1,565.4 | 12,371 of 12,371 | 0 | +730.1 / +22.3 | +1,061.1 / +15.4 | yes | pass |
+| DMA | 57,207 | 7,585.3 | 58,904 of 58,904 | 0 | +533.8 / +65.3 | +986.8 / +25.3 | yes | pass |
+| Global buffer (16 SRAM macros) | 49,952 | 59,799.8 | 52,070 of 52,070 | 0 | -235.3 / +52.5 | +104.3 / +19.1 | yes | fail (setup) |
+| Feeders | 41,700 | 6,679.8 | 44,070 of 44,070 | 718 | not timed | not timed | yes | fail (DRC) |
+| Weight path (8 register-file macros) | not reported | not reported | not reported | 1,301 | not timed | not timed | yes | fail (DRC) |
+
+The clusters, post-processing, the command processor and the psum unit have not been laid out.
+
 ### Coverage
 
-Line and branch coverage of the RTL under `rtl/` (without the bound checkers and the macro models) over every target of `make test`, from `make coverage`. Lines are the statements of procedural blocks, because the simulator gives continuous assignments no line points; branches are the arms of every `if`, `case` and conditional operator. `dv/coverage/exclusions.txt` holds the exclusions with their reasons.
+Line and branch coverage of the RTL under `rtl/` (without the bound checkers and the macro models) over every target of `make test`, from `make coverage`. The 4x4 top-level build counts covergroup bins only, so the lines and branches come from the unit builds and the 2x2 top-level build. Lines are the statements of procedural blocks, because the simulator gives continuous assignments no line points; branches are the arms of every `if`, `case` and conditional operator. `dv/coverage/exclusions.txt` holds the exclusions with their reasons.
 
 | Unit | Lines | Branches |
 |---|---|---|
-| Clusters | 712 of 715 (99.6%) | 345 of 347 (99.4%) |
-| Command processor | 2,384 of 2,423 (98.4%) | 919 of 939 (97.9%) |
+| Clusters | 712 of 715 (99.6%) | 343 of 345 (99.4%) |
+| Command processor | 2,387 of 2,439 (97.9%) | 918 of 949 (96.7%) |
 | Common blocks | 97 of 97 (100%) | 60 of 60 (100%) |
 | DMA | 412 of 412 (100%) | 183 of 183 (100%) |
 | Global buffer | 70 of 70 (100%) | 16 of 16 (100%) |
@@ -117,34 +136,35 @@ Line and branch coverage of the RTL under `rtl/` (without the bound checkers and
 | Meshes and feeders | 293 of 293 (100%) | 152 of 152 (100%) |
 | Post-processing | 532 of 554 (96.0%) | 229 of 230 (99.6%) |
 | Power manager | 31 of 31 (100%) | 12 of 12 (100%) |
-| Psum spill and reload | 271 of 271 (100%) | 87 of 87 (100%) |
+| Psum spill and reload | 280 of 280 (100%) | 94 of 94 (100%) |
 | Registers | 277 of 278 (99.6%) | 129 of 131 (98.5%) |
 | Top level | 62 of 62 (100%) | 2 of 2 (100%) |
 | Weight path | 113 of 113 (100%) | 65 of 65 (100%) |
-| Block | 5,310 of 5,375 (98.8%) | 2,226 of 2,251 (98.9%) |
+| Block | 5,322 of 5,400 (98.6%) | 2,230 of 2,266 (98.4%) |
 
 All 130 covergroup bins of the test plan and all 68 cover properties are hit.
 
-The layout flow and the equivalence check have been run only on the global buffer alone (`make pnr PNR_TOP=hn_gbuf`, then `make equiv`), where it routed with no DRC violation and proved equivalent to its RTL, but missed setup by 173 ps at the slow corner on its own port budgets. The gate-level test has not been run. The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two revisions ago, before the PE started a pixel once the first window group it reads has landed and before the weight preload; the specification's performance section breaks those cycles down by cause.
+The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two revisions ago, before the PE started a pixel once the first window group it reads has landed and before the weight preload; the specification's performance section breaks those cycles down by cause.
 
 ## Known issues
 
-- The full 4x4 build misses the 425 MHz clock in synthesis (`make synth SYNTH_KEEP_MODULES=1`), by 117.4 ps with 78,582 failing endpoints, on the revision just before this one, which still had the four-stream descriptor decoder described below. The failing paths are the weight scratchpad writes of every PE (76,800 endpoints, worst -64.8 ps), which the cluster switch's layer state now reaches through the preload's half select, the rounding stage of the post-processing lanes (1,728 endpoints, -117.4 ps), the pooling and feeder-bound checks of the command processor (51 endpoints, -114.1 ps, in logic that this revision takes back and replaces with its earlier form, which missed by -258 ps and -307 ps in the last synthesis before the pipelining) and three DMA paths (-22.1 ps). A synthesis of the psum unit alone misses by 45.3 ps from a reload stream's layer bit through the written-count select and the row arbiter. The synthesis of this exact revision was started and stopped unfinished.
-- The depthwise MAC-active figure is 29.5% (2,987 cycles), short of the 40% target (`test-top-depthwise-perf`). The feeders now keep the rows that consecutive passes share in a row buffer, the input sits on banks 0 to 3 and the output on banks 4 to 7, and the test prints each bank's busy and conflict cycles, the feeder stalls and the output stages' occupancy. The specification's performance section gives the floors of each unit (1,740 cycles for the input banks, 1,568 for the output stages and write ports); the post-processing parameter reads, which refill every pass, are not yet placed or counted in that budget.
-- Doorbell to first MAC takes 216 cycles against the 200-cycle target (`test-top-wake`). A decoder that reads the descriptor's beats in four streams as they land, with an early wake of the descriptor's clusters and banks, reached 197 cycles in a run on the revision just before this one, but it let the route check see a route table before the feeder programs it is checked against, which refused legal descriptors, and its early wake raised the clock enables of clusters that the running layer leaves out (`test-top-idle-unused`). It is taken back in this revision.
-- `test-top-modes` on the 4x4 build runs all seven layers bit-exact, but the two high-reuse layers start feeding only after the layer ahead has written its last output word, where the test requires the next layer to start while the previous one drains. A trace showed the cause: the command processor's single configuration capture buffer is freed only when the feeders take their configuration at the start of the layer's compute phase, which waits for the layer's own input load, so the next descriptor's decode waits too. A hold of the feeders' configuration that frees the buffer at commit has been written but not taken in, because its design review found a handover lost in the cycle of the copy (a hang) and no rule ordering the compute starts of two layers that then wait together.
-- `test-top-2x2-modes`, which passed on the previous revision, now fails: its seven layers finish bit-exact, but the high-bandwidth layer 2 starts feeding at cycle 878, after the high-reuse layer 1 has written its last word at 829. Which of this revision's changes (the weight preload, the two-layer psum unit, the feeder row buffer, the buffer's registered grants or the DMA's beat queue) delays it is not yet found.
+- The full 4x4 build misses the 425 MHz clock in synthesis (`make synth`) by 34.4 ps with 13 failing endpoints: eight bits of one PE's operand register reached from its configuration register (-34.4 ps), a psum spill writer's written count reached from a reload skid pointer (-6.4 ps) and a pooled-word product in the command processor's layer check (-4.6 ps). The previous revision missed by 117.4 ps with 78,582 failing endpoints. This revision's timing changes are a carry-select split of the post-processing rounding add, per-slot delivery in the cluster switch with the PE weight-word enables decoded from flops, a registered written count in each reload stream, and registered doorbell compares, mask registers and split products in the command processor. A synthesis of the feeders alone, with 40% of the period on each port, misses by 199.2 ps from the flush and configuration ports into the shadow window registers; in the full build these paths meet the clock.
+- The depthwise MAC-active figure is 29.3% (3,013 cycles, 26 more than on the previous revision), short of the 40% target (`test-top-depthwise-perf`). The feeders keep the rows that consecutive passes share in a row buffer, the input sits on banks 0 to 3 and the output on banks 4 to 7, and the test prints each bank's busy and conflict cycles, the feeder stalls and the output stages' occupancy. The specification's performance section gives the floors of each unit (1,740 cycles for the input banks, 1,568 for the output stages and write ports); the post-processing parameter reads, which refill every pass, are not yet placed or counted in that budget.
+- Doorbell to first MAC takes 213 cycles against the 200-cycle target (`test-top-wake`). A decoder that reads the descriptor's beats in four streams as they land, with an early wake of the descriptor's clusters and banks, reached 197 cycles on an earlier revision, but it let the route check see a route table before the feeder programs it is checked against, and its early wake raised the clock enables of clusters that the running layer leaves out, so it is not part of the block.
+- `test-top-modes` (4x4) and `test-top-2x2-modes` run all seven layers bit-exact, but some layers start feeding only after the layer ahead has written its last output word, where the tests require the next layer to start while the previous one drains. The cause is the command processor's single configuration capture buffer: it is freed only when the feeders take their configuration at the start of the layer's compute phase, which waits for the layer's own input load, so the next descriptor's decode and loads wait too. On the 2x2 build this wait was hidden until the next-layer weight preload shortened layer 1 by 56 cycles. A reviewed design that queues the feeders' part of two committed layers and counts compute starts made the 2x2 test pass and left one late switch on the 4x4 build (the fifth descriptor is fetched only after the first retires after its store), but with it a multicast activation left the cluster switch without one of its PEs in `test-top-folds-random` and `test-top-2x2-rs-random` (assertion `a_act_lockstep`), so it is not part of the block.
 - The command processor refuses feeder programs that can break the look-ahead rule between PEs (`FIELD_LOOK_AHEAD`) by a sufficient condition. The condition counts every PE that a program serves, although only the PEs of one cluster or chain wait for each other, so it refuses some legal programs (the specification names them). No route rule ties the weight path to the west input of router (0, 0), so a weight table with no listener at all is refused only if another rule refuses it.
 - The shared-word part of `FIELD_OUTPUT_GROUP` is evaluated for the first output pass and does not drop words outside the tile, so it can refuse an unusual legal mapping. The pooling check takes up to 256 cycles for a pooled layer with four fmaps. The feeder bound treats columns, rows and passes as independent, so it can refuse an unusual program that moves its tile window between passes without moving its address.
 - At most five weight reads can wait for ring space; a sixth waits at the DMA's command port and holds back every read behind it. The psum unit raises its configuration ready while it is in reset.
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
-- `make pnr` has not run to completion on the 2x2 build, so routing, DRC, hold and the corners are unchecked, and the routed netlist has not been through `make equiv` or the gate-level test.
+- Layout has been run unit by unit (`make pnr-units`); see the layout table above. The global buffer misses setup at the slow corner by 235.3 ps, on the path from a request input to the port's ready through bank selection and arbitration, which has only the 20% of the period that the two 40% port budgets leave; the specification accepts a request in the cycle it wins arbitration, so a register there changes the port protocol and needs a design review. The feeders and the weight path end routing with 718 and 1,301 violations (the weight path's mostly spacing against the power nets on metal 4), so extraction refuses them and they have no timing. No cluster, post-processing, command processor or psum layout has been run, and the whole 2x2 build has not been laid out. For the DMA, the equivalence check treated unknown values of the reference as free.
+- The gate-level test (`make gate-sim`) has not been run on the netlist; its test, `test-top-2x2-gate`, passes in RTL.
 - The lines and branches that no test reaches (`build/coverage/uncovered.txt` after `make coverage`) are mostly error arms of the command processor's record and semaphore paths, the default arms of case statements, the constant functions that size the post-processing multiplier's compression tree, which run only at elaboration, and an arm of the cluster sequencer. They have not yet been sorted into missing tests and unreachable logic. The flush input of the skid buffer is tied low at every instance, so its flush arms are reached only by the unit test of the common blocks.
-- `make formal` proves delivery through each router of the 2x2 mesh by k-induction (the whole-mesh property follows by a composition argument in the test plan, which rests on the two route rules that validation now enforces), the hazard scoreboard's ordering rule, the ownership rules of the DMA slot table, and that a PE takes no weight flit and runs no layer before its first configuration (`pe_fill`). The progress proof on the 2x2 mesh and the spill-before-reload proof of the psum unit reach no result within their 240 s limits and are listed in `dv/known_failing.txt`. The scoreboard proof assumes the phase engine's insert, query and retire behaviour, and the DMA proof leaves out the AXI tag table of the read engine.
-- Mutant rows 20 and 27 are settled by proofs in `make mutants`. Row 20 is a miter of the mutated router against the original from reset. Row 27 rests on the `pe_fill` proof together with the fact that `fill_half_q` is read only under a weight take, which was checked by reading the RTL; a miter of the mutated PE reached no result in 600 s.
-- The synthesis linter in `make elab` warns that the gated cluster clocks drive flops that read registers of the ungated clock on the same edge. The warning does not fail the step and is left for the layout run to confirm with real clock skew.
+- `make formal` proves delivery through each router of the 2x2 mesh by k-induction (the whole-mesh property follows by a composition argument in the test plan, which rests on the two route rules that validation enforces), that a head free to pass leaves each router within 2 cycles when every output is ready at least once in 2 cycles (`router_progress`), the hazard scoreboard's ordering rule, the ownership rules of the DMA slot table, and that a PE takes no weight flit and runs no layer before its first configuration (`pe_fill`). The progress proof on the whole 2x2 mesh and the spill-before-reload proof of the psum unit reach no result within their 240 s limits and are listed in `dv/known_failing.txt`; the router proofs do not bound the time a flit waits for its layer to become active, so no bound on a flit's time in the mesh is proved. The earlier form of the spill-before-reload assertion was false (two rows can read one word in the same cycle after two clusters wrote it) and has been widened. The scoreboard proof assumes the phase engine's insert, query and retire behaviour, and the DMA proof leaves out the AXI tag table of the read engine.
+- The synthesis linter in `make elab` warns that the gated cluster clocks drive flops that read registers of the ungated clock on the same edge. The warning does not fail the step and is left for a layout of the cluster to confirm with real clock skew.
 - Under coverage the simulator reports the ready signals of a PE column's psum chain as a combinational loop (UNOPTFLAT), so the cluster testbench builds with warnings not fatal. The synthesis linter of `make elab` finds no combinational loop in the same RTL.
-- A whole `.ci/run` pinned to two cores has not been timed on this revision. The one run started was stopped after 75 minutes, because other builds had exhausted the machine's memory and no top-level target had finished, so its time said nothing about two cores. The last two-core measurement, of `make test` alone on an earlier revision, took 53 minutes; this revision adds two top-level tests, cluster and psum cases, and three proofs.
+- The simulator applies an asynchronous reset only on an edge, so the top-level testbench releases its power-on reset for two cycles and asserts it again, to give the synchronized reset a falling edge at the gated cluster clocks. Without that pulse a run that starts with every variable at zero left the clusters unreset and hung. The 1x1 test now also runs from all-zero and all-one initial values on both builds.
+- A whole `.ci/run` pinned to two cores has not been timed on this revision. On the previous revision it took 113 minutes 51 s, too close to the 120-minute limit; this revision's run used about 130 CPU-minutes against 197 there, which comes to about 65 minutes per core on two cores.
+- Mutant rows 20 and 27 are settled by proofs in `make mutants`: each is a miter of the mutated unit against the original from reset. Row 27's miter compares every register of the PE except the mutated one and proves by k-induction at depth 3 that the mutated register can differ only before the first configuration or flush, when nothing reads it.
 
 ## Repository
 
