@@ -184,18 +184,10 @@ module hn_psum_checker
 
   always_comb begin
     for (int row = 0; row < MESH_DIM; row++) begin
-      logic [7:0] ahead;
       logic [7:0] unmatched;
-      ahead = '0;
-      for (int other = 0; other < row; other++) begin
-        if (reload_gbuf_valid[other] && gbuf_reload_ready[other]
-            && (reload_gbuf_req[other].index == reload_gbuf_req[row].index)) begin
-          ahead = ahead + 8'd1;
-        end
-      end
       unmatched = word_writes_q[reload_gbuf_req[row].index] - word_reads_q[reload_gbuf_req[row].index];
-      reload_shared_early[row] = reload_gbuf_valid[row] && gbuf_reload_ready[row] && (ahead != '0)
-          && (unmatched <= ahead);
+      reload_shared_early[row] = reload_accept[row] && (reload_before[row] != '0)
+          && (unmatched <= reload_before[row]);
     end
   end
 
