@@ -47,7 +47,7 @@ module hn_cmd_records
     RECORD_WAIT
   } record_state_e;
 
-  // Free-running timestamp; the high half takes the carry one cycle late
+  // Free-running timestamp; the carry into the high half is registered a cycle ahead
   logic [31:0] time_low_q;
   logic [31:0] time_high_q;
   logic time_carry_q;
@@ -59,7 +59,7 @@ module hn_cmd_records
       time_carry_q <= 1'b0;
     end else begin
       time_low_q   <= time_low_q + 1'b1;
-      time_carry_q <= (time_low_q == '1);
+      time_carry_q <= (time_low_q == 32'hFFFF_FFFE);
     end
   end
 
