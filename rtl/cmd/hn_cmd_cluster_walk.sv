@@ -52,7 +52,6 @@ module hn_cmd_cluster_walk #(
             index_q <= index_q + 1'b1;
           end
         end
-        default: state_q <= WALK_IDLE;
       endcase
     end
   end

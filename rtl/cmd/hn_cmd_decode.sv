@@ -187,7 +187,6 @@ module hn_cmd_decode
           state_q <= DECODE_IDLE;
           slot_q  <= slot_q + 1'b1;
         end
-        default: state_q <= DECODE_IDLE;
       endcase
     end
   end

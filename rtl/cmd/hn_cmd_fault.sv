@@ -98,7 +98,6 @@ module hn_cmd_fault
             state_q <= FAULT_IDLE;
           end
         end
-        default: state_q <= FAULT_IDLE;
       endcase
     end
   end

@@ -139,7 +139,6 @@ module hn_cmd_issue
             build_state_q <= BUILD_IDLE;
           end
         end
-        default: build_state_q <= BUILD_IDLE;
       endcase
       if (ram_data_valid && ram_data_for_issue) begin
         data_part_q <= data_part_q + 1'b1;

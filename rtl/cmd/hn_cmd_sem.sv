@@ -104,7 +104,6 @@ module hn_cmd_sem
             state_q <= SEM_REQUEST;
           end
         end
-        default: state_q <= SEM_IDLE;
       endcase
     end
   end

@@ -254,7 +254,6 @@ module hn_post_param_cache
             fill_state_q <= FILL_IDLE;
           end
         end
-        default: fill_state_q <= FILL_IDLE;
       endcase
     end
   end

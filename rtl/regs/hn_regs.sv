@@ -120,7 +120,6 @@ module hn_regs
             bus_state_q <= BUS_IDLE;
           end
         end
-        default:   bus_state_q <= BUS_IDLE;
       endcase
     end
   end
