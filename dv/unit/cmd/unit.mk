@@ -30,3 +30,24 @@ REGS_TB_SEEDS := 1 2
 test-regs:
 	$(call hn_vbuild,regs,tb_hn_regs,-f dv/unit/cmd/tb_regs.f)
 	$(call hn_vrun,regs,$(REGS_TB_SEEDS))
+
+# Records, semaphore polls, the fault sequence, write issue and the 2x2 route rules, unit by unit
+TEST_TARGETS += test-cmd-units test-cmd-timestamp
+
+CMD_UNITS_SIM := $(SIM_DIR)/cmd_units/sim_cmd_units
+CMD_UNITS_SOURCES = $(wildcard rtl/hn_pkg.sv rtl/common/*.sv rtl/common/*.f rtl/common/sva/*.sv \
+	rtl/mem/*.f rtl/cmd/*.sv rtl/cmd/*.f rtl/cmd/sva/*.sv dv/unit/cmd/tb_units.f dv/unit/cmd/tb_units.vlt dv/unit/cmd/tb_hn_cmd_units.sv)
+
+$(CMD_UNITS_SIM): VSIM_OPT = $(VSIM_OPT_QUICK)
+$(CMD_UNITS_SIM): $(CMD_UNITS_SOURCES) $(VSIM_STAMP)
+	$(call hn_vbuild,cmd_units,tb_hn_cmd_units,-f dv/unit/cmd/tb_units.f)
+
+result-test-cmd-units result-test-cmd-timestamp: $(CMD_UNITS_SIM)
+
+.PHONY: test-cmd-units test-cmd-timestamp
+test-cmd-units: $(CMD_UNITS_SIM)
+	$(call hn_vrun,cmd_units,1,+case=all)
+
+# Record timestamps across the carry from the low to the high half
+test-cmd-timestamp: $(CMD_UNITS_SIM)
+	$(call hn_vrun,cmd_timestamp,1,+case=timestamp,cmd_units)

@@ -1,0 +1,761 @@
+// Command processor unit testbench
+
+module tb_hn_cmd_units;
+
+  import hn_pkg::*;
+  import hn_cmd_pkg::*;
+
+  localparam longint CycleLimit = 200_000;
+  localparam int RouteFirstBeat = DESC_OFF_ACT_ROUTES / AXI_BEAT_BYTES;
+  localparam int WeightRouteBeat = DESC_OFF_WEIGHT_ROUTES / AXI_BEAT_BYTES;
+  localparam int RoutesPerBeat = AXI_BEAT_BYTES / DESC_ROUTE_BYTES;
+  localparam int SmallMesh = 2;
+  localparam logic [AXI_ADDR_W-1:0] QueueBase = AXI_ADDR_W'(40'h80_0000_1000);
+
+  logic   clk;
+  logic   rst_n;
+  string  case_name;
+
+  // Clock, cycle count and time limit
+  longint cycle = 0;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CycleLimit) begin
+      $display("tb_hn_cmd_units: time limit reached");
+      $display("tb_hn_cmd_units: 0 passed, 1 failed");
+      $finish;
+    end
+  end
+
+  // Results
+  int passed;
+  int failed;
+
+  function automatic void check(logic condition, string what);
+    if (condition === 1'b1) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("tb_hn_cmd_units: FAIL at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Record writer
+  logic records_request_valid;
+  logic records_request_ready;
+  hn_cmd_record_req_t records_request;
+  logic [RING_INDEX_W-1:0] records_cq_size;
+  logic [RING_INDEX_W-1:0] records_cq_head;
+  logic records_clear_error;
+  logic records_write_request;
+  logic records_write_grant;
+  hn_seq_t records_write_seq;
+  logic [AXI_ADDR_W-1:0] records_write_address;
+  hn_record_t records_write_payload;
+  logic records_write_done_valid;
+  logic records_write_done_error;
+  logic [RING_INDEX_W-1:0] records_cq_tail;
+  logic records_error;
+  logic records_event_completion;
+  logic records_event_fault;
+  logic records_event_error;
+  logic records_writing;
+  logic records_busy;
+
+  hn_cmd_records u_records (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .request_valid     (records_request_valid),
+      .request_ready     (records_request_ready),
+      .request           (records_request),
+      .cq_base           (QueueBase),
+      .cq_size           (records_cq_size),
+      .cq_head           (records_cq_head),
+      .clear_record_error(records_clear_error),
+      .hold              (1'b0),
+      .write_request     (records_write_request),
+      .write_grant       (records_write_grant),
+      .write_seq         (records_write_seq),
+      .write_address     (records_write_address),
+      .write_payload     (records_write_payload),
+      .write_done_valid  (records_write_done_valid),
+      .write_done_error  (records_write_done_error),
+      .cq_tail           (records_cq_tail),
+      .record_error      (records_error),
+      .event_completion  (records_event_completion),
+      .event_fault       (records_event_fault),
+      .event_record_error(records_event_error),
+      .writing           (records_writing),
+      .busy              (records_busy)
+  );
+
+  // Semaphore poller
+  logic sem_candidate_valid;
+  logic [SLOT_W-1:0] sem_candidate_slot;
+  logic [AXI_ADDR_W-1:0] sem_candidate_address;
+  logic [31:0] sem_candidate_value;
+  hn_seq_t sem_candidate_seq;
+  logic sem_read_request;
+  logic sem_read_grant;
+  hn_seq_t sem_read_seq;
+  logic [AXI_ADDR_W-1:0] sem_read_address;
+  logic sem_read_done;
+  logic sem_value_valid;
+  logic [31:0] sem_value;
+  logic sem_passed;
+  logic [SLOT_W-1:0] sem_slot;
+  logic sem_busy;
+
+  hn_cmd_sem u_sem (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (1'b0),
+      .candidate_valid  (sem_candidate_valid),
+      .candidate_slot   (sem_candidate_slot),
+      .candidate_blocked(1'b0),
+      .candidate_address(sem_candidate_address),
+      .candidate_value  (sem_candidate_value),
+      .candidate_seq    (sem_candidate_seq),
+      .read_request     (sem_read_request),
+      .read_grant       (sem_read_grant),
+      .read_seq         (sem_read_seq),
+      .read_address     (sem_read_address),
+      .read_done        (sem_read_done),
+      .dma_cmd_sem_valid(sem_value_valid),
+      .dma_cmd_sem_value(sem_value),
+      .passed           (sem_passed),
+      .slot             (sem_slot),
+      .busy             (sem_busy)
+  );
+
+  // Fault sequence
+  logic fault_ready;
+  hn_cmd_record_req_t fault_record;
+  logic fault_active;
+  logic fault_sources_stop;
+  logic fault_flush;
+  logic fault_cancel_valid;
+  hn_seq_t fault_cancel_seq;
+  logic fault_clear;
+  logic fault_record_valid;
+  logic fault_record_ready;
+  hn_cmd_record_req_t fault_record_out;
+  logic fault_job_skip;
+
+  hn_cmd_fault u_fault (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fault_ready    (fault_ready),
+      .fault_record   (fault_record),
+      .issue_busy     (1'b0),
+      .records_writing(1'b0),
+      .dma_cmd_idle   (1'b1),
+      .active         (fault_active),
+      .sources_stop   (fault_sources_stop),
+      .flush          (fault_flush),
+      .cancel_valid   (fault_cancel_valid),
+      .cancel_seq     (fault_cancel_seq),
+      .clear          (fault_clear),
+      .record_valid   (fault_record_valid),
+      .record_ready   (fault_record_ready),
+      .record         (fault_record_out),
+      .job_skip       (fault_job_skip)
+  );
+
+  // DMA command issue, with only the two write requesters that meet at the write port
+  logic issue_signal_pending;
+  logic issue_signal_taken;
+  logic issue_signal_request;
+  logic issue_signal_grant;
+  hn_seq_t issue_signal_seq;
+  logic [AXI_ADDR_W-1:0] issue_signal_address;
+  logic [31:0] issue_signal_value;
+  logic issue_record_pending;
+  logic issue_record_taken;
+  logic issue_record_request;
+  logic issue_record_grant;
+  hn_seq_t issue_record_seq;
+  logic [AXI_ADDR_W-1:0] issue_record_address;
+  hn_record_t issue_record_payload;
+  logic issue_write_valid;
+  logic issue_write_ready;
+  hn_dma_write_cmd_t issue_write_cmd;
+  logic issue_busy;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hn_cmd_issue u_issue (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .clear              (1'b0),
+      .fetch_request      (1'b0),
+      .fetch_grant        (),
+      .fetch_seq          ('0),
+      .fetch_address      ('0),
+      .weights_request    (1'b0),
+      .weights_grant      (),
+      .weights_seq        ('0),
+      .weights_address    ('0),
+      .weights_bytes      ('0),
+      .sem_read_request   (1'b0),
+      .sem_read_grant     (),
+      .sem_read_seq       ('0),
+      .sem_read_address   ('0),
+      .load_request       (1'b0),
+      .load_grant         (),
+      .load_seq           ('0),
+      .load_slot          ('0),
+      .load_xfer          ('0),
+      .store_request      (1'b0),
+      .store_grant        (),
+      .store_seq          ('0),
+      .store_slot         ('0),
+      .signal_request     (issue_signal_request),
+      .signal_grant       (issue_signal_grant),
+      .signal_seq         (issue_signal_seq),
+      .signal_address     (issue_signal_address),
+      .signal_value       (issue_signal_value),
+      .record_request     (issue_record_request),
+      .record_grant       (issue_record_grant),
+      .record_seq         (issue_record_seq),
+      .record_address     (issue_record_address),
+      .record_payload     (issue_record_payload),
+      .ram_read_valid     (),
+      .ram_read_addr      (),
+      .ram_data_valid     (1'b0),
+      .ram_data_for_issue (1'b0),
+      .ram_data           ('0),
+      .cmd_dma_read_valid (),
+      .dma_cmd_read_ready (1'b1),
+      .cmd_dma_read_cmd   (),
+      .cmd_dma_write_valid(issue_write_valid),
+      .dma_cmd_write_ready(issue_write_ready),
+      .cmd_dma_write_cmd  (issue_write_cmd),
+      .busy               (issue_busy)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Route check of the 2x2 build
+  logic route_start;
+  logic route_beat_valid;
+  logic [DESC_BEAT_W-1:0] route_beat_index;
+  logic [AXI_DATA_W-1:0] route_beat_data;
+  logic route_beat_fail;
+
+  hn_cmd_route_check #(
+      .MESH_DIM(SmallMesh)
+  ) u_route_check (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (1'b0),
+      .start     (route_start),
+      .mapping   ('0),
+      .placements('0),
+      .beat_valid(route_beat_valid),
+      .beat_index(route_beat_index),
+      .beat_data (route_beat_data),
+      .beat_fail (route_beat_fail)
+  );
+
+  // Record writes: count the events
+  int completion_events;
+  int fault_events;
+  int record_error_events;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      completion_events <= 0;
+      fault_events <= 0;
+      record_error_events <= 0;
+    end else begin
+      completion_events <= completion_events + int'(records_event_completion);
+      fault_events <= fault_events + int'(records_event_fault);
+      record_error_events <= record_error_events + int'(records_event_error);
+    end
+  end
+
+  // Issue: drop each request once granted, and take the write commands that the DMA accepts
+  hn_dma_write_cmd_t taken_cmds[$];
+
+  assign issue_signal_request = issue_signal_pending && !issue_signal_taken;
+  assign issue_record_request = issue_record_pending && !issue_record_taken;
+
+  always_ff @(posedge clk) begin
+    issue_signal_taken <= issue_signal_pending && (issue_signal_taken || issue_signal_grant);
+    issue_record_taken <= issue_record_pending && (issue_record_taken || issue_record_grant);
+    if (issue_write_valid && issue_write_ready) begin
+      taken_cmds.push_back(issue_write_cmd);
+    end
+  end
+
+  function automatic hn_cmd_record_req_t make_record(hn_record_type_e kind, int job, int index);
+    hn_cmd_record_req_t record;
+    record = '0;
+    record.kind = kind;
+    record.code = (kind == RECORD_FAULT) ? FAULT_ILLEGAL_DESC : FAULT_NONE;
+    record.job = JOB_SEQ_W'(job);
+    record.ring_index = RING_INDEX_W'(index);
+    record.detail = 32'(FIELD_ROUTE);
+    record.descriptors = 32'(index + 1);
+    record.seq = '{job: JOB_SEQ_W'(job), desc: DESC_SEQ_W'({6'(index), 2'b00})};
+    return record;
+  endfunction
+
+  // Queue one record request and wait until the writer takes it
+  task automatic push_record(hn_cmd_record_req_t record);
+    records_request <= record;
+    records_request_valid <= 1'b1;
+    @(posedge clk);
+    while (!records_request_ready) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+    records_request_valid <= 1'b0;
+  endtask
+
+  // Wait for the write request, hold the grant back, then answer with a response
+  task automatic serve_record(int grant_delay, int response_delay, logic error,
+                              logic clear_with_response, output hn_record_t payload,
+                              output logic [AXI_ADDR_W-1:0] address);
+    int waited;
+    waited = 0;
+    while (!records_write_request && waited < 100) begin
+      wait_cycles(1);
+      waited++;
+    end
+    check(records_write_request, "record writer raised no write request");
+    payload = records_write_payload;
+    address = records_write_address;
+    for (int step = 0; step < grant_delay; step++) begin
+      wait_cycles(1);
+      check(records_write_request, "write request dropped while the grant was held back");
+      check(records_write_payload == payload, "record payload changed while waiting for the grant");
+    end
+    records_write_grant <= 1'b1;
+    wait_cycles(1);
+    records_write_grant <= 1'b0;
+    check(!records_write_request, "write request still raised after its grant");
+    wait_cycles(response_delay);
+    records_write_done_valid <= 1'b1;
+    records_write_done_error <= error;
+    records_clear_error <= clear_with_response;
+    wait_cycles(1);
+    records_write_done_valid <= 1'b0;
+    records_write_done_error <= 1'b0;
+    records_clear_error <= 1'b0;
+    wait_cycles(3);
+  endtask
+
+  // Records: grant held back, a failed record write and the clear of the sticky error
+  task automatic run_records();
+    hn_cmd_record_req_t first;
+    hn_cmd_record_req_t second;
+    hn_cmd_record_req_t third;
+    hn_record_t payload;
+    logic [AXI_ADDR_W-1:0] address;
+    int tail_before;
+
+    $display("tb_hn_cmd_units: records with the write grant held back");
+    first = make_record(RECORD_COMPLETION, 3, 7);
+    push_record(first);
+    serve_record(6, 4, 1'b0, 1'b0, payload, address);
+    check(address == QueueBase, $sformatf("first record at 0x%0x", address));
+    check(payload.kind == RECORD_COMPLETION && payload.job == 16'd3 && payload.ring_index == 16'd7,
+          "first record fields");
+    check(payload.descriptors == 32'd8, "first record descriptor count");
+    check(records_cq_tail == 16'd1, $sformatf("tail %0d after one record", records_cq_tail));
+    check(completion_events == 1, "one completion event");
+    check(!records_error, "no record error after an OKAY response");
+
+    $display("tb_hn_cmd_units: fault record whose write fails");
+    second = make_record(RECORD_FAULT, 3, 8);
+    tail_before = int'(records_cq_tail);
+    push_record(second);
+    serve_record(0, 2, 1'b1, 1'b0, payload, address);
+    check(address == QueueBase + AXI_ADDR_W'(tail_before * RECORD_BYTES), $sformatf(
+          "second record at 0x%0x", address));
+    check(payload.kind == RECORD_FAULT && payload.code == FAULT_ILLEGAL_DESC,
+          "second record fields");
+    check(records_error, "record error set by a failed record write");
+    check(record_error_events == 1, "one record error event");
+    check(fault_events == 0, "no fault event for a failed fault record");
+
+    $display("tb_hn_cmd_units: record error clear");
+    records_clear_error <= 1'b1;
+    wait_cycles(1);
+    records_clear_error <= 1'b0;
+    wait_cycles(1);
+    check(!records_error, "record error cleared");
+
+    $display("tb_hn_cmd_units: failure and clear of the record error in one cycle");
+    third = make_record(RECORD_COMPLETION, 4, 9);
+    push_record(third);
+    serve_record(1, 1, 1'b1, 1'b1, payload, address);
+    check(records_error, "the failure wins over a clear in the same cycle");
+    check(record_error_events == 2, "second record error event");
+    records_clear_error <= 1'b1;
+    wait_cycles(1);
+    records_clear_error <= 1'b0;
+    wait_cycles(1);
+    check(!records_error, "record error cleared again");
+    check(completion_events == 1, "no completion event for a failed record");
+  endtask
+
+  // Timestamp: move the low half near its wrap, then queue one record at each cycle around the carry
+  task automatic run_timestamp();
+    hn_record_t payload;
+    logic [AXI_ADDR_W-1:0] address;
+    logic [63:0] expected;
+    logic [31:0] high;
+    int lead;
+
+    high = '0;
+    for (int offset = -2; offset <= 2; offset++) begin
+      // Hold the low half for one edge, so that it counts on from the forced value
+      @(negedge clk);
+      force u_records.time_low_q = 32'hFFFF_FFF0;
+      @(negedge clk);
+      release u_records.time_low_q;
+      lead = 16 + offset;
+      records_cq_head <= records_cq_tail;
+      wait_cycles(lead);
+      expected = {high, 32'hFFFF_FFF0} + 64'(lead);
+      $display("tb_hn_cmd_units: record queued at timestamp 0x%016x", expected);
+      records_request <= make_record(RECORD_COMPLETION, 5, 10 + offset);
+      records_request_valid <= 1'b1;
+      @(posedge clk);
+      check(records_request_ready, "record queue full before the timestamp record");
+      @(negedge clk);
+      records_request_valid <= 1'b0;
+      serve_record(0, 1, 1'b0, 1'b0, payload, address);
+      check(payload.timestamp == expected, $sformatf(
+            "record queued %0d cycles from the low-half wrap has timestamp 0x%016x, expected 0x%016x",
+            offset,
+            payload.timestamp,
+            expected
+            ));
+      high++;
+    end
+  endtask
+
+  // Semaphore: read grant held back, a mismatch, the poll interval and a late read response
+  task automatic run_sem();
+    longint grant_cycle;
+    longint request_cycle;
+    int passes;
+
+    $display("tb_hn_cmd_units: semaphore poll with the read grant held back");
+    sem_candidate_slot <= SLOT_W'(2);
+    sem_candidate_address <= AXI_ADDR_W'(40'h12_3456_7890);
+    sem_candidate_value <= 32'h0000_0003;
+    sem_candidate_seq <= '{job: 16'd6, desc: 8'h14};
+    sem_candidate_valid <= 1'b1;
+    passes = 0;
+    wait_cycles(2);
+    check(sem_read_request, "no semaphore read request");
+    for (int step = 0; step < 8; step++) begin
+      wait_cycles(1);
+      check(sem_read_request, "semaphore read request dropped before its grant");
+      check(sem_read_address == AXI_ADDR_W'(40'h12_3456_7890), "semaphore read address");
+      check(sem_read_seq == '{job: 16'd6, desc: 8'h14}, "semaphore read sequence");
+    end
+    sem_read_grant <= 1'b1;
+    wait_cycles(1);
+    sem_read_grant <= 1'b0;
+    grant_cycle = cycle;
+    check(!sem_read_request, "semaphore read request after its grant");
+
+    // Answer with a value that does not match
+    wait_cycles(5);
+    sem_value_valid <= 1'b1;
+    sem_value <= 32'h0000_0002;
+    sem_read_done <= 1'b1;
+    wait_cycles(1);
+    sem_value_valid <= 1'b0;
+    sem_read_done   <= 1'b0;
+    check(!sem_passed, "semaphore passed on a value that does not match");
+
+    // Wait for the next poll
+    request_cycle = 0;
+    for (int step = 0; step < 200 && request_cycle == 0; step++) begin
+      passes += int'(sem_passed);
+      if (sem_read_request) begin
+        request_cycle = cycle;
+      end else begin
+        wait_cycles(1);
+      end
+    end
+    check(request_cycle != 0, "no second semaphore read");
+    check(
+        request_cycle - grant_cycle >= longint'(SEM_POLL_INTERVAL) - 1 &&
+          request_cycle - grant_cycle <= longint'(SEM_POLL_INTERVAL) + 2,
+        $sformatf(
+        "second semaphore read %0d cycles after the first grant, expected about %0d",
+        request_cycle - grant_cycle,
+        SEM_POLL_INTERVAL
+        ));
+    sem_read_grant <= 1'b1;
+    wait_cycles(1);
+    sem_read_grant <= 1'b0;
+
+    // Answer with the matching value, and the read completion three cycles later
+    wait_cycles(2);
+    sem_value_valid <= 1'b1;
+    sem_value <= 32'h0000_0003;
+    wait_cycles(1);
+    sem_value_valid <= 1'b0;
+    wait_cycles(3);
+    check(!sem_passed, "semaphore passed before its read completed");
+    sem_read_done <= 1'b1;
+    @(posedge clk);
+    passes += int'(sem_passed);
+    check(sem_passed && sem_slot == SLOT_W'(2),
+          "semaphore passed for slot 2 with its read completion");
+    @(negedge clk);
+    sem_read_done <= 1'b0;
+    sem_candidate_valid <= 1'b0;
+    wait_cycles(4);
+    check(passes == 1, $sformatf("semaphore passed %0d times", passes));
+    check(!sem_busy, "semaphore poller idle after the pass");
+  endtask
+
+  // Fault: the sequence runs to its record, and the record waits while the writer is busy
+  task automatic run_fault();
+    hn_cmd_record_req_t record;
+    int flush_cycles;
+    int cancels;
+    int clears;
+    int skips;
+    logic cancel_seen;
+    logic clear_seen;
+
+    $display("tb_hn_cmd_units: fault record held back by the record writer");
+    record = make_record(RECORD_FAULT, 9, 21);
+    record.code = FAULT_READ_SLVERR;
+    record.seq.desc = 8'h55;
+    fault_record <= record;
+    fault_ready <= 1'b1;
+    fault_record_ready <= 1'b0;
+    flush_cycles = 0;
+    cancels = 0;
+    clears = 0;
+    skips = 0;
+    cancel_seen = 1'b0;
+    clear_seen = 1'b0;
+    wait_cycles(1);
+    check(fault_active && fault_sources_stop, "fault sequence started");
+    fault_ready  <= 1'b0;
+    fault_record <= '0;
+    for (int step = 0; step < 200 && !fault_record_valid; step++) begin
+      flush_cycles += int'(fault_flush);
+      if (fault_cancel_valid) begin
+        cancels++;
+        cancel_seen = 1'b1;
+        check(fault_cancel_seq.job == 16'd9 && fault_cancel_seq.desc == 8'h54, $sformatf(
+              "cancel of job %0d descriptor 0x%0x", fault_cancel_seq.job, fault_cancel_seq.desc));
+      end
+      if (fault_clear) begin
+        clears++;
+        clear_seen = 1'b1;
+        check(cancel_seen, "clear before the cancel");
+      end
+      check(fault_sources_stop == (!cancel_seen || fault_cancel_valid),
+            "sources stopped exactly until the cancel");
+      wait_cycles(1);
+    end
+    check(fault_record_valid, "no fault record");
+    check(flush_cycles == FLUSH_CYCLES, $sformatf("flush lasted %0d cycles", flush_cycles));
+    check(cancels == 1 && clears == 1, "one cancel and one clear");
+    check(clear_seen, "fault record before the clear");
+
+    // Keep the writer busy for a while
+    for (int step = 0; step < 10; step++) begin
+      check(fault_record_valid && fault_active, "fault record dropped while the writer was busy");
+      check(fault_record_out == record, "fault record changed while waiting");
+      check(!fault_job_skip, "job skipped before the record was taken");
+      wait_cycles(1);
+    end
+    fault_record_ready <= 1'b1;
+    @(posedge clk);
+    skips += int'(fault_job_skip);
+    @(negedge clk);
+    fault_record_ready <= 1'b0;
+    wait_cycles(1);
+    check(skips == 1, "job skipped once the record was taken");
+    check(!fault_active && !fault_record_valid, "fault sequence idle after its record");
+  endtask
+
+  // Issue: a semaphore write and a record write while the DMA holds its write port
+  task automatic run_issue();
+    hn_record_t payload;
+    logic saw_signal;
+    logic saw_record;
+
+    $display("tb_hn_cmd_units: semaphore and record writes against a busy DMA write port");
+    payload = '0;
+    payload.kind = RECORD_COMPLETION;
+    payload.job = 16'd11;
+    payload.timestamp = 64'h0123_4567_89AB_CDEF;
+    issue_write_ready <= 1'b0;
+    issue_signal_seq <= '{job: 16'd11, desc: 8'h21};
+    issue_signal_address <= AXI_ADDR_W'(40'h00_4000_0040);
+    issue_signal_value <= 32'hCAFE_0001;
+    issue_record_seq <= '{job: 16'd11, desc: 8'h22};
+    issue_record_address <= AXI_ADDR_W'(40'h00_5000_0020);
+    issue_record_payload <= payload;
+    issue_signal_pending <= 1'b1;
+    issue_record_pending <= 1'b1;
+    wait_cycles(3);
+    check(issue_write_valid, "no write command");
+    check(issue_signal_request != issue_record_request, "exactly one write request granted");
+    for (int step = 0; step < 12; step++) begin
+      hn_dma_write_cmd_t held;
+      held = issue_write_cmd;
+      wait_cycles(1);
+      check(issue_write_valid && issue_write_cmd == held,
+            "write command changed while the DMA held it");
+      check(issue_signal_request || issue_record_request,
+            "second write granted while the port was held");
+    end
+    issue_write_ready <= 1'b1;
+    for (int step = 0; step < 20 && taken_cmds.size() < 2; step++) begin
+      wait_cycles(1);
+    end
+    wait_cycles(2);
+    check(taken_cmds.size() == 2, $sformatf("%0d write commands taken", taken_cmds.size()));
+    check(!issue_write_valid && !issue_busy, "issue idle after both writes");
+    saw_signal = 1'b0;
+    saw_record = 1'b0;
+    foreach (taken_cmds[index]) begin
+      hn_dma_write_cmd_t command;
+      command = taken_cmds[index];
+      if (command.kind == DMA_WRITE_SEM) begin
+        saw_signal = 1'b1;
+        check(
+            command.xfer.address == 64'h00_4000_0040 && command.payload[31:0] == 32'hCAFE_0001 &&
+              command.payload_bytes == 6'd4 && command.seq ==
+            '{job: 16'd11, desc: 8'h21}, "semaphore write command");
+      end else if (command.kind == DMA_WRITE_RECORD) begin
+        saw_record = 1'b1;
+        check(
+            command.xfer.address == 64'h00_5000_0020 && command.payload == 256'(payload) &&
+              command.payload_bytes == 6'(RECORD_BYTES) && command.seq ==
+            '{job: 16'd11, desc: 8'h22}, "record write command");
+      end else begin
+        check(1'b0, $sformatf("unexpected write command kind %0d", command.kind));
+      end
+    end
+    check(saw_signal && saw_record, "both writes issued");
+    issue_signal_pending <= 1'b0;
+    issue_record_pending <= 1'b0;
+  endtask
+
+  // Route check of the 2x2 build: entries of routers outside the build must be zero
+  task automatic route_beat(int beat, int part, hn_route_t route, logic expect_fail, string what);
+    hn_route_t [RoutesPerBeat-1:0] routes;
+    routes = '0;
+    routes[part] = route;
+    route_beat_index <= DESC_BEAT_W'(beat);
+    route_beat_data  <= AXI_DATA_W'(routes);
+    route_beat_valid <= 1'b1;
+    @(posedge clk);
+    check(route_beat_fail == expect_fail, $sformatf("%s: beat_fail %0b", what, route_beat_fail));
+    @(negedge clk);
+    route_beat_valid <= 1'b0;
+  endtask
+
+  task automatic run_route();
+    hn_route_t route;
+
+    $display("tb_hn_cmd_units: route entries of routers outside the 2x2 build");
+    route_start <= 1'b1;
+    wait_cycles(1);
+    route_start <= 1'b0;
+    wait_cycles(20);
+    for (int row = SmallMesh; row < MAX_MESH_DIM; row++) begin
+      for (int part = 0; part < RoutesPerBeat; part++) begin
+        route_beat(RouteFirstBeat + row, part, '0, 1'b0, $sformatf(
+                   "zero activation route (%0d,%0d)", row, part));
+        route = '0;
+        route.east = ROUTE_FROM_WEST;
+        route_beat(RouteFirstBeat + row, part, route, 1'b1, $sformatf(
+                   "activation route (%0d,%0d) outside the build", row, part));
+        route = '0;
+        route.reserved = 14'h1;
+        route_beat(WeightRouteBeat + row, part, route, 1'b1, $sformatf(
+                   "weight route (%0d,%0d) outside the build", row, part));
+        route_beat(WeightRouteBeat + row, part, '0, 1'b0, $sformatf(
+                   "zero weight route (%0d,%0d)", row, part));
+      end
+    end
+  endtask
+
+  // Sequence
+  initial begin
+    passed = 0;
+    failed = 0;
+    if (!$value$plusargs("case=%s", case_name)) case_name = "all";
+    rst_n = 1'b0;
+    records_request_valid = 1'b0;
+    records_request = '0;
+    records_cq_size = 16'd4;
+    records_cq_head = '0;
+    records_clear_error = 1'b0;
+    records_write_grant = 1'b0;
+    records_write_done_valid = 1'b0;
+    records_write_done_error = 1'b0;
+    sem_candidate_valid = 1'b0;
+    sem_candidate_slot = '0;
+    sem_candidate_address = '0;
+    sem_candidate_value = '0;
+    sem_candidate_seq = '0;
+    sem_read_grant = 1'b0;
+    sem_read_done = 1'b0;
+    sem_value_valid = 1'b0;
+    sem_value = '0;
+    fault_ready = 1'b0;
+    fault_record = '0;
+    fault_record_ready = 1'b0;
+    issue_signal_pending = 1'b0;
+    issue_signal_seq = '0;
+    issue_signal_address = '0;
+    issue_signal_value = '0;
+    issue_record_pending = 1'b0;
+    issue_record_seq = '0;
+    issue_record_address = '0;
+    issue_record_payload = '0;
+    issue_write_ready = 1'b1;
+    route_start = 1'b0;
+    route_beat_valid = 1'b0;
+    route_beat_index = '0;
+    route_beat_data = '0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait_cycles(4);
+
+    $display("tb_hn_cmd_units: case %s", case_name);
+    if (case_name == "all" || case_name == "records") run_records();
+    if (case_name == "all" || case_name == "sem") run_sem();
+    if (case_name == "all" || case_name == "fault") run_fault();
+    if (case_name == "all" || case_name == "issue") run_issue();
+    if (case_name == "all" || case_name == "route") run_route();
+    if (case_name == "timestamp") run_timestamp();
+    if (passed == 0) begin
+      $display("tb_hn_cmd_units: unknown case %s", case_name);
+      failed++;
+    end
+
+    $display("tb_hn_cmd_units: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
