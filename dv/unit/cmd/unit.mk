@@ -51,3 +51,13 @@ test-cmd-units: $(CMD_UNITS_SIM)
 # Record timestamps across the carry from the low to the high half
 test-cmd-timestamp: $(CMD_UNITS_SIM)
 	$(call hn_vrun,cmd_timestamp,1,+case=timestamp,cmd_units)
+
+# Match keys and fmap counts that the cluster sequencer derives from the cluster configuration
+TEST_TARGETS += test-cluster-seq
+CLUSTER_SEQ_TB_SEEDS := 1 2
+
+.PHONY: test-cluster-seq
+test-cluster-seq: VSIM_OPT = $(VSIM_OPT_QUICK)
+test-cluster-seq:
+	$(call hn_vbuild,cluster_seq,tb_hn_cluster_seq,-f dv/unit/cmd/tb_cluster_seq.f)
+	$(call hn_vrun,cluster_seq,$(CLUSTER_SEQ_TB_SEEDS),+seed=$$seed)
