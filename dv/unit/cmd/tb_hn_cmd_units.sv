@@ -266,6 +266,48 @@ module tb_hn_cmd_units;
       .beat_fail (route_beat_fail)
   );
 
+  // Feeder program bound
+  hn_layer_t feeder_layer;
+  logic feeder_beat_valid;
+  logic [DESC_BEAT_W-1:0] feeder_beat_index;
+  logic [AXI_DATA_W-1:0] feeder_beat_data;
+  logic feeder_beat_fail;
+  logic feeder_busy;
+
+  hn_cmd_feeder_check u_feeder_check (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (1'b0),
+      .layer     (feeder_layer),
+      .beat_valid(feeder_beat_valid),
+      .beat_index(feeder_beat_index),
+      .beat_data (feeder_beat_data),
+      .beat_fail (feeder_beat_fail),
+      .busy      (feeder_busy)
+  );
+
+  // Look-ahead rule of the feeder programs
+  hn_layer_t lookahead_layer;
+  hn_mapping_t lookahead_mapping;
+  logic lookahead_beat_valid;
+  logic [DESC_BEAT_W-1:0] lookahead_beat_index;
+  logic [AXI_DATA_W-1:0] lookahead_beat_data;
+  logic lookahead_beat_fail;
+  logic lookahead_busy;
+
+  hn_cmd_lookahead_check u_lookahead_check (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (1'b0),
+      .layer     (lookahead_layer),
+      .mapping   (lookahead_mapping),
+      .beat_valid(lookahead_beat_valid),
+      .beat_index(lookahead_beat_index),
+      .beat_data (lookahead_beat_data),
+      .beat_fail (lookahead_beat_fail),
+      .busy      (lookahead_busy)
+  );
+
   // Record writes: count the events
   int completion_events;
   int fault_events;
@@ -699,6 +741,316 @@ module tb_hn_cmd_units;
     end
   endtask
 
+  // Feeder bound from the word index formula, with every sum taken without wrap
+  function automatic longint signed16(logic [15:0] value);
+    return longint'($signed(value));
+  endfunction
+
+  function automatic longint min2(longint left, longint right);
+    return (left < right) ? left : right;
+  endfunction
+
+  function automatic longint max2(longint left, longint right);
+    return (left > right) ? left : right;
+  endfunction
+
+  // Smallest and largest word index of a program, and whether it reads anything
+  function automatic void word_span(hn_feeder_prog_t feeder_program, hn_layer_t layer,
+                                    output bit reads, output longint low, output longint high);
+    longint last;
+    longint x_first;
+    longint x_last;
+    longint y_first;
+    longint y_last;
+    longint origin;
+    longint pass_step;
+    longint terms[4][2];
+    last = longint'(feeder_program.count3) - 1;
+    x_first = max2(
+        0, signed16(feeder_program.x_start) + min2(0, last * signed16(feeder_program.x_pass_step)));
+    x_last = min2(
+        longint'(layer.in_width) - 1,
+        signed16(
+            feeder_program.x_start
+        ) + longint'(feeder_program.count1) - 1 + max2(
+            0, last * signed16(feeder_program.x_pass_step))
+    );
+    y_first = max2(
+        0, signed16(feeder_program.y_start) + min2(0, last * signed16(feeder_program.y_pass_step)));
+    y_last = min2(
+        longint'(layer.in_height) - 1,
+        signed16(
+            feeder_program.y_start
+        ) + longint'(feeder_program.count2) - 1 + max2(
+            0, last * signed16(feeder_program.y_pass_step))
+    );
+    reads = (x_first <= x_last) && (y_first <= y_last);
+    origin = signed16(feeder_program.base) -
+        signed16(feeder_program.x_start) * signed16(feeder_program.stride1) -
+        signed16(feeder_program.y_start) * signed16(feeder_program.stride2);
+    pass_step = signed16(feeder_program.stride3) -
+        signed16(feeder_program.x_pass_step) * signed16(feeder_program.stride1) -
+        signed16(feeder_program.y_pass_step) * signed16(feeder_program.stride2);
+    // Each term at both ends of its range
+    terms[0] = '{0, (longint'(feeder_program.count0) - 1) * signed16(feeder_program.stride0)};
+    terms[1] = '{
+        x_first * signed16(feeder_program.stride1),
+        x_last * signed16(feeder_program.stride1)
+    };
+    terms[2] = '{
+        y_first * signed16(feeder_program.stride2),
+        y_last * signed16(feeder_program.stride2)
+    };
+    terms[3] = '{0, last * pass_step};
+    low = origin;
+    high = origin;
+    for (int term = 0; term < 4; term++) begin
+      low += min2(terms[term][0], terms[term][1]);
+      high += max2(terms[term][0], terms[term][1]);
+    end
+  endfunction
+
+  function automatic bit feeder_legal(hn_feeder_prog_t feeder_program, hn_layer_t layer);
+    bit reads;
+    longint low;
+    longint high;
+    longint words;
+    if (!feeder_program.enable) return 1;
+    if (feeder_program.count0 == 0 || feeder_program.count1 == 0 || feeder_program.count2 == 0 || feeder_program.count3 == 0)
+      return 0;
+    word_span(feeder_program, layer, reads, low, high);
+    if (!reads) return 1;
+    words = longint'(layer.input_region.row_count) << layer.input_region.bank_log2;
+    return (high - low < 65536) && ((low & 64'hFFFF) + high - low < words);
+  endfunction
+
+  function automatic logic [15:0] random_step(int limit, int wide_percent);
+    if ($urandom_range(0, 99) < wide_percent) begin
+      return 16'($urandom);
+    end
+    return 16'($signed(32'($urandom_range(0, 2 * limit)) - 32'(limit)));
+  endfunction
+
+  function automatic logic [15:0] random_count(int limit);
+    case ($urandom_range(
+        0, 19
+    ))
+      0: return 16'd0;
+      1: return 16'($urandom_range(1000, 65535));
+      default: return 16'($urandom_range(1, limit));
+    endcase
+  endfunction
+
+  // Feeder: random programs with negative channel and pass strides and long pass walks
+  task automatic run_feeder(int count);
+    int legal_count;
+    int negative_channel;
+    int negative_pass;
+
+    $display("tb_hn_cmd_units: %0d feeder programs against the word bound", count);
+    legal_count = 0;
+    negative_channel = 0;
+    negative_pass = 0;
+    for (int index = 0; index < count; index++) begin
+      hn_feeder_prog_t feeder_program;
+      hn_layer_t layer;
+      bit reads;
+      longint low;
+      longint high;
+      longint words;
+      bit expect_legal;
+      int fails;
+      int number;
+
+      layer = '0;
+      layer.in_width = 16'($urandom_range(1, 40));
+      layer.in_height = 16'($urandom_range(1, 40));
+      layer.input_region.bank_log2 = 2'($urandom_range(0, 3));
+      layer.input_region.row_count = 12'($urandom_range(1, 2047));
+      feeder_program = '0;
+      feeder_program.enable = ($urandom_range(0, 15) != 0);
+      feeder_program.count0 = random_count(8);
+      feeder_program.count1 = random_count(24);
+      feeder_program.count2 = random_count(24);
+      feeder_program.count3 = random_count(6);
+      feeder_program.stride0 = random_step(64, 3);
+      feeder_program.stride1 = random_step(64, 3);
+      feeder_program.stride2 = random_step(600, 3);
+      feeder_program.stride3 = random_step(3000, 5);
+      feeder_program.x_start = random_step(6, 2);
+      feeder_program.y_start = random_step(6, 2);
+      feeder_program.x_pass_step = random_step(6, 8);
+      feeder_program.y_pass_step = random_step(6, 8);
+      feeder_program.base = 16'($urandom);
+
+      // Move the lowest word into the region in most programs, so that both verdicts are common
+      words = longint'(layer.input_region.row_count) << layer.input_region.bank_log2;
+      word_span(feeder_program, layer, reads, low, high);
+      if (reads && $urandom_range(0, 3) != 0) begin
+        longint target;
+        target = longint'($urandom_range(0, 32'(words - 1)));
+        feeder_program.base = 16'(signed16(feeder_program.base) + target - low);
+      end
+      expect_legal = feeder_legal(feeder_program, layer);
+      legal_count += int'(expect_legal);
+      negative_channel += int'(feeder_program.enable && feeder_program.stride0[15] && feeder_program.count0 > 1);
+      if (feeder_program.enable && feeder_program.count3 > 1) begin
+        longint pass_step;
+        pass_step = signed16(feeder_program.stride3) -
+            signed16(feeder_program.x_pass_step) * signed16(feeder_program.stride1) -
+            signed16(feeder_program.y_pass_step) * signed16(feeder_program.stride2);
+        negative_pass += int'(pass_step < 0);
+      end
+
+      // Send the program as its two beats, then watch for the verdict
+      number = index % MAX_FEEDERS;
+      feeder_layer <= layer;
+      feeder_beat_index <= DESC_BEAT_W'(DESC_OFF_FEEDERS / AXI_BEAT_BYTES + 2 * number);
+      feeder_beat_data <= AXI_DATA_W'(feeder_program);
+      feeder_beat_valid <= 1'b1;
+      wait_cycles(1);
+      feeder_beat_index <= DESC_BEAT_W'(DESC_OFF_FEEDERS / AXI_BEAT_BYTES + 2 * number + 1);
+      feeder_beat_data  <= AXI_DATA_W'($bits(feeder_program)'(feeder_program) >> AXI_DATA_W);
+      wait_cycles(1);
+      feeder_beat_valid <= 1'b0;
+      fails = 0;
+      for (int step = 0; step < 14; step++) begin
+        fails += int'(feeder_beat_fail);
+        wait_cycles(1);
+      end
+      check(!feeder_busy, "feeder check busy after its program");
+      check(fails == int'(!expect_legal), $sformatf(
+            {
+              "feeder program %0d: %s expected, check failed it %0d times (counts %0d %0d %0d %0d, ",
+              "strides %0d %0d %0d %0d, start %0d %0d, pass steps %0d %0d, base %0d, %0dx%0d, %0d words)"
+            },
+            index,
+            expect_legal ? "legal" : "illegal",
+            fails,
+            feeder_program.count0,
+            feeder_program.count1,
+            feeder_program.count2,
+            feeder_program.count3,
+            signed16(
+                feeder_program.stride0
+            ),
+            signed16(
+                feeder_program.stride1
+            ),
+            signed16(
+                feeder_program.stride2
+            ),
+            signed16(
+                feeder_program.stride3
+            ),
+            signed16(
+                feeder_program.x_start
+            ),
+            signed16(
+                feeder_program.y_start
+            ),
+            signed16(
+                feeder_program.x_pass_step
+            ),
+            signed16(
+                feeder_program.y_pass_step
+            ),
+            signed16(
+                feeder_program.base
+            ),
+            layer.in_width,
+            layer.in_height,
+            words
+            ));
+    end
+    $display(
+        "tb_hn_cmd_units: %0d legal, %0d with a negative channel stride, %0d with a negative pass stride",
+        legal_count, negative_channel, negative_pass);
+  endtask
+
+  // Look-ahead: depthwise layers whose window passes 16 bytes, and layers with a window, each with a
+  // program whose only selecting loop is the column loop over a channel loop of count0 iterations.
+  // Budgets stay below 63 flits, the most that the check counts in a block. Every layer that passes
+  // the scratchpad rule has a budget of at most 32.
+  task automatic run_lookahead();
+    // Channels per flit, groups, fmaps and stride of each layer
+    int shapes[6][4] = '{
+        '{8, 16, 1, 1},
+        '{8, 4, 2, 1},
+        '{8, 4, 1, 2},
+        '{8, 2, 2, 1},
+        '{4, 1, 1, 1},
+        '{4, 2, 2, 2}
+    };
+
+    $display("tb_hn_cmd_units: look-ahead of depthwise layers with and without a window");
+    foreach (shapes[shape]) begin
+      int channels;
+      int groups;
+      int fmaps;
+      int stride;
+      int window;
+      int padded;
+      int look_ahead;
+      int budget;
+      channels = shapes[shape][0];
+      groups = shapes[shape][1];
+      fmaps = shapes[shape][2];
+      stride = shapes[shape][3];
+
+      // Work out the look-ahead in positions and the flit budget of one block
+      window = 16 / (fmaps * channels * groups);
+      padded = ((channels * groups) + 1) / 2 * 2;
+      look_ahead = (fmaps * padded <= 8) ? 2 * stride + window : stride + window;
+      budget = fmaps * groups * look_ahead;
+
+      lookahead_layer   <= '0;
+      lookahead_mapping <= '0;
+      wait_cycles(1);
+      lookahead_layer.kind <= LAYER_DEPTHWISE;
+      lookahead_layer.stride <= 8'(stride);
+      lookahead_layer.filter_cols <= 8'd3;
+      lookahead_mapping.channels_per_flit <= 8'(channels);
+      lookahead_mapping.group_log2 <= 8'($clog2(groups));
+      lookahead_mapping.fmaps <= 8'(fmaps);
+      lookahead_mapping.filters <= 8'(channels * groups);
+      for (int extra = 0; extra < 2; extra++) begin
+        hn_feeder_prog_t feeder_program;
+        int fails;
+        feeder_program = '0;
+        feeder_program.enable = 1'b1;
+        feeder_program.count0 = 16'(budget + extra);
+        feeder_program.count1 = 16'd4;
+        feeder_program.count2 = 16'd1;
+        feeder_program.count3 = 16'd1;
+        feeder_program.tag_col_select = 8'b0000_0010;
+        lookahead_beat_index <= DESC_BEAT_W'(DESC_OFF_FEEDERS / AXI_BEAT_BYTES);
+        lookahead_beat_data  <= AXI_DATA_W'(feeder_program);
+        lookahead_beat_valid <= 1'b1;
+        wait_cycles(1);
+        lookahead_beat_index <= DESC_BEAT_W'(DESC_OFF_FEEDERS / AXI_BEAT_BYTES + 1);
+        lookahead_beat_data  <= AXI_DATA_W'($bits(feeder_program)'(feeder_program) >> AXI_DATA_W);
+        wait_cycles(1);
+        lookahead_beat_valid <= 1'b0;
+        fails = 0;
+        for (int step = 0; step < 10; step++) begin
+          fails += int'(lookahead_beat_fail);
+          wait_cycles(1);
+        end
+        check(fails == extra, $sformatf(
+              "q=%0d G=%0d n=%0d U=%0d: %0d flits a block against %0d, check failed it %0d times",
+              channels,
+              groups,
+              fmaps,
+              stride,
+              budget + extra,
+              budget,
+              fails
+              ));
+      end
+    end
+  endtask
+
   // Sequence
   initial begin
     passed = 0;
@@ -738,6 +1090,15 @@ module tb_hn_cmd_units;
     route_beat_valid = 1'b0;
     route_beat_index = '0;
     route_beat_data = '0;
+    feeder_layer = '0;
+    lookahead_layer = '0;
+    lookahead_mapping = '0;
+    lookahead_beat_valid = 1'b0;
+    lookahead_beat_index = '0;
+    lookahead_beat_data = '0;
+    feeder_beat_valid = 1'b0;
+    feeder_beat_index = '0;
+    feeder_beat_data = '0;
     wait_cycles(4);
     rst_n = 1'b1;
     wait_cycles(4);
@@ -748,6 +1109,8 @@ module tb_hn_cmd_units;
     if (case_name == "all" || case_name == "fault") run_fault();
     if (case_name == "all" || case_name == "issue") run_issue();
     if (case_name == "all" || case_name == "route") run_route();
+    if (case_name == "all" || case_name == "feeder") run_feeder(3000);
+    if (case_name == "all" || case_name == "lookahead") run_lookahead();
     if (case_name == "timestamp") run_timestamp();
     if (passed == 0) begin
       $display("tb_hn_cmd_units: unknown case %s", case_name);
