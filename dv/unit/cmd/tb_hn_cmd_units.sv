@@ -846,11 +846,13 @@ module tb_hn_cmd_units;
     int legal_count;
     int negative_channel;
     int negative_pass;
+    int long_walks;
 
     $display("tb_hn_cmd_units: %0d feeder programs against the word bound", count);
     legal_count = 0;
     negative_channel = 0;
     negative_pass = 0;
+    long_walks = 0;
     for (int index = 0; index < count; index++) begin
       hn_feeder_prog_t feeder_program;
       hn_layer_t layer;
@@ -900,6 +902,9 @@ module tb_hn_cmd_units;
             signed16(feeder_program.x_pass_step) * signed16(feeder_program.stride1) -
             signed16(feeder_program.y_pass_step) * signed16(feeder_program.stride2);
         negative_pass += int'(pass_step < 0);
+        long_walks += int'((longint'(feeder_program.count3) - 1) * max2(
+            signed16(feeder_program.x_pass_step), -signed16(feeder_program.x_pass_step)
+        ) >= (longint'(1) << 17));
       end
 
       // Send the program as its two beats, then watch for the verdict
@@ -963,9 +968,11 @@ module tb_hn_cmd_units;
             words
             ));
     end
+    $display("tb_hn_cmd_units: %0d legal, %0d with a negative channel stride", legal_count,
+             negative_channel);
     $display(
-        "tb_hn_cmd_units: %0d legal, %0d with a negative channel stride, %0d with a negative pass stride",
-        legal_count, negative_channel, negative_pass);
+        "tb_hn_cmd_units: %0d with a negative pass stride, %0d with a column pass walk of 2^17 or more",
+        negative_pass, long_walks);
   endtask
 
   // Look-ahead: depthwise layers whose window passes 16 bytes, and layers with a window, each with a
