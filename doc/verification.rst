@@ -529,8 +529,11 @@ on the path, a ``lines`` pattern names a file and a line or a range of lines,
 and a ``bin`` pattern names a covergroup bin, or a prefix of names when it
 ends in ``*``. A line without a reason fails the step. The file excludes the
 bound checkers in ``rtl/*/sva/``, the macro models and stubs in ``rtl/mem/``
-and the lint waivers. It excludes no line of the design: logic that no test
-can reach is removed from the RTL, not excluded.
+and the lint waivers. Of the design itself it excludes only constant
+functions that run at elaboration, a ``default`` arm that makes a case full,
+and two arms that the simulator cannot count (see `Uncovered lines and
+branches`_). Other logic that no test can reach is removed from the RTL, not
+excluded.
 
 Each covergroup declared in a source under ``dv/`` must appear in the
 merged file, and each of its bins, crosses included, must be hit in at least
@@ -563,6 +566,156 @@ the bound checkers are hit. They are counted but are not a target. These
 figures were taken before ``cg_field`` gained its ``FIELD_LOOK_AHEAD`` bin
 and before the random targets were steered toward fold kinds and their own
 thirds of the mode changes, and ``make coverage`` has not been run since.
+
+Uncovered lines and branches
+----------------------------
+
+The table sorts every line and branch that the last coverage run left
+uncovered into three classes. A "test" row names the test that now reaches
+it. An "excluded" row stands in the exclusion file with the same reason. A
+"remove" row is logic that no stimulus can reach, and it stays uncovered
+until it is taken out of the RTL. Line numbers are those of this revision.
+A branch is written as its line and arm (``?:`` for the first result of a
+conditional operator).
+
+.. list-table:: Uncovered lines and branches
+   :header-rows: 1
+   :widths: 28 12 10 50
+
+   * - File
+     - Lines
+     - Class
+     - Test or reason
+   * - ``cluster/hn_cluster_seq.sv``
+     - 125 ``?:``
+     - test
+     - ``test-cluster-seq``, layers of four fmaps.
+   * - ``cluster/hn_cluster_seq.sv``
+     - 272-274
+     - test
+     - ``test-cluster-seq``, match shifts from 8 to 255. The match keys of
+       every PE are compared with the tag rule for all 256 tag values.
+   * - ``cmd/hn_cmd_cluster_walk.sv``
+     - 55
+     - remove
+     - ``default`` of a case that lists both values of a 1-bit state.
+   * - ``cmd/hn_cmd_decode.sv``
+     - 84-97
+     - excluded
+     - ``in_build`` and ``build_clusters`` run only at elaboration.
+   * - ``cmd/hn_cmd_decode.sv``
+     - 190
+     - remove
+     - ``default`` of a case that lists all four values of a 2-bit state.
+   * - ``cmd/hn_cmd_fault.sv``
+     - 97 ``else``
+     - test
+     - ``test-cmd-units``, a fault record that waits while the record
+       writer is busy.
+   * - ``cmd/hn_cmd_fault.sv``
+     - 101
+     - remove
+     - ``default`` of a case that lists all eight values of a 3-bit state.
+   * - ``cmd/hn_cmd_feeder_check.sv``
+     - 79-80
+     - excluded
+     - Reached by ``test-cmd-units`` (feeder programs whose pass walk
+       reaches the capped shift product). The simulator generates no
+       counter for an ``if`` arm that ends in a ``return``.
+   * - ``cmd/hn_cmd_feeder_check.sv``
+     - 279, 386 and 411 ``?:``
+     - test
+     - ``test-cmd-units``, 3,000 random feeder programs with negative
+       channel and pass strides, each judged against the feeder bound of
+       the validation rules.
+   * - ``cmd/hn_cmd_fold_check.sv``
+     - 33-42
+     - excluded
+     - ``build_clusters`` runs only at elaboration.
+   * - ``cmd/hn_cmd_issue.sv``
+     - 142
+     - remove
+     - ``default`` of a case that lists all four values of a 2-bit state.
+   * - ``cmd/hn_cmd_issue.sv``
+     - 244 and 250 ``else``
+     - test
+     - ``test-cmd-units``, a semaphore write and a record write while the
+       DMA holds its write command port.
+   * - ``cmd/hn_cmd_layer_check.sv``
+     - 39-48
+     - excluded
+     - ``build_clusters`` runs only at elaboration.
+   * - ``cmd/hn_cmd_lookahead_check.sv``
+     - 300 ``?:``
+     - test
+     - ``test-cmd-units``, depthwise layers whose window passes 16 bytes,
+       at their flit budget and one flit above it.
+   * - ``cmd/hn_cmd_records.sv``
+     - 69-70
+     - test
+     - ``test-cmd-timestamp``, records queued around the carry of the
+       timestamp's low half. The test fails and is a known issue.
+   * - ``cmd/hn_cmd_records.sv``
+     - 130 ``else``
+     - test
+     - ``test-cmd-units``, a record whose write grant is held back.
+   * - ``cmd/hn_cmd_records.sv``
+     - 139
+     - excluded
+     - ``default`` of a case over three states in a 2-bit register, which
+       makes the case full.
+   * - ``cmd/hn_cmd_records.sv``
+     - 190-193
+     - test
+     - ``test-cmd-units``, a failed record write, the clear of the record
+       error, and a failure and a clear in one cycle.
+   * - ``cmd/hn_cmd_route_check.sv``
+     - 48-49
+     - excluded
+     - Reached by ``test-cmd-units`` (route entries of routers outside the
+       2x2 build). The simulator generates no counter for an ``if`` arm that
+       ends in a ``return``.
+   * - ``cmd/hn_cmd_sem.sv``
+     - 84 ``else``
+     - test
+     - ``test-cmd-units``, a semaphore read whose grant is held back.
+   * - ``cmd/hn_cmd_sem.sv``
+     - 107
+     - remove
+     - ``default`` of a case that lists all four values of a 2-bit state.
+   * - ``post/hn_post_multiply.sv``
+     - 17-46
+     - excluded
+     - ``rows_after``, ``level_count`` and ``level_base`` run only at
+       elaboration.
+   * - ``post/hn_post_param_cache.sv``
+     - 257
+     - remove
+     - ``default`` of a case that lists both values of a 1-bit state.
+   * - ``regs/hn_regs.sv``
+     - 123
+     - remove
+     - ``default`` of a case that lists all four values of a 2-bit state.
+   * - ``regs/hn_regs.sv``
+     - 474 ``else``
+     - remove
+     - Every build has 4 or 16 clusters, so each group of four lanes is
+       full and the guard is always true.
+
+The new tests are ``test-cmd-units``, ``test-cmd-timestamp`` and
+``test-cluster-seq``. ``test-cmd-units`` drives the record writer, the
+semaphore poller, the fault sequence, the write issue, the route check of
+a 2x2 build, the feeder bound and the look-ahead check on their own ports.
+The expected verdicts of the feeder bound and the look-ahead budget are
+worked out in the testbench from the validation rules of the
+specification. ``test-cmd-timestamp`` forces the low half of the record
+timestamp to just below its wrap and expects each record to carry the
+64-bit count. A record queued in the cycle in which the low half wraps is
+stamped 2^32 cycles early, because the high half takes the carry a cycle
+late, and the test is listed in ``dv/known_failing.txt``. The arms in the
+table were seen hit in coverage builds of these three tests alone, with
+``verilator_coverage`` reading their coverage files. ``make coverage`` has
+not been run with them.
 
 Other checks
 ============
