@@ -573,8 +573,9 @@ Uncovered lines and branches
 The table sorts every line and branch that the last coverage run left
 uncovered into three classes. A "test" row names the test that now reaches
 it. An "excluded" row stands in the exclusion file with the same reason. A
-"remove" row is logic that no stimulus can reach, and it stays uncovered
-until it is taken out of the RTL. Line numbers are those of this revision.
+"removed" row is logic that no stimulus could reach, which has been taken
+out of the RTL. Line numbers are those of the coverage run, before the
+removals.
 A branch is written as its line and arm (``?:`` for the first result of a
 conditional operator).
 
@@ -597,7 +598,7 @@ conditional operator).
        every PE are compared with the tag rule for all 256 tag values.
    * - ``cmd/hn_cmd_cluster_walk.sv``
      - 55
-     - remove
+     - removed
      - ``default`` of a case that lists both values of a 1-bit state.
    * - ``cmd/hn_cmd_decode.sv``
      - 84-97
@@ -605,7 +606,7 @@ conditional operator).
      - ``in_build`` and ``build_clusters`` run only at elaboration.
    * - ``cmd/hn_cmd_decode.sv``
      - 190
-     - remove
+     - removed
      - ``default`` of a case that lists all four values of a 2-bit state.
    * - ``cmd/hn_cmd_fault.sv``
      - 97 ``else``
@@ -614,7 +615,7 @@ conditional operator).
        writer is busy.
    * - ``cmd/hn_cmd_fault.sv``
      - 101
-     - remove
+     - removed
      - ``default`` of a case that lists all eight values of a 3-bit state.
    * - ``cmd/hn_cmd_feeder_check.sv``
      - 79-80
@@ -634,7 +635,7 @@ conditional operator).
      - ``build_clusters`` runs only at elaboration.
    * - ``cmd/hn_cmd_issue.sv``
      - 142
-     - remove
+     - removed
      - ``default`` of a case that lists all four values of a 2-bit state.
    * - ``cmd/hn_cmd_issue.sv``
      - 244 and 250 ``else``
@@ -654,7 +655,7 @@ conditional operator).
      - 69-70
      - test
      - ``test-cmd-timestamp``, records queued around the carry of the
-       timestamp's low half. The test fails and is a known issue.
+       timestamp's low half.
    * - ``cmd/hn_cmd_records.sv``
      - 130 ``else``
      - test
@@ -681,7 +682,7 @@ conditional operator).
      - ``test-cmd-units``, a semaphore read whose grant is held back.
    * - ``cmd/hn_cmd_sem.sv``
      - 107
-     - remove
+     - removed
      - ``default`` of a case that lists all four values of a 2-bit state.
    * - ``post/hn_post_multiply.sv``
      - 17-46
@@ -690,30 +691,30 @@ conditional operator).
        elaboration.
    * - ``post/hn_post_param_cache.sv``
      - 257
-     - remove
+     - removed
      - ``default`` of a case that lists both values of a 1-bit state.
    * - ``regs/hn_regs.sv``
      - 123
-     - remove
+     - removed
      - ``default`` of a case that lists all four values of a 2-bit state.
    * - ``regs/hn_regs.sv``
      - 474 ``else``
-     - remove
+     - removed
      - Every build has 4 or 16 clusters, so each group of four lanes is
        full and the guard is always true.
 
 The new tests are ``test-cmd-units``, ``test-cmd-timestamp`` and
 ``test-cluster-seq``. ``test-cmd-units`` drives the record writer, the
-semaphore poller, the fault sequence, the write issue, the route check of
-a 2x2 build, the feeder bound and the look-ahead check on their own ports.
-The expected verdicts of the feeder bound and the look-ahead budget are
-worked out in the testbench from the validation rules of the
-specification. ``test-cmd-timestamp`` forces the low half of the record
-timestamp to just below its wrap and expects each record to carry the
-64-bit count. A record queued in the cycle in which the low half wraps is
-stamped 2^32 cycles early, because the high half takes the carry a cycle
-late, and the test is listed in ``dv/known_failing.txt``. The arms in the
-table were seen hit in coverage builds of these three tests alone, with
+semaphore poller, the fault sequence, the write issue, the route check of a
+2x2 build, the feeder bound and the look-ahead check on their own ports. The
+expected verdicts of the feeder bound and the look-ahead budget are worked
+out in the testbench from the validation rules of the specification.
+``test-cmd-timestamp`` forces the low half of the record timestamp to just
+below its wrap and expects each record to carry the 64-bit count. It found a
+record queued in the cycle in which the low half wraps stamped 2^32 cycles
+early, because the high half took the carry a cycle late. The carry is now
+registered a cycle ahead, and the test passes. The arms in the table were
+seen hit in coverage builds of these three tests alone, with
 ``verilator_coverage`` reading their coverage files. ``make coverage`` has
 not been run with them.
 

@@ -470,9 +470,7 @@ module hn_regs
         logic [MacSumWidth-1:0] group_sum;
         group_sum = '0;
         for (int member = 0; member < 4; member++) begin
-          if (group * 4 + member < Clusters) begin
-            group_sum = group_sum + MacSumWidth'(mac_lanes_q[group*4+member]);
-          end
+          group_sum = group_sum + MacSumWidth'(mac_lanes_q[group*4+member]);
         end
         mac_group_sum_q[group] <= group_sum;
       end
