@@ -67,6 +67,22 @@ Tests
        random mappings, and 200 random feeder loop nests against the
        look-ahead rule.
      - passes
+   * - ``test-cmd-units``
+     - The record writer, semaphore poller, fault sequence and write issue
+       under held grants and failed writes, the route check of the 2x2
+       build, 3,000 random feeder programs with negative strides against
+       the feeder bound, and the look-ahead budget of wide depthwise
+       windows, each unit on its own ports.
+     - passes
+   * - ``test-cmd-timestamp``
+     - Completion records queued around the carry of the timestamp's low
+       half carry the full 64-bit cycle count.
+     - passes
+   * - ``test-cluster-seq``
+     - The cluster sequencer's match keys of every PE against the tag rule
+       for all 256 tag values, with match shifts of 8 and more and layers of
+       four fmaps.
+     - passes
    * - ``test-regs``
      - Reset values and access types of every register, SLVERR on unmapped
        addresses, write-one-to-clear interrupt status, the 64-bit counters
