@@ -638,11 +638,11 @@ issues``. You run one proof with ``bash dv/formal/run.sh NAME``.
    * - ``mesh_progress``
      - ``hn_formal_mesh`` on the 2x2 mesh, with ``PROGRESS = 1``
      - ``abc pdr``
-     - With every local port ready at least once every 2 cycles, every
-       feeder that its table uses offering a flit in every cycle, layers of
-       at most 2 flits and the next configuration always offered, a
-       symbolic flit reaches every port of its set within 24 cycles of
-       entering the mesh.
+     - With every local port ready at least once every 2 cycles (K = 2),
+       every feeder that its table uses offering a flit in every cycle,
+       layers of at most 2 flits and the next configuration always offered,
+       a symbolic flit reaches every port of its set within 24 cycles of
+       entering the mesh. This bound does not hold (see `Mesh progress`_).
    * - ``pe_fill``
      - ``hn_formal_pe_fill`` on one PE
      - ``abc pdr``
@@ -724,20 +724,68 @@ stage pops the head in the cycle in which its last branch takes it. The
 proof holds for any source and configuration timing and any legal pair of
 route tables.
 
-The step does not yet give a bound on the time a flit spends in the mesh.
-A flit also waits while its layer is not the active one at a router, and
-that wait ends only when every other input of the router has passed its
-last flit of the earlier layer and the mesh has loaded the next table into
-every router. Along the longest route (three routers) the wait therefore
-depends on the feeders, on the other routers' layers and on the
+The step does not give a bound on the time a flit spends in the mesh,
+because a flit also waits while its layer is not the active one at a
+router, and that wait depends on the other routers, the feeders and the
 configuration, which the router harness leaves free. A link output, in
 turn, is ready at least once every K cycles only while the router behind it
 takes flits of its active layer, so the K assumption holds at the local
-ports but is not shown for the links. The mesh bound is the open
-``mesh_progress`` proof. With every local port ready at least once every 2
-cycles, eager feeders, layers of at most 2 flits and the next configuration
-always offered, it states that a symbolic flit reaches every port of its
-set within 24 cycles of entering the mesh. That proof has not been decided.
+ports but is not shown for the links. The mesh bound is the
+``mesh_progress`` proof below.
+
+Mesh progress
+-------------
+
+The sinks of the mesh are its local ports. The ready of a local port is the
+ready of the cluster switch's input skid buffer for that port, gated by the
+cluster's clock enable. While the switch holds a flit of a layer that the
+sequencer has not yet published, its head register does not move, the skid
+buffer fills and the ready stays low until the layer is published. The wait
+of a flit for its cluster's layer is therefore time in which the sink is not
+ready, and the assumption that every local port is ready at least once every
+K cycles covers it. The ``mesh_progress`` harness drives each local ready
+freely under that assumption with K = 2, keeps every used feeder offering a
+flit in every cycle, ends each layer after at most 2 flits and always offers
+the next configuration.
+
+Inside the mesh a flit waits for its layer at each router. A router holds a
+flit whose layer parity differs from its active table, switches only when
+every input of its active table has passed its last flit, and the mesh loads
+the next table into all routers at once only when every shadow table is
+empty. The routers therefore move through the layers together, and a flit
+waits for one layer switch of the whole mesh for each layer between its own
+and the active table of its first router. Because an input stage holds two
+flits and a feeder skips every layer in which its edge input is unused, a
+flit can enter its first router four layers ahead of that router's active
+table. The stage then holds the last flit of layer n behind a router that
+has finished layer n-2 on that input, the feeder skips layer n+1, and the
+entering flit is the first of layer n+2. When the first router reaches the
+flit's layer, every other router is at most one layer behind it, because the
+mesh loads a table only when all routers have taken the one before.
+
+The 24-cycle bound does not hold. A random simulation of the harness in
+Verilator, with legal pairs of route tables, local readies that meet the K = 2
+assumption and random ``last`` bits, ran 90,000 cases of up to 400 cycles.
+In 636 of them the tracked flit took 24 cycles or more, and the longest took
+30 cycles. Every tracked flit arrived. In one case the tracked flit of the
+west feeder of row 0 enters router (0,0) at cycle 19, four layers ahead of
+that router's table, and reaches local port 0 of router (1,0) 27 cycles
+later. That case and the 30-cycle one were replayed in SymbiYosys with the
+harness inputs fixed to the simulated values. The progress assertion failed
+at steps 45 and 75, so both cases meet every assumption of the harness. The
+simulation testbench and the replay are not part of the repository.
+
+No bound on the time a flit spends in the mesh has been proved, either
+unbounded or to a useful depth. ``abc pdr`` reaches frame 27 within the
+240 s limit on one core. Bounded model checking with ``abc bmc3`` took 60 s to
+140 s for step 28 alone and did not finish step 29 in 9 minutes, while a
+depth of 28 covers only flits that enter the mesh in the first few cycles
+after reset. It was therefore not kept as a bounded proof. By the argument
+above a flit can wait for four layer switches at its first router and one
+more at a later router, so a correct bound has to allow for five layer
+switches of the whole mesh, and an unbounded proof of it needs invariants
+that tie the layer of every queued flit to the feeders and to the routers'
+tables. The proof stays in the known-issues list.
 
 Other harnesses and results
 ---------------------------
@@ -792,7 +840,8 @@ was refilled since its query.
      - Passed in 63 s of wall time for the four tasks, by k-induction at
        depth 3.
    * - ``mesh_progress``
-     - No result. The engine was stopped at the 240 s limit at frame 26.
+     - No result. The engine was stopped at the 240 s limit at frame 27, on
+       one core. The property is false (see `Mesh progress`_).
    * - ``pe_fill``
      - Passed in 15 s.
    * - ``scoreboard``
