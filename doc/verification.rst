@@ -763,6 +763,17 @@ entering flit is the first of layer n+2. When the first router reaches the
 flit's layer, every other router is at most one layer behind it, because the
 mesh loads a table only when all routers have taken the one before.
 
+Each harness source follows the layers on its own. The feeders start a layer
+together once every feeder has queued its last flit of the layer before, but
+each feeder queues up to 8 flits ahead of its edge input, so at the mesh
+edge the feeders can be several layers apart, as the harness sources can.
+The harness repeats its two tables, so a source skips at most one layer in a
+row. Over a longer sequence of tables a feeder can skip several layers in a
+row, and its first flit after them enters that many more layers ahead. A
+bound in cycles then also rests on how many layers a feeder can skip in a
+row. In the block the four descriptors that the command processor keeps in
+flight limit that number.
+
 The 24-cycle bound does not hold. A random simulation of the harness in
 Verilator, with legal pairs of route tables, local readies that meet the K = 2
 assumption and random ``last`` bits, ran 90,000 cases of up to 400 cycles.
