@@ -24,7 +24,9 @@ bind hn_psum hn_psum_checker #(
     .done_ptr_q               (done_ptr_q),
     .old_ptr_q                (old_ptr_q),
     .done_fire                (done_fire),
-    .retire                   (retire)
+    .retire                   (retire),
+    .spill_drained            (spill_drained),
+    .reload_drained           (reload_drained)
 );
 
 bind hn_psum_spill hn_psum_spill_checker #(
@@ -40,7 +42,9 @@ bind hn_psum_spill hn_psum_spill_checker #(
     .head         (head),
     .walk_active  (walk_active),
     .outstanding_q(outstanding_q),
-    .written_q    (written_q)
+    .written_q    (written_q),
+    .skid_valid   (u_req_skid.entry_valid_q),
+    .skid_data    (u_req_skid.entry_data_q)
 );
 
 bind hn_psum_reload hn_psum_reload_checker #(
@@ -59,5 +63,7 @@ bind hn_psum_reload hn_psum_reload_checker #(
     .source_count   (source_count),
     .gbuf_rsp_valid (gbuf_rsp_valid),
     .tag_valid_q    (tag_valid_q),
-    .outstanding_q  (outstanding_q)
+    .outstanding_q  (outstanding_q),
+    .skid_valid     (u_req_skid.entry_valid_q),
+    .skid_data      (u_req_skid.entry_data_q)
 );

@@ -5,28 +5,30 @@ module hn_psum_checker
 #(
     parameter int MESH_DIM = 4
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  cmd_flush,
-    input logic                                  cmd_psum_cfg_valid,
-    input logic                                  psum_cmd_cfg_ready,
-    input logic                                  psum_cmd_done,
-    input logic          [MESH_DIM*MESH_DIM-1:0] psum_cluster_reload_valid,
-    input logic          [MESH_DIM*MESH_DIM-1:0] cluster_psum_reload_ready,
-    input hn_psum_pair_t [MESH_DIM*MESH_DIM-1:0] psum_cluster_reload,
-    input logic          [         MESH_DIM-1:0] spill_gbuf_valid,
-    input logic          [         MESH_DIM-1:0] gbuf_spill_ready,
-    input hn_gb_req_t    [         MESH_DIM-1:0] spill_gbuf_req,
-    input logic          [         MESH_DIM-1:0] reload_gbuf_valid,
-    input logic          [         MESH_DIM-1:0] gbuf_reload_ready,
-    input hn_gb_req_t    [         MESH_DIM-1:0] reload_gbuf_req,
-    input logic          [                  1:0] entry_valid_q,
-    input logic          [                  1:0] done_sent_q,
-    input logic                                  load_ptr_q,
-    input logic                                  done_ptr_q,
-    input logic                                  old_ptr_q,
-    input logic                                  done_fire,
-    input logic                                  retire
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       cmd_flush,
+    input logic                                       cmd_psum_cfg_valid,
+    input logic                                       psum_cmd_cfg_ready,
+    input logic                                       psum_cmd_done,
+    input logic          [MESH_DIM*MESH_DIM-1:0]      psum_cluster_reload_valid,
+    input logic          [MESH_DIM*MESH_DIM-1:0]      cluster_psum_reload_ready,
+    input hn_psum_pair_t [MESH_DIM*MESH_DIM-1:0]      psum_cluster_reload,
+    input logic          [         MESH_DIM-1:0]      spill_gbuf_valid,
+    input logic          [         MESH_DIM-1:0]      gbuf_spill_ready,
+    input hn_gb_req_t    [         MESH_DIM-1:0]      spill_gbuf_req,
+    input logic          [         MESH_DIM-1:0]      reload_gbuf_valid,
+    input logic          [         MESH_DIM-1:0]      gbuf_reload_ready,
+    input hn_gb_req_t    [         MESH_DIM-1:0]      reload_gbuf_req,
+    input logic          [                  1:0]      entry_valid_q,
+    input logic          [                  1:0]      done_sent_q,
+    input logic                                       load_ptr_q,
+    input logic                                       done_ptr_q,
+    input logic                                       old_ptr_q,
+    input logic                                       done_fire,
+    input logic                                       retire,
+    input logic          [         MESH_DIM-1:0][1:0] spill_drained,
+    input logic          [         MESH_DIM-1:0][1:0] reload_drained
 );
 
   // Count configurations taken and not yet released
@@ -74,6 +76,16 @@ module hn_psum_checker
   a_retire_reported :
   assert property (retire |-> entry_valid_q[old_ptr_q] && done_sent_q[old_ptr_q])
   else $error("hn_psum: entry freed before its done");
+
+  // Check a free entry holds no walk, no queued request and no stream waiting to start it
+  for (genvar row = 0; row < MESH_DIM; row++) begin : gen_free
+    for (genvar entry = 0; entry < 2; entry++) begin : gen_entry
+      a_free_drained :
+      assert property (!entry_valid_q[entry] |-> spill_drained[row][entry]
+                       && reload_drained[row][entry])
+      else $error("hn_psum: row %0d still uses free entry %0d", row, entry);
+    end
+  end
 
   c_two_entries :
   cover property (entry_valid_q == 2'b11 && !done_sent_q[old_ptr_q]);
@@ -169,25 +181,15 @@ module hn_psum_checker
     end
   end
 
-  // Flag a read that finds no unmatched write. The counts wrap at 256 and are not cleared between
-  // layers, because two layers can be open, so equality is the test.
-  always_comb begin
-    for (int row = 0; row < MESH_DIM; row++) begin
-      reload_early[row] = reload_accept[row] && (word_reads_q[reload_gbuf_req[row].index]
-          + reload_before[row] == word_writes_q[reload_gbuf_req[row].index]);
-    end
-  end
-
-  // Flag a read that finds fewer unmatched writes than the rows ahead of it reading the same word
-  // in the same cycle need
-  logic [MESH_DIM-1:0] reload_shared_early;
-
+  // Flag a read that finds no unmatched write once the rows ahead of it in the same cycle have
+  // taken theirs. The counts wrap at 256 and are not cleared between layers, because two layers
+  // can be open, so only their difference is compared.
   always_comb begin
     for (int row = 0; row < MESH_DIM; row++) begin
       logic [7:0] unmatched;
-      unmatched = word_writes_q[reload_gbuf_req[row].index] - word_reads_q[reload_gbuf_req[row].index];
-      reload_shared_early[row] = reload_accept[row] && (reload_before[row] != '0)
-          && (unmatched <= reload_before[row]);
+      unmatched = word_writes_q[reload_gbuf_req[row].index]
+          - word_reads_q[reload_gbuf_req[row].index];
+      reload_early[row] = reload_accept[row] && (unmatched <= reload_before[row]);
     end
   end
 
@@ -195,13 +197,12 @@ module hn_psum_checker
   for (genvar row = 0; row < MESH_DIM; row++) begin : gen_order
     a_reload_after_spill :
     assert property (disable iff (!rst_n || cmd_flush) !reload_early[row])
-    else $error("hn_psum: row %0d reload read of word %0d before its spill write", row,
-                reload_gbuf_req[row].index);
-
-    a_reload_after_spill_shared :
-    assert property (disable iff (!rst_n || cmd_flush) !reload_shared_early[row])
-    else $error("hn_psum: row %0d reload read of word %0d shares too few spill writes", row,
-                reload_gbuf_req[row].index);
+    else
+      $error(
+          "hn_psum: row %0d reload read of word %0d before its spill write",
+          row,
+          reload_gbuf_req[row].index
+      );
   end
 
   for (genvar cluster = 0; cluster < MESH_DIM * MESH_DIM; cluster++) begin : gen_cluster
