@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 1
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang --top hn_formal_psum_order hn_pkg.sv hn_psum_pkg.sv hn_rr_arb.sv hn_pointer_skid.sv hn_psum_walk.sv hn_psum_stream.sv hn_psum_spill.sv hn_psum_reload.sv hn_psum.sv hn_formal_psum_order.sv
