@@ -666,7 +666,7 @@ issues``. You run one proof with ``bash dv/formal/run.sh NAME``.
        moves only by events that name its slot.
    * - ``psum_order``
      - ``hn_formal_psum_order`` on the 2x2 psum unit
-     - ``abc pdr``
+     - k-induction, depth 1
      - The reload reads of a symbolic buffer word accepted since the last
        flush, those of the current cycle included, never outnumber the spill
        writes of that word accepted in earlier cycles. Two rows may read the
@@ -739,6 +739,71 @@ cycles, eager feeders, layers of at most 2 flits and the next configuration
 always offered, it states that a symbolic flit reaches every port of its
 set within 24 cycles of entering the mesh. That proof has not been decided.
 
+Psum spill before reload
+------------------------
+
+The ``psum_order`` proof runs on the 2x2 build of ``hn_psum``. The harness
+takes a symbolic buffer index in reset and counts the spill writes of that
+index that no reload read has matched yet. Each cycle the count falls by
+the reads of the index that the buffer accepts and rises by the writes. It
+saturates at its top, which can only make the check stricter. The assertion
+is that the reads accepted in a cycle never exceed the count, so every read
+finds a write of its index that was accepted in an earlier cycle. Indices
+are compared, not regions, so words of different layers or clusters that
+share an index are counted together.
+
+The harness assumes the following of the unit's inputs:
+
+- A layer has at most 3 spill words and at most 4 passes and 4 channel
+  passes.
+- Only the four built clusters spill or reload, and each cluster reloads
+  its own spill (its ``reload_source`` names the cluster itself).
+- Read data returns three cycles after each accepted read.
+
+Cluster pairs, buffer ready signals, configurations and flushes take any
+timing, and any number of layers may run between flushes. The size limits
+keep the proof small. The specification also allows a cluster to reload the
+spill of the chain end below it, which this proof does not cover.
+
+The proof is by k-induction with bitwuzla at depth 1, and it is unbounded.
+The induction step closes with these invariants, which the harness states
+as assertions and which are proved along with the property:
+
+- An entry that is free has no queued request, and no stream walks it or
+  waits to start it. A walk runs only in a loaded entry that its stream has
+  started, whose layer is usable and enables the stream.
+- The skid of each row fills from its read pointer, and the per-entry
+  request counts of the spill writer and the reload reader
+  (``outstanding_q``) equal the requests of that entry in the skid.
+- For every stream and entry, the words that the walk has stepped through,
+  computed from its word, pass and remaining-pass counters, equal the
+  accepted words plus the queued requests. A queued request carries word
+  ``base + n mod W``, where n is its place in the stream.
+- While a reload stream walks, its issued-read count is at most the
+  registered count that it compares, and that count is at most the spill
+  count of its source. The reads of an entry accepted and queued never
+  exceed the source's accepted writes of that entry.
+- The saturating count is at least the sum, over streams and entries, of
+  the writes of the watched index not yet matched by reads.
+
+The harness counts the reads accepted per stream and entry itself, because
+the reader clears its issued-read count when a stream starts its next
+layer. The invariants name registers inside the spill writer, the reload
+reader, the walk, the stream switch and the skid, so a change to those
+names needs the same change in the harness. Because the depth is 1, a
+fault in the unit shows as a failed induction step (an undecided result)
+rather than as a trace from reset. A fault planted in a copy of the reload
+reader, which moved each walk's first word up by one, ended that way.
+
+Without the invariants ``abc pdr`` stopped at frame 6 after 240 s and at
+frame 7 after 20 minutes, and a bounded check from reset took about 3
+minutes for cycle 11 and had not finished cycle 12 after 10 more. An
+earlier form of the assertion allowed one read of the
+word per cycle. The base case of a k-induction run found two rows that read
+the same word in one cycle after two clusters of the 4x4 indexing had each
+written it, which is correct, so the assertion was widened to the form
+above.
+
 Other harnesses and results
 ---------------------------
 
@@ -750,17 +815,7 @@ that is not yet released. Regions of used entries are legal, as validation
 ensures. The DMA harness tracks the only command that carries a symbolic
 sequence number and assumes of the item events what the slot checker
 asserts of them in every DMA test. The DMA read engine's AXI tag table
-(``hn_dma_read``) is not covered. The psum harness limits a layer to at
-most 3 spill words and 4 passes, allows at most 3 layers between flushes,
-returns read data three cycles after each accepted read, and lets each
-reload stream read its own cluster's spill. It compares buffer indices
-only, not regions, so words of different layers or clusters that share an
-index are counted together. Every count is exact, because 3 layers of at
-most 4 passes write one word at most 12 times. An earlier form of the
-assertion allowed one read of the word per cycle. The base case of a
-k-induction run found, at step 8, two rows that read the same word in one
-cycle after two clusters of the 4x4 indexing had each written it, which is
-correct, so the assertion was widened to the form above.
+(``hn_dma_read``) is not covered.
 
 Each proved property also runs in simulation as concurrent SVA in the
 unit's checker: ``a_out_in_step`` in the router checker (every output takes
@@ -771,9 +826,15 @@ the DMA slot checker, ``a_reload_after_spill`` in the psum checker, and
 ``a_fill_written`` in the PE checker. The router checker's
 ``a_head_progress`` holds the step of the router progress proof: a head
 that may pass leaves in any cycle in which every branch that selects it
-has taken it or is ready. The psum checker's
-``a_reload_after_spill_shared`` counts, like the proof, the reads of one
-word by several rows in the same cycle. The PE checker's
+has taken it or is ready. The psum checker's ``a_reload_after_spill``
+counts, like the proof, the reads of one word by several rows in the same
+cycle, and a read must find an unmatched write after the rows ahead of it
+have taken theirs. The invariants of the psum proof that concern the unit
+alone run in its checkers too: ``a_free_drained`` (a free entry is drained
+in every row), ``a_outstanding_queued`` in the spill and reload checkers
+(each per-entry request count equals the skid's requests of that entry)
+and ``a_requested_written`` (a walking reload stream has not issued more
+reads than its source has written). The PE checker's
 ``a_preload_clear_unwritten`` holds the miter invariant that the preload
 count stays zero until the first configuration or flush. The scoreboard
 assertions judge only the phase starts that the phase engine takes, and no answer to a slot that
@@ -800,13 +861,15 @@ was refilled since its query.
    * - ``dma_slots``
      - Passed in 20 s, by k-induction at depth 3.
    * - ``psum_order``
-     - No result. The engine was stopped at the 240 s limit at frame 6. A
-       trial of 20 minutes on the same loaded machine stopped at frame 7.
+     - Passed in 88 s, by k-induction at depth 1 (68 s of CPU time), in a
+       run of this proof alone pinned to one core of the same loaded
+       machine.
 
-These times come from one ``make formal`` pinned to six cores of an 8-core
+The other times come from one ``make formal`` pinned to six cores of an 8-core
 machine on which several simulator builds and other proofs ran at the same
-time, so the wall times are long. The run took 12 min 41 s of wall time and
-ended with 5 passed and 2 failed as known issues. It counted 102 s of user
+time, so the wall times are long. That run was made before the psum proof
+had its invariants. It took 12 min 41 s of wall time and ended with 5
+passed and 2 failed as known issues. It counted 102 s of user
 and system CPU time, of which the new ``router_progress`` proof took 15 s.
 The count leaves out most of the time of the two engines that were stopped
 at their limit, so the whole run uses about 10 CPU minutes.
