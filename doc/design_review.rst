@@ -179,7 +179,8 @@ the target was not run on it. Where no test covers a case, the row says so.
        spill), ``test-top-fold-corners`` (the same race through the whole
        block under 300 cycles of read latency). The psum checker asserts
        the order per buffer word in every test. Its formal proof
-       (``psum_order``) reaches no result within its limit (known issue).
+       (``psum_order``, k-induction on the 2x2 psum unit with layers of at
+       most three spill words and four passes) passes.
    * - The weight read is issued from the descriptor's first beat, before
        the semaphore wait. When the semaphore guards weights written by
        another agent, the old weights are read.
