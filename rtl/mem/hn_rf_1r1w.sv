@@ -38,7 +38,6 @@ module hn_rf_1r1w #(
   logic read_issued_q;
   logic [BankWidth-1:0] read_bank_q;
   logic rd_valid_q;
-  logic [BankWidth-1:0] rd_bank_q;
   logic [Banks-1:0][WIDTH-1:0] bank_data_q;
 
   // A read of the row written in the same cycle returns the old row; the bound checker flags it
@@ -99,19 +98,28 @@ module hn_rf_1r1w #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rd_en) begin
-      read_bank_q <= rd_bank;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_issued_q) begin
-      rd_bank_q <= read_bank_q;
-    end
-  end
-
   assign rd_valid = rd_valid_q;
-  assign rd_data  = bank_data_q[rd_bank_q];
+
+  // Carry the bank of the read to the output mux; a single bank needs no index
+  if (Banks > 1) begin : gen_read_select
+    logic [BankWidth-1:0] rd_bank_q;
+
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        read_bank_q <= rd_bank;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_issued_q) begin
+        rd_bank_q <= read_bank_q;
+      end
+    end
+
+    assign rd_data = bank_data_q[rd_bank_q];
+  end else begin : gen_read_single
+    assign read_bank_q = '0;
+    assign rd_data = bank_data_q[0];
+  end
 
 endmodule
