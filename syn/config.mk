@@ -35,6 +35,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+export POST_MACRO_PLACE_TCL = $(HN_SYN_DIR)/post_macro_place.tcl
 
 # Leave reset recovery and removal untimed until placement buffers the reset tree
 export PRE_FLOORPLAN_TCL = $(HN_SYN_DIR)/pre_place.tcl
