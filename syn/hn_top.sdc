@@ -52,3 +52,30 @@ set_driving_cell -lib_cell $port_driving_cell -pin $port_driving_pin $reset_port
 set_output_delay -max $output_delay_max -clock $clock_name [all_outputs]
 set_output_delay -min $output_delay_min -clock $clock_name [all_outputs]
 set_load $output_load [all_outputs]
+
+# Per-unit budgets
+
+# The buffer's request ports are driven by registers in every requester: the read-pointer skids
+# of the DMA (u_land.u_beat_queue, u_wdata.g_read_queue), the psum spill and reload units
+# (u_req_skid) and post-processing (u_read_slot, u_write_slot), and the feeders' issue queue
+# (u_issue_queue) with its credit and row counters. Each reaches its port through the skid's
+# read-pointer mux or a few gates, and the feeders and post-processing also mask the valid with
+# the decoded fault-flush state of the command processor. In the DMA and psum layouts these ports
+# settle 17 to 23% of the period after the clock reaches the launching register. The buffer's own
+# path from a request to its ready output (bank select, then arbitration) takes most of a period,
+# so a unit layout of the buffer gives those inputs a quarter of the period instead of the default
+# share. The full build has these ports inside and times the path from register to register.
+set gbuf_request_share 0.25
+set gbuf_request_delay_max [expr {$clock_period * $gbuf_request_share}]
+set gbuf_request_pattern {^port_req(_valid)?\[}
+
+# Apply the request budget to the buffer's request inputs
+set gbuf_request_inputs {}
+foreach port $data_inputs {
+  if {[regexp $gbuf_request_pattern [get_full_name $port]]} {
+    lappend gbuf_request_inputs $port
+  }
+}
+if {[llength $gbuf_request_inputs] > 0} {
+  set_input_delay -max $gbuf_request_delay_max -clock $clock_name $gbuf_request_inputs
+}
