@@ -1610,7 +1610,8 @@ memory. The ``MAC_ACTIVE`` counter gives the sum.
      - Setup and hold at the slow and fast ASAP7 corners after synthesis and
        layout.
      - ``make synth`` (full array, slow corner; the README gives the
-       result) and ``make pnr`` (2x2 build, not yet run to the end)
+       result) and ``make pnr-units`` (the units of the 2x2 build, laid
+       out one at a time; the README gives the table)
 
 Where the pointwise cycles go
 -----------------------------
