@@ -51,11 +51,15 @@ echo "eqcheck: reference of $top"
   "${reference_options[@]}" > "$work_dir/ref.log" 2>&1 \
   || { tail -n 40 "$work_dir/ref.log"; echo "eqcheck: the reference could not be written"; exit 1; }
 
-# Let an x of the reference take any value only where the findings name one
-golden_x=free
+# Hold every x of the reference to the RTL's meaning: the netlist must agree whatever value the x
+# takes. A caller that needs x as a don't-care sets EQCHECK_GOLDEN_X=dont_care and gives its reason.
+golden_x=${EQCHECK_GOLDEN_X:-free}
+case $golden_x in
+  free | dont_care) ;;
+  *) echo "eqcheck: EQCHECK_GOLDEN_X must be free or dont_care, not $golden_x"; exit 1 ;;
+esac
 if grep -Eq '^(x|undriven|full_case|parallel_case)\b' "$work_dir/in/ref.findings"; then
-  golden_x=dont_care
-  echo "eqcheck: the reference holds x, undriven or case findings, so golden_x is dont_care"
+  echo "eqcheck: the reference holds x, undriven or case findings, checked with golden_x $golden_x"
   grep -E '^(x|undriven|full_case|parallel_case)\b' "$work_dir/in/ref.findings" | head -n 20
 fi
 

@@ -82,8 +82,12 @@ define pnr_flow
 		PNR_TOP=$(3) PNR_NETLIST=$(abspath $(4)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NPROC) $(5)
 endef
 
-# Equivalence of the routed netlist to the RTL, guided by the synthesis stages
-EQUIV_RUN = GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) tools/eqcheck.sh
+# Equivalence of the routed netlist to the RTL, guided by the synthesis stages. EQUIV_UNKNOWN is
+# held (an x of the reference must match whatever value it takes) or any (it matches anything).
+EQUIV_UNKNOWN ?= held
+equiv_golden_x = $(if $(filter any,$(1)),dont_care,$(if $(filter held,$(1)),free,invalid))
+EQUIV_RUN = GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQCHECK_GOLDEN_X=$(call equiv_golden_x,$(EQUIV_UNKNOWN)) \
+	tools/eqcheck.sh
 EQUIV_REF_OPTIONS = $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix -D ,$(SYNTH_DEFINES))
 
 # Gate-level simulation of a synthesized netlist in Poppy, from X, with the platform's cell models
