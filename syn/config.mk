@@ -37,6 +37,12 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 export POST_MACRO_PLACE_TCL = $(HN_SYN_DIR)/post_macro_place.tcl
 
+# The command processor has more ports (11,878 pins, the configuration of every unit) than the
+# edge of its die holds at every second track, so its pins take every track
+ifeq ($(PNR_TOP),hn_cmd)
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # Leave reset recovery and removal untimed until placement buffers the reset tree
 export PRE_FLOORPLAN_TCL = $(HN_SYN_DIR)/pre_place.tcl
 export PRE_MACRO_PLACE_TCL = $(HN_SYN_DIR)/pre_place.tcl
