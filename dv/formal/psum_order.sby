@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top hn_formal_psum_order hn_pkg.sv hn_psum_pkg.sv hn_rr_arb.sv hn_pointer_skid.sv hn_psum_walk.sv hn_psum_stream.sv hn_psum_spill.sv hn_psum_reload.sv hn_psum.sv hn_formal_psum_order.sv
+read_slang --top hn_formal_psum_order hn_pkg.sv hn_psum_pkg.sv hn_rr_arb.sv hn_pointer_skid.sv hn_psum_walk.sv hn_psum_stream.sv hn_psum_outstanding.sv hn_psum_spill.sv hn_psum_reload.sv hn_psum.sv hn_formal_psum_order.sv
 prep -top hn_formal_psum_order
 flatten
 memory_map
@@ -18,6 +18,7 @@ opt -full
 ../../rtl/common/hn_pointer_skid.sv
 ../../rtl/psum/hn_psum_walk.sv
 ../../rtl/psum/hn_psum_stream.sv
+../../rtl/psum/hn_psum_outstanding.sv
 ../../rtl/psum/hn_psum_spill.sv
 ../../rtl/psum/hn_psum_reload.sv
 ../../rtl/psum/hn_psum.sv

@@ -48,7 +48,10 @@ module hn_psum_reload
   logic [MESH_DIM-1:0][ENTRIES-1:0] stream_drained;
   logic [MESH_DIM-1:0] stream_parity;
   hn_region_t [MESH_DIM-1:0] stream_region;
+  // Skid counts, read only by the checker bind
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ENTRIES-1:0][1:0] outstanding_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Levels and counts gathered for the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [MESH_DIM-1:0][RELOAD_LEVEL_W-1:0] credit_level;
@@ -306,34 +309,21 @@ module hn_psum_reload
     end
   end
 
-  // Count the reads of each entry that wait in the skid
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_outstanding
-    logic load_entry;
-    logic accept_entry;
-
-    assign load_entry   = req_load & (tag_next.entry == 1'(entry));
-    assign accept_entry = req_accept & (req_out.tag.entry == 1'(entry));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        outstanding_q[entry] <= '0;
-      end else if (flush) begin
-        outstanding_q[entry] <= '0;
-      end else if (load_entry != accept_entry) begin
-        outstanding_q[entry] <= load_entry ? outstanding_q[entry] + 1'b1 : outstanding_q[entry] - 1'b1;
-      end
-    end
-  end
-
-  // An entry is drained once every stream has left it and the buffer took its last read
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      drained[entry] = (outstanding_q[entry] == '0);
-      for (int stream = 0; stream < MESH_DIM; stream++) begin
-        drained[entry] &= stream_drained[stream][entry];
-      end
-    end
-  end
+  // Count the reads of each entry in the skid and find the drained entries
+  hn_psum_outstanding #(
+      .MESH_DIM(MESH_DIM)
+  ) u_outstanding (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .load          (req_load),
+      .load_entry    (tag_next.entry),
+      .accept        (req_accept),
+      .accept_entry  (req_out.tag.entry),
+      .stream_drained(stream_drained),
+      .count         (outstanding_q),
+      .drained       (drained)
+  );
 
   assign gbuf_valid = req_valid;
   assign gbuf_req   = req_out.req;

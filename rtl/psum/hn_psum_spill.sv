@@ -59,7 +59,10 @@ module hn_psum_spill
   spill_write_t req_out;
 
   logic [MESH_DIM-1:0][ENTRIES-1:0][PSUM_COUNT_W-1:0] written_q;
+  // Skid counts, read only by the checker bind
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ENTRIES-1:0][1:0] outstanding_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar stream = 0; stream < MESH_DIM; stream++) begin : gen_stream
     localparam int MapIndex = ROW * MAX_MESH_DIM + stream;
@@ -210,34 +213,21 @@ module hn_psum_spill
       .out_data (req_out)
   );
 
-  // Count the writes of each entry that wait in the skid
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_outstanding
-    logic load_entry;
-    logic accept_entry;
-
-    assign load_entry   = req_load & (req_next.entry == 1'(entry));
-    assign accept_entry = req_accept & (req_out.entry == 1'(entry));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        outstanding_q[entry] <= '0;
-      end else if (flush) begin
-        outstanding_q[entry] <= '0;
-      end else if (load_entry != accept_entry) begin
-        outstanding_q[entry] <= load_entry ? outstanding_q[entry] + 1'b1 : outstanding_q[entry] - 1'b1;
-      end
-    end
-  end
-
-  // An entry is drained once every stream has left it and the buffer took its last write
-  always_comb begin
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      drained[entry] = (outstanding_q[entry] == '0);
-      for (int stream = 0; stream < MESH_DIM; stream++) begin
-        drained[entry] &= stream_drained[stream][entry];
-      end
-    end
-  end
+  // Count the writes of each entry in the skid and find the drained entries
+  hn_psum_outstanding #(
+      .MESH_DIM(MESH_DIM)
+  ) u_outstanding (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .load          (req_load),
+      .load_entry    (req_next.entry),
+      .accept        (req_accept),
+      .accept_entry  (req_out.entry),
+      .stream_drained(stream_drained),
+      .count         (outstanding_q),
+      .drained       (drained)
+  );
 
   assign gbuf_valid = req_valid;
   assign gbuf_req = req_out.req;
