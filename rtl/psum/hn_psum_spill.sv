@@ -59,6 +59,9 @@ module hn_psum_spill
   spill_write_t req_out;
 
   logic [MESH_DIM-1:0][ENTRIES-1:0][PSUM_COUNT_W-1:0] written_q;
+  logic accepted_q;
+  logic [MESH_DIM-1:0] accepted_stream_q;
+  logic accepted_entry_q;
   // Skid counts, read only by the checker bind
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ENTRIES-1:0][1:0] outstanding_q;
@@ -163,7 +166,7 @@ module hn_psum_spill
           written_q[stream][entry] <= '0;
         end else if (flush || entry_load[entry]) begin
           written_q[stream][entry] <= '0;
-        end else if (req_accept && req_out.stream[stream] && (req_out.entry == 1'(entry))) begin
+        end else if (accepted_q && accepted_stream_q[stream] && (accepted_entry_q == 1'(entry))) begin
           written_q[stream][entry] <= written_q[stream][entry] + 1'b1;
         end
       end
@@ -212,6 +215,29 @@ module hn_psum_spill
       .out_ready(gbuf_ready),
       .out_data (req_out)
   );
+
+  // Register each accept before it reaches the word counts. The buffer's ready arrives late in
+  // the cycle, and every count taking it directly missed the clock. A reload read of the word then
+  // waits one cycle more.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_q <= 1'b0;
+    end else if (flush) begin
+      accepted_q <= 1'b0;
+    end else begin
+      accepted_q <= req_accept;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_stream_q <= '0;
+      accepted_entry_q  <= 1'b0;
+    end else if (req_valid) begin
+      accepted_stream_q <= req_out.stream;
+      accepted_entry_q  <= req_out.entry;
+    end
+  end
 
   // Count the writes of each entry in the skid and find the drained entries
   hn_psum_outstanding #(
