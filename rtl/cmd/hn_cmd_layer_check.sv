@@ -178,22 +178,27 @@ module hn_cmd_layer_check
     end
   end
 
-  // Stage 4: words each region needs
-  logic [WordsW:0] in_words_q;
-  logic [WordsW:0] out_words_q;
-  logic [WordsW:0] pooled_words_q;
+  // Stage 4: words each region needs. The multiplies fill the stage, so the counts are capped
+  // in the next stage.
+  hn_cmd_sat_product_t in_words_q;
+  hn_cmd_sat_product_t out_words_q;
+  hn_cmd_sat_product_t pooled_words_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      in_words_q <= sat_product(in_words_operands_q);
-      out_words_q <= sat_product(out_words_operands_q);
-      pooled_words_q <= sat_product(pooled_words_operands_q);
+      in_words_q <= sat_multiply(in_words_operands_q);
+      out_words_q <= sat_multiply(out_words_operands_q);
+      pooled_words_q <= sat_multiply(pooled_words_operands_q);
     end
   end
 
   // Size the output region for the tile after pooling; the residual is added before it
+  logic [WordsW:0] in_words;
+  logic [WordsW:0] out_words;
   logic [WordsW:0] store_words;
-  assign store_words = (layer.pool_mode == POOL_NONE) ? out_words_q : pooled_words_q;
+  assign in_words = sat_cap(in_words_q);
+  assign out_words = sat_cap(out_words_q);
+  assign store_words = (layer.pool_mode == POOL_NONE) ? out_words : sat_cap(pooled_words_q);
 
   // Stage 5: compare against capacities
   logic region_bad_q;
@@ -201,13 +206,13 @@ module hn_cmd_layer_check
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      region_bad_q <= !region_legal_q || (17'(in_words_q) > 17'(region_words(
+      region_bad_q <= !region_legal_q || (17'(in_words) > 17'(region_words(
           layer.input_region
       ))) || (17'(store_words) > 17'(region_words(
           layer.output_region
       ))) || (17'(param_words_q) > 17'(region_words(
           layer.param_region
-      ))) || (layer.residual_enable[0] && (17'(out_words_q) > 17'(region_words(
+      ))) || (layer.residual_enable[0] && (17'(out_words) > 17'(region_words(
           layer.residual_region
       ))));
       scratch_bad3_q <= scratch_bad2_q ||
