@@ -11,7 +11,7 @@ module hn_pe_fetch
     input  logic                 run,
     input  hn_pe_cfg_t           cfg_q,
     input  logic                 cfg_valid,
-    // Only the fields that open a preload are read from the offered layer
+    // Only the fields that open a preload or set the read strides are read from the offered layer
     /* verilator lint_off UNUSEDSIGNAL */
     input  hn_pe_cfg_t           cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -73,6 +73,28 @@ module hn_pe_fetch
   assign tap_last_index = cfg_q.taps - 1'b1;
   assign lanes4 = cfg_q.int4 & ~cfg_q.depthwise;
   assign chan_step = cfg_q.depthwise ? 3'd2 : 3'd1;
+
+  // Window bytes between taps, wrapped to the window
+  function automatic logic [ACT_BYTE_W-1:0] tap_stride(logic layer_q8,
+                                                       logic [GROUP_LOG2_W-1:0] layer_group_log2,
+                                                       logic [FMAP_W-1:0] layer_fmap_last);
+    logic [2:0] layer_chan_log2;
+    logic [1:0] layer_fmap_log2;
+    logic [2:0] layer_window_log2;
+    layer_chan_log2   = layer_q8 ? 3'd3 : 3'd2;
+    layer_fmap_log2   = {layer_fmap_last[1], layer_fmap_last[0] & ~layer_fmap_last[1]};
+    layer_window_log2 = 3'(layer_group_log2) + 3'(layer_fmap_log2);
+    return ACT_BYTE_W'(5'd1 << (layer_chan_log2 + layer_window_log2));
+  endfunction
+
+  // Register the tap stride with the layer, so the operand read does not derive it each cycle
+  logic [ACT_BYTE_W-1:0] tap_stride_q;
+
+  always_ff @(posedge clk) begin
+    if (cfg_take) begin
+      tap_stride_q <= tap_stride(cfg.q8, cfg.group_log2, cfg.fmap_last);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Weight scratchpad
@@ -231,11 +253,9 @@ module hn_pe_fetch
   logic [TAP_W-1:0] tap_q;
   logic [ChannelW-1:0] chan_q;
   logic [FilterIndexW-1:0] filt_q;
-  logic [WINDOW_GROUP_W-1:0] read_group;
+  logic [WINDOW_GROUP_W-1:0] read_group_q;
   logic pixel_last_read;
   logic reading;
-
-  assign read_group = WINDOW_GROUP_W'((WINDOW_GROUP_W'(fmap_q) << cfg_q.group_log2) | WINDOW_GROUP_W'(group_q));
 
   // Let a flit overwrite a slot once the pixel being read has finished with that slot group
   assign slot_count = WINDOW_AHEAD_W'(1) <<< cfg_q.slot_log2;
@@ -245,7 +265,7 @@ module hn_pe_fetch
       {3'b000, cfg_q.stride}
   )) && ((ahead_excess >= $signed(
       {3'b000, cfg_q.taps}
-  )) || (read_group > act_group_q) || ((read_group == act_group_q) && ($signed(
+  )) || (read_group_q > act_group_q) || ((read_group_q == act_group_q) && ($signed(
       {3'b000, tap_q}
   ) > ahead_excess)));
   assign act_room = run & ~cfg_idle & (act_pos_q < cfg_q.positions) & (act_room_free | act_room_read);
@@ -319,6 +339,9 @@ module hn_pe_fetch
   logic [COUNT_W-1:0] pass_q;
   logic [COUNT_W-1:0] pixel_q;
   logic [ACT_BYTE_W-1:0] pixel_base_q;
+  logic [ACT_BYTE_W-1:0] group_base_q;
+  logic [ACT_BYTE_W-1:0] tap_base_q;
+  logic [ACT_BYTE_W-1:0] act_addr_q;
   logic [WEIGHT_BYTE_W-1:0] wptr_q;
   logic [PSUM_INDEX_W-1:0] fmap_base_q;
   logic comp_half_q;
@@ -336,6 +359,9 @@ module hn_pe_fetch
   logic layer_last_pixel;
   logic [WEIGHT_BYTE_W-1:0] wptr_next;
   logic [FILTER_W-1:0] filt_wide;
+  logic [ACT_BYTE_W-1:0] pixel_base_next;
+  logic [ACT_BYTE_W-1:0] group_base_next;
+  logic [ACT_BYTE_W-1:0] tap_base_next;
 
   assign act_pass_parity = pass_q[0];
   assign bank_free = cfg_q.psum_double ? ~bank_busy[issue_bank_q] : (bank_busy == 2'b00);
@@ -345,7 +371,7 @@ module hn_pe_fetch
       {3'b000, tap_q}
   ) < act_ahead_q) | (($signed(
       {3'b000, tap_q}
-  ) == act_ahead_q) & (read_group < act_group_q));
+  ) == act_ahead_q) & (read_group_q < act_group_q));
   assign start_ok = run & ~cfg_idle & ~issue_active_q & (weight_loaded_q != '0) & read_landed
       & (drain_count < 2'(DrainDepth)) & bank_free;
   assign reading = (issue_active_q & read_landed) | start_ok;
@@ -365,6 +391,9 @@ module hn_pe_fetch
   assign layer_last_product = run & (cfg_idle | (pass_end & (pass_q == cfg_q.passes - 1'b1)));
 
   assign wptr_next = wptr_q + ((cfg_q.depthwise & cfg_q.int4) ? WEIGHT_BYTE_W'(1) : WEIGHT_BYTE_W'(2));
+  assign pixel_base_next = pixel_end_of_pass ? '0 : pixel_base_q + cfg_q.pixel_step;
+  assign group_base_next = group_base_q + (ACT_BYTE_W'(1) << chan_log2);
+  assign tap_base_next = tap_base_q + tap_stride_q;
 
   // Step the loop nest, fmaps outermost within a pixel
   always_ff @(posedge clk or negedge rst_n) begin
@@ -444,7 +473,41 @@ module hn_pe_fetch
         comp_half_q <= comp_half_q ^ cfg_q.weight_double;
       end else begin
         pixel_q <= pixel_q + 1'b1;
-        pixel_base_q <= pixel_base_q + cfg_q.pixel_step;
+        pixel_base_q <= pixel_base_next;
+      end
+    end
+  end
+
+  // Step the window address with the loop nest. The read group and the bases of the group and
+  // the tap are kept as counters, so the scratchpad read starts from a flop and not from an add
+  // of shifted loop indices.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_group_q <= '0;
+      group_base_q <= '0;
+      tap_base_q   <= '0;
+      act_addr_q   <= '0;
+    end else if (flush || cfg_take) begin
+      read_group_q <= '0;
+      group_base_q <= '0;
+      tap_base_q   <= '0;
+      act_addr_q   <= '0;
+    end else if (reading && filt_last) begin
+      if (!chan_last) begin
+        act_addr_q <= act_addr_q + ACT_BYTE_W'(chan_step);
+      end else if (!tap_last) begin
+        tap_base_q <= tap_base_next;
+        act_addr_q <= tap_base_next;
+      end else if (!pixel_last_read) begin
+        read_group_q <= read_group_q + 1'b1;
+        group_base_q <= group_base_next;
+        tap_base_q   <= group_base_next;
+        act_addr_q   <= group_base_next;
+      end else begin
+        read_group_q <= '0;
+        group_base_q <= pixel_base_next;
+        tap_base_q   <= pixel_base_next;
+        act_addr_q   <= pixel_base_next;
       end
     end
   end
@@ -479,7 +542,6 @@ module hn_pe_fetch
   // Operand read
   // ---------------------------------------------------------------------------
 
-  logic [ACT_BYTE_W-1:0] act_addr;
   logic [ACT_W-1:0] act_byte0;
   logic [ACT_W-1:0] act_byte1;
   logic [PE_WEIGHT_BYTES/2-1:0][2*WEIGHT_W-1:0] weight_pairs;
@@ -494,10 +556,8 @@ module hn_pe_fetch
   logic [PSUM_INDEX_W-1:0] read_entry;
   logic [PSUM_INDEX_W-1:0] psum_base;
 
-  assign act_addr = pixel_base_q + ACT_BYTE_W'(5'(tap_q) << (chan_log2 + window_log2))
-      + ACT_BYTE_W'(ACT_BYTE_W'(read_group) << chan_log2) + ACT_BYTE_W'(chan_q);
-  assign act_byte0 = act_q[act_addr];
-  assign act_byte1 = act_q[act_addr|ACT_BYTE_W'(1)];
+  assign act_byte0 = act_q[act_addr_q];
+  assign act_byte1 = act_q[act_addr_q|ACT_BYTE_W'(1)];
   assign weight_pairs = weight_q;
   assign weight_nibbles = wptr_q[0] ? weight_pair[2*WEIGHT_W-1:WEIGHT_W] : weight_pair[WEIGHT_W-1:0];
   assign psum_base = ((cfg_q.psum_double & issue_bank_q) ? PSUM_INDEX_W'(PSUM_BANK_ENTRIES) : '0) + fmap_base_q;
