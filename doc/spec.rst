@@ -1137,9 +1137,9 @@ The spill writer counts, per spilling cluster, the words of the layer that
 the buffer has accepted. The reload reader counts, per reloading cluster,
 the reads it has issued. It issues read n of a cluster only when the count
 of the cluster's source has passed n, so a reload never reads a word whose
-spill write still waits at a bank port. The reader registers the count
-that it compares, so it sees a write in the cycle after the buffer accepts
-it. Both counts are 16 bits wide and are compared for equality only. This
+spill write still waits at a bank port. The writer registers each accept
+before its count, and the reader registers the count that it compares, so
+the reader sees a write two cycles after the buffer accepts it. Both counts are 16 bits wide and are compared for equality only. This
 is exact because the writer is never more than W words ahead of the
 reader: the pair that pass kc writes into word j already contains the pass
 kc reload of word j. For the same reason
