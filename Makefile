@@ -59,9 +59,9 @@ PNR_UNIT_psum := hn_psum MESH_DIM=2
 PNR_UNIT_post := hn_post MESH_DIM=2
 PNR_UNITS_TABLE := $(BUILD_DIR)/pnr/units.txt
 # The equivalence check holds every x of the reference to all its values (held), except in the
-# units named here (any). The feeders' row buffers have one bank, and the register file wrapper
-# reads its one bank register with a one-bit bank number, which the RTL makes x when that bit comes
-# up set from power-up. Held, the proof of the feeders ended without an answer.
+# units named here (any). Held, the proof of the feeders ends without an answer, because it finds
+# no relation between the registers; it did so both before and after the register file stopped
+# indexing its single bank with an unreset flop.
 PNR_UNKNOWN_feeders := any
 # The gate-level test runs on the synthesized 2x2 build, without the testbench's bound monitors,
 # which reach into modules that synthesis flattens
