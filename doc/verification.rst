@@ -1008,11 +1008,13 @@ as assertions and which are proved along with the property:
   (``outstanding_q``) equal the requests of that entry in the skid.
 - For every stream and entry, the words that the walk has stepped through,
   computed from its word, pass and remaining-pass counters, equal the
-  accepted words plus the queued requests. A queued request carries word
-  ``base + n mod W``, where n is its place in the stream.
+  accepted words plus the queued requests. The accepted words include the
+  accept that the spill writer holds in its register for one cycle before
+  its count takes it. A queued request carries word ``base + n mod W``,
+  where n is its place in the stream.
 - While a reload stream walks, its issued-read count is at most the
   registered count that it compares, and that count is at most the spill
-  count of its source. The reads of an entry accepted and queued never
+  writer's count of its source, without the accept that is still held. The reads of an entry accepted and queued never
   exceed the source's accepted writes of that entry.
 - The saturating count is at least the sum, over streams and entries, of
   the writes of the watched index not yet matched by reads.
@@ -1024,7 +1026,9 @@ reader, the walk, the stream switch and the skid, so a change to those
 names needs the same change in the harness. Because the depth is 1, a
 fault in the unit shows as a failed induction step (an undecided result)
 rather than as a trace from reset. A fault planted in a copy of the reload
-reader, which moved each walk's first word up by one, ended that way.
+reader, which moved each walk's first word up by one, ended that way, as
+did a copy whose reload reader issued every read without waiting for the
+spill count.
 
 Without the invariants ``abc pdr`` stopped at frame 6 after 240 s and at
 frame 7 after 20 minutes, and a bounded check from reset took about 3

@@ -364,6 +364,7 @@ module hn_formal_psum_order
       for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_entry
         hn_psum_layer_t layer;
         logic [GB_INDEX_W-1:0] base;
+        logic spill_held;
         logic [PSUM_COUNT_W-1:0] written;
         logic [CountW-1:0] written_short;
         logic [CountW-1:0] read_short;
@@ -378,7 +379,12 @@ module hn_formal_psum_order
 
         assign layer = u_psum.layer_q[entry];
         assign base = GB_INDEX_W'(layer.words * GB_INDEX_W'(Own));
-        assign written = u_psum.gen_row[row].u_spill.written_q[stream][entry];
+        // Count the accept that the writer holds in its register with the written words
+        assign spill_held = u_psum.gen_row[row].u_spill.accepted_q
+            && u_psum.gen_row[row].u_spill.accepted_stream_q[stream]
+            && (u_psum.gen_row[row].u_spill.accepted_entry_q == 1'(entry));
+        assign written = u_psum.gen_row[row].u_spill.written_q[stream][entry]
+            + PSUM_COUNT_W'(spill_held);
         assign written_short = CountW'(written);
         assign read_short = read_count_q;
 
@@ -441,7 +447,8 @@ module hn_formal_psum_order
             end
 
             // Check the counts stay inside one layer
-            assert (32'(written) + 32'(spill_queued) <= WordLimit);
+            assert (32'(u_psum.gen_row[row].u_spill.written_q[stream][entry]) + 32'(spill_held)
+                    + 32'(spill_queued) <= WordLimit);
             assert (32'(read_short) + 32'(reload_queued) <= 32'(written));
 
             // Check queued requests carry the next words of their stream
@@ -500,7 +507,8 @@ module hn_formal_psum_order
                       == PSUM_COUNT_W'(read_short) + PSUM_COUNT_W'(reload_queued));
               assert (u_psum.gen_row[row].u_reload.gen_stream[stream].requested_q
                       <= u_psum.gen_row[row].u_reload.gen_stream[stream].written_q);
-              assert (u_psum.gen_row[row].u_reload.gen_stream[stream].written_q <= written);
+              assert (u_psum.gen_row[row].u_reload.gen_stream[stream].written_q
+                      <= u_psum.gen_row[row].u_spill.written_q[stream][entry]);
               assert (32'(u_psum.gen_row[row].u_reload.gen_stream[stream].source_q) == Own);
             end
             if (u_psum.entry_valid_q[entry]) begin
