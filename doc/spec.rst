@@ -1209,6 +1209,16 @@ the unit has taken the previous shadow. The feed phase of layer n+1 starts
 when the feeders finish layer n, while layer n still drains through the
 PEs and post-processing.
 
+The command processor captures the configuration of one compute descriptor
+at a time while it validates it. Every unit except the feeders is given the
+layer at its verdict. The feeders are given it only when its feed phase
+starts, so their part (the feeder programs, the input shape and region, and
+the layer parity) moves at the verdict into a hold of its own, as soon as the
+hold has passed the layer before to the feeders. The next compute descriptor
+is validated once every unit except the feeders has taken the layer and its
+feeder part has moved, so layer n+1 is validated and loaded while layer n
+waits for its loads or feeds.
+
 The weight stream read is issued as soon as beat 0 of the descriptor has
 arrived, before validation ends, because reads have no side effects. When
 the ``sem_wait`` flag (also in beat 0) is set, the weight read waits until

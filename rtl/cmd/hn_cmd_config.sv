@@ -194,7 +194,56 @@ module hn_cmd_config
     end
   end
 
-  // The feeders take a layer only once its compute phase passes the scoreboard
+  // The feeders take a layer only once its compute phase passes the scoreboard, which can be long
+  // after every other unit has taken it. Move their part of a committed layer into a hold, so
+  // that the next descriptor can be captured meanwhile.
+  logic feeder_copy_waiting_q;
+  logic feeder_handover_waiting_q;
+  logic feeder_hold_free;
+  logic feeder_copy;
+  logic feeder_copy_parity;
+  logic feeder_hold_parity_q;
+  logic [15:0] feeder_hold_height_q;
+  logic [15:0] feeder_hold_width_q;
+  hn_region_t feeder_hold_region_q;
+  logic [FeederBeats-1:0][AXI_DATA_W-1:0] feeder_hold_programs_q;
+
+  assign feeder_hold_free = !feeder_loaded_q && !feeder_pending_q;
+  assign feeder_copy = (commit || feeder_copy_waiting_q) && feeder_hold_free;
+  assign feeder_copy_parity = commit ? parity_q : layer_parity_q;
+
+  always_ff @(posedge clk) begin
+    if (feeder_copy) begin
+      feeder_hold_parity_q   <= feeder_copy_parity;
+      feeder_hold_height_q   <= layer.in_height;
+      feeder_hold_width_q    <= layer.in_width;
+      feeder_hold_region_q   <= layer.input_region;
+      feeder_hold_programs_q <= feeders_q;
+    end
+  end
+
+  // Hold a committed layer that finds the hold busy, and a handover that comes before its copy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feeder_copy_waiting_q <= 1'b0;
+      feeder_handover_waiting_q <= 1'b0;
+    end else if (flush) begin
+      feeder_copy_waiting_q <= 1'b0;
+      feeder_handover_waiting_q <= 1'b0;
+    end else if (feeder_copy) begin
+      feeder_copy_waiting_q <= 1'b0;
+      feeder_handover_waiting_q <= 1'b0;
+    end else begin
+      if (commit) begin
+        feeder_copy_waiting_q <= 1'b1;
+      end
+      if (feeder_handover && !feeder_loaded_q) begin
+        feeder_handover_waiting_q <= 1'b1;
+      end
+    end
+  end
+
+  // Send the hold at the handover
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       feeder_loaded_q  <= 1'b0;
@@ -202,8 +251,9 @@ module hn_cmd_config
     end else if (flush) begin
       feeder_loaded_q  <= 1'b0;
       feeder_pending_q <= 1'b0;
-    end else if (commit) begin
-      feeder_loaded_q <= 1'b1;
+    end else if (feeder_copy) begin
+      feeder_loaded_q  <= !(feeder_handover || feeder_handover_waiting_q);
+      feeder_pending_q <= feeder_handover || feeder_handover_waiting_q;
     end else if (feeder_handover && feeder_loaded_q) begin
       feeder_loaded_q  <= 1'b0;
       feeder_pending_q <= 1'b1;
@@ -213,7 +263,7 @@ module hn_cmd_config
   end
 
   assign config_free = (cluster_pending_q == '0) && !act_pending_q && !weight_pending_q &&
-      !post_pending_q && !psum_pending_q && !wpath_pending_q && !feeder_loaded_q && !feeder_pending_q;
+      !post_pending_q && !psum_pending_q && !wpath_pending_q && !feeder_copy_waiting_q;
 
   // Drive the unit ports. A spilling cluster sends its last channel pass to post-processing.
   logic [MAX_CLUSTERS-1:0] cluster_to_post;
@@ -293,11 +343,11 @@ module hn_cmd_config
       };
   assign cmd_feeder_cfg_valid = feeder_pending_q;
   assign cmd_feeder_cfg = '{
-          layer_parity: layer_parity_q,
-          in_height: layer.in_height,
-          in_width: layer.in_width,
-          input_region: layer.input_region,
-          programs: feeders_q
+          layer_parity: feeder_hold_parity_q,
+          in_height: feeder_hold_height_q,
+          in_width: feeder_hold_width_q,
+          input_region: feeder_hold_region_q,
+          programs: feeder_hold_programs_q
       };
   assign cmd_wpath_cfg_valid = wpath_pending_q;
   assign cmd_wpath_cfg = '{

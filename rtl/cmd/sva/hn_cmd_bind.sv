@@ -7,3 +7,5 @@ bind hn_cmd_jobs hn_cmd_jobs_checker u_checker (.*);
 bind hn_cmd_phase hn_cmd_phase_checker u_checker (.*);
 
 bind hn_cmd hn_cmd_port_checker #(.MESH_DIM(MESH_DIM)) u_checker (.*);
+
+bind hn_cmd_config hn_cmd_config_checker u_checker (.*);
