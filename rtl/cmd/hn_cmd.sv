@@ -296,6 +296,7 @@ module hn_cmd
   logic config_discard;
   logic [31:0] config_discard_bytes;
   logic feeder_handover;
+  logic [SLOT_W-1:0] feeder_handover_slot;
   logic phase_record_valid;
   logic phase_record_ready;
   hn_cmd_record_req_t phase_record;
@@ -382,6 +383,7 @@ module hn_cmd
       .config_discard          (config_discard),
       .config_discard_bytes    (config_discard_bytes),
       .feeder_handover         (feeder_handover),
+      .feeder_handover_slot    (feeder_handover_slot),
       .feeder_cmd_done         (feeder_cmd_done),
       .post_cmd_done           (post_cmd_done),
       .psum_cmd_done           (psum_cmd_done),
@@ -437,10 +439,12 @@ module hn_cmd
       .capture_beat             (capture_beat),
       .capture_data             (capture_data),
       .commit                   (config_commit),
+      .commit_slot              (verdict_slot),
       .commit_weight_bytes      (config_commit_bytes),
       .discard                  (config_discard),
       .discard_weight_bytes     (config_discard_bytes),
       .feeder_handover          (feeder_handover),
+      .feeder_handover_slot     (feeder_handover_slot),
       .config_free              (config_free),
       .layer                    (config_layer),
       .mapping                  (config_mapping),

@@ -16,11 +16,16 @@ module hn_cmd_config
     input logic [ AXI_DATA_W-1:0] capture_data,
 
     // Commit a validated compute layer, or drop an illegal descriptor's weights
-    input logic        commit,
-    input logic [31:0] commit_weight_bytes,
-    input logic        discard,
-    input logic [31:0] discard_weight_bytes,
-    input logic        feeder_handover,
+    input logic              commit,
+    input logic [SLOT_W-1:0] commit_slot,
+    input logic [      31:0] commit_weight_bytes,
+    input logic              discard,
+    input logic [      31:0] discard_weight_bytes,
+    input logic              feeder_handover,
+    // Slot of each compute start, compared with the queue by the checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [SLOT_W-1:0] feeder_handover_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // State
     output logic                             config_free,
@@ -125,11 +130,8 @@ module hn_cmd_config
   logic [Clusters-1:0] cluster_pending_q;
   logic act_pending_q;
   logic weight_pending_q;
-  logic post_pending_q;
   logic psum_pending_q;
   logic wpath_pending_q;
-  logic feeder_loaded_q;
-  logic feeder_pending_q;
   logic wpath_discard_q;
   logic [31:0] wpath_bytes_q;
 
@@ -149,22 +151,18 @@ module hn_cmd_config
     if (!rst_n) begin
       act_pending_q <= 1'b0;
       weight_pending_q <= 1'b0;
-      post_pending_q <= 1'b0;
       psum_pending_q <= 1'b0;
     end else if (flush) begin
       act_pending_q <= 1'b0;
       weight_pending_q <= 1'b0;
-      post_pending_q <= 1'b0;
       psum_pending_q <= 1'b0;
     end else if (commit) begin
       act_pending_q <= 1'b1;
       weight_pending_q <= 1'b1;
-      post_pending_q <= 1'b1;
       psum_pending_q <= 1'b1;
     end else begin
       act_pending_q <= act_pending_q & ~act_mesh_cmd_cfg_ready;
       weight_pending_q <= weight_pending_q & ~weight_mesh_cmd_cfg_ready;
-      post_pending_q <= post_pending_q & ~post_cmd_cfg_ready;
       psum_pending_q <= psum_pending_q & ~psum_cmd_cfg_ready;
     end
   end
@@ -194,79 +192,156 @@ module hn_cmd_config
     end
   end
 
-  // The feeders take a layer only once its compute phase passes the scoreboard, which can be long
-  // after every other unit has taken it. Move their part of a committed layer into a hold, so
-  // that the next descriptor can be captured meanwhile.
-  logic feeder_copy_waiting_q;
-  logic feeder_handover_waiting_q;
-  logic feeder_hold_free;
-  logic feeder_copy;
-  logic feeder_copy_parity;
-  logic feeder_hold_parity_q;
-  logic [15:0] feeder_hold_height_q;
-  logic [15:0] feeder_hold_width_q;
-  hn_region_t feeder_hold_region_q;
-  logic [FeederBeats-1:0][AXI_DATA_W-1:0] feeder_hold_programs_q;
+  // The feeders take a layer at its compute start and post-processing once the layer two ahead
+  // has drained, both long after the other units. Copy their parts one cycle after commit into
+  // queues of their own, so that the next descriptor can be captured meanwhile.
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    hn_feeder_cfg_t    cfg;
+  } feeder_entry_t;
 
-  assign feeder_hold_free = !feeder_loaded_q && !feeder_pending_q;
-  assign feeder_copy = (commit || feeder_copy_waiting_q) && feeder_hold_free;
-  assign feeder_copy_parity = commit ? parity_q : layer_parity_q;
+  logic copy_q;
+  logic [SLOT_W-1:0] capture_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_q <= 1'b0;
+    end else begin
+      copy_q <= commit && !flush;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (feeder_copy) begin
-      feeder_hold_parity_q   <= feeder_copy_parity;
-      feeder_hold_height_q   <= layer.in_height;
-      feeder_hold_width_q    <= layer.in_width;
-      feeder_hold_region_q   <= layer.input_region;
-      feeder_hold_programs_q <= feeders_q;
+    if (commit) begin
+      capture_slot_q <= commit_slot;
     end
   end
 
-  // Hold a committed layer that finds the hold busy, and a handover that comes before its copy
+  // Feeder queue, two entries in turn. A copy lands only in an entry that was empty at the start
+  // of the cycle, so no data enable depends on the feeders' ready.
+  feeder_entry_t [1:0] feeder_entry_q;
+  feeder_entry_t feeder_capture;
+  logic [1:0] feeder_valid_q;
+  logic feeder_write_q;
+  logic feeder_read_q;
+  logic feeder_copy_waiting_q;
+  logic [1:0] feeder_starts_q;
+  logic feeder_copy_due;
+  logic [1:0] feeder_copy;
+  logic feeder_take;
+
+  assign feeder_capture = '{
+          slot: capture_slot_q,
+          cfg: '{
+              layer_parity: layer_parity_q,
+              in_height: layer.in_height,
+              in_width: layer.in_width,
+              input_region: layer.input_region,
+              programs: feeders_q
+          }
+      };
+  assign feeder_copy_due = copy_q || feeder_copy_waiting_q;
+  assign feeder_take = cmd_feeder_cfg_valid && feeder_cmd_cfg_ready;
+
+  always_comb begin
+    for (int entry = 0; entry < 2; entry++) begin
+      feeder_copy[entry] = feeder_copy_due && !feeder_valid_q[entry] &&
+          (feeder_write_q == 1'(entry));
+    end
+  end
+
+  for (genvar entry = 0; entry < 2; entry++) begin : gen_feeder_entry
+    always_ff @(posedge clk) begin
+      if (feeder_copy[entry]) begin
+        feeder_entry_q[entry] <= feeder_capture;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      feeder_valid_q <= '0;
+      feeder_write_q <= 1'b0;
+      feeder_read_q <= 1'b0;
       feeder_copy_waiting_q <= 1'b0;
-      feeder_handover_waiting_q <= 1'b0;
     end else if (flush) begin
+      feeder_valid_q <= '0;
+      feeder_write_q <= 1'b0;
+      feeder_read_q <= 1'b0;
       feeder_copy_waiting_q <= 1'b0;
-      feeder_handover_waiting_q <= 1'b0;
-    end else if (feeder_copy) begin
-      feeder_copy_waiting_q <= 1'b0;
-      feeder_handover_waiting_q <= 1'b0;
     end else begin
-      if (commit) begin
-        feeder_copy_waiting_q <= 1'b1;
+      for (int entry = 0; entry < 2; entry++) begin
+        if (feeder_copy[entry]) begin
+          feeder_valid_q[entry] <= 1'b1;
+        end else if (feeder_take && (feeder_read_q == 1'(entry))) begin
+          feeder_valid_q[entry] <= 1'b0;
+        end
       end
-      if (feeder_handover && !feeder_loaded_q) begin
-        feeder_handover_waiting_q <= 1'b1;
+      if (feeder_copy != '0) begin
+        feeder_write_q <= ~feeder_write_q;
       end
+      if (feeder_take) begin
+        feeder_read_q <= ~feeder_read_q;
+      end
+      feeder_copy_waiting_q <= feeder_copy_due && (feeder_copy == '0);
     end
   end
 
-  // Send the hold at the handover
+  // Count compute starts not yet sent. Each one releases the oldest queued layer, wherever that
+  // layer is when the start comes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      feeder_loaded_q  <= 1'b0;
-      feeder_pending_q <= 1'b0;
+      feeder_starts_q <= '0;
     end else if (flush) begin
-      feeder_loaded_q  <= 1'b0;
-      feeder_pending_q <= 1'b0;
-    end else if (feeder_copy) begin
-      feeder_loaded_q  <= !(feeder_handover || feeder_handover_waiting_q);
-      feeder_pending_q <= feeder_handover || feeder_handover_waiting_q;
-    end else if (feeder_handover && feeder_loaded_q) begin
-      feeder_loaded_q  <= 1'b0;
-      feeder_pending_q <= 1'b1;
-    end else if (feeder_cmd_cfg_ready) begin
-      feeder_pending_q <= 1'b0;
+      feeder_starts_q <= '0;
+    end else if (feeder_handover && !feeder_take) begin
+      feeder_starts_q <= feeder_starts_q + 1'b1;
+    end else if (!feeder_handover && feeder_take) begin
+      feeder_starts_q <= feeder_starts_q - 1'b1;
+    end
+  end
+
+  // Post-processing hold, refilled only when it was empty at the start of the cycle
+  hn_post_cfg_t post_hold_q;
+  logic post_valid_q;
+  logic post_copy_waiting_q;
+  logic post_copy_due;
+  logic post_copy;
+  logic post_take;
+  logic [MAX_CLUSTERS-1:0] cluster_to_post;
+
+  assign post_copy_due = copy_q || post_copy_waiting_q;
+  assign post_copy = post_copy_due && !post_valid_q;
+  assign post_take = post_valid_q && post_cmd_cfg_ready;
+
+  always_ff @(posedge clk) begin
+    if (post_copy) begin
+      post_hold_q <= '{layer_parity: layer_parity_q, layer: layer, cluster_to_post: cluster_to_post};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_valid_q <= 1'b0;
+      post_copy_waiting_q <= 1'b0;
+    end else if (flush) begin
+      post_valid_q <= 1'b0;
+      post_copy_waiting_q <= 1'b0;
+    end else begin
+      if (post_copy) begin
+        post_valid_q <= 1'b1;
+      end else if (post_take) begin
+        post_valid_q <= 1'b0;
+      end
+      post_copy_waiting_q <= post_copy_due && !post_copy;
     end
   end
 
   assign config_free = (cluster_pending_q == '0) && !act_pending_q && !weight_pending_q &&
-      !post_pending_q && !psum_pending_q && !wpath_pending_q && !feeder_copy_waiting_q;
+      !psum_pending_q && !wpath_pending_q && !copy_q && !feeder_copy_waiting_q &&
+      !post_copy_waiting_q;
 
   // Drive the unit ports. A spilling cluster sends its last channel pass to post-processing.
-  logic [MAX_CLUSTERS-1:0] cluster_to_post;
 
   always_comb begin
     cluster_to_post = '0;
@@ -324,12 +399,8 @@ module hn_cmd_config
   assign cmd_act_mesh_cfg = '{layer_parity: layer_parity_q, routes: act_routes_q};
   assign cmd_weight_mesh_cfg_valid = weight_pending_q;
   assign cmd_weight_mesh_cfg = '{layer_parity: layer_parity_q, routes: weight_routes_q};
-  assign cmd_post_cfg_valid = post_pending_q;
-  assign cmd_post_cfg = '{
-          layer_parity: layer_parity_q,
-          layer: layer,
-          cluster_to_post: cluster_to_post
-      };
+  assign cmd_post_cfg_valid = post_valid_q;
+  assign cmd_post_cfg = post_hold_q;
   assign cmd_psum_cfg_valid = psum_pending_q;
   assign cmd_psum_cfg = '{
           layer_parity: layer_parity_q,
@@ -341,14 +412,8 @@ module hn_cmd_config
           reload_enable: reload_enable,
           reload_source: reload_source
       };
-  assign cmd_feeder_cfg_valid = feeder_pending_q;
-  assign cmd_feeder_cfg = '{
-          layer_parity: feeder_hold_parity_q,
-          in_height: feeder_hold_height_q,
-          in_width: feeder_hold_width_q,
-          input_region: feeder_hold_region_q,
-          programs: feeder_hold_programs_q
-      };
+  assign cmd_feeder_cfg_valid = feeder_valid_q[feeder_read_q] && (feeder_starts_q != '0);
+  assign cmd_feeder_cfg = feeder_entry_q[feeder_read_q].cfg;
   assign cmd_wpath_cfg_valid = wpath_pending_q;
   assign cmd_wpath_cfg = '{
           layer_parity: layer_parity_q,

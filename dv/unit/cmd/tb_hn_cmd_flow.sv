@@ -372,6 +372,30 @@ module tb_hn_cmd_flow;
     return bits;
   endfunction
 
+  // Compute layer with its own input, parameter, output and store ranges, placed by index. With
+  // shared_input every layer loads into the same input rows.
+  function automatic desc_bits_t flow_desc(int index, bit shared_input);
+    desc_bits_t bits;
+    hn_layer_t layer;
+    int input_row;
+    int output_row;
+    bits = compute_desc(0, 1, 64'h2_0000);
+    input_row = shared_input ? 0 : 20 * index;
+    output_row = 200 + 20 * index;
+    bits[DESC_OFF_XFER_INPUT*8+:DESC_XFER_BYTES*8] =
+        xfer(64'h3_0000 + 64'h1000 * index, region(0, 3, input_row, 16), 64, 4, 4);
+    bits[DESC_OFF_XFER_PARAM*8+:DESC_XFER_BYTES*8] =
+        xfer(64'h6_0000 + 64'h1000 * index, region(0, 3, 100 + 4 * index, 4), 128, 1, 1);
+    bits[DESC_OFF_XFER_STORE*8+:DESC_XFER_BYTES*8] =
+        xfer(64'h7_0000 + 64'h1000 * index, region(0, 3, output_row, 16), 64, 4, 4);
+    layer = bits[DESC_OFF_LAYER*8+:$bits(hn_layer_t)];
+    layer.input_region = region(0, 3, input_row, 16);
+    layer.param_region = region(0, 3, 100 + 4 * index, 4);
+    layer.output_region = region(0, 3, output_row, 16);
+    bits[DESC_OFF_LAYER*8+:$bits(hn_layer_t)] = layer;
+    return bits;
+  endfunction
+
   task automatic put_desc(int index, desc_bits_t bits);
     for (int beat = 0; beat < DESC_BEATS; beat++) begin
       memory[(RingBase+index*DESC_BYTES+beat*16)>>4] = bits[beat*128+:128];
@@ -553,14 +577,20 @@ module tb_hn_cmd_flow;
     end
   end
 
-  // Units take configurations at once and finish layers a little later
+  // Units take configurations at once and finish layers a little later. The feeders can be
+  // held off until a given cycle to place their take against a handover.
   longint feeder_due[$];
   longint post_due  [$];
+  longint feeder_ready_from;
+  hn_feeder_cfg_t feeder_taken[$];
+  longint feeder_take_cycles[$];
+  longint handover_cycles[$];
+  longint commit_cycles[$];
 
   assign cluster_cfg_ready = '1;
   assign act_cfg_ready = 1'b1;
   assign weight_cfg_ready = 1'b1;
-  assign feeder_cfg_ready = 1'b1;
+  assign feeder_cfg_ready = (cycle >= feeder_ready_from);
   assign wpath_cfg_ready = 1'b1;
   assign post_cfg_ready = 1'b1;
   assign wpath_done = 1'b0;
@@ -599,9 +629,17 @@ module tb_hn_cmd_flow;
     if (rst_n && feeder_cfg_valid && (handover_cycle < 0)) begin
       handover_cycle = cycle;
     end
-    if (rst_n && feeder_cfg_valid && !flush) begin
+    if (rst_n && feeder_cfg_valid && feeder_cfg_ready && !flush) begin
       feeder_due.push_back(cycle + 30);
       post_due.push_back(cycle + 60);
+      feeder_taken.push_back(feeder_cfg);
+      feeder_take_cycles.push_back(cycle);
+    end
+    if (rst_n && u_dut.feeder_handover && !flush) begin
+      handover_cycles.push_back(cycle);
+    end
+    if (rst_n && u_dut.config_commit && !flush) begin
+      commit_cycles.push_back(cycle);
     end
     if (rst_n && wpath_cfg_valid && wpath_cfg.discard) begin
       wpath_discards++;
@@ -848,6 +886,156 @@ module tb_hn_cmd_flow;
     expect_record(17, RECORD_COMPLETION, FAULT_NONE, 15, 20, 0, 2);
   endtask
 
+  // Ring a job of compute layers with the feeders held off until release cycles after the
+  // doorbell, and check that every layer reaches the feeders once, in order
+  int flow_ring_index;
+
+  task automatic held_job(int layers, bit shared_input, longint release_after, string what,
+                          output longint start, input bit with_transfer = 0);
+    int first_record;
+    int job;
+    int descriptors;
+    first_record = records.size();
+    job = (first_record > 0) ? int'(records[first_record-1].job) + 1 : 0;
+    descriptors = 0;
+    for (int layer = 0; layer < layers; layer++) begin
+      put_desc((flow_ring_index + descriptors) % 16, flow_desc(layer, shared_input));
+      descriptors++;
+      // Put a transfer-only descriptor behind the first layer
+      if (with_transfer && (layer == 0)) begin
+        put_desc((flow_ring_index + descriptors) % 16, spill_overwrite_desc());
+        descriptors++;
+      end
+    end
+    feeder_taken.delete();
+    feeder_take_cycles.delete();
+    handover_cycles.delete();
+    commit_cycles.delete();
+    issued.delete();
+    @(negedge clk);
+    start = cycle;
+    feeder_ready_from = start + release_after;
+    ring(flow_ring_index + descriptors);
+    wait_idle();
+    check(feeder_taken.size() == layers, $sformatf(
+          "%s: %0d feeder takes, expected %0d", what, feeder_taken.size(), layers));
+    for (int layer = 0; layer < feeder_taken.size(); layer++) begin
+      int row;
+      row = shared_input ? 0 : 20 * layer;
+      check(int'(feeder_taken[layer].input_region.base_row) == row, $sformatf(
+            "%s: take %0d reads rows from %0d, expected %0d", what, layer,
+            feeder_taken[layer].input_region.base_row, row));
+      check(feeder_taken[layer].layer_parity == (feeder_taken[0].layer_parity ^ layer[0]),
+            $sformatf("%s: take %0d has parity %0d", what, layer, feeder_taken[layer].layer_parity));
+    end
+    check(handover_cycles.size() == layers, $sformatf(
+          "%s: %0d handovers, expected %0d", what, handover_cycles.size(), layers));
+    expect_record(first_record, RECORD_COMPLETION, FAULT_NONE, job,
+                  (flow_ring_index + descriptors - 1) % 65536, 0, descriptors);
+    flow_ring_index += descriptors;
+  endtask
+
+  function automatic string relative(longint cycles[$], longint start);
+    string text;
+    text = "";
+    foreach (cycles[index]) text = {text, $sformatf(" %0d", cycles[index] - start)};
+    return text;
+  endfunction
+
+  // Hold the feeders off while four layers are validated and handed over, then release them at
+  // every cycle from three before to three after each handover that can meet the copy or take
+  // of the layer ahead
+  task automatic handover_sweep_case();
+    longint start;
+    longint reference[$];
+    int before_release;
+    held_job(4, 1'b0, 400, "held feeders", start);
+    reference = handover_cycles;
+    foreach (reference[index]) reference[index] -= start;
+    before_release = 0;
+    foreach (commit_cycles[index]) begin
+      if (commit_cycles[index] - start < 400) before_release++;
+    end
+    $display("tb_hn_cmd_flow: held feeders, commits at%s, handovers at%s, takes at%s",
+             relative(commit_cycles, start), relative(handover_cycles, start),
+             relative(feeder_take_cycles, start));
+    check(before_release >= 3, $sformatf(
+          "the third layer is validated while the first waits for the feeders (%0d commits)",
+          before_release));
+    for (int layer = 1; layer < reference.size(); layer++) begin
+      if (reference[layer] >= 400) continue;
+      for (int offset = -3; offset <= 3; offset++) begin
+        held_job(4, 1'b0, reference[layer] + longint'(offset),
+                 $sformatf("release at handover %0d offset %0d", layer, offset), start);
+        $display("tb_hn_cmd_flow: release at handover %0d offset %0d: handovers at%s, takes at%s",
+                 layer, offset, relative(handover_cycles, start),
+                 relative(feeder_take_cycles, start));
+      end
+    end
+    held_job(4, 1'b0, 400, "held feeders, transfer-only descriptor behind the first layer", start,
+             1'b1);
+    $display("tb_hn_cmd_flow: with a transfer-only descriptor, commits at%s, handovers at%s, takes at%s",
+             relative(commit_cycles, start), relative(handover_cycles, start),
+             relative(feeder_take_cycles, start));
+    feeder_ready_from = 0;
+  endtask
+
+  // Loads of later layers into the same input rows wait until the feeders have read the layer
+  // ahead, even though those layers are validated long before its compute starts
+  task automatic shared_input_case();
+    longint start;
+    longint loads[$];
+    held_job(3, 1'b1, 300, "shared input rows", start);
+    foreach (issued[index]) begin
+      if (issued[index].is_read && (issued[index].kind == int'(DMA_READ_TILE)) &&
+          (issued[index].address >= 64'h3_0000) && (issued[index].address < 64'h3_4000)) begin
+        loads.push_back(issued[index].cycle);
+      end
+    end
+    $display("tb_hn_cmd_flow: shared input rows, commits at%s, input loads at%s, takes at%s",
+             relative(commit_cycles, start), relative(loads, start),
+             relative(feeder_take_cycles, start));
+    check(loads.size() == 3, $sformatf("%0d input loads, expected 3", loads.size()));
+    for (int layer = 1; layer < loads.size() && layer <= feeder_take_cycles.size(); layer++) begin
+      check(loads[layer] > feeder_take_cycles[layer-1] + 30, $sformatf(
+            "input load of layer %0d at %0d waits for the feeders to finish layer %0d at %0d",
+            layer, loads[layer] - start, layer - 1, feeder_take_cycles[layer-1] + 30 - start));
+    end
+    feeder_ready_from = 0;
+  endtask
+
+  // Abort while committed layers wait for the feeders, then check that the next job starts
+  // from an empty queue with parity 0
+  task automatic abort_held_case(int offset);
+    longint start;
+    int first_record;
+    for (int layer = 0; layer < 4; layer++) begin
+      put_desc((flow_ring_index + layer) % 16, flow_desc(layer, 1'b0));
+    end
+    feeder_taken.delete();
+    commit_cycles.delete();
+    first_record = records.size();
+    @(negedge clk);
+    start = cycle;
+    feeder_ready_from = 64'h7fff_ffff;
+    ring(flow_ring_index + 4);
+    while (commit_cycles.size() < 2) @(negedge clk);
+    repeat (offset) @(negedge clk);
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    wait_idle();
+    check((records.size() == first_record + 1) &&
+              (records[first_record].kind == RECORD_FAULT) &&
+              (records[first_record].code == FAULT_ABORT), $sformatf(
+          "abort %0d cycles after the second commit writes an abort record", offset));
+    check(feeder_taken.size() == 0, "no layer reaches the held feeders before the abort");
+    flow_ring_index += 4;
+    held_job(2, 1'b0, 0, $sformatf("job after the abort at %0d", offset), start);
+    check((feeder_taken.size() > 0) && (feeder_taken[0].layer_parity == 1'b0),
+          "the first layer after the abort has parity 0");
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -865,6 +1053,7 @@ module tb_hn_cmd_flow;
     sem_flip_after = -1;
     sem_reads_served = 0;
     psum_delay = 1;
+    feeder_ready_from = 0;
     if ($value$plusargs("latency=%d", Latency)) begin
       $display("tb_hn_cmd_flow: memory latency %0d", Latency);
     end
@@ -1067,6 +1256,16 @@ module tb_hn_cmd_flow;
     end else begin
       expect_record(21, RECORD_FAULT, FAULT_ILLEGAL_DESC, 19, 24, int'(FIELD_UNSUPPORTED), 0);
     end
+
+    $display("tb_hn_cmd_flow: handovers around the feeders' take");
+    flow_ring_index = 26;
+    handover_sweep_case();
+
+    $display("tb_hn_cmd_flow: later layers load into rows the feeders still have to read");
+    shared_input_case();
+
+    $display("tb_hn_cmd_flow: abort while layers wait for the feeders");
+    for (int offset = 0; offset < 4; offset++) abort_held_case(offset);
 
     // Leave the last job queued behind a disabled ring, so that the case can end the test
     $display("tb_hn_cmd_flow: doorbells past the ring size or behind the tail");

@@ -21,7 +21,13 @@ module hn_cmd_phase_checker
     input logic                            sb_load_ok,
     input logic               [SLOT_W-1:0] sb_load_ok_slot,
     input logic                            record_valid,
-    input logic                            fault_active
+    input logic                            fault_active,
+    input logic               [ SLOTS-1:0] slot_used,
+    input logic               [ SLOTS-1:0] legal_q,
+    input hn_desc_flags_t     [ SLOTS-1:0] flags_q,
+    input logic               [ SLOTS-1:0] handed_q,
+    input logic               [SLOT_W:0]   compute_candidate,
+    input logic                            verdict_accept
 );
 
   default clocking @(posedge clk);
@@ -88,6 +94,28 @@ module hn_cmd_phase_checker
   assert property (store_request && !store_grant && !clear && !fault_active |=>
                    store_request || fault_active)
   else $error("hn_cmd_phase: store request dropped");
+
+  // Compute starts follow descriptor order: no older legal compute slot is still waiting
+  logic [SLOTS-1:0] older_waiting;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      older_waiting[slot] = slot_used[slot] && legal_q[slot] && flags_q[slot].compute &&
+          !handed_q[slot] && (SLOT_W'(SLOT_W'(slot) - head_q) <
+                              SLOT_W'(compute_candidate[SLOT_W-1:0] - head_q));
+    end
+  end
+
+  a_compute_in_order :
+  assert property (compute_start |-> compute_candidate[SLOT_W] && (older_waiting == '0) &&
+                   (state_q[compute_candidate[SLOT_W-1:0]] == SLOT_COMPUTE))
+  else $error("hn_cmd_phase: compute start of slot %0d ahead of an older layer",
+              compute_candidate[SLOT_W-1:0]);
+
+  // Nothing commits or starts while the fault sequence runs
+  a_quiet_in_fault :
+  assert property (fault_active |-> !compute_start && !verdict_accept)
+  else $error("hn_cmd_phase: commit or compute start during the fault sequence");
 
   c_four_in_flight :
   cover property (state_q[0] != SLOT_FREE && state_q[1] != SLOT_FREE &&
