@@ -1043,6 +1043,7 @@ module tb_hn_top;
   endtask
 
   `include "dv/top/tb_hn_top_system.svh"
+  `include "tb_hn_top_flow.svh"
   `include "tb_hn_top_layers.svh"
   `include "tb_hn_top_preload.svh"
   `include "tb_hn_top_gate.svh"
@@ -1084,6 +1085,7 @@ module tb_hn_top;
       "preload_tiles": cycle_limit = 400000;
       "preload_stall": cycle_limit = 300000;
       "gate": cycle_limit = 100000;
+      "flow_order": cycle_limit = 100000;
       default: cycle_limit = 100000;
     endcase
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
@@ -1140,6 +1142,7 @@ module tb_hn_top;
       "preload_tiles": test_preload_tiles();
       "preload_stall": test_preload_stall();
       "gate": test_gate();
+      "flow_order": test_flow_order();
       default: env.check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d layer dumps in %s", test_name, env.dumps, env.dump_dir);

@@ -287,6 +287,7 @@ task automatic test_modes();
   int first_index;
   int read_index;
   int write_index;
+  longint previous_read;
   int unicast_packets;
   int broadcast_packets;
   bit seen;
@@ -325,7 +326,9 @@ task automatic test_modes();
   buffer.clear();
   buffer.record  = 1'b1;
   buffer.enabled = 1'b1;
+  flow_handovers.delete();
   finish_job(first_index, plans.size(), 200000, "modes", seen);
+  report_handover_gaps("modes");
   buffer.enabled = 1'b0;
   buffer.record  = 1'b0;
   if (!seen) return;
@@ -361,6 +364,11 @@ task automatic test_modes();
     last_write = writes[write_index-1];
     $display("modes: layer %0d feeds from %0d to %0d, last output word at %0d", i, first_read,
              last_read, last_write);
+    if (i > 0) begin
+      $display("modes: feeders idle %0d cycles between layer %0d and layer %0d", first_read -
+               previous_read - 1, i - 1, i);
+    end
+    previous_read = last_read;
     if (i + 1 < plans.size() && read_index < reads.size()) begin
       env.check(reads[read_index] <= last_write, $sformatf(
                 "modes: layer %0d (%s) starts feeding at %0d, before layer %0d (%s) writes its last word at %0d",

@@ -13,7 +13,7 @@ TOP_SOURCES = $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f rtl/*/sva/*.sv rt
 
 TOP_TESTS := model mapping fold-mapping tiny tiny-pair 1x1 random jobs reset faults pointwise-perf idle idle-unused wake faults-more faults-fields faults-abort host mutate \
 	depthwise-perf conv-access modes corners fold-corners rs-random folds-random pool pool-limits \
-	preload-tiles preload-stall
+	preload-tiles preload-stall flow-order
 TOP_TESTS_2X2 := 1x1 random modes rs-random faults-fields gate
 
 # Lint owns warnings, so a warning does not stop the simulation build
