@@ -5,8 +5,11 @@ Design review
 The plan was reviewed before any design work by reviewers who had no part
 in it and were given only the requirements and the plan. They worked
 concrete cases through it step by step and recomputed its budgets. A second
-review of the revised plan found five more cases. The fixes below are part of
-the block specification.
+review of the revised plan found five more cases. The change that lets the
+next layers validate and load while a layer waits for its compute start
+(the configuration queues of Phases and ordering) was reviewed the same way,
+twice, and its cases are the last rows. The fixes below are part of the
+block specification.
 
 The last column names the test or run that covers each case, with its
 result in the last run of that target on this revision, or "not run" where
@@ -508,6 +511,85 @@ reviewed in the same way before the RTL was written.
        feeders.
      - ``test-top-corners``, and ``test-noc`` (a 15-wide stride-2 window
        padded at both edges).
+   * - A compute start comes in the same cycle as the copy of its layer into
+       a one-entry feeder hold, which then waits forever for a second start,
+       and the job hangs.
+     - high (hang)
+     - Compute starts are counted, and the oldest queued layer goes to the
+       feeders while the count is above zero, wherever the layer was when
+       its start came.
+     - ``test-cmd-flow`` (passed) holds the feeders and releases them from
+       three cycles before to three after each compute start that meets a
+       copy or a take. The configuration checker compares each compute
+       start's slot with the queue.
+   * - A younger layer with no loads passes the scoreboard long before an
+       older layer whose input is still loading, and the feeders run the
+       older layer's program on a half-written tile.
+     - high (wrong data)
+     - Compute starts follow descriptor order (stated, and asserted in the
+       phase checker). Transfer-only descriptors do not take part.
+     - ``test-top-flow-order`` (not run) holds the older layer's input in
+       memory for 1,500 cycles and checks that no feeder read comes before
+       it lands, with bit-exact outputs and the flit scoreboard.
+   * - With one feeder entry, the validation of a third layer still waits for
+       the first layer's compute start, so short layers leave the feeders
+       idle.
+     - medium (rate)
+     - Two feeder entries and one post-processing entry. The bounds that
+       remain (routers, a spilling psum layer, four descriptor slots) are
+       stated.
+     - ``test-cmd-flow`` (passed) checks that three layers are validated
+       while the feeders are held. ``test-top-modes`` (not run) prints
+       compute-start gaps and feeder idle cycles per switch.
+   * - The specification said that every in-flight descriptor is in a
+       different phase, and that configuration goes straight into each
+       unit's shadow.
+     - low (text)
+     - Phases and ordering describes the queues, the count of compute
+       starts, the order rule and the remaining bounds.
+     - None needed.
+   * - A commit of a descriptor without compute would get a queue entry, so
+       a later compute start would send the wrong layer.
+     - high (hang)
+     - None needed in the design, because only a legal compute descriptor
+       commits. The checker asserts that every compute start matches the
+       oldest queued layer.
+     - ``test-cmd-flow`` (passed) runs a transfer-only descriptor between
+       layers with the queue full.
+   * - The wide data enables of the queue depended on the feeders' and
+       post-processing's ready in the same cycle.
+     - medium (timing)
+     - A two-entry circular queue with read and write pointers. A copy
+       lands only in an entry that was empty at the start of the cycle, and
+       the post entry likewise, so every enable comes from flops.
+     - ``test-cmd-flow`` (passed) takes and copies in one cycle, which the
+       checker's cover point marks. Synthesis timing was not run.
+   * - Three short layers could put flits of two layers of one parity into
+       one router.
+     - medium
+     - None needed in the design. A router forwards only from inputs that
+       its active table uses and that have not passed the active layer's
+       last flit, which Phases and ordering now states.
+     - No directed test of a backpressured router input. ``test-top-modes``
+       and ``test-top-random`` (not run) run short layers back to back
+       with the flit scoreboard.
+   * - The mode test measured compute-start gaps, which say nothing about
+       feeder idle time.
+     - medium (test)
+     - ``test-top-modes`` also prints the feeder idle cycles of each switch.
+     - ``test-top-modes`` (not run).
+   * - A layer with no loads could reach the feeders later than before.
+     - low
+     - None needed. A compute start comes at least five cycles after the
+       verdict and the queue entry is valid two cycles after it, so the
+       feeder port's valid rises one cycle after the compute start, as
+       before.
+     - ``test-top-wake`` (not run on this change).
+   * - The flop budget counted reserved bits and left out the muxes.
+     - low (text)
+     - About 4,350 flops remain once synthesis removes the unread reserved
+       bits, plus about 600 um2 of muxes.
+     - None.
 
 Protocol models
 ===============

@@ -1202,22 +1202,69 @@ A descriptor moves through these phases: fetch, validate, semaphore wait
 (if ``sem_wait``), load (input, residual and parameter transfers, each if
 its flag is set), feed (if ``compute``), drain, store (if ``store``),
 semaphore signal (if ``sem_signal``) and retire. Up to four descriptors are
-in flight, each in a different phase, and they retire in order.
-
-The layer configuration of each unit is written into its shadow as soon as
-the unit has taken the previous shadow. The feed phase of layer n+1 starts
-when the feeders finish layer n, while layer n still drains through the
-PEs and post-processing.
+in flight and they retire in order. Several of them can be in the same
+phase, for example two layers that have loaded their inputs and wait for
+their compute start.
 
 The command processor captures the configuration of one compute descriptor
-at a time while it validates it. Every unit except the feeders is given the
-layer at its verdict. The feeders are given it only when its feed phase
-starts, so their part (the feeder programs, the input shape and region, and
-the layer parity) moves at the verdict into a hold of its own, as soon as the
-hold has passed the layer before to the feeders. The next compute descriptor
-is validated once every unit except the feeders has taken the layer and its
-feeder part has moved, so layer n+1 is validated and loaded while layer n
-waits for its loads or feeds.
+at a time while it validates it. At the verdict of a legal compute
+descriptor (its commit) the clusters, both networks, the weight path and
+the psum unit are given the layer, and each takes it into its shadow as
+soon as it has taken the previous one. The feeders and post-processing can
+take a layer much later: the feeders at its compute start, post-processing
+once the layer two ahead of it has drained. Their parts of the layer
+therefore move out of the capture in the cycle after commit, into queues of
+their own:
+
+.. list-table:: Configuration queues
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Unit
+     - Entries
+     - Contents
+   * - Feeders
+     - 2
+     - Feeder programs, input height, width and region, layer parity
+   * - Post-processing
+     - 1
+     - Layer, clusters that send to post-processing, layer parity
+
+The next compute or weights descriptor is validated once every other unit
+has taken the layer and both parts have moved. A part that finds its queue
+full waits in the capture, and so does the next validation.
+
+A compute phase starts only for the oldest legal compute descriptor that
+has not started yet, and only once the scoreboard allows it. Compute
+starts therefore follow descriptor order, even when a younger layer has no
+loads and its regions are free. Transfer-only descriptors do not take part
+in this order. The command processor counts compute starts that have not
+yet reached the feeders, and gives the oldest entry of the feeder queue to
+the feeders while the count is above zero. Each layer reaches the feeders
+exactly once, in descriptor order, whether its compute start comes before
+or after its part has entered the queue. The feed phase of layer n+1 starts
+when the feeders finish layer n, while layer n still drains through the PEs
+and post-processing.
+
+Layer n+1 is thus validated and loaded while layer n waits for its loads,
+and so is layer n+2. The validation of layer n+2 still waits for these:
+
+* The routers have passed the last flits of layer n-1, because each router
+  holds one active and one shadow table.
+* The psum unit has reported layer n-1 if that layer spills, which follows
+  its last reload read.
+* Layer n-2 has retired after its store, because with four descriptors in
+  flight layer n+2 is fetched into its slot.
+
+Flits of up to three compute layers can therefore be in the activation
+network at once. No flit meets the wrong table, because a router forwards a
+flit only from an input that its active table uses and that has not yet
+passed the active layer's flit with ``last`` set.
+
+A flush empties both queues and clears the count of compute starts. No
+layer commits and no compute phase starts while the fault sequence runs,
+and the next job is fetched and validated again from its first descriptor,
+so the first layer after a flush has parity 0.
 
 The weight stream read is issued as soon as beat 0 of the descriptor has
 arrived, before validation ends, because reads have no side effects. When
@@ -1393,8 +1440,12 @@ its own last access:
    * - Store reads
      - The store has read its last buffer word.
 
-No layer reads a tile before its producer's writes are complete, and no
-write lands in a region that a draining layer still reads. The next layer's
+A phase's regions enter the scoreboard at the descriptor's verdict, so a
+phase that has not started yet counts as unfinished. A load into the input
+region of a layer that still waits for its compute start thus waits until
+the feeders have read that layer's last word. No layer reads a tile before
+its producer's writes are complete, and no write lands in a region that a
+draining layer still reads. The next layer's
 loads may overwrite the input of a layer that is still draining.
 
 The scoreboard also orders memory. A load of a younger descriptor whose
