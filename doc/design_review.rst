@@ -528,7 +528,7 @@ reviewed in the same way before the RTL was written.
      - high (wrong data)
      - Compute starts follow descriptor order (stated, and asserted in the
        phase checker). Transfer-only descriptors do not take part.
-     - ``test-top-flow-order`` (not run) holds the older layer's input in
+     - ``test-top-flow-order`` (passed) holds the older layer's input in
        memory for 1,500 cycles and checks that no feeder read comes before
        it lands, with bit-exact outputs and the flit scoreboard.
    * - With one feeder entry, the validation of a third layer still waits for
@@ -539,8 +539,11 @@ reviewed in the same way before the RTL was written.
        remain (routers, a spilling psum layer, four descriptor slots) are
        stated.
      - ``test-cmd-flow`` (passed) checks that three layers are validated
-       while the feeders are held. ``test-top-modes`` (not run) prints
-       compute-start gaps and feeder idle cycles per switch.
+       while the feeders are held. ``test-top-modes`` prints
+       compute-start gaps and feeder idle cycles per switch. It fails as a
+       known issue at the switch into layer 4, which the four descriptor
+       slots bound. ``test-top-2x2-modes`` (passed) overlaps at every
+       switch.
    * - The specification said that every in-flight descriptor is in a
        different phase, and that configuration goes straight into each
        unit's shadow.
@@ -571,13 +574,13 @@ reviewed in the same way before the RTL was written.
        its active table uses and that have not passed the active layer's
        last flit, which Phases and ordering now states.
      - No directed test of a backpressured router input. ``test-top-modes``
-       and ``test-top-random`` (not run) run short layers back to back
+       and ``test-top-random`` (passed) run short layers back to back
        with the flit scoreboard.
    * - The mode test measured compute-start gaps, which say nothing about
        feeder idle time.
      - medium (test)
      - ``test-top-modes`` also prints the feeder idle cycles of each switch.
-     - ``test-top-modes`` (not run).
+     - ``test-top-modes`` (known issue at the switch into layer 4).
    * - A layer with no loads could reach the feeders later than before.
      - low
      - None needed. A compute start comes at least five cycles after the
