@@ -593,6 +593,20 @@ reviewed in the same way before the RTL was written.
      - About 4,350 flops remain once synthesis removes the unread reserved
        bits, plus about 600 um2 of muxes.
      - None.
+   * - Merged with the other units, a cluster that the middle one of three
+       layers leaves out published the third layer while its activation
+       port still sent the first layer's last flits to other PEs. A PE that
+       had finished the first layer was then on the third, of the same
+       parity, and the switch checker matched the first layer's flit
+       against that PE's identifiers and reported a missed multicast
+       (``test-top-2x2-rs-random`` seed 1, cluster 2 PE 0, cycle 8,368).
+     - high (false failure)
+     - None needed in the design, because the switch delivers by the
+       port's own layer. The checker's activation lockstep and take rules
+       must also require that the PE runs the port's layer, as its weight
+       rules already do. Phases and ordering states the case.
+     - ``test-top-2x2-rs-random`` and ``test-top-folds-random``, run with
+       that checker change applied to a copy.
 
 Protocol models
 ===============

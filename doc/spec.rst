@@ -1261,6 +1261,13 @@ network at once. No flit meets the wrong table, because a router forwards a
 flit only from an input that its active table uses and that has not yet
 passed the active layer's flit with ``last`` set.
 
+A cluster that layer n+1 leaves out holds layers n and n+2 in its two
+slots, and both have the same parity. With the queues, layer n+2 can be
+published there while a switch port still delivers the last flits of
+layer n to other PEs, and a PE that has finished layer n can already run
+layer n+2. The port's own layer, not the parity, decides which PEs a flit
+reaches, so such a PE takes none of layer n's flits.
+
 A flush empties both queues and clears the count of compute starts. No
 layer commits and no compute phase starts while the fault sequence runs,
 and the next job is fetched and validated again from its first descriptor,
