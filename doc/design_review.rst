@@ -605,8 +605,9 @@ reviewed in the same way before the RTL was written.
        port's own layer. The checker's activation lockstep and take rules
        must also require that the PE runs the port's layer, as its weight
        rules already do. Phases and ordering states the case.
-     - ``test-top-2x2-rs-random`` and ``test-top-folds-random``, run with
-       that checker change applied to a copy.
+     - ``test-top-2x2-rs-random``, ``test-top-rs-random`` and
+       ``test-top-folds-random`` (passed with that checker change applied
+       in the working tree, which this change does not carry).
 
 Protocol models
 ===============
