@@ -93,7 +93,9 @@ module hn_cluster_switch_checker
     assign ids = slot_ids[pe_slot[pe]][pe];
     assign common = slot_common[pe_slot[pe]];
     assign act_port = ids.act_port;
-    assign act_hit = pe_active[pe] && ids.enabled
+    // Match a PE only while it runs its port's layer. Two layers of one parity can be in the
+    // cluster when a middle layer leaves it out, and the port then still delivers the older one.
+    assign act_hit = pe_active[pe] && (pe_slot[pe] == layer_slot[{1'b0, act_port}]) && ids.enabled
         && (pe_act_flit[pe].tag.layer_parity == common.layer_parity)
         && key_hit(
         pe_act_flit[pe].tag.row_all, pe_act_flit[pe].tag.row, common.act_row_mask, ids.act_row
