@@ -2,6 +2,9 @@
 
 bind hn_top hn_tb_axi_checker u_tb_axi_checker (.*);
 
+// The synthesized netlist is flat, so the gate build binds the port checker alone
+`ifndef HN_GATE_SIM
+
 bind hn_pe hn_tb_pe_monitor u_tb_pe_monitor (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -197,3 +200,5 @@ bind hn_regs hn_tb_stall_probe u_tb_stall_probe (
     .layer_active(cmd_regs_layer_active),
     .flush       (cmd_regs_flush)
 );
+
+`endif

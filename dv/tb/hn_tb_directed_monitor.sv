@@ -31,6 +31,8 @@ module hn_tb_directed_monitor
 
 endmodule
 
+`ifndef HN_GATE_SIM
+
 bind hn_gbuf hn_tb_directed_monitor #(
     .PORTS(PORTS)
 ) u_tb_directed_monitor (
@@ -40,3 +42,5 @@ bind hn_gbuf hn_tb_directed_monitor #(
     .port_req_ready(port_req_ready),
     .port_req      (port_req)
 );
+
+`endif

@@ -92,6 +92,8 @@ module hn_tb_out_monitor
 
 endmodule
 
+`ifndef HN_GATE_SIM
+
 bind hn_gbuf hn_tb_bank_monitor #(
     .PORTS(PORTS)
 ) u_tb_bank_monitor (
@@ -124,3 +126,5 @@ bind hn_cluster_out hn_tb_out_monitor u_tb_out_monitor (
     .spill_valid    (spill_valid),
     .spill_ready    (spill_ready)
 );
+
+`endif
