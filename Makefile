@@ -58,13 +58,22 @@ PNR_UNIT_cmd := hn_cmd MESH_DIM=2
 PNR_UNIT_psum := hn_psum MESH_DIM=2
 PNR_UNIT_post := hn_post MESH_DIM=2
 PNR_UNITS_TABLE := $(BUILD_DIR)/pnr/units.txt
-# The gate-level test runs on the synthesized 2x2 build, without the testbench's bound monitors,
-# which reach into modules that synthesis flattens
+# The gate-level test runs on the synthesized 2x2 build. HN_GATE_SIM leaves out the testbench's
+# monitors that are bound into modules that synthesis flattens; the port checker stays.
 GATE_SIM_DIR := $(BUILD_DIR)/gate-sim
 GATE_SIM_NETLIST := $(GATE_SIM_DIR)/synth/$(HN_TOP).v
 GATE_SIM_TOP ?= tb_hn_top
-GATE_SIM_FILES ?= rtl/hn_pkg.sv -f $(MACRO_MODELS) $(filter-out dv/tb/hn_tb_bind.sv,$(shell cat dv/top/top.f))
+GATE_SIM_FILES ?= rtl/hn_pkg.sv -f $(MACRO_MODELS) -f dv/top/top.f
 GATE_SIM_TEST ?= gate
+# Further plusargs of the run, such as +cycle_limit=N for a short run that measures the rate
+GATE_SIM_PLUSARGS ?=
+# Netlist that the test runs on and the folder of its log. A copy of the netlist with a planted
+# fault is run by naming it here, with a folder of its own.
+GATE_SIM_RUN_NETLIST ?= $(GATE_SIM_NETLIST)
+GATE_SIM_RUN_DIR ?= $(GATE_SIM_DIR)
+# Checks of the gate test that must have passed in the netlist run, beside its clean summary
+GATE_SIM_KNOWN_CHECKS := 'PASS: gate: every control output known after reset' \
+	'PASS: gate: 0 cycles with an unknown control output'
 
 # Library units that are linted and elaborated on their own
 LIB_FILES := rtl/common/common.f rtl/mem/mem.f
@@ -503,20 +512,26 @@ gate-sim:
 	@$(GATE_SIM_CHECK)
 	@$(SYNTH_CHECK)
 	@$(call need_files,$(HN_FILES) $(SYNTH_SDC) $(SYNTH_SCRIPT),gate-sim)
-	@mkdir -p $(GATE_SIM_DIR)
+	@mkdir -p $(GATE_SIM_DIR) $(GATE_SIM_RUN_DIR)
 	@$(MAKE) --no-print-directory $(GATE_SIM_NETLIST)
-	@echo "gate-sim: $(GATE_SIM_TOP) test $(GATE_SIM_TEST) on $(GATE_SIM_NETLIST)"
+	@$(call need_files,$(GATE_SIM_RUN_NETLIST),gate-sim)
+	@echo "gate-sim: $(GATE_SIM_TOP) test $(GATE_SIM_TEST) on $(GATE_SIM_RUN_NETLIST)"
 	@# Give a copy of the netlist the mesh parameter that the testbench sets; it has no other use
 	@sed -E '0,/^module $(HN_TOP) ?\(/s//module $(HN_TOP) #(parameter int MESH_DIM = 2) (/' \
-		$(GATE_SIM_NETLIST) > $(GATE_SIM_DIR)/$(HN_TOP)_gate.v
-	@grep -q '^module $(HN_TOP) #(parameter int MESH_DIM = 2)' $(GATE_SIM_DIR)/$(HN_TOP)_gate.v \
-		|| { echo "gate-sim: no module $(HN_TOP) header in $(GATE_SIM_NETLIST)"; exit 1; }
+		$(GATE_SIM_RUN_NETLIST) > $(GATE_SIM_RUN_DIR)/$(HN_TOP)_gate.v
+	@grep -q '^module $(HN_TOP) #(parameter int MESH_DIM = 2)' $(GATE_SIM_RUN_DIR)/$(HN_TOP)_gate.v \
+		|| { echo "gate-sim: no module $(HN_TOP) header in $(GATE_SIM_RUN_NETLIST)"; exit 1; }
+	@rm -f $(GATE_SIM_RUN_DIR)/run.log
 	@start=$$(date +%s); \
-	$(call gate_sim_run,$(GATE_SIM_DIR)/$(HN_TOP)_gate.v,$(GATE_SIM_TOP),-G MESH_DIM=2 $(GATE_SIM_FILES),+test=$(subst -,_,$(GATE_SIM_TEST)),$(GATE_SIM_DIR)/run.log); \
+	$(call gate_sim_run,$(GATE_SIM_RUN_DIR)/$(HN_TOP)_gate.v,$(GATE_SIM_TOP),-G MESH_DIM=2 $(GATE_SIM_FILES),+test=$(subst -,_,$(GATE_SIM_TEST)) +dump_dir=$(GATE_SIM_RUN_DIR) $(GATE_SIM_PLUSARGS),$(GATE_SIM_RUN_DIR)/run.log); \
 	echo "gate-sim: the run took $$(( $$(date +%s) - start )) s"
-	@grep -E '^([A-Za-z0-9_.-]+: )?[0-9]+ passed, [0-9]+ failed' $(GATE_SIM_DIR)/run.log \
+	@grep -E '^([A-Za-z0-9_.-]+: )?[0-9]+ passed, [0-9]+ failed' $(GATE_SIM_RUN_DIR)/run.log \
 		| tail -n 1 | grep -Eq ' 0 failed$$' \
-		|| { echo "gate-sim: no clean summary, see $(GATE_SIM_DIR)/run.log"; exit 1; }
+		|| { echo "gate-sim: no clean summary, see $(GATE_SIM_RUN_DIR)/run.log"; exit 1; }
+	@$(if $(filter gate,$(GATE_SIM_TEST)),for check in $(GATE_SIM_KNOWN_CHECKS); do \
+		grep -qxF "$$check" $(GATE_SIM_RUN_DIR)/run.log \
+			|| { echo "gate-sim: no line '$$check' in $(GATE_SIM_RUN_DIR)/run.log"; exit 1; }; done)
+	@grep -E '^([A-Za-z0-9_.-]+: )?[0-9]+ passed, [0-9]+ failed' $(GATE_SIM_RUN_DIR)/run.log | tail -n 1
 	@echo "gate-sim: $(GATE_SIM_TEST) passed"
 
 clean:
