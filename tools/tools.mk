@@ -92,9 +92,11 @@ EQUIV_REF_OPTIONS = $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix -D ,$(SYNTH_DE
 ASAP7_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_SIM_SEED ?= 1
+GATE_SIM_THREADS ?= $(NPROC)
 GATE_SIM_CHECK = $(call tool_require,$(POPPY),gate-sim)
 define gate_sim_run
-	$(POPPY) sim --top $(2) --seed $(GATE_SIM_SEED) --timescale 1ns/1ps -nospecify -D HN_GATE_SIM \
+	$(POPPY) sim --top $(2) --seed $(GATE_SIM_SEED) --threads $(GATE_SIM_THREADS) --build-threads $(GATE_SIM_THREADS) \
+		--timescale 1ns/1ps -nospecify -D HN_GATE_SIM \
 		$(addprefix -v ,$(ASAP7_CELL_MODELS)) $(1) $(3) $(4) > $(5) 2>&1 \
 		|| { tail -n 40 $(5); echo "gate-sim: the simulation failed, log in $(5)"; exit 1; }
 endef
