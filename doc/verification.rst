@@ -180,8 +180,9 @@ Tests
      - One job of an 8x8x8 depthwise 3x3 layer and an 8x8, 3 to 16 channel
        3x3 layer, bit-exact, with every control output of the block checked
        to be known from the end of reset on. It is the test that ``make
-       gate-sim`` runs on the synthesized 2x2 netlist.
-     - passes in RTL; not run on the netlist
+       gate-sim`` runs on the synthesized 2x2 netlist, from unknown values
+       and without the flit scoreboard, whose monitors sit inside the PEs.
+     - passes in RTL and on the netlist
    * - ``test-top-random``
      - Random 1x1 layers (INT8 and INT4, q of 4 or 8, residual, multi-pass
        mappings, random regions and transfer shapes) under backpressure and
