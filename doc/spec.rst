@@ -410,8 +410,11 @@ The clusters of a chain add their psums pair by pair, so they must produce
 the same outputs. Every chain-end PE of a cluster whose destination is
 ``PSUM_DEST_CHAIN`` must have the same ``out_ch``, ``out_row`` and
 ``out_col`` identifiers as the PE at the same position in the cluster below.
-A spilled stream must be reloaded, so a cluster that spills must itself
-have ``reload_in`` set, or a cluster above it in its chain must.
+A spilled stream must be reloaded exactly once, so exactly one cluster of
+a spilling chain has ``reload_in`` set, either the spilling cluster itself
+or a cluster above it in its chain. A second reloading cluster would add
+every spilled psum twice at the chain end. A descriptor that breaks a rule
+of this section is refused with ``FIELD_ROUTE``.
 
 Feeder programs
 ===============
@@ -1284,7 +1287,8 @@ word. When a descriptor breaks several rules, the record names one of them.
      - Both route tables obey the route rules of `Route tables`_, including the
        link and feeder edge rules, and the listener rule.
        The placements obey the chain, spill and reload rules of
-       `Placement`_, and ``passes`` is a multiple of C.
+       `Placement`_, with exactly one reloading cluster in each spilling
+       chain, and ``passes`` is a multiple of C.
    * - ``FIELD_CHANNEL_BLOCK``
      - 13
      - In each output pass, the output channels of each cluster that sends
