@@ -347,13 +347,13 @@ package hn_tb_env_pkg;
             if (source < 0 || placement[source].dest != PSUM_DEST_SPILL) return 1'b0;
           end
           if (p.dest == PSUM_DEST_SPILL) begin
-            bit reloaded;
-            reloaded = p.reload_in;
+            int reloaders;
+            reloaders = int'(p.reload_in);
             for (int above = r - 1; above >= 0; above--) begin
               if (!enabled(above, c) || placement[above*4+c].dest != PSUM_DEST_CHAIN) break;
-              if (placement[above*4+c].reload_in) reloaded = 1'b1;
+              if (placement[above*4+c].reload_in) reloaders++;
             end
-            if (!reloaded) return 1'b0;
+            if (reloaders != 1) return 1'b0;
           end
         end
       end

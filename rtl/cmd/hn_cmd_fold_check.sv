@@ -115,7 +115,8 @@ module hn_cmd_fold_check
     end
   end
 
-  // Every spill is reloaded by its own cluster or by a cluster above it in the same chain
+  // Every spill is reloaded by exactly one cluster of its chain, itself or one above it.
+  // A second reloader would add the spilled psums twice at the chain end.
   logic spill_bad;
 
   always_comb begin
@@ -124,15 +125,18 @@ module hn_cmd_fold_check
       for (int col = 0; col < MAX_MESH_DIM; col++) begin
         logic linked;
         logic reloaded;
-        linked   = 1'b1;
+        logic reloaded_twice;
+        linked = 1'b1;
         reloaded = reload_in[index_of(row, col)];
+        reloaded_twice = 1'b0;
         for (int above = row - 1; above >= 0; above--) begin
           linked = linked && to_chain[index_of(above, col)];
           if (linked && reload_in[index_of(above, col)]) begin
+            reloaded_twice = reloaded_twice || reloaded;
             reloaded = 1'b1;
           end
         end
-        if (to_spill[index_of(row, col)] && !reloaded) begin
+        if (to_spill[index_of(row, col)] && (!reloaded || reloaded_twice)) begin
           spill_bad = 1'b1;
         end
       end

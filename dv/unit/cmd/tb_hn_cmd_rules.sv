@@ -430,18 +430,18 @@ module tb_hn_cmd_rules;
           end
         end
         if (dest_is(desc, row, col, PSUM_DEST_SPILL)) begin
-          bit reloaded;
+          int reloaders;
           int above;
           spills = 1;
-          reloaded = desc.placements[cluster].reload_in;
+          reloaders = int'(desc.placements[cluster].reload_in);
           above = row - 1;
           while ((above >= 0) && dest_is(
               desc, above, col, PSUM_DEST_CHAIN
           )) begin
-            if (desc.placements[above*4+col].reload_in) reloaded = 1;
+            if (desc.placements[above*4+col].reload_in) reloaders++;
             above--;
           end
-          if (!reloaded) return 1;
+          if (reloaders != 1) return 1;
         end
         if (desc.placements[cluster].reload_in) begin
           int below;
@@ -1677,6 +1677,24 @@ module tb_hn_cmd_rules;
     run_case("spill reloaded two clusters up its chain", desc, 0);
     desc.placements[0].reload_in = 1'b0;
     run_case("three-cluster chain with a spill no cluster reloads", desc, int'(FIELD_ROUTE));
+    desc.placements[0].reload_in = 1'b1;
+    desc.placements[4].reload_in = 1'b1;
+    run_case("three-cluster chain with two reloading clusters", desc, int'(FIELD_ROUTE));
+    desc = spill_desc(2);
+    desc.placements[4].reload_in = 1'b1;
+    run_case("spill reloaded by both clusters of its chain", desc, int'(FIELD_ROUTE));
+    desc = spill_desc(2);
+    desc.placements[0].dest = PSUM_DEST_SPILL;
+    desc.placements[4].chain_in = 1'b0;
+    desc.placements[4].reload_in = 1'b1;
+    desc = route_to_listeners(desc);
+    run_case("two one-cluster spilling chains in one column", desc, feature(RefuseSpill));
+    desc = spill_desc(2);
+    desc.mapping.cluster_enable = 16'h0033;
+    desc.placements[1] = desc.placements[0];
+    desc.placements[5] = desc.placements[4];
+    desc = route_to_listeners(desc);
+    run_case("two spilling chains side by side", desc, feature(RefuseSpill));
     run_case("spill over two channel passes", spill_desc(2), feature(RefuseSpill));
     run_case("spill over one channel pass", spill_desc(1), int'(FIELD_ROUTE));
     desc = spill_desc(2);
