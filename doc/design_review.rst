@@ -242,6 +242,18 @@ the target was not run on it. Where no test covers a case, the row says so.
      - ``test-cmd-rules`` (each way of breaking both rules on both
        networks), ``test-top-faults-fields`` (the south link above, then
        a bit-exact job).
+   * - Clusters 0 and 4 of one mesh column are chained, cluster 4 spills,
+       and both set ``reload_in``. Both read the spilled words of cluster 4,
+       so every spilled psum is added twice at the chain end. Validation
+       accepted the descriptor, so it gave wrong output data.
+     - high (wrong data)
+     - Exactly one cluster of a spilling chain may set ``reload_in``, and
+       validation refuses any other count with ``FIELD_ROUTE``. The fold
+       check counts the reloaders while it walks up from each spilling
+       cluster, in the same stage as the rule that a spill is reloaded.
+     - ``test-cmd-rules`` (passes, two reloaders in chains of two and
+       three clusters, and two legal spilling chains in one column and
+       side by side).
 
 Next-layer weight preload
 =========================
