@@ -620,7 +620,9 @@ conditional operator).
    * - ``cmd/hn_cmd_decode.sv``
      - 84-97
      - excluded
-     - ``in_build`` and ``build_clusters`` run only at elaboration.
+     - ``in_build`` and ``build_clusters`` ran only at elaboration. They
+       are now one package function, ``build_clusters`` in
+       ``rtl/hn_pkg.sv`` (lines 14-23), which is excluded.
    * - ``cmd/hn_cmd_decode.sv``
      - 190
      - removed
@@ -649,7 +651,8 @@ conditional operator).
    * - ``cmd/hn_cmd_fold_check.sv``
      - 33-42
      - excluded
-     - ``build_clusters`` runs only at elaboration.
+     - ``build_clusters`` ran only at elaboration; now the package
+       function.
    * - ``cmd/hn_cmd_issue.sv``
      - 142
      - removed
@@ -662,7 +665,8 @@ conditional operator).
    * - ``cmd/hn_cmd_layer_check.sv``
      - 39-48
      - excluded
-     - ``build_clusters`` runs only at elaboration.
+     - ``build_clusters`` ran only at elaboration; now the package
+       function.
    * - ``cmd/hn_cmd_lookahead_check.sv``
      - 300 ``?:``
      - test

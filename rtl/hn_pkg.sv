@@ -10,6 +10,18 @@ package hn_pkg;
   localparam int MAX_FEEDERS = 2 * MAX_MESH_DIM;
   localparam int LANES_PER_CLUSTER = 2;
 
+  // Clusters that a build of mesh_dim x mesh_dim holds, numbered as in the 4x4 build
+  function automatic logic [MAX_CLUSTERS-1:0] build_clusters(int mesh_dim);
+    logic [MAX_CLUSTERS-1:0] mask;
+    mask = '0;
+    for (int row = 0; row < mesh_dim; row++) begin
+      for (int col = 0; col < mesh_dim; col++) begin
+        mask[row*MAX_MESH_DIM+col] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
   // Data widths
   localparam int ACT_W = 8;
   localparam int WEIGHT_W = 8;

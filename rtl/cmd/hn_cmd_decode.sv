@@ -80,23 +80,7 @@ module hn_cmd_decode
     DECODE_VERDICT
   } decode_state_e;
 
-  // Clusters, feeders and routers that exist in this build
-  function automatic logic in_build(int row, int col);
-    return (row < MESH_DIM) && (col < MESH_DIM);
-  endfunction
-
-  function automatic logic [MAX_CLUSTERS-1:0] build_clusters();
-    logic [MAX_CLUSTERS-1:0] mask;
-    mask = '0;
-    for (int row = 0; row < MAX_MESH_DIM; row++) begin
-      for (int col = 0; col < MAX_MESH_DIM; col++) begin
-        mask[row*MAX_MESH_DIM+col] = in_build(row, col);
-      end
-    end
-    return mask;
-  endfunction
-
-  localparam logic [MAX_CLUSTERS-1:0] BuildClusters = build_clusters();
+  localparam logic [MAX_CLUSTERS-1:0] BuildClusters = build_clusters(MESH_DIM);
 
   decode_state_e state_q;
   logic [SLOT_W-1:0] slot_q;

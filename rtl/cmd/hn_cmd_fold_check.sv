@@ -29,19 +29,7 @@ module hn_cmd_fold_check
   localparam int PairsW = 13;
   localparam int CapacityW = SAT_WORDS_W + ClusterW + 1;
 
-  // Clusters that exist in this build
-  function automatic logic [MAX_CLUSTERS-1:0] build_clusters();
-    logic [MAX_CLUSTERS-1:0] mask;
-    mask = '0;
-    for (int row = 0; row < MESH_DIM; row++) begin
-      for (int col = 0; col < MESH_DIM; col++) begin
-        mask[row*MAX_MESH_DIM+col] = 1'b1;
-      end
-    end
-    return mask;
-  endfunction
-
-  localparam logic [MAX_CLUSTERS-1:0] BuildClusters = build_clusters();
+  localparam logic [MAX_CLUSTERS-1:0] BuildClusters = build_clusters(MESH_DIM);
 
   function automatic int index_of(int row, int col);
     return row * MAX_MESH_DIM + col;

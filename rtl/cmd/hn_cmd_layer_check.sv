@@ -35,19 +35,7 @@ module hn_cmd_layer_check
     return (value >= 64'(WordsCap)) ? WordsCap : (WordsW + 1)'(value);
   endfunction
 
-  // Clusters that exist in this build
-  function automatic logic [MAX_CLUSTERS-1:0] build_clusters();
-    logic [MAX_CLUSTERS-1:0] mask;
-    mask = '0;
-    for (int row = 0; row < MESH_DIM; row++) begin
-      for (int col = 0; col < MESH_DIM; col++) begin
-        mask[row*MAX_MESH_DIM+col] = 1'b1;
-      end
-    end
-    return mask;
-  endfunction
-
-  localparam logic [MAX_CLUSTERS-1:0] BuildClusters = build_clusters();
+  localparam logic [MAX_CLUSTERS-1:0] BuildClusters = build_clusters(MESH_DIM);
 
   logic [Stages-1:0] valid_q;
 
