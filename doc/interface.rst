@@ -303,7 +303,7 @@ and bits not listed read as 0 and ignore writes.
      - ``VERSION``
      - RO
      - 0x00010000
-     - Version
+     - Release, major in bits 31:16 and minor in bits 15:0 (1.0)
    * - 0x008
      - ``CTRL``
      - RW

@@ -28,14 +28,14 @@ Hutton-NPU is a row-stationary neural-network inference engine for signed INT8 a
                                         +-------------+   (through the buffer)
 ```
 
-The specification is in `doc/spec.rst`, the ports, registers and memory formats in `doc/interface.rst`, the design review in `doc/design_review.rst` and the test plan in `doc/verification.rst`. Software includes `include/hn_regs.h`.
+This is release 1.0 of the block, and its `VERSION` register reads `0x00010000` (major 1, minor 0). The specification is in `doc/spec.rst`, the ports, registers and memory formats in `doc/interface.rst`, the design review in `doc/design_review.rst` and the test plan in `doc/verification.rst`. Software includes `include/hn_regs.h`.
 
 ## Features
 
 These work today and are exercised by `make test`:
 
 - Descriptor ring with doorbell, a four-entry job queue, refusal of every doorbell while the sticky overflow error is set, completion records, a full completion queue that holds the block until software frees a record, and the interrupt.
-- Descriptor fetch and validation of every field, with a fault record that names the failing field. Validation covers cluster chains (whose clusters must agree on output coordinates), spill and reload placements (every spill must be reloaded), several fmaps per PE, the route listener rule, every legal PE output width, feeder reads bounded to the input region, the pooling window and gather-table rules of pooled layers, the limit of 8 shared output words per pixel in layers without pooling, the look-ahead rule between the PEs that a feeder program serves (`FIELD_LOOK_AHEAD`), and route tables whose link ends agree and whose activation edge inputs match the enabled feeder programs. Validation ends within the 64 descriptor beats. Up to four descriptors are in flight, retire in order, and pass through the buffer hazard scoreboard.
+- Descriptor fetch and validation of every field, with a fault record that names the failing field. Validation covers cluster chains (whose clusters must agree on output coordinates), spill and reload placements (every spilling chain is reloaded by exactly one of its clusters), several fmaps per PE, the route listener rule, every legal PE output width, feeder reads bounded to the input region, the pooling window and gather-table rules of pooled layers, the limit of 8 shared output words per pixel in layers without pooling, the look-ahead rule between the PEs that a feeder program serves (`FIELD_LOOK_AHEAD`), and route tables whose link ends agree and whose activation edge inputs match the enabled feeder programs. Validation ends within the 64 descriptor beats. Up to four descriptors are in flight, retire in order, and pass through the buffer hazard scoreboard.
 - Semaphore wait and signal, and a younger load that waits for an older store's last write response.
 - Precise faults for AXI read and write errors (SLVERR and DECERR), illegal descriptors and abort, with a drain and no reset.
 - AXI4 manager with 32 read and 16 write tags sharing one slot-table design, read data landing by tag in any order, 4-D strided tile loads with edge padding and tile stores. Weight reads queue in a lane of their own, so a weight read that waits for space in the weight ring holds back no tile load, descriptor fetch or semaphore read.
@@ -48,7 +48,7 @@ These work today and are exercised by `make test`:
 - Cluster clock gating with idle hysteresis, bank sleep, and buffer contents kept through sleep. A layer's configuration is offered only to the clusters it uses, so clusters that a mapping leaves out stay gated for the whole layer.
 - Register file with the 64-bit cycle, MAC-active, stall and buffer-access counters. No stall cycle is counted while an aborted layer drains.
 
-The top-level tests run 1x1, strided and padded depthwise, three-channel first layers, fully connected layers folded over two channel passes, a 3x3 convolution folded over four channel passes with chains, spill and reload, chains down a mesh column followed at once by a layer on other routes, max and average pooled layers, and the pooled layer at the gather-table limit, each bit-exact to the reference model and recomputed by ConvInteger and NumPy. The constrained-random generator solves each layer and its mapping in one `randomize()` call on the tensor that the previous layer left in the buffer, and runs three jobs of three to six chained layers on both builds, with and without channel folds, under AXI backpressure, interleaved read data and up to 300 cycles of read latency. The delivery-mode job changes mode on both networks between seven back-to-back layers and finishes bit-exact on both builds. Two tests show the next layer's weights reaching the PEs before the layer switch, over three pointwise row tiles followed at once by a folded 3x3 convolution, and while a layer waits for its input or its store. The counters are checked exactly against the testbench's own counts around the jobs of the system tests. The 1x1 test also runs on both builds with every variable starting at zero and at all ones, and the gate test runs a depthwise and a 3x3 layer on the 2x2 build with every control output checked to be known from the end of reset on.
+The top-level tests run 1x1, strided and padded depthwise, three-channel first layers, fully connected layers folded over two channel passes, a 3x3 convolution folded over four channel passes with chains, spill and reload, chains down a mesh column followed at once by a layer on other routes, max and average pooled layers, and the pooled layer at the gather-table limit, each bit-exact to the reference model and recomputed by ConvInteger and NumPy. The constrained-random generator solves each layer and its mapping in one `randomize()` call on the tensor that the previous layer left in the buffer, and runs three jobs of three to six chained layers on both builds, with and without channel folds, under AXI backpressure, interleaved read data and up to 300 cycles of read latency. The delivery-mode job changes mode on both networks between seven back-to-back layers and finishes bit-exact on both builds. Two tests show the next layer's weights reaching the PEs before the layer switch, over three pointwise row tiles followed at once by a folded 3x3 convolution, and while a layer waits for its input or its store. The counters are checked exactly against the testbench's own counts around the jobs of the system tests. The 1x1 test also runs on both builds with every variable starting at zero and at all ones, and the gate test runs a depthwise and a 3x3 layer on the 2x2 build with every control output checked to be known from the end of reset on, both in RTL and on the synthesized netlist (`make gate-sim`).
 
 ## Running
 
@@ -83,7 +83,9 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
 | Clusters that a mapping leaves out | gated for the whole layer | gated within 20 cycles of the doorbell and held low until the interrupt, in a one-layer and a two-layer job | `make test-top-idle-unused` |
 | Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack -34.4 ps, 13 failing endpoints (3,605,696 cells, 745,815 flops, 581,993 um2) | `make synth` |
-| Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold | five units meet setup and hold at both corners; the global buffer misses setup by 235.3 ps at the slow corner; the feeders and the weight path end routing with violations and are not timed; the clusters, post-processing, the command processor and the psum unit are not laid out (see the layout table) | `make pnr-units` |
+| Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold | nine units route clean and meet setup and hold at both corners; the command processor misses setup by 12.8 ps at the slow corner; the clusters and post-processing are not laid out (see the layout table) | `make pnr-units` |
+| Routed unit netlists equal to their RTL | every routed netlist | all ten laid-out units proved equivalent, the feeders with the reference's unknown values free | `make equiv` (in `make pnr-units`) |
+| Gate-level test of the synthesized 2x2 netlist from unknown values | passes, control outputs known after reset | passes (17 checks, both layers bit-exact) | `make gate-sim` |
 
 The synthesis figures are the synthesis tool's own estimate before placement. The cells of each unit, counted by `tools/unit_cells.sh` from a full synthesis (`make synth SYNTH_KEEP_MODULES=1`) of an earlier revision, before this revision's timing changes, are:
 
@@ -106,20 +108,22 @@ The synthesis figures are the synthesis tool's own estimate before placement. Th
 
 ### Layout
 
-The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). These rows were measured before this revision's timing changes to the clusters, post-processing, the psum unit and the command processor, none of which is in a laid-out unit. Whether the DMA row includes this revision's change to the DMA read engine was not recorded. Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros.
+The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The rows were measured on the RTL of this revision, except that the psum unit and the command processor were laid out before this revision's timing change to the psum spill writer and the register file's single-bank read. The clusters and post-processing have not been laid out, and the whole 2x2 build has not been laid out. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros.
 
 | Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Setup / hold, fast | Equivalent | Result |
 |---|---|---|---|---|---|---|---|---|
 | Power manager | 351 | 46.9 | 399 of 399 | 0 | +100.7 / +17.1 | +168.6 / +29.3 | yes | pass |
 | Registers | 3,281 | 472.7 | 3,490 of 3,490 | 0 | +303.2 / +26.6 | +389.7 / +28.3 | yes | pass |
+| Weight path (8 register-file macros) | 9,862 | 3,637.3 | 10,577 of 10,577 | 0 | +182.8 / +56.3 | +326.7 / +12.7 | yes | pass |
 | Weight mesh | 10,958 | 1,437.4 | 11,347 of 11,347 | 0 | +727.0 / +20.4 | +1,069.6 / +13.3 | yes | pass |
 | Activation mesh | 11,965 | 1,565.4 | 12,371 of 12,371 | 0 | +730.1 / +22.3 | +1,061.1 / +15.4 | yes | pass |
+| Feeders (4 register-file macros) | 42,494 | 6,743.8 | 44,864 of 44,864 | 0 | +171.7 / +50.3 | +347.6 / +21.1 | yes, unknowns as any value | pass |
 | DMA | 57,207 | 7,585.3 | 58,904 of 58,904 | 0 | +533.8 / +65.3 | +986.8 / +25.3 | yes | pass |
-| Global buffer (16 SRAM macros) | 49,952 | 59,799.8 | 52,070 of 52,070 | 0 | -235.3 / +52.5 | +104.3 / +19.1 | yes | fail (setup) |
-| Feeders | 41,700 | 6,679.8 | 44,070 of 44,070 | 718 | not timed | not timed | yes | fail (DRC) |
-| Weight path (8 register-file macros) | not reported | not reported | not reported | 1,301 | not timed | not timed | yes | fail (DRC) |
+| Global buffer (16 SRAM macros) | 45,888 | 59,419.9 | 48,006 of 48,006 | 0 | +2.3 / +65.3 | +242.5 / +24.2 | yes | pass |
+| Psum unit | 23,525 | 3,193.7 | 24,257 of 24,257 | 0 | +334.5 / +39.3 | +404.0 / +22.7 | yes | pass |
+| Command processor (4 register-file macros) | 209,732 | 28,618.8 | 222,861 of 222,861 | 0 | -12.8 / +56.3 | +776.2 / +13.4 | yes | fail (setup) |
 
-The clusters, post-processing, the command processor and the psum unit have not been laid out.
+The global buffer's request inputs have a quarter of the period in its unit layout, because registers of the requesting units drive them through a mux or a few gates; the reason and the driving registers are written in `syn/hn_top.sdc`. Each macro is moved by at most 72 nm after placement so that its metal-4 pins lie between the metal-3 and metal-5 tracks, which removed the spacing violations of the feeders and the weight path.
 
 ### Coverage
 
@@ -151,15 +155,15 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - The full 4x4 build misses the 425 MHz clock in synthesis (`make synth`) by 34.4 ps with 13 failing endpoints: eight bits of one PE's operand register reached from its configuration register (-34.4 ps), a psum spill writer's written count reached from a reload skid pointer (-6.4 ps) and a pooled-word product in the command processor's layer check (-4.6 ps). The previous revision missed by 117.4 ps with 78,582 failing endpoints. This revision's timing changes are a carry-select split of the post-processing rounding add, per-slot delivery in the cluster switch with the PE weight-word enables decoded from flops, a registered written count in each reload stream, and registered doorbell compares, mask registers and split products in the command processor. A synthesis of the feeders alone, with 40% of the period on each port, misses by 199.2 ps from the flush and configuration ports into the shadow window registers; in the full build these paths meet the clock.
 - The depthwise MAC-active figure is 29.3% (3,013 cycles, 26 more than on the previous revision), short of the 40% target (`test-top-depthwise-perf`). The feeders keep the rows that consecutive passes share in a row buffer, the input sits on banks 0 to 3 and the output on banks 4 to 7, and the test prints each bank's busy and conflict cycles, the feeder stalls and the output stages' occupancy. The specification's performance section gives the floors of each unit (1,740 cycles for the input banks, 1,568 for the output stages and write ports); the post-processing parameter reads, which refill every pass, are not yet placed or counted in that budget.
 - Doorbell to first MAC takes 213 cycles against the 200-cycle target (`test-top-wake`). A decoder that reads the descriptor's beats in four streams as they land, with an early wake of the descriptor's clusters and banks, reached 197 cycles on an earlier revision, but it let the route check see a route table before the feeder programs it is checked against, and its early wake raised the clock enables of clusters that the running layer leaves out, so it is not part of the block.
-- `test-top-modes` (4x4) and `test-top-2x2-modes` run all seven layers bit-exact, but some layers start feeding only after the layer ahead has written its last output word, where the tests require the next layer to start while the previous one drains. The cause is the command processor's single configuration capture buffer: it is freed only when the feeders take their configuration at the start of the layer's compute phase, which waits for the layer's own input load, so the next descriptor's decode and loads wait too. On the 2x2 build this wait was hidden until the next-layer weight preload shortened layer 1 by 56 cycles. A reviewed design that queues the feeders' part of two committed layers and counts compute starts made the 2x2 test pass and left one late switch on the 4x4 build (the fifth descriptor is fetched only after the first retires after its store), but with it a multicast activation left the cluster switch without one of its PEs in `test-top-folds-random` and `test-top-2x2-rs-random` (assertion `a_act_lockstep`), so it is not part of the block.
+- `test-top-modes` (4x4) runs all seven layers bit-exact, but layer 4 starts feeding at cycle 2,054, 82 cycles after layer 3 has written its last output word at 1,972, where the test requires each next layer to start while the previous one drains; every other switch overlaps. The fifth descriptor is fetched only when the first retires after its store, because four descriptors are in flight. Six slots would cost about 2,200 flops and 2 KiB of descriptor memory (counted from the declarations, not synthesized); that change has not been planned or reviewed. The feeders' part of a committed layer now waits in a two-entry queue and post-processing's part in a one-entry hold, and compute starts are counted, so the next descriptor is validated and loaded while a layer waits for its compute start; with it `test-top-2x2-modes` passes.
 - The command processor refuses feeder programs that can break the look-ahead rule between PEs (`FIELD_LOOK_AHEAD`) by a sufficient condition. The condition counts every PE that a program serves, although only the PEs of one cluster or chain wait for each other, so it refuses some legal programs (the specification names them). No route rule ties the weight path to the west input of router (0, 0), so a weight table with no listener at all is refused only if another rule refuses it.
 - The shared-word part of `FIELD_OUTPUT_GROUP` is evaluated for the first output pass and does not drop words outside the tile, so it can refuse an unusual legal mapping. The pooling check takes up to 256 cycles for a pooled layer with four fmaps. The feeder bound treats columns, rows and passes as independent, so it can refuse an unusual program that moves its tile window between passes without moving its address.
 - At most five weight reads can wait for ring space; a sixth waits at the DMA's command port and holds back every read behind it. The psum unit raises its configuration ready while it is in reset.
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
-- Layout has been run unit by unit (`make pnr-units`); see the layout table above. The global buffer misses setup at the slow corner by 235.3 ps, on the path from a request input to the port's ready through bank selection and arbitration, which has only the 20% of the period that the two 40% port budgets leave; the specification accepts a request in the cycle it wins arbitration, so a register there changes the port protocol and needs a design review. The feeders and the weight path end routing with 718 and 1,301 violations (the weight path's mostly spacing against the power nets on metal 4), so extraction refuses them and they have no timing. No cluster, post-processing, command processor or psum layout has been run, and the whole 2x2 build has not been laid out. For the DMA, the equivalence check treated unknown values of the reference as free.
-- The gate-level test (`make gate-sim`) has not been run on the netlist; its test, `test-top-2x2-gate`, passes in RTL.
-- The lines and branches that no test reaches (`build/coverage/uncovered.txt` after `make coverage`) are mostly error arms of the command processor's record and semaphore paths, the default arms of case statements, the constant functions that size the post-processing multiplier's compression tree, which run only at elaboration, and an arm of the cluster sequencer. They have not yet been sorted into missing tests and unreachable logic. The flush input of the skid buffer is tied low at every instance, so its flush arms are reached only by the unit test of the common blocks.
-- `make formal` proves delivery through each router of the 2x2 mesh by k-induction (the whole-mesh property follows by a composition argument in the test plan, which rests on the two route rules that validation enforces), that a head free to pass leaves each router within 2 cycles when every output is ready at least once in 2 cycles (`router_progress`), the hazard scoreboard's ordering rule, the ownership rules of the DMA slot table, and that a PE takes no weight flit and runs no layer before its first configuration (`pe_fill`). The progress proof on the whole 2x2 mesh and the spill-before-reload proof of the psum unit reach no result within their 240 s limits and are listed in `dv/known_failing.txt`; the router proofs do not bound the time a flit waits for its layer to become active, so no bound on a flit's time in the mesh is proved. The earlier form of the spill-before-reload assertion was false (two rows can read one word in the same cycle after two clusters wrote it) and has been widened. The scoreboard proof assumes the phase engine's insert, query and retire behaviour, and the DMA proof leaves out the AXI tag table of the read engine.
+- Layout has been run unit by unit (`make pnr-units`); see the layout table above. The command processor misses setup at the slow corner by 12.8 ps, from the doorbell tail input to the job limit register, where hold repair added about 560 ps of buffers because the minimum input budget of 2% of the period lies below the unit's clock insertion delay. The feeders' equivalence check lets the reference's unknown values take any value: held, the check ends without an answer. The clusters, post-processing and the whole 2x2 build have not been laid out.
+- `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 25 s of simulation) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed.
+- The lines and branches that the last coverage run left uncovered are sorted in the test plan's coverage section: those that a stimulus can reach now have tests (`test-cmd-units`, `test-cmd-timestamp`, `test-cluster-seq`), default arms of state machines whose states fill their register have been removed, and constant functions that run only at elaboration, a default arm that makes a three-state case full and two `return` arms that the simulator cannot count are excluded with their reasons. The flush input of the skid buffer is tied low at every instance, so its flush arms are reached only by the unit test of the common blocks.
+- `make formal` proves delivery through each router of the 2x2 mesh by k-induction (the whole-mesh property follows by a composition argument in the test plan, which rests on the two route rules that validation enforces), that a head free to pass leaves each router within 2 cycles when every output is ready at least once in 2 cycles (`router_progress`), the hazard scoreboard's ordering rule, the ownership rules of the DMA slot table, that a PE takes no weight flit and runs no layer before its first configuration (`pe_fill`), and spill before reload on the 2x2 psum unit (`psum_order`, unbounded, k-induction at depth 1 with invariants). The spill-before-reload proof limits a layer to 3 spill words, 4 passes and 4 channel passes to stay within the CI limit, and lets each cluster reload only its own spill, so the reload of the chain end below is not covered. The progress proof on the whole 2x2 mesh (`mesh_progress`) reaches no result within its 240 s limit, and its 24-cycle bound is false: with local ports ready at least once every 2 cycles, a flit can enter its first router four layers ahead of that router's table and wait for four layer switches of the whole mesh, and a replayed case takes 27 cycles. No corrected bound has been derived or proved. The scoreboard proof assumes the phase engine's insert, query and retire behaviour, and the DMA proof leaves out the AXI tag table of the read engine.
 - The synthesis linter in `make elab` warns that the gated cluster clocks drive flops that read registers of the ungated clock on the same edge. The warning does not fail the step and is left for a layout of the cluster to confirm with real clock skew.
 - Under coverage the simulator reports the ready signals of a PE column's psum chain as a combinational loop (UNOPTFLAT), so the cluster testbench builds with warnings not fatal. The synthesis linter of `make elab` finds no combinational loop in the same RTL.
 - The simulator applies an asynchronous reset only on an edge, so the top-level testbench releases its power-on reset for two cycles and asserts it again, to give the synchronized reset a falling edge at the gated cluster clocks. Without that pulse a run that starts with every variable at zero left the clusters unreset and hung. The 1x1 test now also runs from all-zero and all-one initial values on both builds.
