@@ -44,7 +44,7 @@ PNR_NETLIST = $(PNR_DIR)/$(PNR_TOP).v
 PNR_RESULTS := $(PNR_DIR)/flow/results/asap7/$(PNR_TOP)_2x2/base
 PNR_REPORTS := $(PNR_DIR)/flow/reports/asap7/$(PNR_TOP)_2x2/base
 # Units of the 2x2 build laid out one at a time: label, top, parameters
-PNR_UNITS ?= power regs wpath weight_mesh act_mesh feeders dma gbuf psum cmd
+PNR_UNITS ?= power regs wpath weight_mesh act_mesh feeders dma gbuf psum cmd cluster post
 PNR_UNIT_power := hn_power MESH_DIM=2
 PNR_UNIT_regs := hn_regs MESH_DIM=2
 PNR_UNIT_wpath := hn_wpath

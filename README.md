@@ -83,8 +83,8 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
 | Clusters that a mapping leaves out | gated for the whole layer | gated within 20 cycles of the doorbell and held low until the interrupt, in a one-layer and a two-layer job | `make test-top-idle-unused` |
 | Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack -100.9 ps, 258 failing endpoints (3,621,250 cells, 750,204 flops, 584,642 um2); -34.4 ps with 13 failing endpoints on the previous revision | `make synth` |
-| Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold | nine units route clean and meet setup and hold at both corners; the command processor misses setup by 12.8 ps at the slow corner; the clusters and post-processing are not laid out (see the layout table) | `make pnr-units` |
-| Routed unit netlists equal to their RTL | every routed netlist | all ten laid-out units proved equivalent, the feeders with the reference's unknown values free | `make equiv` (in `make pnr-units`) |
+| Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold | eleven of the twelve units route clean and meet setup and hold at both corners; the command processor misses setup by 12.8 ps at the slow corner (see the layout table) | `make pnr-units` |
+| Routed unit netlists equal to their RTL | every routed netlist | all twelve units proved equivalent, the feeders with the reference's unknown values free | `make equiv` (in `make pnr-units`) |
 | Gate-level test of the synthesized 2x2 netlist from unknown values | passes, control outputs known after reset | passes (17 checks, both layers bit-exact) | `make gate-sim` |
 
 The synthesis figures are the synthesis tool's own estimate before placement. The cells of each unit, counted by `tools/unit_cells.sh` from a full synthesis (`make synth SYNTH_KEEP_MODULES=1`) of an earlier revision, before this revision's timing changes, are:
@@ -108,7 +108,7 @@ The synthesis figures are the synthesis tool's own estimate before placement. Th
 
 ### Layout
 
-The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The rows were measured on the RTL of this revision, except that the psum unit and the command processor were laid out before this revision's timing change to the psum spill writer and the register file's single-bank read. The clusters and post-processing have not been laid out, and the whole 2x2 build has not been laid out. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros.
+The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The rows were measured on the RTL of this revision, except that the psum unit and the command processor were laid out before this revision's timing change to the psum spill writer and the register file's single-bank read, and the other units before the change to the cluster switch checker and the PE's activation address, which only the cluster row includes. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros.
 
 | Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Setup / hold, fast | Equivalent | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -122,6 +122,8 @@ The 2x2 build is far past 40,000 cells, so its units are laid out one at a time 
 | Global buffer (16 SRAM macros) | 45,888 | 59,419.9 | 48,006 of 48,006 | 0 | +2.3 / +65.3 | +242.5 / +24.2 | yes | pass |
 | Psum unit | 23,525 | 3,193.7 | 24,257 of 24,257 | 0 | +334.5 / +39.3 | +404.0 / +22.7 | yes | pass |
 | Command processor (4 register-file macros) | 209,732 | 28,618.8 | 222,861 of 222,861 | 0 | -12.8 / +56.3 | +776.2 / +13.4 | yes | fail (setup) |
+| Cluster | 185,148 | 25,740.3 | 191,289 of 191,289 | 0 | +353.3 / +68.5 | +951.4 / +27.8 | yes | pass |
+| Post-processing (2x2 build, 8 lanes) | 169,704 | 23,231.5 | 183,665 of 183,665 | 0 | +114.4 / +59.6 | +298.9 / +26.2 | yes | pass |
 
 The global buffer's request inputs have a quarter of the period in its unit layout, because registers of the requesting units drive them through a mux or a few gates; the reason and the driving registers are written in `syn/hn_top.sdc`. Each macro is moved by at most 72 nm after placement so that its metal-4 pins lie between the metal-3 and metal-5 tracks, which removed the spacing violations of the feeders and the weight path.
 
@@ -160,7 +162,7 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - The shared-word part of `FIELD_OUTPUT_GROUP` is evaluated for the first output pass and does not drop words outside the tile, so it can refuse an unusual legal mapping. The pooling check takes up to 256 cycles for a pooled layer with four fmaps. The feeder bound treats columns, rows and passes as independent, so it can refuse an unusual program that moves its tile window between passes without moving its address.
 - At most five weight reads can wait for ring space; a sixth waits at the DMA's command port and holds back every read behind it. The psum unit raises its configuration ready while it is in reset.
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
-- Layout has been run unit by unit (`make pnr-units`); see the layout table above. The command processor misses setup at the slow corner by 12.8 ps, from the doorbell tail input to the job limit register, where hold repair added about 560 ps of buffers because the minimum input budget of 2% of the period lies below the unit's clock insertion delay. The feeders' equivalence check lets the reference's unknown values take any value: held, the check ends without an answer. The clusters, post-processing and the whole 2x2 build have not been laid out.
+- Layout has been run unit by unit (`make pnr-units`); see the layout table above. The command processor misses setup at the slow corner by 12.8 ps, from the doorbell tail input to the job limit register, where hold repair added about 560 ps of buffers because the minimum input budget of 2% of the period lies below the unit's clock insertion delay. The feeders' equivalence check lets the reference's unknown values take any value: held, the check ends without an answer. The whole 2x2 build has not been laid out as one; its units have, one cluster standing for the four.
 - `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 25 s of simulation) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed.
 - The lines and branches that the last coverage run left uncovered are sorted in the test plan's coverage section: those that a stimulus can reach now have tests (`test-cmd-units`, `test-cmd-timestamp`, `test-cluster-seq`), default arms of state machines whose states fill their register have been removed, and constant functions that run only at elaboration, a default arm that makes a three-state case full and two `return` arms that the simulator cannot count are excluded with their reasons. The flush input of the skid buffer is tied low at every instance, so its flush arms are reached only by the unit test of the common blocks.
 - `make formal` proves delivery through each router of the 2x2 mesh by k-induction (the whole-mesh property follows by a composition argument in the test plan, which rests on the two route rules that validation enforces), that a head free to pass leaves each router within 2 cycles when every output is ready at least once in 2 cycles (`router_progress`), the hazard scoreboard's ordering rule, the ownership rules of the DMA slot table, that a PE takes no weight flit and runs no layer before its first configuration (`pe_fill`), and spill before reload on the 2x2 psum unit (`psum_order`, unbounded, k-induction at depth 1 with invariants). The spill-before-reload proof limits a layer to 3 spill words, 4 passes and 4 channel passes to stay within the CI limit, and lets each cluster reload only its own spill, so the reload of the chain end below is not covered. The progress proof on the whole 2x2 mesh (`mesh_progress`) reaches no result within its 240 s limit, and its 24-cycle bound is false: with local ports ready at least once every 2 cycles, a flit can enter its first router four layers ahead of that router's table and wait for four layer switches of the whole mesh, and a replayed case takes 27 cycles. No corrected bound has been derived or proved. The scoreboard proof assumes the phase engine's insert, query and retire behaviour, and the DMA proof leaves out the AXI tag table of the read engine.
