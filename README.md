@@ -83,7 +83,7 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
 | Clusters that a mapping leaves out | gated for the whole layer | gated within 20 cycles of the doorbell and held low until the interrupt, in a one-layer and a two-layer job | `make test-top-idle-unused` |
 | Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack -100.9 ps, 258 failing endpoints (3,621,250 cells, 750,204 flops, 584,642 um2); -34.4 ps with 13 failing endpoints on the previous revision | `make synth` |
-| Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold | eleven of the twelve units route clean and meet setup and hold at both corners; the command processor misses setup by 12.8 ps at the slow corner (see the layout table) | `make pnr-units` |
+| Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold | all twelve units route clean and meet setup and hold at both corners; the least setup slack is +2.3 ps (global buffer) and the least hold slack +12.5 ps (see the layout table) | `make pnr-units` |
 | Routed unit netlists equal to their RTL | every routed netlist | all twelve units proved equivalent, the feeders with the reference's unknown values free | `make equiv` (in `make pnr-units`) |
 | Gate-level test of the synthesized 2x2 netlist from unknown values | passes, control outputs known after reset | passes (17 checks, both layers bit-exact) | `make gate-sim` |
 
@@ -102,13 +102,13 @@ The synthesis figures are the synthesis tool's own estimate before placement. Th
 | Global buffer (without its SRAM macros) | 1 | 13,700 | 2,724 | 0.4% |
 | Weight path | 1 | 7,723 | 2,020 | 0.2% |
 | Weight mesh | 1 | 7,479 | 3,168 | 0.2% |
-| Registers | 1 | 3,054 | 746 | 0.1% |
+| Registers | 3,281 | 472.7 | 3,490 of 3,490 | 0 | +303.2 / +26.6 | +389.7 / +28.3 | yes | pass |
 | Power manager | 1 | 602 | 120 | 0.0% |
 | Reset synchronizer | 1 | 3 | 2 | 0.0% |
 
 ### Layout
 
-The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The cluster and post-processing rows were measured on the RTL of this revision, the other rows on the RTL of the previous revision, before this revision's changes to the psum spill writer and reload reader, the command processor's checks, layer flow and state machines, the registers' MAC-count groups and the register file's single-bank read (which the feeders, the weight path and the command processor use). Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros.
+The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The registers, weight path, feeders, psum unit, command processor, cluster and post-processing rows were measured on the RTL of this revision; the power manager, meshes, DMA and global buffer rows on the previous revision, whose RTL of those units is the same. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros.
 
 | Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Setup / hold, fast | Equivalent | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -117,11 +117,11 @@ The 2x2 build is far past 40,000 cells, so its units are laid out one at a time 
 | Weight path (8 register-file macros) | 9,862 | 3,637.3 | 10,577 of 10,577 | 0 | +182.8 / +56.3 | +326.7 / +12.7 | yes | pass |
 | Weight mesh | 10,958 | 1,437.4 | 11,347 of 11,347 | 0 | +727.0 / +20.4 | +1,069.6 / +13.3 | yes | pass |
 | Activation mesh | 11,965 | 1,565.4 | 12,371 of 12,371 | 0 | +730.1 / +22.3 | +1,061.1 / +15.4 | yes | pass |
-| Feeders (4 register-file macros) | 42,494 | 6,743.8 | 44,864 of 44,864 | 0 | +171.7 / +50.3 | +347.6 / +21.1 | yes, unknowns as any value | pass |
+| Feeders (4 register-file macros) | 44,359 | 6,932.8 | 46,729 of 46,729 | 0 | +129.8 / +41.8 | +361.3 / +14.0 | yes, unknowns as any value | pass |
 | DMA | 57,207 | 7,585.3 | 58,904 of 58,904 | 0 | +533.8 / +65.3 | +986.8 / +25.3 | yes | pass |
 | Global buffer (16 SRAM macros) | 45,888 | 59,419.9 | 48,006 of 48,006 | 0 | +2.3 / +65.3 | +242.5 / +24.2 | yes | pass |
-| Psum unit | 23,525 | 3,193.7 | 24,257 of 24,257 | 0 | +334.5 / +39.3 | +404.0 / +22.7 | yes | pass |
-| Command processor (4 register-file macros) | 209,732 | 28,618.8 | 222,861 of 222,861 | 0 | -12.8 / +56.3 | +776.2 / +13.4 | yes | fail (setup) |
+| Psum unit | 23,903 | 3,205.9 | 24,635 of 24,635 | 0 | +333.3 / +44.2 | +404.5 / +24.4 | yes | pass |
+| Command processor (4 register-file macros) | 230,692 | 31,380.1 | 243,843 of 243,843 | 0 | +74.7 / +51.5 | +795.5 / +12.5 | yes | pass |
 | Cluster | 185,148 | 25,740.3 | 191,289 of 191,289 | 0 | +353.3 / +68.5 | +951.4 / +27.8 | yes | pass |
 | Post-processing (2x2 build, 8 lanes) | 169,704 | 23,231.5 | 183,665 of 183,665 | 0 | +114.4 / +59.6 | +298.9 / +26.2 | yes | pass |
 
@@ -143,7 +143,7 @@ Line and branch coverage of the RTL under `rtl/` (without the bound checkers and
 | Post-processing | 532 of 554 (96.0%) | 229 of 230 (99.6%) |
 | Power manager | 31 of 31 (100%) | 12 of 12 (100%) |
 | Psum spill and reload | 280 of 280 (100%) | 94 of 94 (100%) |
-| Registers | 277 of 278 (99.6%) | 129 of 131 (98.5%) |
+| Registers | 3,281 | 472.7 | 3,490 of 3,490 | 0 | +303.2 / +26.6 | +389.7 / +28.3 | yes | pass |
 | Top level | 62 of 62 (100%) | 2 of 2 (100%) |
 | Weight path | 113 of 113 (100%) | 65 of 65 (100%) |
 | Block | 5,322 of 5,400 (98.6%) | 2,230 of 2,266 (98.4%) |
@@ -162,7 +162,7 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - The shared-word part of `FIELD_OUTPUT_GROUP` is evaluated for the first output pass and does not drop words outside the tile, so it can refuse an unusual legal mapping. The pooling check takes up to 256 cycles for a pooled layer with four fmaps. The feeder bound treats columns, rows and passes as independent, so it can refuse an unusual program that moves its tile window between passes without moving its address.
 - At most five weight reads can wait for ring space; a sixth waits at the DMA's command port and holds back every read behind it. The psum unit raises its configuration ready while it is in reset.
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
-- Layout has been run unit by unit (`make pnr-units`); see the layout table above. The command processor misses setup at the slow corner by 12.8 ps, from the doorbell tail input to the job limit register, where hold repair added about 560 ps of buffers because the minimum input budget of 2% of the period lies below the unit's clock insertion delay. The feeders' equivalence check lets the reference's unknown values take any value: held, the check ends without an answer. The whole 2x2 build has not been laid out as one; its units have, one cluster standing for the four.
+- Layout has been run unit by unit (`make pnr-units`); see the layout table above. The whole 2x2 build has not been laid out as one, and one cluster stands for the four. A first layout of the command processor on the previous revision missed setup by 12.8 ps from the doorbell tail input to the job limit register, where hold repair added about 560 ps of buffers, because the minimum input budget of 2% of the period lies below a large unit's clock insertion delay; the layout of this revision meets setup by 74.7 ps, but the minimum input budget is unchanged, so hold repair can still pad input paths of a large unit. The feeders' equivalence check lets the reference's unknown values take any value: held, the check ends without an answer.
 - `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 25 s of simulation) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed.
 - The lines and branches that the last coverage run left uncovered are sorted in the test plan's coverage section: those that a stimulus can reach now have tests (`test-cmd-units`, `test-cmd-timestamp`, `test-cluster-seq`), default arms of state machines whose states fill their register have been removed, and constant functions that run only at elaboration, a default arm that makes a three-state case full and two `return` arms that the simulator cannot count are excluded with their reasons. The flush input of the skid buffer is tied low at every instance, so its flush arms are reached only by the unit test of the common blocks.
 - `make formal` proves delivery through each router of the 2x2 mesh by k-induction (the whole-mesh property follows by a composition argument in the test plan, which rests on the two route rules that validation enforces), that a head free to pass leaves each router within 2 cycles when every output is ready at least once in 2 cycles (`router_progress`), the hazard scoreboard's ordering rule, the ownership rules of the DMA slot table, that a PE takes no weight flit and runs no layer before its first configuration (`pe_fill`), and spill before reload on the 2x2 psum unit (`psum_order`, unbounded, k-induction at depth 1 with invariants). The spill-before-reload proof limits a layer to 3 spill words, 4 passes and 4 channel passes to stay within the CI limit, and lets each cluster reload only its own spill, so the reload of the chain end below is not covered. The progress proof on the whole 2x2 mesh (`mesh_progress`) reaches no result within its 240 s limit, and its 24-cycle bound is false: with local ports ready at least once every 2 cycles, a flit can enter its first router four layers ahead of that router's table and wait for four layer switches of the whole mesh, and a replayed case takes 27 cycles. No corrected bound has been derived or proved. The scoreboard proof assumes the phase engine's insert, query and retire behaviour, and the DMA proof leaves out the AXI tag table of the read engine.
