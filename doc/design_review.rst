@@ -534,7 +534,9 @@ reviewed in the same way before the RTL was written.
      - ``test-cmd-flow`` (passed) holds the feeders and releases them from
        three cycles before to three after each compute start that meets a
        copy or a take. The configuration checker compares each compute
-       start's slot with the queue.
+       start's slot with the queue. Its cover point for a start in the
+       cycle of a copy (``c_handover_in_copy``) was not hit in the last
+       ``make coverage``, so that exact cycle is not shown to be reached.
    * - A younger layer with no loads passes the scoreboard long before an
        older layer whose input is still loading, and the feeders run the
        older layer's program on a half-written tile.

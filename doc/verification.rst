@@ -587,7 +587,17 @@ thirds of the mode changes, and ``make coverage`` has not been run since.
 Uncovered lines and branches
 ----------------------------
 
-The table sorts every line and branch that the last coverage run left
+The coverage run of ``.ci/run`` on this revision leaves 8 lines and 9
+branches uncovered, which have not yet been sorted like the table below:
+the write-error arm of the descriptor slots' fault capture and its code
+function (``hn_cmd_slots.sv`` lines 109 to 137), an ``else`` arm of the
+fault sequence (``hn_cmd_fault.sv`` line 78), and one arm of a conditional
+operator in each of the layer check (line 35), the look-ahead check (lines
+297 and 302) and the pooling check (line 110). Of the 74 cover properties,
+``c_handover_in_copy`` of the configuration checker (a compute start in the
+cycle of a copy into the feeder queue) is not hit.
+
+The table sorts every line and branch that an earlier coverage run left
 uncovered into three classes. A "test" row names the test that now reaches
 it. An "excluded" row stands in the exclusion file with the same reason. A
 "removed" row is logic that no stimulus could reach, which has been taken

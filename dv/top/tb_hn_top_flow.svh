@@ -1,11 +1,14 @@
 // Layer order tests
 
-// Compute starts as the command processor hands layers to the feeders
+// Compute starts as the command processor hands layers to the feeders. The netlist of the
+// gate-level build has no such signal, so the list stays empty there.
 longint flow_handovers[$];
 
+`ifndef HN_GATE_SIM
 always @(posedge clk) begin
   if (rst_n && (u_dut.u_cmd.feeder_handover === 1'b1)) flow_handovers.push_back(cycle);
 end
+`endif
 
 // Print the cycles between consecutive compute starts since the list was cleared
 function automatic void report_handover_gaps(string what);

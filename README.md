@@ -133,22 +133,22 @@ Line and branch coverage of the RTL under `rtl/` (without the bound checkers and
 
 | Unit | Lines | Branches |
 |---|---|---|
-| Clusters | 712 of 715 (99.6%) | 343 of 345 (99.4%) |
-| Command processor | 2,387 of 2,439 (97.9%) | 918 of 949 (96.7%) |
+| Clusters | 754 of 754 (100%) | 359 of 359 (100%) |
+| Command processor | 2,445 of 2,453 (99.7%) | 953 of 962 (99.1%) |
 | Common blocks | 97 of 97 (100%) | 60 of 60 (100%) |
 | DMA | 412 of 412 (100%) | 183 of 183 (100%) |
 | Global buffer | 70 of 70 (100%) | 16 of 16 (100%) |
 | Memory wrappers | 56 of 56 (100%) | 27 of 27 (100%) |
 | Meshes and feeders | 293 of 293 (100%) | 152 of 152 (100%) |
-| Post-processing | 532 of 554 (96.0%) | 229 of 230 (99.6%) |
+| Post-processing | 532 of 532 (100%) | 229 of 229 (100%) |
 | Power manager | 31 of 31 (100%) | 12 of 12 (100%) |
-| Psum spill and reload | 280 of 280 (100%) | 94 of 94 (100%) |
-| Registers | 3,281 | 472.7 | 3,490 of 3,490 | 0 | +303.2 / +26.6 | +389.7 / +28.3 | yes | pass |
+| Psum spill and reload | 281 of 281 (100%) | 94 of 94 (100%) |
+| Registers | 276 of 276 (100%) | 128 of 128 (100%) |
 | Top level | 62 of 62 (100%) | 2 of 2 (100%) |
 | Weight path | 113 of 113 (100%) | 65 of 65 (100%) |
-| Block | 5,322 of 5,400 (98.6%) | 2,230 of 2,266 (98.4%) |
+| Block | 5,422 of 5,430 (99.9%) | 2,280 of 2,289 (99.6%) |
 
-All 130 covergroup bins of the test plan and all 68 cover properties are hit.
+All 130 covergroup bins of the test plan and 73 of the 74 cover properties are hit; the test plan's coverage section lists what is left uncovered.
 
 The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two revisions ago, before the PE started a pixel once the first window group it reads has landed and before the weight preload; the specification's performance section breaks those cycles down by cause.
 
@@ -163,8 +163,8 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - At most five weight reads can wait for ring space; a sixth waits at the DMA's command port and holds back every read behind it. The psum unit raises its configuration ready while it is in reset.
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
 - Layout has been run unit by unit (`make pnr-units`); see the layout table above. The whole 2x2 build has not been laid out as one, and one cluster stands for the four. A first layout of the command processor on the previous revision missed setup by 12.8 ps from the doorbell tail input to the job limit register, where hold repair added about 560 ps of buffers, because the minimum input budget of 2% of the period lies below a large unit's clock insertion delay; the layout of this revision meets setup by 74.7 ps, but the minimum input budget is unchanged, so hold repair can still pad input paths of a large unit. The feeders' equivalence check lets the reference's unknown values take any value: held, the check ends without an answer.
-- `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 25 s of simulation) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed.
-- The lines and branches that the last coverage run left uncovered are sorted in the test plan's coverage section: those that a stimulus can reach now have tests (`test-cmd-units`, `test-cmd-timestamp`, `test-cluster-seq`), default arms of state machines whose states fill their register have been removed, and constant functions that run only at elaboration, a default arm that makes a three-state case full and two `return` arms that the simulator cannot count are excluded with their reasons. The flush input of the skid buffer is tied low at every instance, so its flush arms are reached only by the unit test of the common blocks.
+- `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 16 s of simulation, on the netlist of this revision) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed.
+- The lines and branches that an earlier coverage run left uncovered are sorted in the test plan's coverage section: those that a stimulus can reach now have tests (`test-cmd-units`, `test-cmd-timestamp`, `test-cluster-seq`), default arms of state machines whose states fill their register have been removed, and constant functions that run only at elaboration, a default arm that makes a three-state case full and two `return` arms that the simulator cannot count are excluded with their reasons. The run of this revision leaves 8 lines and 9 branches of the command processor uncovered (the write-error arm of the descriptor slots' fault capture among them) and one cover property of the layer flow (a compute start in the cycle of a copy into the feeder queue), which have not yet been sorted into missing tests and unreachable logic. The flush input of the skid buffer is tied low at every instance, so its flush arms are reached only by the unit test of the common blocks.
 - `make formal` proves delivery through each router of the 2x2 mesh by k-induction (the whole-mesh property follows by a composition argument in the test plan, which rests on the two route rules that validation enforces), that a head free to pass leaves each router within 2 cycles when every output is ready at least once in 2 cycles (`router_progress`), the hazard scoreboard's ordering rule, the ownership rules of the DMA slot table, that a PE takes no weight flit and runs no layer before its first configuration (`pe_fill`), and spill before reload on the 2x2 psum unit (`psum_order`, unbounded, k-induction at depth 1 with invariants). The spill-before-reload proof limits a layer to 3 spill words, 4 passes and 4 channel passes to stay within the CI limit, and lets each cluster reload only its own spill, so the reload of the chain end below is not covered. The progress proof on the whole 2x2 mesh (`mesh_progress`) reaches no result within its 240 s limit, and its 24-cycle bound is false: with local ports ready at least once every 2 cycles, a flit can enter its first router four layers ahead of that router's table and wait for four layer switches of the whole mesh, and a replayed case takes 27 cycles. No corrected bound has been derived or proved. The scoreboard proof assumes the phase engine's insert, query and retire behaviour, and the DMA proof leaves out the AXI tag table of the read engine.
 - The synthesis linter in `make elab` warns that the gated cluster clocks drive flops that read registers of the ungated clock on the same edge. The warning does not fail the step and is left for a layout of the cluster to confirm with real clock skew.
 - Under coverage the simulator reports the ready signals of a PE column's psum chain as a combinational loop (UNOPTFLAT), so the cluster testbench builds with warnings not fatal. The synthesis linter of `make elab` finds no combinational loop in the same RTL.
