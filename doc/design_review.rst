@@ -531,7 +531,7 @@ reviewed in the same way before the RTL was written.
      - Compute starts are counted, and the oldest queued layer goes to the
        feeders while the count is above zero, wherever the layer was when
        its start came.
-     - ``test-cmd-flow`` (passed) holds the feeders and releases them from
+     - ``test-cmd-flow`` (passes) holds the feeders and releases them from
        three cycles before to three after each compute start that meets a
        copy or a take. The configuration checker compares each compute
        start's slot with the queue. Its cover point for a start in the
@@ -543,7 +543,7 @@ reviewed in the same way before the RTL was written.
      - high (wrong data)
      - Compute starts follow descriptor order (stated, and asserted in the
        phase checker). Transfer-only descriptors do not take part.
-     - ``test-top-flow-order`` (passed) holds the older layer's input in
+     - ``test-top-flow-order`` (passes) holds the older layer's input in
        memory for 1,500 cycles and checks that no feeder read comes before
        it lands, with bit-exact outputs and the flit scoreboard.
    * - With one feeder entry, the validation of a third layer still waits for
@@ -553,11 +553,11 @@ reviewed in the same way before the RTL was written.
      - Two feeder entries and one post-processing entry. The bounds that
        remain (routers, a spilling psum layer, four descriptor slots) are
        stated.
-     - ``test-cmd-flow`` (passed) checks that three layers are validated
+     - ``test-cmd-flow`` (passes) checks that three layers are validated
        while the feeders are held. ``test-top-modes`` prints
        compute-start gaps and feeder idle cycles per switch. It fails as a
        known issue at the switch into layer 4, which the four descriptor
-       slots bound. ``test-top-2x2-modes`` (passed) overlaps at every
+       slots bound. ``test-top-2x2-modes`` (passes) overlaps at every
        switch.
    * - The specification said that every in-flight descriptor is in a
        different phase, and that configuration goes straight into each
@@ -572,7 +572,7 @@ reviewed in the same way before the RTL was written.
      - None needed in the design, because only a legal compute descriptor
        commits. The checker asserts that every compute start matches the
        oldest queued layer.
-     - ``test-cmd-flow`` (passed) runs a transfer-only descriptor between
+     - ``test-cmd-flow`` (passes) runs a transfer-only descriptor between
        layers with the queue full.
    * - The wide data enables of the queue depended on the feeders' and
        post-processing's ready in the same cycle.
@@ -580,7 +580,7 @@ reviewed in the same way before the RTL was written.
      - A two-entry circular queue with read and write pointers. A copy
        lands only in an entry that was empty at the start of the cycle, and
        the post entry likewise, so every enable comes from flops.
-     - ``test-cmd-flow`` (passed) takes and copies in one cycle, which the
+     - ``test-cmd-flow`` (passes) takes and copies in one cycle, which the
        checker's cover point marks. Synthesis timing was not run.
    * - Three short layers could put flits of two layers of one parity into
        one router.
@@ -589,7 +589,7 @@ reviewed in the same way before the RTL was written.
        its active table uses and that have not passed the active layer's
        last flit, which Phases and ordering now states.
      - No directed test of a backpressured router input. ``test-top-modes``
-       and ``test-top-random`` (passed) run short layers back to back
+       and ``test-top-random`` (passes) run short layers back to back
        with the flit scoreboard.
    * - The mode test measured compute-start gaps, which say nothing about
        feeder idle time.
@@ -602,7 +602,7 @@ reviewed in the same way before the RTL was written.
        verdict and the queue entry is valid two cycles after it, so the
        feeder port's valid rises one cycle after the compute start, as
        before.
-     - ``test-top-wake`` (not run on this change).
+     - ``test-top-wake`` (fails, listed as a known issue, with the same 213 cycles as before the change).
    * - The flop budget counted reserved bits and left out the muxes.
      - low (text)
      - About 4,350 flops remain once synthesis removes the unread reserved
@@ -621,7 +621,7 @@ reviewed in the same way before the RTL was written.
        must also require that the PE runs the port's layer, as its weight
        rules already do. Phases and ordering states the case.
      - ``test-top-2x2-rs-random``, ``test-top-rs-random`` and
-       ``test-top-folds-random`` (passed with that checker change applied
+       ``test-top-folds-random`` (passes with that checker change applied
        in the working tree, which this change does not carry).
 
 Protocol models

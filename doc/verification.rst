@@ -337,7 +337,8 @@ Tests
        weight packets). The feed of each layer must start before the layer
        ahead writes its last output word, and the flit scoreboard checks
        every flit at every PE.
-     - fails, listed as a known issue
+     - ``test-top-modes`` fails, listed as a known issue;
+       ``test-top-2x2-modes`` passes
    * - ``test-top-corners``
      - Two column tiles of a stride-2 depthwise layer of odd width, the left
        tile padded by the DMA and the right tile's edge by the feeders, a

@@ -68,7 +68,7 @@ The top-level tests run 1x1, strided and padded depthwise, three-channel first l
 
 `make test` runs the targets side by side (`TEST_JOBS`, the core count by default), longest first, and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default, 300 for the three row-stationary generator tests), which then counts as failed. Every target prints the CPU time it used, and the generated C++ of every testbench is compiled through ccache, with its cache in `build/ccache`. Tests listed in `dv/known_failing.txt` are run and reported but do not fail the step. The simulator builds count coverage, so `make coverage` reads the runs of `make test` instead of running the suite again. The unit builds and the 2x2 top-level build count lines, branches and covergroup bins, and the 4x4 top-level build counts covergroup bins only, because line points in its 256 PEs made a quarter of its generated C++. To keep the builds short, the simulator unrolls no loop whose body holds more than 300 statements (the psum testbench keeps the default), and the testbenches that simulate for only seconds (`VSIM_QUICK_TARGETS` in the Makefile) compile their generated C++ without optimization. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
 
-On this revision, `.ci/run` on a clean clone with an empty HOME, using the eight cores of the machine while a synthesis ran beside it on two threads, passed in 35 minutes (lint 3, test 21, coverage and elaboration under a minute each, formal 6, mutants 4), and its processes used about 130 CPU-minutes (lint 6, test 100, formal 5, mutants 19). `make test` reported 52 targets passed and 4 failed as known issues, `make formal` 5 proofs passed and 2 undecided as known issues, and `make mutants` 28 rows killed and 2 proved equivalent. A whole `.ci/run` pinned to two cores took 113 minutes 51 s on the previous revision, whose run used about 197 CPU-minutes; this revision has not been timed on two cores, and its CPU time alone comes to about 65 minutes per core.
+On this revision's RTL, `.ci/run` on a clean clone with an empty HOME, pinned to two cores while other work ran on the other six, passed in 63 minutes 35 s (lint 2, test 48, coverage and elaboration under a minute each, formal 6, mutants 7), and its processes used about 112 CPU-minutes (lint 5, test 90, formal 2, mutants 15). `make test` reported 57 targets passed and 3 failed as known issues, `make coverage` 99.9% of lines and 99.6% of branches with every bin hit, `make formal` 6 proofs passed and 1 undecided as a known issue, and `make mutants` 28 rows killed and 2 proved equivalent. That run was taken before the last commits, which change the documents, the list of laid-out units and a probe that only the gate-level build leaves out.
 
 ## Measured results
 
@@ -169,7 +169,6 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - The synthesis linter in `make elab` warns that the gated cluster clocks drive flops that read registers of the ungated clock on the same edge. The warning does not fail the step and is left for a layout of the cluster to confirm with real clock skew.
 - Under coverage the simulator reports the ready signals of a PE column's psum chain as a combinational loop (UNOPTFLAT), so the cluster testbench builds with warnings not fatal. The synthesis linter of `make elab` finds no combinational loop in the same RTL.
 - The simulator applies an asynchronous reset only on an edge, so the top-level testbench releases its power-on reset for two cycles and asserts it again, to give the synchronized reset a falling edge at the gated cluster clocks. Without that pulse a run that starts with every variable at zero left the clusters unreset and hung. The 1x1 test now also runs from all-zero and all-one initial values on both builds.
-- A whole `.ci/run` pinned to two cores has not been timed on this revision. On the previous revision it took 113 minutes 51 s, too close to the 120-minute limit; this revision's run used about 130 CPU-minutes against 197 there, which comes to about 65 minutes per core on two cores.
 - Mutant rows 20 and 27 are settled by proofs in `make mutants`: each is a miter of the mutated unit against the original from reset. Row 27's miter compares every register of the PE except the mutated one and proves by k-induction at depth 3 that the mutated register can differ only before the first configuration or flush, when nothing reads it.
 
 ## Repository
