@@ -1020,8 +1020,8 @@ as assertions and which are proved along with the property:
   waits to start it. A walk runs only in a loaded entry that its stream has
   started, whose layer is usable and enables the stream.
 - The skid of each row fills from its read pointer, and the per-entry
-  request counts of the spill writer and the reload reader
-  (``outstanding_q``) equal the requests of that entry in the skid.
+  request counts of the spill writer and the reload reader (``count_q`` of
+  their shared count module) equal the requests of that entry in the skid.
 - For every stream and entry, the words that the walk has stepped through,
   computed from its word, pass and remaining-pass counters, equal the
   accepted words plus the queued requests. The accepted words include the

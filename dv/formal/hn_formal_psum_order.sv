@@ -282,8 +282,8 @@ module hn_formal_psum_order
     logic [ENTRIES-1:0][1:0] spill_outstanding;
     logic [ENTRIES-1:0][1:0] reload_outstanding;
 
-    assign spill_outstanding  = u_psum.gen_row[row].u_spill.outstanding_q;
-    assign reload_outstanding = u_psum.gen_row[row].u_reload.outstanding_q;
+    assign spill_outstanding  = u_psum.gen_row[row].u_spill.u_outstanding.count_q;
+    assign reload_outstanding = u_psum.gen_row[row].u_reload.u_outstanding.count_q;
 
     // Check the skids fill from the read pointer on
     always_comb begin

@@ -13,7 +13,6 @@ module hn_psum_outstanding
     input  logic                             accept,
     input  logic                             accept_entry,
     input  logic [MESH_DIM-1:0][ENTRIES-1:0] stream_drained,
-    output logic [ ENTRIES-1:0][        1:0] count,
     output logic [ ENTRIES-1:0]              drained
 );
 
@@ -47,7 +46,5 @@ module hn_psum_outstanding
       end
     end
   end
-
-  assign count = count_q;
 
 endmodule

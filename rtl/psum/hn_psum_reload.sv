@@ -48,10 +48,6 @@ module hn_psum_reload
   logic [MESH_DIM-1:0][ENTRIES-1:0] stream_drained;
   logic [MESH_DIM-1:0] stream_parity;
   hn_region_t [MESH_DIM-1:0] stream_region;
-  // Skid counts, read only by the checker bind
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ENTRIES-1:0][1:0] outstanding_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   // Levels and counts gathered for the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [MESH_DIM-1:0][RELOAD_LEVEL_W-1:0] credit_level;
@@ -321,7 +317,6 @@ module hn_psum_reload
       .accept        (req_accept),
       .accept_entry  (req_out.tag.entry),
       .stream_drained(stream_drained),
-      .count         (outstanding_q),
       .drained       (drained)
   );
 

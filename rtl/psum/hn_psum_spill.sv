@@ -62,10 +62,6 @@ module hn_psum_spill
   logic accepted_q;
   logic [MESH_DIM-1:0] accepted_stream_q;
   logic accepted_entry_q;
-  // Skid counts, read only by the checker bind
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ENTRIES-1:0][1:0] outstanding_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar stream = 0; stream < MESH_DIM; stream++) begin : gen_stream
     localparam int MapIndex = ROW * MAX_MESH_DIM + stream;
@@ -251,7 +247,6 @@ module hn_psum_spill
       .accept        (req_accept),
       .accept_entry  (req_out.entry),
       .stream_drained(stream_drained),
-      .count         (outstanding_q),
       .drained       (drained)
   );
 

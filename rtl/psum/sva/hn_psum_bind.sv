@@ -41,7 +41,7 @@ bind hn_psum_spill hn_psum_spill_checker #(
     .step         (step),
     .head         (head),
     .walk_active  (walk_active),
-    .outstanding_q(outstanding_q),
+    .outstanding_q(u_outstanding.count_q),
     .written_q    (written_q),
     .skid_valid   (u_req_skid.entry_valid_q),
     .skid_data    (u_req_skid.entry_data_q)
@@ -63,7 +63,7 @@ bind hn_psum_reload hn_psum_reload_checker #(
     .source_count   (source_count),
     .gbuf_rsp_valid (gbuf_rsp_valid),
     .tag_valid_q    (tag_valid_q),
-    .outstanding_q  (outstanding_q),
+    .outstanding_q  (u_outstanding.count_q),
     .skid_valid     (u_req_skid.entry_valid_q),
     .skid_data      (u_req_skid.entry_data_q)
 );
