@@ -3,7 +3,8 @@
 #
 # Usage: mutants/run.sh [--ci] [ID ...]
 # --ci keeps only rows whose unit is listed in mutants/ci_units.txt.
-# MUTANT_JOBS rows run at once (default: the core count), each in its own copy of the tree.
+# MUTANT_JOBS rows run at once, each in its own copy of the tree. By default that is the core
+# count, lowered so that every running row has MUTANT_ROW_MB of free memory and of free disk.
 # A row is killed when its test target fails after the design built; a build
 # failure is reported as no-build, never as a kill. A row whose target is a formal
 # proof (formal-*) is settled when the proof passes and fails the run otherwise.
@@ -15,6 +16,7 @@ table=mutants/table.tsv
 work=${MUTANT_WORK:-build/mutants}
 limit=${MUTANT_TIMEOUT:-3600}
 jobs=${MUTANT_JOBS:-$(nproc)}
+row_mb=${MUTANT_ROW_MB:-1000}
 ci=0
 ids=()
 for argument in "$@"; do
@@ -31,12 +33,38 @@ export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 rm -rf "$work"
 mkdir -p "$work"
 
+# Fit the rows to the free memory and disk, because a row that runs out of either
+# fails to build or leaves no result
+memory_mb=$(awk '/^MemAvailable:/ {printf "%d\n", $2 / 1024}' /proc/meminfo)
+disk_mb=$(df -Pm "$work" | awk 'NR == 2 {print $4}')
+test -n "$memory_mb" -a -n "$disk_mb" || { echo "mutants: free memory or disk could not be read"; exit 1; }
+for room in "$memory_mb" "$disk_mb"; do
+  if [ $((room / row_mb)) -lt "$jobs" ]; then jobs=$((room / row_mb)); fi
+done
+if [ "$jobs" -lt 1 ]; then
+  echo "mutants: ${memory_mb} MB of memory and ${disk_mb} MB of disk free, one row needs ${row_mb} MB of each"
+  exit 1
+fi
+
+# Share the cores between the rows
+row_nproc=$(( $(nproc) / jobs ))
+if [ "$row_nproc" -lt 1 ]; then row_nproc=1; fi
+echo "mutants: $jobs rows at a time, ${memory_mb} MB of memory and ${disk_mb} MB of disk free"
+
 # Run one row in its own copy and write its result line
 run_row() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 target=$7
   local copy="$work/$id" log="$work/$id.log" result status current cpu=0
   mkdir -p "$copy"
-  git ls-files -z | tar --null -T - -cf - | tar -C "$copy" -xf -
+
+  # Copy the tree; a failed copy is written down as a row that did not build
+  if ! { git ls-files -z | tar --null -T - -cf - | tar -C "$copy" -xf -; } > "$log" 2>&1; then
+    echo "mutants: row $id: the copy of the tree failed"
+    cat "$log"
+    printf '%s\t%s\t%s\t%s\t0\n' "$id" "$unit" "no-build" "$target" > "$work/$id.result"
+    rm -rf "$copy"
+    return
+  fi
 
   # Follow a line that moved: the old text must stand exactly once in the file
   current=$(sed -n "${line}p" "$copy/$file" 2>/dev/null || true)
@@ -60,7 +88,7 @@ run_row() {
   echo "mutants: row $id: $file:$line under $target"
   status=0
   # shellcheck disable=SC2086
-  timeout "$limit" make -C "$copy" --no-print-directory $target MUTANT_REFERENCE="$root" > "$log" 2>&1 \
+  timeout "$limit" make -C "$copy" --no-print-directory $target NPROC="$row_nproc" MUTANT_REFERENCE="$root" > "$log" 2>&1 \
     || status=$?
 
   # Row 27 also needs the reset miter of the PE, which proves the mutated PE equal to the original
