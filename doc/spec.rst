@@ -68,8 +68,8 @@ other units run on the ungated clock.
    * - Power manager
      - One clock gate per cluster, idle detection, and bank sleep and wake.
 
-The mesh size is a parameter (``MESH_DIM``). The full build has a 4x4 mesh
-of clusters. The 2x2 build has four clusters, four feeders and eight
+The mesh size is a parameter (``MESH_DIM``) of 2 or 4, and elaboration
+stops on any other value. The full build has a 4x4 mesh of clusters. The 2x2 build has four clusters, four feeders and eight
 post-processing lanes, and uses the same descriptor format with the 4x4
 indexing (see `Descriptors and jobs`_).
 
@@ -1142,7 +1142,9 @@ the reads it has issued. It issues read n of a cluster only when the count
 of the cluster's source has passed n, so a reload never reads a word whose
 spill write still waits at a bank port. The writer registers each accept
 before its count, and the reader registers the count that it compares, so
-the reader sees a write two cycles after the buffer accepts it. Both counts are 16 bits wide and are compared for equality only. This
+a word accepted in cycle a is counted by the reader at the end of cycle
+a+2, and its reload read can be requested in cycle a+3 at the earliest.
+Both counts are 16 bits wide and are compared for equality only. This
 is exact because the writer is never more than W words ahead of the
 reader: the pair that pass kc writes into word j already contains the pass
 kc reload of word j. For the same reason

@@ -75,6 +75,11 @@ module hn_top
   localparam int NF = 2 * MESH_DIM;
   localparam int NP = gb_port_count(MESH_DIM);
 
+  // Stop on any mesh but the two builds, because the register groups assume an even side
+  if (MESH_DIM != 2 && MESH_DIM != 4) begin : gen_mesh_dim_check
+    $error("hn_top is built with MESH_DIM of 2 or 4");
+  end
+
   // Reset
   logic rst_n_sync;
 
