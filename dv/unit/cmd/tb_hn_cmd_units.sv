@@ -151,14 +151,16 @@ module tb_hn_cmd_units;
   logic fault_record_ready;
   hn_cmd_record_req_t fault_record_out;
   logic fault_job_skip;
+  logic fault_issue_busy;
+  logic fault_records_writing;
 
   hn_cmd_fault u_fault (
       .clk            (clk),
       .rst_n          (rst_n),
       .fault_ready    (fault_ready),
       .fault_record   (fault_record),
-      .issue_busy     (1'b0),
-      .records_writing(1'b0),
+      .issue_busy     (fault_issue_busy),
+      .records_writing(fault_records_writing),
       .dma_cmd_idle   (1'b1),
       .active         (fault_active),
       .sources_stop   (fault_sources_stop),
@@ -306,6 +308,31 @@ module tb_hn_cmd_units;
       .beat_data (lookahead_beat_data),
       .beat_fail (lookahead_beat_fail),
       .busy      (lookahead_busy)
+  );
+
+  // Layer, region and scratchpad rules
+  logic layer_start;
+  hn_layer_t layer_layer;
+  hn_mapping_t layer_mapping;
+  logic layer_done;
+  logic layer_fail_shape;
+  logic layer_fail_region;
+  logic layer_fail_scratchpad;
+  logic layer_fail_unsupported;
+
+  hn_cmd_layer_check u_layer_check (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (1'b0),
+      .start           (layer_start),
+      .layer           (layer_layer),
+      .mapping         (layer_mapping),
+      .placements      ('0),
+      .done            (layer_done),
+      .fail_shape      (layer_fail_shape),
+      .fail_region     (layer_fail_region),
+      .fail_scratchpad (layer_fail_scratchpad),
+      .fail_unsupported(layer_fail_unsupported)
   );
 
   // Record writes: count the events
@@ -634,6 +661,63 @@ module tb_hn_cmd_units;
     wait_cycles(1);
     check(skips == 1, "job skipped once the record was taken");
     check(!fault_active && !fault_record_valid, "fault sequence idle after its record");
+  endtask
+
+  // Fault: the cancel waits while the issue stage holds a command or the record writer writes
+  task automatic run_fault_quiet();
+    hn_cmd_record_req_t record;
+    int flush_cycles;
+    int held;
+    int cancel_after;
+
+    $display("tb_hn_cmd_units: fault cancel held back by a busy issue stage and record writer");
+    record = make_record(RECORD_FAULT, 12, 30);
+    record.code = FAULT_WRITE_SLVERR;
+    fault_issue_busy <= 1'b1;
+    fault_records_writing <= 1'b1;
+    fault_record <= record;
+    fault_ready <= 1'b1;
+    fault_record_ready <= 1'b0;
+    wait_cycles(1);
+    fault_ready  <= 1'b0;
+    fault_record <= '0;
+
+    // Run through the flush with both busy
+    flush_cycles = 0;
+    for (int step = 0; step < 100 && !(flush_cycles > 0 && !fault_flush); step++) begin
+      flush_cycles += int'(fault_flush);
+      check(!fault_cancel_valid, "cancel before the flush ended");
+      wait_cycles(1);
+    end
+    check(flush_cycles == FLUSH_CYCLES, $sformatf("flush lasted %0d cycles", flush_cycles));
+
+    // Release the issue stage first, then the record writer
+    held = 0;
+    for (int step = 0; step < 24; step++) begin
+      if (step == 10) fault_issue_busy <= 1'b0;
+      held += int'(fault_cancel_valid);
+      check(fault_sources_stop, "sources released before the cancel");
+      wait_cycles(1);
+    end
+    check(held == 0, $sformatf("%0d cancel cycles while the issue stage or writer was busy", held));
+    fault_records_writing <= 1'b0;
+    cancel_after = -1;
+    for (int step = 0; step < 8 && cancel_after < 0; step++) begin
+      wait_cycles(1);
+      if (fault_cancel_valid) cancel_after = step;
+    end
+    check(cancel_after >= 0 && cancel_after <= 1, $sformatf(
+          "cancel %0d cycles after the record writer went idle", cancel_after));
+    check(fault_cancel_seq.job == 16'd12, $sformatf("cancel of job %0d", fault_cancel_seq.job));
+
+    // Finish the sequence
+    for (int step = 0; step < 50 && !fault_record_valid; step++) wait_cycles(1);
+    check(fault_record_valid && fault_record_out == record, "fault record after the cancel");
+    fault_record_ready <= 1'b1;
+    wait_cycles(1);
+    fault_record_ready <= 1'b0;
+    wait_cycles(1);
+    check(!fault_active, "fault sequence idle after its record");
   endtask
 
   // Issue: a semaphore write and a record write while the DMA holds its write port
@@ -975,81 +1059,180 @@ module tb_hn_cmd_units;
         negative_pass, long_walks);
   endtask
 
-  // Look-ahead: depthwise layers whose window passes 16 bytes, and layers with a window, each with a
-  // program whose only selecting loop is the column loop over a channel loop of count0 iterations.
-  // Budgets stay below 63 flits, the most that the check counts in a block. Every layer that passes
-  // the scratchpad rule has a budget of at most 32.
-  task automatic run_lookahead();
-    // Channels per flit, groups, fmaps and stride of each layer
-    int shapes[6][4] = '{
-        '{8, 16, 1, 1},
-        '{8, 4, 2, 1},
-        '{8, 4, 1, 2},
-        '{8, 2, 2, 1},
-        '{4, 1, 1, 1},
-        '{4, 2, 2, 2}
+  // Layer check: the parameter region holds 16 words per output group. The counts of output
+  // channels past the largest legal one reach the capped word count.
+  task automatic run_layer_params();
+    localparam int FullRows = GB_ROWS;
+    // Output channels and rows of the parameter region, eight banks wide
+    int cases[12][2] = '{
+        '{8, 2},
+        '{8, 1},
+        '{4096, 1024},
+        '{4097, 1024},
+        '{4096, 1023},
+        '{8192, FullRows},
+        '{8193, FullRows},
+        '{32760, FullRows},
+        '{32761, FullRows},
+        '{32768, FullRows},
+        '{40000, FullRows},
+        '{65528, FullRows}
     };
 
-    $display("tb_hn_cmd_units: look-ahead of depthwise layers with and without a window");
+    $display("tb_hn_cmd_units: parameter region against the output channels");
+    foreach (cases[index]) begin
+      int channels;
+      int rows;
+      int groups;
+      longint words;
+      bit region_bad;
+      bit shape_bad;
+      int waited;
+      channels = cases[index][0];
+      rows = cases[index][1];
+      groups = (channels + 7) / 8;
+      words = longint'(groups) * longint'(16);
+      region_bad = words > longint'(rows) * longint'(GB_BANKS);
+      shape_bad = channels > (1 << OUT_CH_W);
+
+      // Give the other regions the whole buffer, so only the parameter region can fail
+      layer_layer = '0;
+      layer_layer.kind = LAYER_CONV;
+      layer_layer.filter_rows = 8'd1;
+      layer_layer.filter_cols = 8'd1;
+      layer_layer.stride = 8'd1;
+      layer_layer.in_height = 16'd1;
+      layer_layer.in_width = 16'd1;
+      layer_layer.in_channels = 16'd8;
+      layer_layer.out_height = 16'd1;
+      layer_layer.out_width = 16'd1;
+      layer_layer.out_channels = 16'(channels);
+      layer_layer.input_region = '{reserved: '0, row_count: 12'(FullRows), base_row: '0,
+                                   bank_log2: 2'd3, first_bank: '0};
+      layer_layer.output_region = layer_layer.input_region;
+      layer_layer.param_region = '{reserved: '0, row_count: 12'(rows), base_row: '0,
+                                   bank_log2: 2'd3, first_bank: '0};
+      layer_mapping = '0;
+      layer_mapping.filters = 8'd8;
+      layer_mapping.channels_per_flit = 8'd8;
+      layer_mapping.fmaps = 8'd1;
+      layer_mapping.outputs_per_pass = 16'd1;
+      layer_mapping.passes = 16'd1;
+      layer_mapping.cluster_enable = 16'h0001;
+      layer_mapping.pe_row_enable = 8'd1;
+      layer_mapping.pe_col_enable = 8'd1;
+      layer_start = 1'b1;
+      wait_cycles(1);
+      layer_start = 1'b0;
+      waited = 0;
+      while (!layer_done && waited < 20) begin
+        wait_cycles(1);
+        waited++;
+      end
+      check(layer_done, $sformatf("%0d output channels: no result", channels));
+      check(layer_fail_region == region_bad, $sformatf(
+            "%0d output channels, %0d parameter words in %0d: region failed %0b, expected %0b",
+            channels, words, rows * 8, layer_fail_region, region_bad));
+      check(layer_fail_shape == shape_bad, $sformatf(
+            "%0d output channels: shape failed %0b, expected %0b", channels, layer_fail_shape,
+            shape_bad));
+      check(!layer_fail_scratchpad && !layer_fail_unsupported, $sformatf(
+            "%0d output channels: scratchpad or build rule failed", channels));
+      wait_cycles(1);
+    end
+  endtask
+
+  // Look-ahead: send one program whose only selecting loop is the column loop over a channel loop
+  // of count0 iterations, and count the cycles in which the check fails it
+  task automatic lookahead_program(int count0, output int fails);
+    hn_feeder_prog_t feeder_program;
+    feeder_program = '0;
+    feeder_program.enable = 1'b1;
+    feeder_program.count0 = 16'(count0);
+    feeder_program.count1 = 16'd4;
+    feeder_program.count2 = 16'd1;
+    feeder_program.count3 = 16'd1;
+    feeder_program.tag_col_select = 8'b0000_0010;
+    lookahead_beat_index <= DESC_BEAT_W'(DESC_OFF_FEEDERS / AXI_BEAT_BYTES);
+    lookahead_beat_data  <= AXI_DATA_W'(feeder_program);
+    lookahead_beat_valid <= 1'b1;
+    wait_cycles(1);
+    lookahead_beat_index <= DESC_BEAT_W'(DESC_OFF_FEEDERS / AXI_BEAT_BYTES + 1);
+    lookahead_beat_data  <= AXI_DATA_W'($bits(feeder_program)'(feeder_program) >> AXI_DATA_W);
+    wait_cycles(1);
+    lookahead_beat_valid <= 1'b0;
+    fails = 0;
+    for (int step = 0; step < 10; step++) begin
+      fails += int'(lookahead_beat_fail);
+      wait_cycles(1);
+    end
+  endtask
+
+  // Look-ahead: depthwise layers whose window passes 16 bytes, layers with a window, and
+  // convolutions of more than 16 filters, each at its flit budget and one flit above it. The
+  // programs select PEs only by the column loop. Budgets stay below 63 flits, the most that the
+  // check counts in a block. Every layer that passes the scratchpad rule has a budget of at most 32.
+  task automatic run_lookahead();
+    // Kind, channels per flit, groups, fmaps, stride and filters of each layer
+    int shapes[10][6] = '{
+        '{1, 8, 16, 1, 1, 0},
+        '{1, 8, 4, 2, 1, 0},
+        '{1, 8, 4, 1, 2, 0},
+        '{1, 8, 2, 2, 1, 0},
+        '{1, 4, 1, 1, 1, 0},
+        '{1, 4, 2, 2, 2, 0},
+        '{0, 8, 1, 1, 1, 8},
+        '{0, 8, 1, 1, 1, 20},
+        '{0, 4, 2, 1, 2, 17},
+        '{0, 8, 1, 2, 1, 255}
+    };
+
+    $display("tb_hn_cmd_units: look-ahead of depthwise layers and of wide convolutions");
     foreach (shapes[shape]) begin
+      bit depthwise;
       int channels;
       int groups;
       int fmaps;
       int stride;
+      int filters;
       int window;
       int padded;
       int look_ahead;
       int budget;
-      channels = shapes[shape][0];
-      groups = shapes[shape][1];
-      fmaps = shapes[shape][2];
-      stride = shapes[shape][3];
+      depthwise = shapes[shape][0] != 0;
+      channels = shapes[shape][1];
+      groups = shapes[shape][2];
+      fmaps = shapes[shape][3];
+      stride = shapes[shape][4];
+      filters = depthwise ? channels * groups : shapes[shape][5];
 
       // Work out the look-ahead in positions and the flit budget of one block
       window = 16 / (fmaps * channels * groups);
-      padded = ((channels * groups) + 1) / 2 * 2;
+      padded = (filters + 1) / 2 * 2;
       look_ahead = (fmaps * padded <= 8) ? 2 * stride + window : stride + window;
       budget = fmaps * groups * look_ahead;
 
       lookahead_layer   <= '0;
       lookahead_mapping <= '0;
       wait_cycles(1);
-      lookahead_layer.kind <= LAYER_DEPTHWISE;
+      lookahead_layer.kind <= depthwise ? LAYER_DEPTHWISE : LAYER_CONV;
       lookahead_layer.stride <= 8'(stride);
       lookahead_layer.filter_cols <= 8'd3;
       lookahead_mapping.channels_per_flit <= 8'(channels);
       lookahead_mapping.group_log2 <= 8'($clog2(groups));
       lookahead_mapping.fmaps <= 8'(fmaps);
-      lookahead_mapping.filters <= 8'(channels * groups);
+      lookahead_mapping.filters <= 8'(filters);
       for (int extra = 0; extra < 2; extra++) begin
-        hn_feeder_prog_t feeder_program;
         int fails;
-        feeder_program = '0;
-        feeder_program.enable = 1'b1;
-        feeder_program.count0 = 16'(budget + extra);
-        feeder_program.count1 = 16'd4;
-        feeder_program.count2 = 16'd1;
-        feeder_program.count3 = 16'd1;
-        feeder_program.tag_col_select = 8'b0000_0010;
-        lookahead_beat_index <= DESC_BEAT_W'(DESC_OFF_FEEDERS / AXI_BEAT_BYTES);
-        lookahead_beat_data  <= AXI_DATA_W'(feeder_program);
-        lookahead_beat_valid <= 1'b1;
-        wait_cycles(1);
-        lookahead_beat_index <= DESC_BEAT_W'(DESC_OFF_FEEDERS / AXI_BEAT_BYTES + 1);
-        lookahead_beat_data  <= AXI_DATA_W'($bits(feeder_program)'(feeder_program) >> AXI_DATA_W);
-        wait_cycles(1);
-        lookahead_beat_valid <= 1'b0;
-        fails = 0;
-        for (int step = 0; step < 10; step++) begin
-          fails += int'(lookahead_beat_fail);
-          wait_cycles(1);
-        end
+        lookahead_program(budget + extra, fails);
         check(fails == extra, $sformatf(
-              "q=%0d G=%0d n=%0d U=%0d: %0d flits a block against %0d, check failed it %0d times",
+              "%s q=%0d G=%0d n=%0d U=%0d P=%0d: %0d flits a block against %0d, check failed it %0d times",
+              depthwise ? "depthwise" : "convolution",
               channels,
               groups,
               fmaps,
               stride,
+              filters,
               budget + extra,
               budget,
               fails
@@ -1084,6 +1267,8 @@ module tb_hn_cmd_units;
     fault_ready = 1'b0;
     fault_record = '0;
     fault_record_ready = 1'b0;
+    fault_issue_busy = 1'b0;
+    fault_records_writing = 1'b0;
     issue_signal_pending = 1'b0;
     issue_signal_seq = '0;
     issue_signal_address = '0;
@@ -1101,6 +1286,9 @@ module tb_hn_cmd_units;
     lookahead_layer = '0;
     lookahead_mapping = '0;
     lookahead_beat_valid = 1'b0;
+    layer_start = 1'b0;
+    layer_layer = '0;
+    layer_mapping = '0;
     lookahead_beat_index = '0;
     lookahead_beat_data = '0;
     feeder_beat_valid = 1'b0;
@@ -1114,10 +1302,12 @@ module tb_hn_cmd_units;
     if (case_name == "all" || case_name == "records") run_records();
     if (case_name == "all" || case_name == "sem") run_sem();
     if (case_name == "all" || case_name == "fault") run_fault();
+    if (case_name == "all" || case_name == "fault") run_fault_quiet();
     if (case_name == "all" || case_name == "issue") run_issue();
     if (case_name == "all" || case_name == "route") run_route();
     if (case_name == "all" || case_name == "feeder") run_feeder(3000);
     if (case_name == "all" || case_name == "lookahead") run_lookahead();
+    if (case_name == "all" || case_name == "layer") run_layer_params();
     if (case_name == "timestamp") run_timestamp();
     if (passed == 0) begin
       $display("tb_hn_cmd_units: unknown case %s", case_name);
