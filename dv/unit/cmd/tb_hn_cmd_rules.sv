@@ -1329,6 +1329,11 @@ module tb_hn_cmd_rules;
     $display("tb_hn_cmd_rules: pooling windows");
     run_case("pooled rows from two PE columns", pool_desc(), feature(RefusePool));
     desc = pool_desc();
+    desc.mapping.filters = 8'd16;
+    desc.mapping.channels_per_flit = 8'd4;
+    desc.layer.out_channels = 16'd16;
+    run_case("pooled rows of 16 filters from two PE columns", desc, feature(RefusePool));
+    desc = pool_desc();
     desc.layer.pool_mode = POOL_AVG;
     run_case("average pooling, rows from two PE columns", desc, feature(RefusePool));
     desc = pool_desc();
@@ -1760,6 +1765,18 @@ module tb_hn_cmd_rules;
     desc.layer.filter_cols = 8'd3;
     desc.layer.in_width = 16'd6;
     run_case("two fmaps of three positions of 4 bytes", desc, int'(FIELD_SCRATCHPAD));
+
+    // Field values past the largest legal one, which the look-ahead check also sees
+    desc = route_to_listeners(base_desc());
+    desc.mapping.filters = 8'd17;
+    run_case("17 filters", desc, int'(FIELD_SCRATCHPAD));
+    desc.mapping.filters = 8'd255;
+    run_case("255 filters", desc, int'(FIELD_SCRATCHPAD));
+    desc = route_to_listeners(base_desc());
+    desc.mapping.group_log2 = 8'd5;
+    run_case("group_log2 of 5", desc, int'(FIELD_SCRATCHPAD));
+    desc.mapping.group_log2 = 8'd255;
+    run_case("group_log2 of 255", desc, int'(FIELD_SCRATCHPAD));
 
     // The scratchpad bounds keep a chain at or below 64 products, so the run limit is checked
     // for agreement with the model on the largest windows only
