@@ -6,7 +6,7 @@ module tb_hn_cmd_flow;
 
   localparam int MeshDim = 4;
   localparam int Clusters = MeshDim * MeshDim;
-  localparam longint CycleLimit = 60000;
+  localparam longint CycleLimit = 300000;
   localparam longint RingBase = 64'h1_0000;
   localparam longint CqBase = 64'h8_0000;
   localparam bit SpillAccepted = 1;
@@ -141,6 +141,9 @@ module tb_hn_cmd_flow;
   // Memory of 16-byte beats
   logic [127:0] memory[longint];
   longint error_address;
+  axi_resp_e read_error_resp;
+  longint write_error_address;
+  axi_resp_e write_error_resp;
 
   function automatic logic [127:0] beat_at(longint address);
     longint key;
@@ -396,6 +399,23 @@ module tb_hn_cmd_flow;
     return bits;
   endfunction
 
+  // Layer that reads the output rows of the layer before it instead of loading its input
+  function automatic desc_bits_t chain_layer_desc(int index);
+    desc_bits_t bits;
+    hn_desc_flags_t flags;
+    hn_layer_t layer;
+    bits = flow_desc(index, 1'b0);
+    if (index > 0) begin
+      flags = bits[DESC_OFF_FLAGS*8+:32];
+      flags.load_input = 1'b0;
+      bits[DESC_OFF_FLAGS*8+:32] = flags;
+      layer = bits[DESC_OFF_LAYER*8+:$bits(hn_layer_t)];
+      layer.input_region = region(0, 3, 200 + 20 * (index - 1), 16);
+      bits[DESC_OFF_LAYER*8+:$bits(hn_layer_t)] = layer;
+    end
+    return bits;
+  endfunction
+
   task automatic put_desc(int index, desc_bits_t bits);
     for (int beat = 0; beat < DESC_BEATS; beat++) begin
       memory[(RingBase+index*DESC_BYTES+beat*16)>>4] = bits[beat*128+:128];
@@ -556,7 +576,7 @@ module tb_hn_cmd_flow;
           read_done.seq <= entry.read.seq;
           read_done.error <= (longint'(entry.read.xfer.address) == error_address);
           read_done.resp <= (longint'(entry.read.xfer.address) == error_address) ?
-              AXI_RESP_SLVERR : AXI_RESP_OKAY;
+              read_error_resp : AXI_RESP_OKAY;
           // Report the second burst of the command as the failing one
           read_done.address <= (longint'(entry.read.xfer.address) == error_address) ?
               AXI_ADDR_W'(error_address + 'h100) : '0;
@@ -564,9 +584,12 @@ module tb_hn_cmd_flow;
       end else begin
         write_done_valid <= 1'b1;
         write_done.seq <= entry.write.seq;
-        write_done.error <= 1'b0;
-        write_done.resp <= AXI_RESP_OKAY;
-        write_done.address <= '0;
+        // Report the second burst of a failing command, as for reads
+        write_done.error <= (longint'(entry.write.xfer.address) == write_error_address);
+        write_done.resp <= (longint'(entry.write.xfer.address) == write_error_address) ?
+            write_error_resp : AXI_RESP_OKAY;
+        write_done.address <= (longint'(entry.write.xfer.address) == write_error_address) ?
+            AXI_ADDR_W'(write_error_address + 'h100) : '0;
         answered.push_back('{cycle: cycle, is_read: 0, kind: int'(entry.write.kind),
                            seq: entry.write.seq, address: longint'(entry.write.xfer.address),
                            value: entry.write.payload[31:0], ring_index: -1});
@@ -582,10 +605,12 @@ module tb_hn_cmd_flow;
   longint feeder_due[$];
   longint post_due  [$];
   longint feeder_ready_from;
+  longint post_delay;
   hn_feeder_cfg_t feeder_taken[$];
   longint feeder_take_cycles[$];
   longint handover_cycles[$];
   longint commit_cycles[$];
+  int own_copy_starts;
 
   assign cluster_cfg_ready = '1;
   assign act_cfg_ready = 1'b1;
@@ -631,7 +656,7 @@ module tb_hn_cmd_flow;
     end
     if (rst_n && feeder_cfg_valid && feeder_cfg_ready && !flush) begin
       feeder_due.push_back(cycle + 30);
-      post_due.push_back(cycle + 60);
+      post_due.push_back(cycle + post_delay);
       feeder_taken.push_back(feeder_cfg);
       feeder_take_cycles.push_back(cycle);
     end
@@ -640,6 +665,11 @@ module tb_hn_cmd_flow;
     end
     if (rst_n && u_dut.config_commit && !flush) begin
       commit_cycles.push_back(cycle);
+    end
+    // Count compute starts of a layer in the cycle in which that layer lands in the feeder queue
+    if (rst_n && u_dut.feeder_handover && (u_dut.u_config.feeder_copy != '0) &&
+        (u_dut.feeder_handover_slot == u_dut.u_config.capture_slot_q) && !flush) begin
+      own_copy_starts++;
     end
     if (rst_n && wpath_cfg_valid && wpath_cfg.discard) begin
       wpath_discards++;
@@ -949,6 +979,7 @@ module tb_hn_cmd_flow;
     longint start;
     longint reference[$];
     int before_release;
+    own_copy_starts = 0;
     held_job(4, 1'b0, 400, "held feeders", start);
     reference = handover_cycles;
     foreach (reference[index]) reference[index] -= start;
@@ -977,7 +1008,64 @@ module tb_hn_cmd_flow;
     $display("tb_hn_cmd_flow: with a transfer-only descriptor, commits at%s, handovers at%s, takes at%s",
              relative(commit_cycles, start), relative(handover_cycles, start),
              relative(feeder_take_cycles, start));
+    $display("tb_hn_cmd_flow: %0d compute starts in the cycle in which their own layer was copied",
+             own_copy_starts);
+    check(own_copy_starts > 0, "no compute start in the cycle in which its own layer was copied");
     feeder_ready_from = 0;
+  endtask
+
+  // Chain layers, each reading the rows the layer before it wrote, so that each compute start
+  // waits for the drain of the layer before it. Sweep the drain time until a compute start
+  // falls in the cycle after a younger layer's commit, in which that layer is copied into the
+  // feeder queue, and check that every layer still reaches the feeders once, in order.
+  task automatic handover_in_copy_case();
+    localparam int Layers = 6;
+    int met_delay;
+    met_delay = -1;
+    for (int delay = 20; delay <= 140 && met_delay < 0; delay++) begin
+      int first_record;
+      int job;
+      longint start;
+      first_record = records.size();
+      job = int'(records[first_record-1].job) + 1;
+      for (int layer = 0; layer < Layers; layer++) begin
+        put_desc((flow_ring_index + layer) % 16, chain_layer_desc(layer));
+      end
+      feeder_taken.delete();
+      handover_cycles.delete();
+      commit_cycles.delete();
+      post_delay = longint'(delay);
+      @(negedge clk);
+      start = cycle;
+      ring(flow_ring_index + Layers);
+      wait_idle();
+      check(feeder_taken.size() == Layers && handover_cycles.size() == Layers, $sformatf(
+            "drain after %0d cycles: %0d feeder takes and %0d compute starts, expected %0d",
+            delay, feeder_taken.size(), handover_cycles.size(), Layers));
+      for (int layer = 0; layer < feeder_taken.size(); layer++) begin
+        int row;
+        row = (layer == 0) ? 0 : 200 + 20 * (layer - 1);
+        check(int'(feeder_taken[layer].input_region.base_row) == row, $sformatf(
+              "drain after %0d cycles: take %0d reads rows from %0d, expected %0d", delay, layer,
+              feeder_taken[layer].input_region.base_row, row));
+      end
+      expect_record(first_record, RECORD_COMPLETION, FAULT_NONE, job,
+                    (flow_ring_index + Layers - 1) % 65536, 0, Layers);
+      foreach (handover_cycles[handover]) begin
+        foreach (commit_cycles[commit]) begin
+          if (handover_cycles[handover] == commit_cycles[commit] + 1) met_delay = delay;
+        end
+      end
+      if (met_delay >= 0) begin
+        $display("tb_hn_cmd_flow: drains of %0d cycles, commits at%s, compute starts at%s", delay,
+                 relative(commit_cycles, start), relative(handover_cycles, start));
+      end
+      flow_ring_index += Layers;
+    end
+    post_delay = 60;
+    $display("tb_hn_cmd_flow: compute start in the cycle of a copy with drains of %0d cycles",
+             met_delay);
+    check(met_delay >= 0, "no compute start fell in the cycle of a copy into the feeder queue");
   endtask
 
   // Loads of later layers into the same input rows wait until the feeders have read the layer
@@ -1036,6 +1124,44 @@ module tb_hn_cmd_flow;
           "the first layer after the abort has parity 0");
   endtask
 
+  // Answer one command of a single-descriptor job with an error response, and check the fault
+  // record, its 40-bit burst address and the next job
+  task automatic response_fault_case(string what, desc_bits_t bits, bit on_read, longint address,
+                                     axi_resp_e resp, hn_fault_code_e code);
+    int first_record;
+    int job;
+    longint burst;
+    first_record = records.size();
+    job = int'(records[first_record-1].job) + 1;
+    burst = address + 'h100;
+    put_desc(flow_ring_index % 16, bits);
+    put_desc((flow_ring_index + 1) % 16, compute_desc(0, 1, 64'h2_0000));
+    if (on_read) begin
+      error_address   = address;
+      read_error_resp = resp;
+    end else begin
+      write_error_address = address;
+      write_error_resp = resp;
+    end
+    ring(flow_ring_index + 1);
+    wait_idle();
+    error_address = -1;
+    write_error_address = -1;
+    expect_record(first_record, RECORD_FAULT, code, job, flow_ring_index % 65536, int'(burst[31:0]),
+                  0);
+    if (records.size() > first_record) begin
+      check(records[first_record].detail_hi == 32'(burst[39:32]), $sformatf(
+            "%s: detail_hi %0h, expected %0h", what, records[first_record].detail_hi, burst[39:32]));
+    end
+
+    // The next job runs normally
+    ring(flow_ring_index + 2);
+    wait_idle();
+    expect_record(first_record + 1, RECORD_COMPLETION, FAULT_NONE, job + 1,
+                  (flow_ring_index + 1) % 65536, 0, 1);
+    flow_ring_index += 2;
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1045,6 +1171,9 @@ module tb_hn_cmd_flow;
     wpath_discards = 0;
     desc_active = 0;
     error_address = -1;
+    read_error_resp = AXI_RESP_SLVERR;
+    write_error_address = -1;
+    write_error_resp = AXI_RESP_SLVERR;
     doorbell_cycle = -1;
     handover_cycle = -1;
     weights_cycle = -1;
@@ -1054,6 +1183,8 @@ module tb_hn_cmd_flow;
     sem_reads_served = 0;
     psum_delay = 1;
     feeder_ready_from = 0;
+    post_delay = 60;
+    own_copy_starts = 0;
     if ($value$plusargs("latency=%d", Latency)) begin
       $display("tb_hn_cmd_flow: memory latency %0d", Latency);
     end
@@ -1266,6 +1397,28 @@ module tb_hn_cmd_flow;
 
     $display("tb_hn_cmd_flow: abort while layers wait for the feeders");
     for (int offset = 0; offset < 4; offset++) abort_held_case(offset);
+
+    $display("tb_hn_cmd_flow: error responses to a store, a semaphore signal and a load");
+    begin
+      desc_bits_t bits;
+      hn_xfer_t store;
+      bits = compute_desc(0, 1, 64'h2_0000);
+      store = bits[DESC_OFF_XFER_STORE*8+:DESC_XFER_BYTES*8];
+      store.address = 64'h45_0007_6000;
+      bits[DESC_OFF_XFER_STORE*8+:DESC_XFER_BYTES*8] = store;
+      response_fault_case("store with SLVERR", bits, 0, 64'h45_0007_6000, AXI_RESP_SLVERR,
+                          FAULT_WRITE_SLVERR);
+      response_fault_case("store with DECERR", bits, 0, 64'h45_0007_6000, AXI_RESP_DECERR,
+                          FAULT_WRITE_DECERR);
+      response_fault_case("semaphore signal with DECERR", sem_signal_desc(
+                          64'h7_6000, 64'h5_0200, 7), 0, 64'h5_0200, AXI_RESP_DECERR,
+                          FAULT_WRITE_DECERR);
+      response_fault_case("input load with DECERR", compute_desc(0, 1, 64'h91_0002_4000), 1,
+                          64'h91_0002_4000, AXI_RESP_DECERR, FAULT_READ_DECERR);
+    end
+
+    $display("tb_hn_cmd_flow: compute start in the cycle of a copy into the feeder queue");
+    handover_in_copy_case();
 
     // Leave the last job queued behind a disabled ring, so that the case can end the test
     $display("tb_hn_cmd_flow: doorbells past the ring size or behind the tail");
