@@ -533,10 +533,13 @@ reviewed in the same way before the RTL was written.
        its start came.
      - ``test-cmd-flow`` (passes) holds the feeders and releases them from
        three cycles before to three after each compute start that meets a
-       copy or a take. The configuration checker compares each compute
-       start's slot with the queue. Its cover point for a start in the
-       cycle of a copy (``c_handover_in_copy``) was not hit in the last
-       ``make coverage``, so that exact cycle is not shown to be reached.
+       copy or a take. Twice in these jobs a layer starts in the cycle in
+       which it is copied into the queue, after waiting for a free entry,
+       and the testbench checks that this happens at least once. The configuration
+       checker compares each compute start's slot with the queue. Its cover
+       point ``c_handover_in_copy`` is a start in the cycle just after a
+       commit, where only an older layer can start. A chained-layer sweep
+       of the same test hits it.
    * - A younger layer with no loads passes the scoreboard long before an
        older layer whose input is still loading, and the feeders run the
        older layer's program on a half-written tile.

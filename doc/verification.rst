@@ -573,32 +573,22 @@ line for it, with the key ``coverage-lines``, ``coverage-branches`` or
 Coverage figures
 ----------------
 
-These figures come from one ``make test`` of every target with coverage,
-followed by ``make coverage``. The block reaches 98.7% of its
-lines (5,102 of 5,167) and 98.8% of its branches (2,141 of 2,166), and every
-unit is above 96% of lines and 97% of branches. The per-unit table is in the
-README. 128 of the 129 covergroup bins are hit. The bin of a generated layer
-folded over channel passes is hit by no random target on its fixed seeds,
-and is listed in ``dv/known_failing.txt``. 53 of the 54 cover properties of
-the bound checkers are hit. They are counted but are not a target. These
-figures were taken before ``cg_field`` gained its ``FIELD_LOOK_AHEAD`` bin
-and before the random targets were steered toward fold kinds and their own
-thirds of the mode changes, and ``make coverage`` has not been run since.
+These figures come from the coverage run of ``.ci/run`` whose times the
+README gives, one ``make test`` of every target followed by ``make
+coverage``. The block reaches 99.9% of its lines (5,422 of 5,430) and 99.6%
+of its branches (2,280 of 2,289). Every unit reaches 100% of both except the
+command processor, at 99.7% of its lines (2,445 of 2,453) and 99.1% of its
+branches (953 of 962). The per-unit table is in the README. All 130
+covergroup bins are hit, and 73 of the 74 cover properties of the bound
+checkers. The cover properties are counted but are not a target. The run
+was taken before the tests for the last command processor lines and the
+missed cover property were added (see `Uncovered lines and branches`_), and
+``make coverage`` has not been run with them.
 
 Uncovered lines and branches
 ----------------------------
 
-The coverage run of ``.ci/run`` on this revision leaves 8 lines and 9
-branches uncovered, which have not yet been sorted like the table below:
-the write-error arm of the descriptor slots' fault capture and its code
-function (``hn_cmd_slots.sv`` lines 109 to 137), an ``else`` arm of the
-fault sequence (``hn_cmd_fault.sv`` line 78), and one arm of a conditional
-operator in each of the layer check (line 35), the look-ahead check (lines
-297 and 302) and the pooling check (line 110). Of the 74 cover properties,
-``c_handover_in_copy`` of the configuration checker (a compute start in the
-cycle of a copy into the feeder queue) is not hit.
-
-The table sorts every line and branch that an earlier coverage run left
+The table sorts every line and branch that a coverage run left
 uncovered into three classes. A "test" row names the test that now reaches
 it. An "excluded" row stands in the exclusion file with the same reason. A
 "removed" row is logic that no stimulus could reach, which has been taken
@@ -639,6 +629,12 @@ conditional operator).
      - removed
      - ``default`` of a case that lists all four values of a 2-bit state.
    * - ``cmd/hn_cmd_fault.sv``
+     - 78 ``else``
+     - test
+     - ``test-cmd-units``, a fault whose flush ends while the issue stage
+       holds a command and the record writer is busy. The cancel waits
+       until both are idle.
+   * - ``cmd/hn_cmd_fault.sv``
      - 97 ``else``
      - test
      - ``test-cmd-units``, a fault record that waits while the record
@@ -674,15 +670,40 @@ conditional operator).
      - ``test-cmd-units``, a semaphore write and a record write while the
        DMA holds its write command port.
    * - ``cmd/hn_cmd_layer_check.sv``
+     - 35 ``?:``
+     - test
+     - ``test-cmd-units``, the parameter region rule for 8 to 65,528 output
+       channels, at exact fits and one group past them. From 32,761
+       channels the word count reaches its cap. Those counts also break the
+       shape rule, which the decoder reports first.
+   * - ``cmd/hn_cmd_layer_check.sv``
      - 39-48
      - excluded
      - ``build_clusters`` ran only at elaboration; now the package
        function.
    * - ``cmd/hn_cmd_lookahead_check.sv``
+     - 297 ``?:``
+     - test
+     - ``test-cmd-rules``, a ``group_log2`` of 5 and of 255, refused with
+       ``FIELD_SCRATCHPAD``. The capped group count changes only the
+       look-ahead verdict of a descriptor that the scratchpad rule refuses
+       first, so only the reported field is checked.
+   * - ``cmd/hn_cmd_lookahead_check.sv``
      - 300 ``?:``
      - test
      - ``test-cmd-units``, depthwise layers whose window passes 16 bytes,
        at their flit budget and one flit above it.
+   * - ``cmd/hn_cmd_lookahead_check.sv``
+     - 302 ``?:``
+     - test
+     - ``test-cmd-units``, convolutions of 17, 20 and 255 filters at their
+       flit budget and one flit above it, and ``test-cmd-rules``, 17 and
+       255 filters refused with ``FIELD_SCRATCHPAD``.
+   * - ``cmd/hn_cmd_pool_check.sv``
+     - 110 ``?:``
+     - test
+     - ``test-cmd-rules``, a legal pooled layer of 16 filters, and the
+       layers of 17 and 255 filters.
    * - ``cmd/hn_cmd_records.sv``
      - 69-70
      - test
@@ -708,6 +729,14 @@ conditional operator).
      - Reached by ``test-cmd-units`` (route entries of routers outside the
        2x2 build). The simulator generates no counter for an ``if`` arm that
        ends in a ``return``.
+   * - ``cmd/hn_cmd_slots.sv``
+     - 109 ``?:``, 112-113 and 132-137
+     - test
+     - ``test-cmd-flow``, a store answered with SLVERR and with DECERR, a
+       semaphore write with DECERR and an input load with DECERR, each at
+       a burst address above 4 GiB. Each writes a fault record with the
+       code of its response and the 40-bit burst address, and the next job
+       completes.
    * - ``cmd/hn_cmd_sem.sv``
      - 84 ``else``
      - test
@@ -735,8 +764,9 @@ conditional operator).
      - Every build has 4 or 16 clusters, so each group of four lanes is
        full and the guard is always true.
 
-The new tests are ``test-cmd-units``, ``test-cmd-timestamp`` and
-``test-cluster-seq``. ``test-cmd-units`` drives the record writer, the
+The tests added for these rows are ``test-cmd-units``,
+``test-cmd-timestamp``, ``test-cluster-seq``, ``test-cmd-rules`` and
+``test-cmd-flow``. ``test-cmd-units`` drives the record writer, the
 semaphore poller, the fault sequence, the write issue, the route check of a
 2x2 build, the feeder bound and the look-ahead check on their own ports. The
 expected verdicts of the feeder bound and the look-ahead budget are worked
@@ -746,9 +776,30 @@ below its wrap and expects each record to carry the 64-bit count. It found a
 record queued in the cycle in which the low half wraps stamped 2^32 cycles
 early, because the high half took the carry a cycle late. The carry is now
 registered a cycle ahead, and the test passes. The arms in the table were
-seen hit in coverage builds of these three tests alone, with
+seen hit in coverage builds of these tests alone, with
 ``verilator_coverage`` reading their coverage files. ``make coverage`` has
 not been run with them.
+
+The cover property ``c_handover_in_copy`` of the configuration checker (a
+compute start in the cycle after a commit, in which the committed layer is
+due to be copied into the feeder queue) is hit by ``test-cmd-flow``. The
+committed layer's own compute start cannot come in that cycle. Its slot
+registers the verdict in the commit cycle, enters its load phase two cycles
+after the commit at the earliest, and starts only on the scoreboard's
+answer, two cycles after its query. The start that meets the copy is
+therefore one of an older layer. The test rings jobs of six layers, each
+reading the rows that the layer before it wrote, so that each compute
+start waits for the drain of the layer before it. It sweeps the drain time from 20 cycles until a
+compute start falls in the cycle after a younger layer's commit, and checks
+that every layer reaches the feeders once and in order and that the job
+completes. With drains of 20 cycles the starts of the fourth and fifth
+layers come one cycle after the commits of the fifth and sixth, in the
+first job of the sweep.
+
+A layer can start in the cycle in which it is itself copied only when its
+copy has waited for a free queue entry. The sweep of feeder releases in
+``test-cmd-flow`` reaches that cycle twice, and the testbench checks that
+it is reached at least once. No cover property of the checker names it.
 
 Other checks
 ============
