@@ -1107,11 +1107,21 @@ module tb_hn_cmd_units;
       layer_layer.out_height = 16'd1;
       layer_layer.out_width = 16'd1;
       layer_layer.out_channels = 16'(channels);
-      layer_layer.input_region = '{reserved: '0, row_count: 12'(FullRows), base_row: '0,
-                                   bank_log2: 2'd3, first_bank: '0};
+      layer_layer.input_region = '{
+          reserved: '0,
+          row_count: 12'(FullRows),
+          base_row: '0,
+          bank_log2: 2'd3,
+          first_bank: '0
+      };
       layer_layer.output_region = layer_layer.input_region;
-      layer_layer.param_region = '{reserved: '0, row_count: 12'(rows), base_row: '0,
-                                   bank_log2: 2'd3, first_bank: '0};
+      layer_layer.param_region = '{
+          reserved: '0,
+          row_count: 12'(rows),
+          base_row: '0,
+          bank_log2: 2'd3,
+          first_bank: '0
+      };
       layer_mapping = '0;
       layer_mapping.filters = 8'd8;
       layer_mapping.channels_per_flit = 8'd8;
@@ -1132,10 +1142,18 @@ module tb_hn_cmd_units;
       check(layer_done, $sformatf("%0d output channels: no result", channels));
       check(layer_fail_region == region_bad, $sformatf(
             "%0d output channels, %0d parameter words in %0d: region failed %0b, expected %0b",
-            channels, words, rows * 8, layer_fail_region, region_bad));
+            channels,
+            words,
+            rows * 8,
+            layer_fail_region,
+            region_bad
+            ));
       check(layer_fail_shape == shape_bad, $sformatf(
-            "%0d output channels: shape failed %0b, expected %0b", channels, layer_fail_shape,
-            shape_bad));
+            "%0d output channels: shape failed %0b, expected %0b",
+            channels,
+            layer_fail_shape,
+            shape_bad
+            ));
       check(!layer_fail_scratchpad && !layer_fail_unsupported, $sformatf(
             "%0d output channels: scratchpad or build rule failed", channels));
       wait_cycles(1);
