@@ -15,7 +15,7 @@ work=$(realpath -m "${FORMAL_WORK:-${BUILD_DIR:-build}/formal}")
 proofs=(
   "mesh_delivery mesh_delivery.sby r00,r01,r10,r11"
   "router_progress router_progress.sby r00,r01,r10,r11"
-  "mesh_progress mesh_progress.sby -"
+  "mesh_progress mesh_progress.sby invariants,bound"
   "pe_fill pe_fill.sby -"
   "scoreboard scoreboard.sby -"
   "dma_slots dma_slots.sby -"
