@@ -822,13 +822,15 @@ issues``. You run one proof with ``bash dv/formal/run.sh NAME``.
        Sources, configuration and route tables take any timing, as in the
        delivery proof.
    * - ``mesh_progress``
-     - ``hn_formal_mesh`` on the 2x2 mesh, with ``PROGRESS = 1``
-     - ``abc pdr``
+     - ``hn_formal_mesh`` on the 2x2 mesh, with ``PROGRESS = 1`` (tasks
+       ``invariants`` and ``bound``)
+     - k-induction (bitwuzla), depth 2 for the invariants and depth 12
+       for the bound under them
      - With every local port ready at least once every 2 cycles (K = 2),
-       every feeder that its table uses offering a flit in every cycle,
-       layers of at most 2 flits and the next configuration always offered,
-       a symbolic flit reaches every port of its set within 24 cycles of
-       entering the mesh. This bound does not hold (see `Mesh progress`_).
+       feeders and configuration in the layer order of the specification
+       and layers of at most 2 flits per feeder, a symbolic flit reaches
+       every port of its set within 30 cycles of entering the mesh (see
+       `Mesh progress`_).
    * - ``pe_fill``
      - ``hn_formal_pe_fill`` on one PE
      - ``abc pdr``
@@ -930,59 +932,83 @@ buffer fills and the ready stays low until the layer is published. The wait
 of a flit for its cluster's layer is therefore time in which the sink is not
 ready, and the assumption that every local port is ready at least once every
 K cycles covers it. The ``mesh_progress`` harness drives each local ready
-freely under that assumption with K = 2, keeps every used feeder offering a
-flit in every cycle, ends each layer after at most 2 flits and always offers
-the next configuration.
+freely under that assumption with K = 2.
+
+The feeders and the configuration follow the layer order that the block
+specification gives under phases and ordering, and nothing else is assumed
+about their timing:
+
+- A feeder starts layer n only after the commit of layer n, and the commit
+  waits until the mesh has taken layer n-1. The harness lets a source start
+  layer n only once the mesh has loaded the configuration of layer n-1.
+- A committed layer is offered to the mesh until the mesh takes it. The
+  harness offers configuration n whenever a source has started or finished
+  layer n, and at any other time as it likes.
+- The feed phase of layer n+1 starts when the feeders finish layer n.
+  ``hn_feeders`` starts it once every feeder has queued the last flit of
+  layer n, and a feeder's output queue offers its head in every cycle. A
+  harness source may therefore pause only while no source has started a
+  later layer.
+- A feeder sends its layers in order and skips a layer in which its edge
+  input is unused. Each layer has at most F = 2 flits per source.
+
+The harness keeps two route tables, one per layer parity, so the proof
+covers every pair of consecutive tables but not every longer sequence.
 
 Inside the mesh a flit waits for its layer at each router. A router holds a
 flit whose layer parity differs from its active table, switches only when
 every input of its active table has passed its last flit, and the mesh loads
 the next table into all routers at once only when every shadow table is
-empty. The routers therefore move through the layers together, and a flit
-waits for one layer switch of the whole mesh for each layer between its own
-and the active table of its first router. Because an input stage holds two
-flits and a feeder skips every layer in which its edge input is unused, a
-flit can enter its first router four layers ahead of that router's active
-table. The stage then holds the last flit of layer n behind a router that
-has finished layer n-2 on that input, the feeder skips layer n+1, and the
-entering flit is the first of layer n+2. When the first router reaches the
-flit's layer, every other router is at most one layer behind it, because the
-mesh loads a table only when all routers have taken the one before.
+empty. A flit of layer m can enter the mesh only after the mesh has loaded
+the table of layer m-1, which it did when every router had switched to
+layer m-2. The flit therefore waits for at most two switches of the whole
+mesh, and once every router holds layer m it crosses at most H = 3 routers
+behind at most F-1 flits of its own stream. The earlier version of the
+harness let the sources run ahead of the configuration, so a flit could
+enter four layers ahead of its first router's table, which the
+specification does not allow.
 
-Each harness source follows the layers on its own. The feeders start a layer
-together once every feeder has queued its last flit of the layer before, but
-each feeder queues up to 8 flits ahead of its edge input, so at the mesh
-edge the feeders can be several layers apart, as the harness sources can.
-The harness repeats its two tables, so a source skips at most one layer in a
-row. Over a longer sequence of tables a feeder can skip several layers in a
-row, and its first flit after them enters that many more layers ahead. A
-bound in cycles then also rests on how many layers a feeder can skip in a
-row. In the block the four descriptors that the command processor keeps in
-flight limit that number.
+The bound follows from that structure. Each switch takes at most
+S = K(H+F-1) + 3 = 11 cycles from the later of the previous switch and the
+flit's entry. In that time every feeder of the draining layer offers a flit
+in every cycle, because the tracked flit's feeder has started a later
+layer. A feeder that skips a layer reaches the next one within a cycle, a
+head that may pass leaves within K cycles (``router_progress``), and a
+link output is ready for a flit of its stream, because the input stage
+that it feeds holds 2 flits and a stream has at most 2 flits in a layer. The
+last flit of a stream therefore leaves the last router of its tree within
+1 + K(H+F-1) cycles, the router switches in the cycle after, and the mesh
+loads the next table in the cycle after the last switch. From the cycle in
+which every router holds layer m, the tracked flit reaches its last port
+within P = K(H+F-1) = 8 cycles. The bound is B = 2S + P = 30 cycles from
+entering the mesh.
 
-The 24-cycle bound does not hold. A random simulation of the harness in
-Verilator, with legal pairs of route tables, local readies that meet the K = 2
-assumption and random ``last`` bits, ran 90,000 cases of up to 400 cycles.
-In 636 of them the tracked flit took 24 cycles or more, and the longest took
-30 cycles. Every tracked flit arrived. In one case the tracked flit of the
-west feeder of row 0 enters router (0,0) at cycle 19, four layers ahead of
-that router's table, and reaches local port 0 of router (1,0) 27 cycles
-later. That case and the 30-cycle one were replayed in SymbiYosys with the
-harness inputs fixed to the simulated values. The progress assertion failed
-at steps 45 and 75, so both cases meet every assumption of the harness. The
-simulation testbench and the replay are not part of the repository.
+The harness checks the bound through a phase timer, which restarts when
+the tracked flit enters and whenever the lowest active layer of the routers
+moves. While that layer is below the flit's layer the timer stays below S,
+once it has reached the flit's layer the timer stays below P, and the age of
+the flit is at most S(2 - L) plus the timer, where L is the number of
+switches still ahead of the flit. The age then stays below B. The flit
+data carries ghost marks (the tracked flit, the layer modulo 4 and the
+index of the flit in its layer), which the routers do not read.
 
-No bound on the time a flit spends in the mesh has been proved, either
-unbounded or to a useful depth. ``abc pdr`` reaches frame 27 within the
-240 s limit on one core. Bounded model checking with ``abc bmc3`` took 60 s to
-140 s for step 28 alone and did not finish step 29 in 9 minutes, while a
-depth of 28 covers only flits that enter the mesh in the first few cycles
-after reset. It was therefore not kept as a bounded proof. By the argument
-above a flit can wait for four layer switches at its first router and one
-more at a later router, so a correct bound has to allow for five layer
-switches of the whole mesh, and an unbounded proof of it needs invariants
-that tie the layer of every queued flit to the feeders and to the routers'
-tables. The proof stays in the known-issues list.
+The proof has two tasks. The ``invariants`` task (``CHECK_BOUND = 0``)
+proves by k-induction at depth 2 that every reachable state meets a set of
+invariants that tie every queued flit to its router's table and to the flit
+streams upstream: levels and pointers of the input stages, active and
+shadow tables against the count of loaded configurations, the layer, order
+and index of each queued flit, counts of the flits that each input passed
+and each output took in the active layer, the link and edge streams, and
+the place of the tracked flit in its tree. The ``bound`` task
+(``CHECK_BOUND = 1``) assumes these invariants in every cycle and proves the
+phase and bound assertions by k-induction at depth 12. The depth exceeds
+the longest phase (S = 11 cycles), so every run that the induction step
+considers contains the start of a phase. Both tasks use ``smtbmc`` with
+bitwuzla, and both are unbounded proofs. The bound holds for flits that
+enter at any time, not only in the first cycles after reset.
+
+With ``abc pdr`` the bound task ran for 13 minutes without a result, so the
+proof uses k-induction.
 
 Psum spill before reload
 ------------------------
@@ -1104,8 +1130,9 @@ was refilled since its query.
      - Passed in 63 s of wall time for the four tasks, by k-induction at
        depth 3.
    * - ``mesh_progress``
-     - No result. The engine was stopped at the 240 s limit at frame 27, on
-       one core. The property is false (see `Mesh progress`_).
+     - Passed in 217 s of wall time for the two tasks (45 s for the
+       invariants by k-induction at depth 2 and 170 s for the bound at
+       depth 12), on one core (``taskset -c 3``) of the shared machine.
    * - ``pe_fill``
      - Passed in 15 s.
    * - ``scoreboard``
