@@ -373,7 +373,7 @@ coverage:
 		--known-failing $(KNOWN_FAILING) --covergroups dv --uncovered $(COVERAGE_DIR)/uncovered.txt
 
 # Formal proofs on small builds, each under FORMAL_TIMEOUT seconds
-FORMAL_TIMEOUT ?= 240
+FORMAL_TIMEOUT ?= 600
 
 .PHONY: formal formal-pe-fill formal-equiv-router
 

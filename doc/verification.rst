@@ -838,7 +838,7 @@ along with the property. Both engines give unbounded proofs. No proof in
 the table is bounded.
 
 A proof that fails, ends undecided, stops on an error or runs past
-``FORMAL_TIMEOUT`` seconds (240 by default) fails the target, unless
+``FORMAL_TIMEOUT`` seconds (600 by default) fails the target, unless
 ``dv/known_failing.txt`` lists it as ``formal-NAME`` with its reason. Such a
 proof is still run and reported. A proof with several tasks shares its
 limit among them and passes only when every task passes. The runner prints
@@ -1184,6 +1184,8 @@ was refilled since its query.
      - Passed in 217 s of wall time for the two tasks (45 s for the
        invariants by k-induction at depth 2 and 170 s for the bound at
        depth 12), on one core (``taskset -c 3``) of the shared machine.
+       It runs close to the 240 s limit that every proof had before, so the
+       limit is now 600 s.
    * - ``pe_fill``
      - Passed in 15 s.
    * - ``scoreboard``

@@ -8,7 +8,7 @@ set -euo pipefail
 
 root=$(git rev-parse --show-toplevel 2>/dev/null || pwd)
 cd "$root"
-limit=${FORMAL_TIMEOUT:-240}
+limit=${FORMAL_TIMEOUT:-600}
 work=$(realpath -m "${FORMAL_WORK:-${BUILD_DIR:-build}/formal}")
 
 # Name, job file and tasks of each proof; a proof with several tasks passes when every task passes
