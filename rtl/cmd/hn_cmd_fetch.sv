@@ -64,16 +64,22 @@ module hn_cmd_fetch
   logic [DESC_NUMBER_W-1:0] number_q;
   logic [SLOTS-1:0][DESC_NUMBER_W-1:0] slot_number_q;
   logic [RING_INDEX_W-1:0] ring_mask_q;
+  logic [RING_INDEX_W-1:0] ring_mask_next;
+  logic ring_mask_load;
   logic [RING_INDEX_W-1:0] ring_position;
   logic [SLOT_W-1:0] next_slot;
 
-  // Keep the ring mask in a register. It follows a ring size write a cycle late, before any
-  // fetch can use it, because the ring size is written only while fetch is disabled.
+  // Keep the ring mask in a register, loaded only when the size no longer matches it. The mask
+  // follows a size write a cycle late, which no fetch sees because the size is written only
+  // while the ring is disabled and idle.
+  assign ring_mask_next = ring_size - 1'b1;
+  assign ring_mask_load = ring_mask_next != ring_mask_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_mask_q <= '0;
-    end else begin
-      ring_mask_q <= ring_size - 1'b1;
+    end else if (ring_mask_load) begin
+      ring_mask_q <= ring_mask_next;
     end
   end
 

@@ -103,18 +103,24 @@ module hn_cmd_records
   logic [RING_INDEX_W-1:0] tail_q;
   logic queue_full;
   logic [RING_INDEX_W-1:0] cq_mask_q;
+  logic [RING_INDEX_W-1:0] cq_mask_next;
+  logic cq_mask_load;
 
-  assign queue_full = (tail_q - cq_head) == cq_size;
+  // Keep the queue mask in a register, loaded only when the size no longer matches it. The mask
+  // follows a size write a cycle late, which no record sees because the size is written only
+  // while no record is waiting.
+  assign cq_mask_next = cq_size - 1'b1;
+  assign cq_mask_load = cq_mask_next != cq_mask_q;
 
-  // Keep the queue mask in a register. It follows a queue size write a cycle late, before any
-  // record can use it, because the size is written only while no record is waiting.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cq_mask_q <= '0;
-    end else begin
-      cq_mask_q <= cq_size - 1'b1;
+    end else if (cq_mask_load) begin
+      cq_mask_q <= cq_mask_next;
     end
   end
+
+  assign queue_full = (tail_q - cq_head) == cq_size;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -61,3 +61,12 @@ test-cluster-seq: VSIM_OPT = $(VSIM_OPT_QUICK)
 test-cluster-seq:
 	$(call hn_vbuild,cluster_seq,tb_hn_cluster_seq,-f dv/unit/cmd/tb_cluster_seq.f)
 	$(call hn_vrun,cluster_seq,$(CLUSTER_SEQ_TB_SEEDS),+seed=$$seed)
+
+# Descriptor and record addresses across ring and completion queue size writes
+TEST_TARGETS += test-cmd-resize
+
+.PHONY: test-cmd-resize
+test-cmd-resize: VSIM_OPT = $(VSIM_OPT_QUICK)
+test-cmd-resize:
+	$(call hn_vbuild,cmd_resize,tb_hn_cmd_resize,-f dv/unit/cmd/tb_resize.f)
+	$(call hn_vrun,cmd_resize,1)
