@@ -41,10 +41,7 @@ bind hn_psum_spill hn_psum_spill_checker #(
     .step         (step),
     .head         (head),
     .walk_active  (walk_active),
-    .outstanding_q(u_outstanding.count_q),
-    .written_q    (written_q),
-    .skid_valid   (u_req_skid.entry_valid_q),
-    .skid_data    (u_req_skid.entry_data_q)
+    .written_q    (written_q)
 );
 
 bind hn_psum_reload hn_psum_reload_checker #(
@@ -62,8 +59,31 @@ bind hn_psum_reload hn_psum_reload_checker #(
     .requested_count(requested_count),
     .source_count   (source_count),
     .gbuf_rsp_valid (gbuf_rsp_valid),
-    .tag_valid_q    (tag_valid_q),
-    .outstanding_q  (u_outstanding.count_q),
-    .skid_valid     (u_req_skid.entry_valid_q),
-    .skid_data      (u_req_skid.entry_data_q)
+    .tag_valid_q    (tag_valid_q)
+);
+
+// Count the requests of each entry against the skid. A queued write keeps its entry bit just
+// above its buffer request, and a queued read above its parity and end marker.
+bind hn_psum_spill hn_psum_outstanding_checker #(
+    .WIDTH    ($bits(req_out)),
+    .ENTRY_BIT($bits(hn_gb_req_t))
+) u_outstanding_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .count_q   (u_outstanding.count_q),
+    .skid_valid(u_req_skid.entry_valid_q),
+    .skid_data (u_req_skid.entry_data_q)
+);
+
+bind hn_psum_reload hn_psum_outstanding_checker #(
+    .WIDTH    ($bits(req_out)),
+    .ENTRY_BIT($bits(hn_gb_req_t) + 2)
+) u_outstanding_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .count_q   (u_outstanding.count_q),
+    .skid_valid(u_req_skid.entry_valid_q),
+    .skid_data (u_req_skid.entry_data_q)
 );

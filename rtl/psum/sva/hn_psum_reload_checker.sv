@@ -4,10 +4,7 @@ module hn_psum_reload_checker
   import hn_pkg::*;
   import hn_psum_pkg::*;
 #(
-    parameter int MESH_DIM = 4,
-    // Queued read: stream, entry, parity and end marker above the buffer request
-    localparam int StreamW = (MESH_DIM > 1) ? $clog2(MESH_DIM) : 1,
-    localparam int SlotW = StreamW + 3 + $bits(hn_gb_req_t)
+    parameter int MESH_DIM = 4
 ) (
     input logic                                         clk,
     input logic                                         rst_n,
@@ -21,10 +18,7 @@ module hn_psum_reload_checker
     input logic [     MESH_DIM-1:0][  PSUM_COUNT_W-1:0] requested_count,
     input logic [     MESH_DIM-1:0][  PSUM_COUNT_W-1:0] source_count,
     input logic                                         gbuf_rsp_valid,
-    input logic [GB_READ_LATENCY:1]                     tag_valid_q,
-    input logic [      ENTRIES-1:0][               1:0] outstanding_q,
-    input logic [              1:0]                     skid_valid,
-    input logic [              1:0][         SlotW-1:0] skid_data
+    input logic [GB_READ_LATENCY:1]                     tag_valid_q
 );
 
   // Follow a flush through the read latency, because reads it cancels still return data
@@ -85,33 +79,5 @@ module hn_psum_reload_checker
     assert property (step[stream] |-> source_count[stream] != requested_count[stream])
     else $error("hn_psum_reload: stream %0d read a word before its write was counted", stream);
   end
-
-  // Check each entry's count of queued reads matches the skid
-  localparam int EntryBit = $bits(hn_gb_req_t) + 2;
-
-  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_queued
-    logic [1:0] queued;
-
-    assign queued = 2'(skid_valid[0] && (skid_data[0][EntryBit] == 1'(entry)))
-        + 2'(skid_valid[1] && (skid_data[1][EntryBit] == 1'(entry)));
-
-    a_outstanding_queued :
-    assert property (outstanding_q[entry] == queued)
-    else
-      $error(
-          "hn_psum_reload: entry %0d counts %0d queued reads, the skid holds %0d",
-          entry,
-          outstanding_q[entry],
-          queued
-      );
-  end
-
-  // Check the reads counted per entry never exceed the two skid slots
-  a_outstanding :
-  assert property (3'(outstanding_q[0]) + 3'(outstanding_q[1]) <= 3'd2)
-  else
-    $error(
-        "hn_psum_reload: %0d reads counted in a two-slot skid", outstanding_q[0] + outstanding_q[1]
-    );
 
 endmodule
