@@ -296,7 +296,6 @@ module hn_cmd
   logic config_discard;
   logic [31:0] config_discard_bytes;
   logic feeder_handover;
-  logic [SLOT_W-1:0] feeder_handover_slot;
   logic phase_record_valid;
   logic phase_record_ready;
   hn_cmd_record_req_t phase_record;
@@ -383,7 +382,6 @@ module hn_cmd
       .config_discard          (config_discard),
       .config_discard_bytes    (config_discard_bytes),
       .feeder_handover         (feeder_handover),
-      .feeder_handover_slot    (feeder_handover_slot),
       .feeder_cmd_done         (feeder_cmd_done),
       .post_cmd_done           (post_cmd_done),
       .psum_cmd_done           (psum_cmd_done),
@@ -444,7 +442,6 @@ module hn_cmd
       .discard                  (config_discard),
       .discard_weight_bytes     (config_discard_bytes),
       .feeder_handover          (feeder_handover),
-      .feeder_handover_slot     (feeder_handover_slot),
       .config_free              (config_free),
       .layer                    (config_layer),
       .mapping                  (config_mapping),

@@ -22,10 +22,6 @@ module hn_cmd_config
     input logic              discard,
     input logic [      31:0] discard_weight_bytes,
     input logic              feeder_handover,
-    // Slot of each compute start, compared with the queue by the checker
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [SLOT_W-1:0] feeder_handover_slot,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // State
     output logic                             config_free,

@@ -104,7 +104,6 @@ module hn_cmd_phase
     output logic        config_discard,
     output logic [31:0] config_discard_bytes,
     output logic        feeder_handover,
-    output logic [SLOT_W-1:0] feeder_handover_slot,
 
     // Layer progress
     input logic feeder_cmd_done,
@@ -432,7 +431,6 @@ module hn_cmd_phase
   assign compute_start = compute_ready && sb_compute_ok &&
       (sb_compute_ok_slot == compute_candidate[SLOT_W-1:0]);
   assign feeder_handover = compute_start;
-  assign feeder_handover_slot = compute_candidate[SLOT_W-1:0];
 
   // Layer ends, matched to layers in order
   logic [SLOTS-1:0] feeding;

@@ -112,7 +112,6 @@ module tb_hn_cmd_rules;
       .discard                  (1'b0),
       .discard_weight_bytes     ('0),
       .feeder_handover          (1'b0),
-      .feeder_handover_slot     ('0),
       .config_free              (config_free),
       .layer                    (layer),
       .mapping                  (mapping),
