@@ -78,6 +78,12 @@ Tests
      - Completion records queued around the carry of the timestamp's low
        half carry the full 64-bit cycle count.
      - passes
+   * - ``test-cmd-resize``
+     - Descriptor and record addresses across writes of the ring size
+       (1 to 32,768) and the completion queue size (1 to 16,384), with the
+       ring enabled in the cycle after the write and with a write while
+       the ring is enabled but idle.
+     - passes
    * - ``test-cluster-seq``
      - The cluster sequencer's match keys of every PE against the tag rule
        for all 256 tag values, with match shifts of 8 and more and layers of
@@ -1159,8 +1165,9 @@ counts, like the proof, the reads of one word by several rows in the same
 cycle, and a read must find an unmatched write after the rows ahead of it
 have taken theirs. The invariants of the psum proof that concern the unit
 alone run in its checkers too: ``a_free_drained`` (a free entry is drained
-in every row), ``a_outstanding_queued`` in the spill and reload checkers
-(each per-entry request count equals the skid's requests of that entry)
+in every row), ``a_outstanding_queued`` in the outstanding-count checker, bound to the
+spill writer and the reload reader (each per-entry request count equals the
+skid's requests of that entry)
 and ``a_requested_written`` (a walking reload stream has not issued more
 reads than its source has written). The PE checker's
 ``a_preload_clear_unwritten`` holds the miter invariant that the preload
