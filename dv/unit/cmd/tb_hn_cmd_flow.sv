@@ -668,7 +668,7 @@ module tb_hn_cmd_flow;
     end
     // Count compute starts of a layer in the cycle in which that layer lands in the feeder queue
     if (rst_n && u_dut.feeder_handover && (u_dut.u_config.feeder_copy != '0) &&
-        (u_dut.feeder_handover_slot == u_dut.u_config.capture_slot_q) && !flush) begin
+        (u_dut.u_phase.compute_candidate[hn_cmd_pkg::SLOT_W-1:0] == u_dut.u_config.capture_slot_q) && !flush) begin
       own_copy_starts++;
     end
     if (rst_n && wpath_cfg_valid && wpath_cfg.discard) begin
