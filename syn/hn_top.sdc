@@ -53,6 +53,48 @@ set_output_delay -max $output_delay_max -clock $clock_name [all_outputs]
 set_output_delay -min $output_delay_min -clock $clock_name [all_outputs]
 set_load $output_load [all_outputs]
 
+# Minimum budgets of a unit layout
+
+# Inside the block every unit port, the reset included, is driven by a register of a neighbouring
+# unit on the same clock tree, so an input changes no earlier than that register's clock latency
+# plus its clock-to-output delay. Timed from the bare clock edge, the minimum input share lies far
+# below a large unit's insertion delay (178 ps at the fast corner and 361 to 375 ps at the slow one
+# in the command processor), so hold repair can pad its input paths. A unit layout therefore times
+# its minimum budgets from the clock arrival at one of its own registers on the ungated clock,
+# which follows its clock tree at each corner. An input changes no earlier than the least
+# clock-to-output delay of a register at the fast corner (32 ps, taken as 31) after that arrival,
+# less 10 ps for the skew between the reference and the driving register (the command processor's
+# tree has 13.6 ps at the slow corner and about half that at the fast one). Each output is held to
+# the same figure, so that it never changes earlier than its neighbour's input assumes. The slow
+# corner's hold checks use the fast corner's figure and are pessimistic. The maximum budgets still
+# count from the clock edge. The block's own ports (hn_top) face registers of another clock tree
+# and keep the shares above; a full build has no unit ports.
+set top_design hn_top
+set register_clock_to_output_min 31
+set unit_skew_allowance 10
+set unit_delay_min [expr {$register_clock_to_output_min - $unit_skew_allowance}]
+
+if {[current_design] ne $top_design} {
+  # Find the registers on the ungated clock
+  set clock_net_name [get_full_name [get_nets -of_objects [get_ports $clock_port]]]
+  set ungated_clock_pins {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {[get_full_name [get_nets -of_objects $pin]] eq $clock_net_name} {
+      lappend ungated_clock_pins [get_full_name $pin]
+    }
+  }
+  if {[llength $ungated_clock_pins] == 0} {
+    error "hn_top.sdc: [current_design] has no register on the net of port $clock_port"
+  }
+
+  # Time the minimum budgets from the first of them by name
+  set reference_pin [get_pins [lindex [lsort $ungated_clock_pins] 0]]
+  set_input_delay -min $unit_delay_min -clock $clock_name -reference_pin $reference_pin \
+    [concat $data_inputs [list $reset_port]]
+  set_output_delay -min [expr {-$unit_delay_min}] -clock $clock_name -reference_pin $reference_pin \
+    [all_outputs]
+}
+
 # Per-unit budgets
 
 # The buffer's request ports are driven by registers in every requester: the read-pointer skids
