@@ -1680,7 +1680,10 @@ memory. The ``MAC_ACTIVE`` counter gives the sum.
    * - Clock
      - 425 MHz
      - Setup and hold at the slow and fast ASAP7 corners after synthesis and
-       layout.
+       layout, with separate minimum and maximum delays on every port. A
+       unit layout counts the minimum delays of its ports from the clock at
+       one of its own registers, because a register of a neighbouring unit
+       on the same clock tree drives or reads every unit port.
      - ``make synth`` (full array, slow corner; the README gives the
        result) and ``make pnr-units`` (the units of the 2x2 build, laid
        out one at a time; the README gives the table)
