@@ -83,7 +83,7 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
 | Clusters that a mapping leaves out | gated for the whole layer | gated within 20 cycles of the doorbell and held low until the interrupt, in a one-layer and a two-layer job | `make test-top-idle-unused` |
 | Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack -100.9 ps, 258 failing endpoints (3,621,250 cells, 750,204 flops, 584,642 um2); -34.4 ps with 13 failing endpoints on the previous revision | `make synth` |
-| Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold | all twelve units route clean and meet setup and hold at both corners; the least setup slack is +2.3 ps (global buffer) and the least hold slack +12.5 ps (see the layout table) | `make pnr-units` |
+| Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold | all twelve units route clean and meet setup and hold at both corners; the least setup slack is +63.2 ps (global buffer) and the least hold slack +2.6 ps (power manager, fast corner; see the layout table) | `make pnr-units` |
 | Routed unit netlists equal to their RTL | every routed netlist | all twelve units proved equivalent, the feeders with the reference's unknown values free | `make equiv` (in `make pnr-units`) |
 | Gate-level test of the synthesized 2x2 netlist from unknown values | passes, control outputs known after reset | passes (17 checks, both layers bit-exact) | `make gate-sim` |
 
@@ -102,28 +102,30 @@ The synthesis figures are the synthesis tool's own estimate before placement. Th
 | Global buffer (without its SRAM macros) | 1 | 13,700 | 2,724 | 0.4% |
 | Weight path | 1 | 7,723 | 2,020 | 0.2% |
 | Weight mesh | 1 | 7,479 | 3,168 | 0.2% |
-| Registers | 3,281 | 472.7 | 3,490 of 3,490 | 0 | +303.2 / +26.6 | +389.7 / +28.3 | yes | pass |
+| Registers | 1 | 3,064 | 744 | 0.1% |
 | Power manager | 1 | 602 | 120 | 0.0% |
 | Reset synchronizer | 1 | 3 | 2 | 0.0% |
 
 ### Layout
 
-The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The registers, weight path, feeders, psum unit, command processor, cluster and post-processing rows were measured on the RTL of this revision; the power manager, meshes, DMA and global buffer rows on the previous revision, whose RTL of those units is the same. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros.
+The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). Every row was measured with this revision's constraints, on the RTL before this revision's changes to the command processor's mask registers and configuration checker and to the post-processing FIFOs. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros.
 
 | Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Setup / hold, fast | Equivalent | Result |
 |---|---|---|---|---|---|---|---|---|
-| Power manager | 351 | 46.9 | 399 of 399 | 0 | +100.7 / +17.1 | +168.6 / +29.3 | yes | pass |
-| Registers | 3,281 | 472.7 | 3,490 of 3,490 | 0 | +303.2 / +26.6 | +389.7 / +28.3 | yes | pass |
-| Weight path (8 register-file macros) | 9,862 | 3,637.3 | 10,577 of 10,577 | 0 | +182.8 / +56.3 | +326.7 / +12.7 | yes | pass |
-| Weight mesh | 10,958 | 1,437.4 | 11,347 of 11,347 | 0 | +727.0 / +20.4 | +1,069.6 / +13.3 | yes | pass |
-| Activation mesh | 11,965 | 1,565.4 | 12,371 of 12,371 | 0 | +730.1 / +22.3 | +1,061.1 / +15.4 | yes | pass |
-| Feeders (4 register-file macros) | 44,359 | 6,932.8 | 46,729 of 46,729 | 0 | +129.8 / +41.8 | +361.3 / +14.0 | yes, unknowns as any value | pass |
-| DMA | 57,207 | 7,585.3 | 58,904 of 58,904 | 0 | +533.8 / +65.3 | +986.8 / +25.3 | yes | pass |
-| Global buffer (16 SRAM macros) | 45,888 | 59,419.9 | 48,006 of 48,006 | 0 | +2.3 / +65.3 | +242.5 / +24.2 | yes | pass |
-| Psum unit | 23,903 | 3,205.9 | 24,635 of 24,635 | 0 | +333.3 / +44.2 | +404.5 / +24.4 | yes | pass |
-| Command processor (4 register-file macros) | 230,692 | 31,380.1 | 243,843 of 243,843 | 0 | +74.7 / +51.5 | +795.5 / +12.5 | yes | pass |
-| Cluster | 185,148 | 25,740.3 | 191,289 of 191,289 | 0 | +353.3 / +68.5 | +951.4 / +27.8 | yes | pass |
-| Post-processing (2x2 build, 8 lanes) | 169,704 | 23,231.5 | 183,665 of 183,665 | 0 | +114.4 / +59.6 | +298.9 / +26.2 | yes | pass |
+| Power manager | 353 | 46.9 | 401 of 401 | 0 | +100.5 / +4.3 | +168.5 / +2.6 | yes | pass |
+| Registers | 3,142 | 460.3 | 3,351 of 3,351 | 0 | +302.7 / +13.0 | +389.4 / +14.9 | yes | pass |
+| Weight path (8 register-file macros) | 8,891 | 3,554.5 | 9,606 of 9,606 | 0 | +183.4 / +32.0 | +326.9 / +19.8 | yes | pass |
+| Weight mesh | 10,121 | 1,365.4 | 10,510 of 10,510 | 0 | +717.1 / +28.7 | +1,064.2 / +17.0 | yes | pass |
+| Activation mesh | 11,041 | 1,480.6 | 11,447 of 11,447 | 0 | +720.7 / +32.7 | +1,054.5 / +19.7 | yes | pass |
+| Feeders (4 register-file macros) | 31,889 | 5,719.0 | 34,259 of 34,259 | 0 | +281.4 / +25.8 | +371.6 / +18.0 | yes, unknowns as any value | pass |
+| DMA | 47,568 | 6,803.1 | 49,265 of 49,265 | 0 | +539.1 / +24.6 | +982.5 / +16.7 | yes | pass |
+| Global buffer (16 SRAM macros) | 26,666 | 57,558.6 | 28,784 of 28,784 | 0 | +63.2 / +22.6 | +269.0 / +14.4 | yes | pass |
+| Psum unit | 21,781 | 3,028.9 | 22,513 of 22,513 | 0 | +332.6 / +31.1 | +404.1 / +22.3 | yes | pass |
+| Command processor (4 register-file macros) | 219,910 | 30,502.1 | 233,060 of 233,060 | 0 | +198.6 / +24.9 | +872.9 / +11.5 | yes | pass |
+| Cluster | 173,320 | 24,581.4 | 179,461 of 179,461 | 0 | +392.6 / +30.5 | +962.4 / +21.1 | yes | pass |
+| Post-processing (2x2 build, 8 lanes) | 157,764 | 22,125.7 | 171,725 of 171,725 | 0 | +184.4 / +32.4 | +326.4 / +19.5 | yes | pass |
+
+A unit layout counts the minimum delays of its inputs and outputs from the clock at one of its own registers on the ungated clock: an input changes no earlier than 21 ps after it, and an output must not change earlier. The figure is the fast corner's least register clock-to-output delay less 10 ps for skew, because a register of a neighbouring unit on the same clock tree drives or reads every unit port. Maximum delays still count from the clock edge, the block's own ports keep 2% and 40% of the period, and a full build has no unit ports. Counted from the clock edge, the minimum budget lay below the command processor's insertion delay of 361 to 375 ps, and hold repair added 7,656 buffers, 6,883 of them on input paths. Now it adds 362, none on an input path.
 
 The global buffer's request inputs have a quarter of the period in its unit layout, because registers of the requesting units drive them through a mux or a few gates; the reason and the driving registers are written in `syn/hn_top.sdc`. Each macro is moved by at most 72 nm after placement so that its metal-4 pins lie between the metal-3 and metal-5 tracks, which removed the spacing violations of the feeders and the weight path.
 
@@ -162,7 +164,7 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - The shared-word part of `FIELD_OUTPUT_GROUP` is evaluated for the first output pass and does not drop words outside the tile, so it can refuse an unusual legal mapping. The pooling check takes up to 256 cycles for a pooled layer with four fmaps. The feeder bound treats columns, rows and passes as independent, so it can refuse an unusual program that moves its tile window between passes without moving its address.
 - At most five weight reads can wait for ring space; a sixth waits at the DMA's command port and holds back every read behind it. The psum unit raises its configuration ready while it is in reset.
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
-- Layout has been run unit by unit (`make pnr-units`); see the layout table above. The whole 2x2 build has not been laid out as one, and one cluster stands for the four. A first layout of the command processor on the previous revision missed setup by 12.8 ps from the doorbell tail input to the job limit register, where hold repair added about 560 ps of buffers, because the minimum input budget of 2% of the period lies below a large unit's clock insertion delay; the layout of this revision meets setup by 74.7 ps, but the minimum input budget is unchanged, so hold repair can still pad input paths of a large unit. The feeders' equivalence check lets the reference's unknown values take any value: held, the check ends without an answer.
+- Layout has been run unit by unit (`make pnr-units`); see the layout table above. The whole 2x2 build has not been laid out as one, and one cluster stands for the four. The unit ports' minimum budget uses the fast corner's clock-to-output delay at both corners, so the slow corner's hold checks are pessimistic, and its 10 ps skew allowance comes from the command processor's clock tree; without a layout of the whole 2x2 build the skew between units is not confirmed. The layout scripts turn off the recovery and removal checks of the asynchronous reset at every stage, so the timing of the reset release is not checked in any layout. The power manager's feed-through from the buffer's awake bits to the registers meets hold at the fast corner by 2.6 ps, because both of its ends have the same 21 ps budget. The feeders' equivalence check lets the reference's unknown values take any value: held, the check ends without an answer.
 - `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 16 s of simulation, on the netlist of this revision) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed.
 - The lines and branches that an earlier coverage run left uncovered are sorted in the test plan's coverage section: those that a stimulus can reach now have tests (`test-cmd-units`, `test-cmd-timestamp`, `test-cluster-seq`), default arms of state machines whose states fill their register have been removed, and constant functions that run only at elaboration, a default arm that makes a three-state case full and two `return` arms that the simulator cannot count are excluded with their reasons. The 8 lines and 9 branches of the command processor that the previous revision's run left uncovered, and the cover property of a compute start in the cycle of a copy into the feeder queue, now have tests (`test-cmd-units`, `test-cmd-rules`, `test-cmd-flow`). The flush input of the skid buffer is tied low at every instance, so its flush arms are reached only by the unit test of the common blocks.
 - `make formal` proves delivery through each router of the 2x2 mesh by k-induction (the whole-mesh property follows by a composition argument in the test plan, which rests on the two route rules that validation enforces), that a head free to pass leaves each router within 2 cycles when every output is ready at least once in 2 cycles (`router_progress`), the hazard scoreboard's ordering rule, the ownership rules of the DMA slot table, that a PE takes no weight flit and runs no layer before its first configuration (`pe_fill`), and spill before reload on the 2x2 psum unit (`psum_order`, unbounded, k-induction at depth 1 with invariants). The spill-before-reload proof limits a layer to 3 spill words, 4 passes and 4 channel passes to stay within the CI limit, and lets each cluster reload only its own spill, so the reload of the chain end below is not covered. The progress proof on the whole 2x2 mesh (`mesh_progress`) shows that a flit reaches every port of its set within 30 cycles of entering the mesh, with every local port ready at least once every 2 cycles, layers of at most 2 flits per feeder, and feeders and configuration in the layer order of the specification (unbounded, k-induction in two tasks). Its harness follows only two route tables, one per layer parity, and the 30-cycle figure is derived by hand for those parameters. It takes about 200 s on one core, so each proof's limit is 600 s. The scoreboard proof assumes the phase engine's insert, query and retire behaviour, and the DMA proof leaves out the AXI tag table of the read engine.
