@@ -65,6 +65,15 @@ module tb_hn_top;
     forever #1 clk = ~clk;
   end
 
+  // Hold assertions off over the first clock edge. The simulator gives $past a random value at
+  // that edge, so the reset checks meant to start at the second edge of a reset fired there on
+  // some seeds, on flops that the first edge clears.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    #0.25 $asserton;
+  end
+
   hn_top #(
       .MESH_DIM(MESH_DIM)
   ) u_dut (
