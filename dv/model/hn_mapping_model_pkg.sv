@@ -28,6 +28,9 @@ package hn_mapping_model_pkg;
     bit weight_reaches[MAX_CLUSTERS];
     int errors;
 
+    // Fields that validation must refuse the descriptor with; bit n stands for field n
+    bit [31:0] refused;
+
     // Flits each PE takes, by 4x4 cluster index * 16 + PE index
     hn_map_flit_t pe_acts[int][$];
     hn_map_flit_t pe_weights[int][$];
@@ -57,6 +60,13 @@ package hn_mapping_model_pkg;
     function void error(string text);
       errors++;
       if (errors <= 10) $display("MAPPING MODEL: %s", text);
+    endfunction
+
+    // A broken rule also counts as an error, so that a generator's descriptor that validation
+    // would refuse never passes as a result
+    function void refuse(hn_fault_field_e field, string text);
+      refused[field] = 1'b1;
+      error($sformatf("refused with %s: %s", field.name(), text));
     endfunction
 
     // Walk each feeder in loop order over the buffer image of the input region
@@ -166,8 +176,6 @@ package hn_mapping_model_pkg;
               if (output_source[index][o] != source) changed = 1'b1;
               output_source[index][o] = source;
             end
-            if (weights && entry.local1 != ROUTE_NONE && sweep == 0)
-              error("weight route uses local1");
             next = input_source[index];
             if (c > 0) next[ROUTER_IN_WEST] = output_source[index-1][ROUTER_OUT_EAST];
             if (c < mesh_dim - 1) next[ROUTER_IN_EAST] = output_source[index+1][ROUTER_OUT_WEST];
@@ -223,34 +231,166 @@ package hn_mapping_model_pkg;
           weight_entry = hn_route_t
               '(field(DESC_OFF_WEIGHT_ROUTES + index * DESC_ROUTE_BYTES, DESC_ROUTE_BYTES));
           if ((act_entry.local0 != ROUTE_NONE) != act_listens[0])
-            error($sformatf(
-                  "router %0d: activation local0 routed %0b, listeners %0b",
-                  index,
-                  act_entry.local0 != ROUTE_NONE,
-                  act_listens[0]
-                  ));
+            refuse(FIELD_ROUTE, $sformatf(
+                   "router %0d: activation local0 routed %0b, listeners %0b",
+                   index,
+                   act_entry.local0 != ROUTE_NONE,
+                   act_listens[0]
+                   ));
           if ((act_entry.local1 != ROUTE_NONE) != act_listens[1])
-            error($sformatf(
-                  "router %0d: activation local1 routed %0b, listeners %0b",
-                  index,
-                  act_entry.local1 != ROUTE_NONE,
-                  act_listens[1]
-                  ));
+            refuse(FIELD_ROUTE, $sformatf(
+                   "router %0d: activation local1 routed %0b, listeners %0b",
+                   index,
+                   act_entry.local1 != ROUTE_NONE,
+                   act_listens[1]
+                   ));
           if ((weight_entry.local0 != ROUTE_NONE) != weight_listens)
-            error($sformatf(
-                  "router %0d: weight local0 routed %0b, listeners %0b",
-                  index,
-                  weight_entry.local0 != ROUTE_NONE,
-                  weight_listens
-                  ));
+            refuse(FIELD_ROUTE, $sformatf(
+                   "router %0d: weight local0 routed %0b, listeners %0b",
+                   index,
+                   weight_entry.local0 != ROUTE_NONE,
+                   weight_listens
+                   ));
           if (act_listens[0] && act_source[index][0] < 0)
-            error($sformatf("router %0d: activation local0 has no feeder", index));
+            refuse(FIELD_ROUTE, $sformatf("router %0d: activation local0 has no feeder", index));
           if (act_listens[1] && act_source[index][1] < 0)
-            error($sformatf("router %0d: activation local1 has no feeder", index));
+            refuse(FIELD_ROUTE, $sformatf("router %0d: activation local1 has no feeder", index));
           if (weight_listens && !weight_reaches[index])
-            error($sformatf("router %0d: weight stream does not reach local0", index));
+            refuse(FIELD_ROUTE, $sformatf("router %0d: weight stream does not reach local0", index
+                   ));
         end
       end
+    endfunction
+
+    function hn_route_t route_entry(bit weights, int r, int c);
+      int offset;
+      offset = weights ? DESC_OFF_WEIGHT_ROUTES : DESC_OFF_ACT_ROUTES;
+      return hn_route_t'(field(offset + (r * 4 + c) * DESC_ROUTE_BYTES, DESC_ROUTE_BYTES));
+    endfunction
+
+    // Inputs that a router selects for at least one output, as west, east, north, south
+    function bit [3:0] inputs_read(hn_route_t entry);
+      hn_route_sel_e select[ROUTER_OUTPUTS];
+      bit [3:0] reads;
+      select = '{entry.north, entry.south, entry.east, entry.west, entry.local0, entry.local1};
+      reads  = '0;
+      foreach (select[o]) begin
+        if (select[o] == ROUTE_FROM_WEST) reads[0] = 1'b1;
+        if (select[o] == ROUTE_FROM_EAST) reads[1] = 1'b1;
+        if (select[o] == ROUTE_FROM_NORTH) reads[2] = 1'b1;
+        if (select[o] == ROUTE_FROM_SOUTH) reads[3] = 1'b1;
+      end
+      return reads;
+    endfunction
+
+    // Selector, edge, source, link and feeder edge rules of one network's route tables
+    function void check_route_rules(bit weights, int mesh_dim);
+      string network;
+      network = weights ? "weight" : "activation";
+      for (int r = 0; r < mesh_dim; r++) begin
+        for (int c = 0; c < mesh_dim; c++) begin
+          hn_route_t entry;
+          hn_route_sel_e select[ROUTER_OUTPUTS];
+          bit [3:0] reads;
+          bit [3:0] east_reads;
+          bit [3:0] west_reads;
+          bit [3:0] north_reads;
+          bit [3:0] south_reads;
+          bit sourced[4];
+          bit west_feeder;
+          bit east_feeder;
+          string where;
+          entry  = route_entry(weights, r, c);
+          select = '{entry.north, entry.south, entry.east, entry.west, entry.local0, entry.local1};
+          reads  = inputs_read(entry);
+          where  = $sformatf("%s router (%0d, %0d)", network, r, c);
+
+          // Check each selector value and the inputs each link output may take
+          foreach (select[o]) begin
+            if (int'(select[o]) > int'(ROUTE_FROM_SOUTH))
+              refuse(FIELD_ROUTE, $sformatf("%s: output %0d selects %0d", where, o, select[o]));
+          end
+          if (entry.east != ROUTE_NONE && entry.east != ROUTE_FROM_WEST)
+            refuse(FIELD_ROUTE, $sformatf("%s: east output takes %s", where, entry.east.name()));
+          if (entry.west != ROUTE_NONE && entry.west != ROUTE_FROM_EAST)
+            refuse(FIELD_ROUTE, $sformatf("%s: west output takes %s", where, entry.west.name()));
+          if (weights && entry.local1 != ROUTE_NONE)
+            refuse(FIELD_ROUTE, $sformatf("%s: local1 is used", where));
+          if (entry.north == ROUTE_FROM_NORTH)
+            refuse(FIELD_ROUTE, $sformatf("%s: north output takes the north input", where));
+          if (entry.south == ROUTE_FROM_SOUTH)
+            refuse(FIELD_ROUTE, $sformatf("%s: south output takes the south input", where));
+
+          // Check the outputs that would leave the mesh
+          if ((r == 0 && entry.north != ROUTE_NONE) ||
+              (r == mesh_dim - 1 && entry.south != ROUTE_NONE) ||
+              (c == 0 && entry.west != ROUTE_NONE) ||
+              (c == mesh_dim - 1 && entry.east != ROUTE_NONE))
+            refuse(FIELD_ROUTE, $sformatf("%s: an output leaves the mesh", where));
+
+          // Check that every selected input has a source
+          sourced[0] = c > 0 || !weights || r == 0;
+          sourced[1] = c < mesh_dim - 1 || !weights;
+          sourced[2] = r > 0;
+          sourced[3] = r < mesh_dim - 1;
+          for (int i = 0; i < 4; i++) begin
+            if (reads[i] && !sourced[i])
+              refuse(FIELD_ROUTE, $sformatf("%s: selects input %0d, which has no source", where, i
+                     ));
+          end
+
+          // Check both ends of each link inside the build
+          east_reads  = c < mesh_dim - 1 ? inputs_read(route_entry(weights, r, c + 1)) : '0;
+          west_reads  = c > 0 ? inputs_read(route_entry(weights, r, c - 1)) : '0;
+          north_reads = r > 0 ? inputs_read(route_entry(weights, r - 1, c)) : '0;
+          south_reads = r < mesh_dim - 1 ? inputs_read(route_entry(weights, r + 1, c)) : '0;
+          if (c < mesh_dim - 1 && (entry.east != ROUTE_NONE) != east_reads[0])
+            refuse(FIELD_ROUTE, $sformatf("%s: east link ends disagree", where));
+          if (c > 0 && (entry.west != ROUTE_NONE) != west_reads[1])
+            refuse(FIELD_ROUTE, $sformatf("%s: west link ends disagree", where));
+          if (r > 0 && (entry.north != ROUTE_NONE) != north_reads[3])
+            refuse(FIELD_ROUTE, $sformatf("%s: north link ends disagree", where));
+          if (r < mesh_dim - 1 && (entry.south != ROUTE_NONE) != south_reads[2])
+            refuse(FIELD_ROUTE, $sformatf("%s: south link ends disagree", where));
+
+          // Check the edge inputs against the feeder programs
+          west_feeder = feeder_enabled(r);
+          east_feeder = feeder_enabled(4 + r);
+          if (!weights && c == 0 && reads[0] != west_feeder)
+            refuse(FIELD_ROUTE, $sformatf(
+                   "%s: west input selected %0b, feeder %0d enabled %0b",
+                   where,
+                   reads[0],
+                   r,
+                   west_feeder
+                   ));
+          if (!weights && c == mesh_dim - 1 && reads[1] != east_feeder)
+            refuse(FIELD_ROUTE, $sformatf(
+                   "%s: east input selected %0b, feeder %0d enabled %0b",
+                   where,
+                   reads[1],
+                   4 + r,
+                   east_feeder
+                   ));
+        end
+      end
+    endfunction
+
+    function bit feeder_enabled(int index);
+      hn_feeder_prog_t feeder;
+      feeder =
+          hn_feeder_prog_t'(field(DESC_OFF_FEEDERS + index * DESC_FEEDER_BYTES, DESC_FEEDER_BYTES));
+      return feeder.enable;
+    endfunction
+
+    // Route rules of a descriptor alone, without a layer run; returns the fields refused
+    function bit [31:0] route_rules(ref bit [7:0] desc[], input int mesh_dim);
+      descriptor = desc;
+      errors = 0;
+      refused = '0;
+      check_route_rules(1'b0, mesh_dim);
+      check_route_rules(1'b1, mesh_dim);
+      return refused;
     endfunction
 
     function void parse_weights(ref bit [7:0] stream[]);
@@ -298,6 +438,76 @@ package hn_mapping_model_pkg;
       return int'($signed(byte_w));
     endfunction
 
+    function bit enabled(int r, int c, int mesh_dim);
+      return r >= 0 && r < mesh_dim && c >= 0 && c < mesh_dim && mapping.cluster_enable[r*4+c];
+    endfunction
+
+    // End of the chain through (r, c): the first cluster at or below it whose destination is not
+    // the chain, or -1 when the walk meets a disabled cluster first
+    function int chain_end(int r, int c, int mesh_dim);
+      for (int row = r; row < mesh_dim; row++) begin
+        if (!enabled(row, c, mesh_dim)) return -1;
+        if (placements[row*4+c].dest != PSUM_DEST_CHAIN) return row * 4 + c;
+      end
+      return -1;
+    endfunction
+
+    // Chain, spill and reload rules of the placements
+    function void check_placements(int channel_passes, int mesh_dim);
+      for (int r = 0; r < mesh_dim; r++) begin
+        for (int c = 0; c < mesh_dim; c++) begin
+          hn_placement_t placement;
+          int index;
+          bit below_takes;
+          bit above_chains;
+          index = r * 4 + c;
+          if (!enabled(r, c, mesh_dim)) continue;
+          placement = placements[index];
+
+          // Check both ends of each chain link
+          below_takes = enabled(r + 1, c, mesh_dim) && placements[index+4].chain_in;
+          above_chains = enabled(r - 1, c, mesh_dim) && placements[index-4].dest == PSUM_DEST_CHAIN;
+          if (placement.dest == PSUM_DEST_CHAIN && !below_takes)
+            refuse(FIELD_ROUTE, $sformatf(
+                   "cluster %0d chains to a cluster that does not take it", index));
+          if (placement.chain_in && !above_chains)
+            refuse(FIELD_ROUTE, $sformatf(
+                   "cluster %0d has chain_in without a chaining cluster above", index));
+
+          // Check that spill and reload have a second channel pass
+          if ((placement.dest == PSUM_DEST_SPILL || placement.reload_in) && channel_passes < 2)
+            refuse(FIELD_ROUTE, $sformatf("cluster %0d spills or reloads in one channel pass", index
+                   ));
+
+          // Check that a reload comes from the spilling end of its own chain
+          if (placement.reload_in) begin
+            int source;
+            source = chain_end(r, c, mesh_dim);
+            if (source < 0 || placements[source].dest != PSUM_DEST_SPILL)
+              refuse(FIELD_ROUTE, $sformatf(
+                     "cluster %0d reloads from a chain that does not spill", index));
+          end
+
+          // Count the reloading clusters of a spilling chain, from its end upward
+          if (placement.dest == PSUM_DEST_SPILL) begin
+            int reloaders;
+            reloaders = int'(placement.reload_in);
+            for (int above = r - 1; above >= 0; above--) begin
+              if (!enabled(above, c, mesh_dim) || placements[above*4+c].dest != PSUM_DEST_CHAIN)
+                break;
+              if (placements[above*4+c].reload_in) reloaders++;
+            end
+            if (reloaders != 1)
+              refuse(FIELD_ROUTE, $sformatf(
+                     "spilling chain ending at cluster %0d has %0d reloading clusters",
+                     index,
+                     reloaders
+                     ));
+          end
+        end
+      end
+    endfunction
+
     // Run the layer through the mapping
     function void run(ref bit [7:0] desc[], ref bit [7:0] input_words[], ref bit [7:0] stream[],
                       input int mesh_dim);
@@ -322,6 +532,7 @@ package hn_mapping_model_pkg;
 
       descriptor = desc;
       errors = 0;
+      refused = '0;
       produced.delete();
       produced_count.delete();
       pe_acts.delete();
@@ -341,6 +552,8 @@ package hn_mapping_model_pkg;
       route(1'b0, mesh_dim);
       route(1'b1, mesh_dim);
       check_listeners(mesh_dim);
+      check_route_rules(1'b0, mesh_dim);
+      check_route_rules(1'b1, mesh_dim);
       parse_weights(stream);
 
       // Loop sizes of the PE
@@ -354,7 +567,12 @@ package hn_mapping_model_pkg;
       channel_passes = mapping.channel_passes > 1 ? int'(mapping.channel_passes) : 1;
       outer_passes = passes / channel_passes;
       if (outer_passes * channel_passes != passes)
-        error($sformatf("passes %0d not a multiple of channel passes %0d", passes, channel_passes));
+        refuse(FIELD_ROUTE, $sformatf(
+               "passes %0d not a multiple of channel passes %0d", passes, channel_passes));
+      check_placements(channel_passes, mesh_dim);
+
+      // Stop at a refused descriptor, because validation keeps it from the array
+      if (refused != 0) return;
       outputs = int'(mapping.outputs_per_pass);
       fmaps = mapping.fmaps > 1 ? int'(mapping.fmaps) : 1;
       stride = int'(layer.stride);
@@ -557,49 +775,29 @@ package hn_mapping_model_pkg;
 
             // Chain input from the cluster above
             if (placement.chain_in) begin
-              int above;
-              above = index - 4;
-              if (r == 0 || !mapping.cluster_enable[above] ||
-                  placements[above].dest != PSUM_DEST_CHAIN) begin
-                error($sformatf("cluster %0d has chain_in without a chaining cluster above", index
-                      ));
-              end else begin
-                add_stream(index, p, above, "chain");
-                chain_links++;
-              end
+              add_stream(index, p, index - 4, "chain");
+              chain_links++;
             end
 
-            // Reload input from the spilling cluster at or below
-            if (placement.reload_in && channel_passes > 1 && inner > 0) begin
+            // Reload input from the spilling end of the chain
+            if (placement.reload_in && inner > 0) begin
               int source;
-              source = -1;
-              for (int below = r; below < mesh_dim; below++) begin
-                if (source < 0 && mapping.cluster_enable[below*4+c] &&
-                    placements[below*4+c].dest == PSUM_DEST_SPILL)
-                  source = below * 4 + c;
-              end
-              if (source < 0)
-                error($sformatf("cluster %0d reloads without a spilling cluster", index));
-              else begin
-                foreach (cluster_out[index*4096+p][j]) begin
-                  longint word;
-                  word = longint'(source) * longint'(mapping.spill_words) + j;
-                  if (j >= int'(mapping.spill_words) || !spill_memory.exists(word)) begin
-                    error($sformatf("cluster %0d reloads word %0d that no pass wrote", index, word
-                          ));
-                  end else begin
-                    add_pair(cluster_out[index*4096+p][j], spill_memory[word], index, "reload");
-                    reload_pairs++;
-                  end
+              source = chain_end(r, c, mesh_dim);
+              foreach (cluster_out[index*4096+p][j]) begin
+                longint word;
+                word = longint'(source) * longint'(mapping.spill_words) + j;
+                if (j >= int'(mapping.spill_words) || !spill_memory.exists(word)) begin
+                  error($sformatf("cluster %0d reloads word %0d that no pass wrote", index, word));
+                end else begin
+                  add_pair(cluster_out[index*4096+p][j], spill_memory[word], index, "reload");
+                  reload_pairs++;
                 end
               end
             end
 
-            // Send the stream to its destination
-            if (placement.dest == PSUM_DEST_CHAIN) begin
-              if (r == mesh_dim - 1 || !mapping.cluster_enable[index+4] || !placements[index+4].chain_in)
-                error($sformatf("cluster %0d chains to a cluster that does not take it", index));
-            end else if (placement.dest == PSUM_DEST_SPILL && inner < channel_passes - 1) begin
+            // Send the stream to the spill writer or post-processing; a chained stream was
+            // taken by the cluster below
+            if (placement.dest == PSUM_DEST_SPILL && inner < channel_passes - 1) begin
               if (cluster_out[index*4096+p].size() > int'(mapping.spill_words))
                 error($sformatf(
                       "cluster %0d spills %0d pairs into %0d words",
@@ -681,6 +879,7 @@ package hn_mapping_model_pkg;
                          input int out_channels);
       int height;
       int width;
+      if (refused != 0) return errors;
       height = int'(layer.out_height);
       width  = int'(layer.out_width);
       for (int pixel = 0; pixel < height * width; pixel++) begin

@@ -945,6 +945,10 @@ module tb_hn_top;
   task automatic test_fold_mapping(int count);
     test_mapping(40);
     check_rs_mappings(count, 1'b1);
+
+    // Reload rules of spilling chains of two and of three clusters
+    check_reload_rules(2);
+    if (MESH_DIM > 2) check_reload_rules(3);
   endtask
 
   // Test: chained row-stationary jobs under backpressure, long latency and interleaved reads

@@ -763,6 +763,81 @@ task automatic refuse_plan(hn_tb_directed_pkg::hn_tb_plan plan, int field, strin
   env.check_idle(what);
 endtask
 
+// Run the mapping model and the rule model over a staged plan and check the fields each refuses
+// it with, where field 0 stands for a legal plan whose results must match the reference model
+function automatic void check_plan_refusal(hn_tb_directed_pkg::hn_tb_plan plan, int field,
+                                           string what);
+  hn_mapping_model_pkg::hn_mapping_model network;
+  hn_tb_legality legality;
+  bit [7:0] descriptor[];
+  bit [31:0] expected;
+  bit [31:0] broken;
+  int errors;
+  expected = field == 0 ? '0 : 32'h1 << field;
+  plan.build_descriptor(descriptor);
+  network = new();
+  network.run(descriptor, plan.input_words, plan.weight_stream, MESH_DIM);
+  errors = network.compare(plan.model.acc, plan.model.out_height, plan.model.out_width,
+                           plan.model.out_channels);
+  env.check(network.refused == expected && (field != 0 || errors == 0), $sformatf(
+            "%s: the mapping model refuses fields %b with %0d errors, %b expected",
+            what,
+            network.refused,
+            errors,
+            expected
+            ));
+  legality = new();
+  legality.mesh_dim = MESH_DIM;
+  broken = legality.broken(descriptor);
+  env.check(broken == expected, $sformatf(
+            "%s: the rule model finds fields %b, %b expected", what, broken, expected));
+endfunction
+
+// Fully connected layer of two channel passes on spilling chains of a number of clusters down
+// every mesh column, each chain reloaded at its spilling end
+function automatic hn_tb_directed_pkg::hn_tb_plan reload_chain_plan(string name,
+                                                                    int chain_clusters);
+  hn_tb_directed_pkg::hn_tb_plan plan;
+  plan = conv_plan(name, 1, 1, 128 * chain_clusters, 8 * MESH_DIM, 1, 0);
+  plan.model.filter_rows = 1;
+  plan.model.filter_cols = 1;
+  plan.model.out_height = 1;
+  plan.model.out_width = 1;
+  plan.fill(env.rng, 1'b0, 12, 18);
+  plan.model.run();
+  plan.build_long_run(env.rng, chain_clusters, 2, MESH_DIM, 1, 0);
+  return plan;
+endfunction
+
+// Move the reload of the chain in mesh column 0 to its top, to both ends and to neither; exactly
+// one reloading cluster a spilling chain is legal
+function automatic void check_reload_rules(int chain_clusters);
+  hn_tb_directed_pkg::hn_tb_plan plan;
+  string name;
+  int cursor;
+  int last;
+  name = $sformatf("reload_chain%0d", chain_clusters);
+  plan = reload_chain_plan(name, chain_clusters);
+  cursor = 0;
+  if (!stage_plan(plan, cursor)) return;
+  last = 4 * (chain_clusters - 1);
+  env.check(plan.placement[last].dest == PSUM_DEST_SPILL && plan.placement[last].reload_in &&
+                !plan.placement[0].reload_in,
+            $sformatf("%s: cluster %0d spills and reloads its own chain", name, last));
+  check_plan_refusal(plan, 0, $sformatf("%s: reload at the spilling cluster", name));
+
+  plan.placement[last].reload_in = 1'b0;
+  plan.placement[0].reload_in = 1'b1;
+  check_plan_refusal(plan, 0, $sformatf("%s: reload at the top of the chain", name));
+
+  plan.placement[last].reload_in = 1'b1;
+  check_plan_refusal(plan, int'(FIELD_ROUTE), $sformatf("%s: two reloading clusters", name));
+
+  plan.placement[0].reload_in = 1'b0;
+  plan.placement[last].reload_in = 1'b0;
+  check_plan_refusal(plan, int'(FIELD_ROUTE), $sformatf("%s: no reloading cluster", name));
+endfunction
+
 // Test: a 2x2 max-pooled and a 2x2 average-pooled layer
 task automatic test_pool();
   hn_tb_directed_pkg::hn_tb_plan plans[$];

@@ -490,6 +490,8 @@ task automatic sys_illegal(int field);
   hn_tb_conv_case layer_case;
   hn_tb_record_expect_t expected[$];
   hn_tb_legality legality;
+  hn_mapping_model_pkg::hn_mapping_model network;
+  bit [31:0] route_fields;
   bit [7:0] d[];
   bit [31:0] fields;
   hn_desc_flags_t flags;
@@ -586,6 +588,18 @@ task automatic sys_illegal(int field);
   fields = legality.broken(d);
   env.check(fields == (32'h1 << field), $sformatf("%s: the rule model finds fields %b", what, fields
             ));
+
+  // The mapping model checks the route and placement rules, so it must refuse the route case
+  // and find the route tables of every other case legal
+  network = new();
+  route_fields = network.route_rules(d, MESH_DIM);
+  env.check(route_fields == (field == FIELD_ROUTE ? 32'h1 << field : '0), $sformatf(
+            "%s: the mapping model's route rules refuse fields %b", what, route_fields));
+  if (field == FIELD_ROUTE) begin
+    network.run(d, layer_case.input_words, layer_case.weight_stream, MESH_DIM);
+    env.check(network.refused == (32'h1 << field), $sformatf(
+              "%s: the mapping model refuses fields %b", what, network.refused));
+  end
   index = env.ring_tail;
   env.put_descriptor(d);
   env.flits.enabled = 1'b0;
@@ -752,14 +766,41 @@ task automatic test_faults_fields();
   // Link into a router that never reads it
   sys_illegal_link();
   sys_clean_job("faults_clean_link");
+
+  // Spilling chain with a second reloading cluster
+  sys_illegal_reloaders();
+  sys_clean_job("faults_clean_reloaders");
   check_axil("faults fields");
 endtask
 
+// Chains of two clusters down every mesh column spill in the first channel pass, and the chain in
+// column 0 is reloaded at both of its clusters
+task automatic sys_illegal_reloaders();
+  hn_tb_directed_pkg::hn_tb_plan plan;
+  string what;
+  int cursor;
+  what = "two reloading clusters";
+  plan = reload_chain_plan("illegal_reloaders", 2);
+  cursor = 0;
+  if (!stage_plan(plan, cursor)) return;
+  check_plan_refusal(plan, 0, $sformatf("%s: one reloading cluster", what));
+  plan.placement[0].reload_in = 1'b1;
+  check_plan_refusal(plan, int'(FIELD_ROUTE), what);
+  env.flits.enabled = 1'b0;
+  env.mark_counters();
+  refuse_plan(plan, int'(FIELD_ROUTE), what);
+  sys_close_unpredicted(what);
+  env.sample_fault(int'(FAULT_ILLEGAL_DESC));
+endtask
+
 // Route table whose router (0, 0) also drives its south output, which router (1, 0) does not
-// read. The testbench's rule model does not check links, so the case is not run through it.
+// read. The testbench's rule model does not check links, so only the mapping model's route rules
+// check the case.
 task automatic sys_illegal_link();
   hn_tb_conv_case layer_case;
   hn_tb_record_expect_t expected[$];
+  hn_mapping_model_pkg::hn_mapping_model network;
+  bit [31:0] route_fields;
   bit [7:0] d[];
   hn_route_t route;
   string what;
@@ -778,6 +819,10 @@ task automatic sys_illegal_link();
   env.check(route.north == ROUTE_NONE && route.south != ROUTE_FROM_NORTH &&
                 route.local0 != ROUTE_FROM_NORTH && route.local1 != ROUTE_FROM_NORTH,
             $sformatf("%s: router (1, 0) reads no north input", what));
+  network = new();
+  route_fields = network.route_rules(d, MESH_DIM);
+  env.check(route_fields == 32'h1 << FIELD_ROUTE, $sformatf(
+            "%s: the mapping model's route rules refuse fields %b", what, route_fields));
   index = env.ring_tail;
   env.put_descriptor(d);
   env.flits.enabled = 1'b0;
