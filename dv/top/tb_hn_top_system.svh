@@ -1343,6 +1343,8 @@ endfunction
 // Test: descriptors with one field changed, refused with a named field or bit-exact
 task automatic test_mutate(int count);
   hn_tb_legality legality;
+  hn_mapping_model_pkg::hn_mapping_model network;
+  hn_desc_flags_t flags;
   longint unsigned sem_area;
   int refused;
   int completed;
@@ -1379,6 +1381,11 @@ task automatic test_mutate(int count);
       layer_case.build_descriptor(d);
       text   = sys_mutate(layer_case, d, sem_area, modeled);
       fields = legality.broken(d);
+
+      // Add the link and feeder edge rules, which only the mapping model checks
+      flags = hn_desc_flags_t'(sys_get(d, DESC_OFF_FLAGS, 4));
+      network = new();
+      if (flags.compute) fields |= network.route_rules(d, MESH_DIM);
       tries++;
     end while (fields == 0 && !modeled && tries < 50);
     if (fields == 0 && !modeled) begin
