@@ -513,11 +513,33 @@ module tb_hn_top;
   task automatic run_fault_job(hn_tb_conv_case layer_case, hn_fault_code_e code,
                                longint unsigned detail, string what);
     hn_tb_record_expect_t expected[$];
+    hn_mapping_model_pkg::hn_mapping_model network;
+    bit [7:0] descriptor[];
     int index;
     bit seen;
     env.flits.enabled = 1'b0;
     index = env.ring_tail;
-    env.prepare(layer_case, 0, 1'b0);
+
+    // Place the case as the environment does, but expect the mapping model to refuse a case
+    // that breaks a route rule, with the field that the record must name
+    env.prepare_place(layer_case, 0, 1'b0);
+    layer_case.write_memory(env.memory);
+    layer_case.build_descriptor(descriptor);
+    if (code == FAULT_ILLEGAL_DESC && detail == 64'(FIELD_ROUTE)) begin
+      network = new();
+      network.run(descriptor, layer_case.input_words, layer_case.weight_stream, MESH_DIM);
+      env.check(network.refused == 32'h1 << FIELD_ROUTE, $sformatf(
+                "%s: the mapping model refuses fields %b", what, network.refused));
+    end else begin
+      env.check_mapping(layer_case, descriptor);
+    end
+    env.put_descriptor(descriptor);
+    env.knobs.add_window(layer_case.output_address,
+                         layer_case.output_address + layer_case.height * layer_case.output_pitch);
+    if (env.dump_enable) begin
+      layer_case.dump($sformatf("%s/%s.txt", env.dump_dir, layer_case.name));
+      env.dumps++;
+    end
     $display("%s: %s", what, layer_case.describe());
     env.mark_counters();
     env.doorbell();
