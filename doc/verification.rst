@@ -11,7 +11,9 @@ output tile, record and register read with the model. A flit scoreboard
 bound into each PE counts each activation and weight flit it takes. The
 hardest units also have testbenches of their own. All tests run on fixed
 seeds, from a random initial state, with the bound assertions on, and end
-by printing ``N passed, N failed``.
+by printing ``N passed, N failed``. The top-level testbench holds the
+assertions off over the first clock edge, where the simulator gives
+``$past`` a random value.
 
 You run all tests with ``make test``, or one with ``make <test name>``.
 Every test below is in ``make test``. The status column gives the result of
@@ -180,7 +182,11 @@ Tests
      - passes
    * - ``test-top-fold-mapping``
      - Folded row-stationary mappings from the generator through the
-       mapping interpreter, without the design.
+       mapping interpreter, without the design. It also moves the reload
+       of spilling chains of two and three clusters to the spilling
+       cluster, to the top of the chain, to both and to neither. The
+       mapping model and the rule model must accept the first two and
+       refuse the others with ``FIELD_ROUTE``.
      - passes
    * - ``test-top-tiny``, ``test-top-tiny-pair``
      - One pixel through one PE, and one pixel through one PE in each of
@@ -266,7 +272,10 @@ Tests
        any. A final case lets router (0, 0) drive its south output into a
        router that does not read it, which must be refused with
        ``FIELD_ROUTE``. The testbench's rule model does not check links, so
-       that case is not run through it.
+       that case is not run through it. A last case reloads a two-cluster
+       spilling chain at both clusters, and the record must name
+       ``FIELD_ROUTE``. The mapping model must refuse the route and link
+       cases with ``FIELD_ROUTE`` and accept every other case.
      - passes
    * - ``test-top-faults-abort``
      - An abort after 2,000 lanes of a 1x1 layer on every cluster, an abort
@@ -312,7 +321,9 @@ Tests
      - Thirty descriptors with one field changed at random. Each must be
        refused with a field that the testbench's rule model finds broken,
        and a bit-exact job follows, or its legal change must be followed by
-       the model and the layer completes bit-exact.
+       the model and the layer completes bit-exact. The allowed fields
+       include the feeder edge and link rules, which the mapping model
+       checks and the rule model does not.
      - passes
    * - ``test-top-pointwise-perf``
      - MAC-active on the 28x28, 64 to 128 pointwise layer with the input

@@ -156,6 +156,7 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 
 ## Known issues
 
+- Runs of the random top-level tests on seeds other than the fixed ones (2 to 146 on the 2x2 random test, 2 to 39 on the others) found no design fault. Every failure was a testbench fault: the reset checks fired at the first clock edge on about a third of the seeds, where the simulator gives `$past` a random value, and the mutate test's rule model did not accept the feeder edge and link rules that validation may name; both are fixed. The row-stationary generator can still miss a required layer kind on an unlucky seed (seed 22 of `test-top-rs-random` made no fully connected layer and failed its kind check with every layer bit-exact), and the rule model of the testbench still lacks the feeder edge and link rules, which only the mapping model checks.
 - The full 4x4 build misses the 425 MHz clock in synthesis (`make synth`) by 100.9 ps with 258 failing endpoints: 256 of them are the residual word register of one post-processing pair (group 3, pair 3) reached from its pooling register (-100.9 ps), and the other two are a transfer check and the feeder range check of the command processor's decoder. The post-processing pair did not change in this revision and met the clock in the previous synthesis, which missed by 34.4 ps with 13 failing endpoints; the three paths of that run (a PE's operand register from its configuration, a psum spill writer's written count and a pooled-word product of the layer check) were changed in this revision and no longer fail. The PE now steps its activation read address with its loop nest, the psum spill writer registers each buffer accept before its word counts, and the layer check caps its region word counts in the compare stage. A synthesis of the feeders alone, with 40% of the period on each port, misses by 199.2 ps from the flush and configuration ports into the shadow window registers; in the full build these paths meet the clock. The synthesis of this revision used about 23 GB of memory at its peak, and the one before it was stopped by the kernel for lack of memory while simulator builds ran beside it.
 - The depthwise MAC-active figure is 29.3% (3,013 cycles, 26 more than on the previous revision), short of the 40% target (`test-top-depthwise-perf`). The feeders keep the rows that consecutive passes share in a row buffer, the input sits on banks 0 to 3 and the output on banks 4 to 7, and the test prints each bank's busy and conflict cycles, the feeder stalls and the output stages' occupancy. The specification's performance section gives the floors of each unit (1,740 cycles for the input banks, 1,568 for the output stages and write ports); the post-processing parameter reads, which refill every pass, are not yet placed or counted in that budget.
 - Doorbell to first MAC takes 213 cycles against the 200-cycle target (`test-top-wake`). A decoder that reads the descriptor's beats in four streams as they land, with an early wake of the descriptor's clusters and banks, reached 197 cycles on an earlier revision, but it let the route check see a route table before the feeder programs it is checked against, and its early wake raised the clock enables of clusters that the running layer leaves out, so it is not part of the block.
