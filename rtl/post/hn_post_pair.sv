@@ -204,7 +204,7 @@ module hn_post_pair
   logic residual_valid;
   logic [WORD_W-1:0] residual_word;
 
-  hn_fifo #(
+  hn_post_ring_fifo #(
       .WIDTH(WORD_W),
       .DEPTH(RESIDUAL_DEPTH)
   ) u_residual_words (

@@ -1,4 +1,5 @@
 rtl/post/hn_post_pkg.sv
+rtl/post/hn_post_ring_fifo.sv
 rtl/post/hn_post_multiply.sv
 rtl/post/hn_post_lane.sv
 rtl/post/hn_post_param_cache.sv

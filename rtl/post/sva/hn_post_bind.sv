@@ -65,3 +65,34 @@ bind hn_post_gather hn_post_gather_checker u_checker (
     .in_have       (in_have),
     .drain         (drain)
 );
+
+bind hn_post_ring_fifo hn_fifo_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_fifo_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .level    (level)
+);
+
+bind hn_post_ring_fifo hn_post_ring_fifo_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (in_valid),
+    .in_ready   (in_ready),
+    .in_data    (in_data),
+    .out_valid  (out_valid),
+    .out_ready  (out_ready),
+    .out_data   (out_data),
+    .write_ptr_q(write_ptr_q),
+    .read_ptr_q (read_ptr_q),
+    .level_q    (level_q)
+);
