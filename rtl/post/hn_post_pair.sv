@@ -307,6 +307,7 @@ module hn_post_pair
   logic residual_ok;
   logic activation_valid_q;
   logic activation_ready;
+  logic residual_hold_load;
   logic [WORD_W-1:0] residual_hold_q;
   logic [WORD_W-1:0] residual_use;
   hn_post_byte_pair_t activation_next;
@@ -319,8 +320,12 @@ module hn_post_pair
   assign residual_pop = result_pop & result.meta.residual_new;
   assign residual_use = result.meta.residual_new ? residual_word : residual_hold_q;
 
+  // Copy a new residual word while it waits at the head, not when it is popped, so that the copy
+  // stays off the late ready from the gather. Only the pairs after it that reuse the word read it.
+  assign residual_hold_load = result_valid & result.meta.residual_new & residual_valid;
+
   always_ff @(posedge clk) begin
-    if (residual_pop) begin
+    if (residual_hold_load) begin
       residual_hold_q <= residual_word;
     end
   end
