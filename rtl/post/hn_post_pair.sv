@@ -309,7 +309,6 @@ module hn_post_pair
   logic activation_ready;
   logic residual_hold_load;
   logic [WORD_W-1:0] residual_hold_q;
-  logic [WORD_W-1:0] residual_use;
   hn_post_byte_pair_t activation_next;
   hn_post_byte_pair_t activation_q;
 
@@ -318,7 +317,6 @@ module hn_post_pair
   assign residual_ok = ~result.meta.residual_new | residual_valid;
   assign result_pop = result_valid & residual_ok & activation_ready & ~flush;
   assign residual_pop = result_pop & result.meta.residual_new;
-  assign residual_use = result.meta.residual_new ? residual_word : residual_hold_q;
 
   // Copy a new residual word while it waits at the head, not when it is popped, so that the copy
   // stays off the late ready from the gather. Only the pairs after it that reuse the word read it.
@@ -332,13 +330,30 @@ module hn_post_pair
 
   for (genvar lane = 0; lane < 2; lane++) begin : gen_finish
     logic [2:0] position;
+    logic [ACT_W-1:0] word_byte;
+    logic [ACT_W-1:0] hold_byte;
     logic signed [ACT_W-1:0] residual_byte;
     logic signed [LANE_CLAMP_W:0] sum;
     logic signed [ACT_W-1:0] saturated;
     logic signed [ACT_W-1:0] rectified;
 
     assign position = result.meta.position + 3'(lane);
-    assign residual_byte = result.meta.need_residual ? residual_use[8*position+:8] : '0;
+
+    // Pick the lane's byte from both words before choosing between them, so that the choice
+    // drives one byte per lane rather than the whole word
+    assign word_byte = residual_word[8*position+:8];
+    assign hold_byte = residual_hold_q[8*position+:8];
+
+    always_comb begin
+      if (!result.meta.need_residual) begin
+        residual_byte = '0;
+      end else if (result.meta.residual_new) begin
+        residual_byte = word_byte;
+      end else begin
+        residual_byte = hold_byte;
+      end
+    end
+
     assign sum = (LANE_CLAMP_W + 1)'($signed(
         result.value[lane]
     )) + (LANE_CLAMP_W + 1)'(residual_byte);
