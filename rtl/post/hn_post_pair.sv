@@ -286,7 +286,7 @@ module hn_post_pair
   assign result_in.meta  = meta_q[LANE_LATENCY-1];
   assign result_in.value = lane_out_value;
 
-  hn_fifo #(
+  hn_post_head_fifo #(
       .WIDTH($bits(hn_post_result_t)),
       .DEPTH(RESULT_DEPTH)
   ) u_results (
@@ -337,7 +337,7 @@ module hn_post_pair
     logic signed [ACT_W-1:0] saturated;
     logic signed [ACT_W-1:0] rectified;
 
-    assign position = result.meta.position + 3'(lane);
+    assign position  = result.meta.position + 3'(lane);
 
     // Pick the lane's byte from both words before choosing between them, so that the choice
     // drives one byte per lane rather than the whole word

@@ -1,5 +1,6 @@
 rtl/post/hn_post_pkg.sv
 rtl/post/hn_post_ring_fifo.sv
+rtl/post/hn_post_head_fifo.sv
 rtl/post/hn_post_multiply.sv
 rtl/post/hn_post_lane.sv
 rtl/post/hn_post_param_cache.sv

@@ -1,5 +1,6 @@
 rtl/post/sva/hn_post_checker.sv
 rtl/post/sva/hn_post_ring_fifo_checker.sv
+rtl/post/sva/hn_post_head_fifo_checker.sv
 rtl/post/sva/hn_post_group_checker.sv
 rtl/post/sva/hn_post_pair_checker.sv
 rtl/post/sva/hn_post_gather_checker.sv

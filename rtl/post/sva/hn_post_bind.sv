@@ -96,3 +96,28 @@ bind hn_post_ring_fifo hn_post_ring_fifo_checker #(
     .read_ptr_q (read_ptr_q),
     .level_q    (level_q)
 );
+
+bind hn_post_head_fifo hn_fifo_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_fifo_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .level    (level)
+);
+
+bind hn_post_head_fifo hn_post_head_fifo_checker #(
+    .DEPTH(DEPTH)
+) u_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .in_valid    (in_valid),
+    .in_ready    (in_ready),
+    .head_valid_q(head_valid_q),
+    .body_count_q(body_count_q)
+);
