@@ -82,7 +82,7 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 | Doorbell to first MAC, after sleep, input resident, 64-cycle read latency | at most 200 cycles | 213 cycles | `make test-top-wake` |
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
 | Clusters that a mapping leaves out | gated for the whole layer | gated within 20 cycles of the doorbell and held low until the interrupt, in a one-layer and a two-layer job | `make test-top-idle-unused` |
-| Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack -100.9 ps, 258 failing endpoints (3,621,250 cells, 750,204 flops, 584,642 um2); -34.4 ps with 13 failing endpoints on the previous revision | `make synth` |
+| Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack -100.9 ps, 258 failing endpoints (3,621,250 cells, 750,204 flops, 584,642 um2) on the revision before this one, whose post-processing paths have changed since; not run on this revision | `make synth` |
 | Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold | all twelve units route clean and meet setup and hold at both corners; the least setup slack is +63.2 ps (global buffer) and the least hold slack +2.6 ps (power manager, fast corner; see the layout table) | `make pnr-units` |
 | Routed unit netlists equal to their RTL | every routed netlist | all twelve units proved equivalent, the feeders with the reference's unknown values free | `make equiv` (in `make pnr-units`) |
 | Gate-level test of the synthesized 2x2 netlist from unknown values | passes, control outputs known after reset | passes (17 checks, both layers bit-exact) | `make gate-sim` |
@@ -157,7 +157,7 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 ## Known issues
 
 - Runs of the random top-level tests on seeds other than the fixed ones (2 to 146 on the 2x2 random test, 2 to 39 on the others) found no design fault. Every failure was a testbench fault: the reset checks fired at the first clock edge on about a third of the seeds, where the simulator gives `$past` a random value, and the mutate test's rule model did not accept the feeder edge and link rules that validation may name; both are fixed. The row-stationary generator can still miss a required layer kind on an unlucky seed (seed 22 of `test-top-rs-random` made no fully connected layer and failed its kind check with every layer bit-exact), and the rule model of the testbench still lacks the feeder edge and link rules, which only the mapping model checks.
-- The full 4x4 build misses the 425 MHz clock in synthesis (`make synth`) by 100.9 ps with 258 failing endpoints: 256 of them are the residual word register of one post-processing pair (group 3, pair 3) reached from its pooling register (-100.9 ps), and the other two are a transfer check and the feeder range check of the command processor's decoder. The post-processing pair did not change in this revision and met the clock in the previous synthesis, which missed by 34.4 ps with 13 failing endpoints; the three paths of that run (a PE's operand register from its configuration, a psum spill writer's written count and a pooled-word product of the layer check) were changed in this revision and no longer fail. The PE now steps its activation read address with its loop nest, the psum spill writer registers each buffer accept before its word counts, and the layer check caps its region word counts in the compare stage. A synthesis of the feeders alone, with 40% of the period on each port, misses by 199.2 ps from the flush and configuration ports into the shadow window registers; in the full build these paths meet the clock. The synthesis of this revision used about 23 GB of memory at its peak, and the one before it was stopped by the kernel for lack of memory while simulator builds ran beside it.
+- The full 4x4 build missed the 425 MHz clock in synthesis (`make synth`) by 100.9 ps with 258 failing endpoints on the revision before this one: 256 of them were the residual word register of one post-processing pair (group 3, pair 3) reached from its pooling register, and the other two a transfer check and the feeder range check of the command processor's decoder. The full synthesis has not been run on this revision, so the clock is not shown to be met. In this revision each pair's residual words sit in a FIFO whose entries are written by the write pointer alone, the residual hold register loads while a new word waits at the head, each lane picks its residual byte before the choice between the new and the held word, and the lane results queue in a FIFO whose body is written on every accepted word, so the pop that follows the gather's ready reaches only head registers and pointers. In a synthesis of post-processing alone (`make synth-units SYNTH_UNITS=post`) the residual word registers are no longer reachable from the pooling register, and the unit meets the clock by 90.8 ps (it missed by 23.2 ps before, from the flush port into the front's input skid). The pooling register still reaches the result head register and the pointers through the gather's compare of its open entries. The two decoder paths were not changed. That lane-result FIFO is the common FIFO with one enable changed (proved equal at its ports at depths 4 and 10 by a check that is not part of the repository); the common FIFO keeps its enable, because writing the body on every push would add writes to the many FIFOs that pass words straight to their head. A synthesis of the feeders alone, with 40% of the period on each port, misses by 199.2 ps from the flush and configuration ports into the shadow window registers; in the full build these paths meet the clock. A full synthesis uses about 23 GB of memory at its peak.
 - The depthwise MAC-active figure is 29.3% (3,013 cycles, 26 more than on the previous revision), short of the 40% target (`test-top-depthwise-perf`). The feeders keep the rows that consecutive passes share in a row buffer, the input sits on banks 0 to 3 and the output on banks 4 to 7, and the test prints each bank's busy and conflict cycles, the feeder stalls and the output stages' occupancy. The specification's performance section gives the floors of each unit (1,740 cycles for the input banks, 1,568 for the output stages and write ports); the post-processing parameter reads, which refill every pass, are not yet placed or counted in that budget.
 - Doorbell to first MAC takes 213 cycles against the 200-cycle target (`test-top-wake`). A decoder that reads the descriptor's beats in four streams as they land, with an early wake of the descriptor's clusters and banks, reached 197 cycles on an earlier revision, but it let the route check see a route table before the feeder programs it is checked against, and its early wake raised the clock enables of clusters that the running layer leaves out, so it is not part of the block.
 - `test-top-modes` (4x4) runs all seven layers bit-exact, but layer 4 starts feeding at cycle 2,054, 82 cycles after layer 3 has written its last output word at 1,972, where the test requires each next layer to start while the previous one drains; every other switch overlaps. The fifth descriptor is fetched only when the first retires after its store, because four descriptors are in flight. Six slots would cost about 2,200 flops and 2 KiB of descriptor memory (counted from the declarations, not synthesized); that change has not been planned or reviewed. The feeders' part of a committed layer now waits in a two-entry queue and post-processing's part in a one-entry hold, and compute starts are counted, so the next descriptor is validated and loaded while a layer waits for its compute start; with it `test-top-2x2-modes` passes.
