@@ -108,7 +108,7 @@ The synthesis figures are the synthesis tool's own estimate before placement. Th
 
 ### Layout
 
-The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). Every row was measured with this revision's constraints, on the RTL before this revision's changes to the command processor's mask registers and configuration checker and to the post-processing FIFOs. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros.
+The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). Every row was measured with this revision's constraints. The command processor and post-processing rows were measured on this revision's RTL, and the other rows on the RTL before this revision's changes, which touch only those two units, the psum checkers and a parameter check of the top level. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros.
 
 | Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Setup / hold, fast | Equivalent | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -121,9 +121,9 @@ The 2x2 build is far past 40,000 cells, so its units are laid out one at a time 
 | DMA | 47,568 | 6,803.1 | 49,265 of 49,265 | 0 | +539.1 / +24.6 | +982.5 / +16.7 | yes | pass |
 | Global buffer (16 SRAM macros) | 26,666 | 57,558.6 | 28,784 of 28,784 | 0 | +63.2 / +22.6 | +269.0 / +14.4 | yes | pass |
 | Psum unit | 21,781 | 3,028.9 | 22,513 of 22,513 | 0 | +332.6 / +31.1 | +404.1 / +22.3 | yes | pass |
-| Command processor (4 register-file macros) | 219,910 | 30,502.1 | 233,060 of 233,060 | 0 | +198.6 / +24.9 | +872.9 / +11.5 | yes | pass |
+| Command processor (4 register-file macros) | 223,550 | 30,659.0 | 236,700 of 236,700 | 0 | +281.4 / +26.5 | +885.7 / +18.5 | yes | pass |
 | Cluster | 173,320 | 24,581.4 | 179,461 of 179,461 | 0 | +392.6 / +30.5 | +962.4 / +21.1 | yes | pass |
-| Post-processing (2x2 build, 8 lanes) | 157,764 | 22,125.7 | 171,725 of 171,725 | 0 | +184.4 / +32.4 | +326.4 / +19.5 | yes | pass |
+| Post-processing (2x2 build, 8 lanes) | 157,382 | 22,148.7 | 171,347 of 171,347 | 0 | +238.3 / +31.4 | +347.8 / +20.2 | yes | pass |
 
 A unit layout counts the minimum delays of its inputs and outputs from the clock at one of its own registers on the ungated clock: an input changes no earlier than 21 ps after it, and an output must not change earlier. The figure is the fast corner's least register clock-to-output delay less 10 ps for skew, because a register of a neighbouring unit on the same clock tree drives or reads every unit port. Maximum delays still count from the clock edge, the block's own ports keep 2% and 40% of the period, and a full build has no unit ports. Counted from the clock edge, the minimum budget lay below the command processor's insertion delay of 361 to 375 ps, and hold repair added 7,656 buffers, 6,883 of them on input paths. Now it adds 362, none on an input path.
 
