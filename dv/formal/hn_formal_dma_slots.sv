@@ -111,7 +111,7 @@ module hn_formal_dma_slots
 
   always_comb begin
     for (int source = 0; source < 2; source++) begin
-      count_hit[source] = live_q && count_valid[source] && (count_slot[source] == slot_q);
+      count_hit[source]  = live_q && count_valid[source] && (count_slot[source] == slot_q);
       retire_hit[source] = live_q && retire_valid[source] && (retire_slot[source] == slot_q);
       issued_hit[source] = live_q && issued_valid[source] && (issued_slot[source] == slot_q);
     end

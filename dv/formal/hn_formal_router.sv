@@ -296,7 +296,7 @@ module hn_formal_router
     logic [2:0] picked;
     logic [ROUTER_INPUTS-1:0] mask;
     picked = select_input(select);
-    mask = '0;
+    mask   = '0;
     if (picked[2]) begin
       mask[picked[1:0]] = 1'b1;
     end

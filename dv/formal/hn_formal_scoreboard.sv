@@ -35,8 +35,8 @@ module hn_formal_scoreboard
   end
 
   // Take the symbolic producer and consumer, each a slot and one of its regions, in reset
-  logic [SLOT_W-1:0] producer_c;
-  logic [SLOT_W-1:0] consumer_c;
+  logic [ SLOT_W-1:0] producer_c;
+  logic [ SLOT_W-1:0] consumer_c;
   logic [RegionW-1:0] producer_region_c;
   logic [RegionW-1:0] consumer_region_c;
 
@@ -71,14 +71,14 @@ module hn_formal_scoreboard
 
   // Bank and row spans of two legal regions intersect
   function automatic logic regions_meet(hn_region_t a, hn_region_t b);
-    logic [4:0] a_bank_end;
-    logic [4:0] b_bank_end;
+    logic [ 4:0] a_bank_end;
+    logic [ 4:0] b_bank_end;
     logic [12:0] a_row_end;
     logic [12:0] b_row_end;
     a_bank_end = 5'(a.first_bank) + (5'd1 << a.bank_log2);
     b_bank_end = 5'(b.first_bank) + (5'd1 << b.bank_log2);
-    a_row_end = 13'(a.base_row) + 13'(a.row_count);
-    b_row_end = 13'(b.base_row) + 13'(b.row_count);
+    a_row_end  = 13'(a.base_row) + 13'(a.row_count);
+    b_row_end  = 13'(b.base_row) + 13'(b.row_count);
     return (5'(a.first_bank) < b_bank_end) && (5'(b.first_bank) < a_bank_end) &&
         (13'(a.base_row) < b_row_end) && (13'(b.base_row) < a_row_end);
   endfunction
@@ -258,8 +258,11 @@ module hn_formal_scoreboard
   logic grant;
 
   always_comb begin
-    case (region_phase(consumer_region_c))
-      2'd0: grant = load_ok && (load_ok_slot == consumer_c)
+    case (region_phase(
+        consumer_region_c
+    ))
+      2'd0:
+      grant = load_ok && (load_ok_slot == consumer_c)
           && (32'(load_ok_xfer) == 32'(consumer_region_c));
       2'd1: grant = compute_ok && (compute_ok_slot == consumer_c);
       default: grant = store_ok && (store_ok_slot == consumer_c);
@@ -269,19 +272,29 @@ module hn_formal_scoreboard
   // The producer is an older descriptor, or an earlier phase of the same one
   logic producer_first;
 
-  assign producer_first = in_flight(producer_c, head_q, count_q) &&
-      in_flight(consumer_c, head_q, count_q) &&
-      (((producer_c - head_q) < (consumer_c - head_q)) ||
-       ((producer_c == consumer_c) &&
-        (region_phase(producer_region_c) < region_phase(consumer_region_c))));
+  assign producer_first = in_flight(
+      producer_c, head_q, count_q
+  ) && in_flight(
+      consumer_c, head_q, count_q
+  ) && (((producer_c - head_q) < (consumer_c - head_q)) ||
+        ((producer_c == consumer_c) && (region_phase(
+      producer_region_c
+  ) < region_phase(
+      consumer_region_c
+  ))));
 
   // A buffer access meets an unreleased access of the producer when one of them writes, and a
   // load meets an unfinished store of an older descriptor to overlapping memory
   logic buffer_hazard;
   logic memory_hazard;
 
-  assign buffer_hazard = (region_writes(producer_region_c) || region_writes(consumer_region_c))
-      && regions_meet(producer_area_q, consumer_area_q);
+  assign buffer_hazard = (region_writes(
+      producer_region_c
+  ) || region_writes(
+      consumer_region_c
+  )) && regions_meet(
+      producer_area_q, consumer_area_q
+  );
   assign memory_hazard = (32'(producer_region_c) == SB_STORE) && (32'(consumer_region_c) < LOADS)
       && (producer_c != consumer_c)
       && (producer_range_q.first < consumer_range_q.last)
@@ -301,14 +314,16 @@ module hn_formal_scoreboard
     invariant_ok = (u_scoreboard.pending_q == open_q) && (32'(count_q) <= SLOTS);
     if (open_q[producer_c][producer_region_c]) begin
       invariant_ok &= region_valid(producer_area_q);
-      invariant_ok &= (u_scoreboard.region_q[producer_c][producer_region_c] ==
-                       sb_region_of(producer_area_q));
+      invariant_ok &= (u_scoreboard.region_q[producer_c][producer_region_c] == sb_region_of(
+          producer_area_q
+      ));
       invariant_ok &= (u_scoreboard.range_q[producer_c][XFER_STORE] == producer_range_q);
     end
     if (open_q[consumer_c][consumer_region_c]) begin
       invariant_ok &= region_valid(consumer_area_q);
-      invariant_ok &= (u_scoreboard.region_q[consumer_c][consumer_region_c] ==
-                       sb_region_of(consumer_area_q));
+      invariant_ok &= (u_scoreboard.region_q[consumer_c][consumer_region_c] == sb_region_of(
+          consumer_area_q
+      ));
       if (32'(consumer_region_c) < LOADS) begin
         invariant_ok &= (u_scoreboard.range_q[consumer_c][consumer_region_c[1:0]] ==
                          consumer_range_q);

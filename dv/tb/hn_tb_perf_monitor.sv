@@ -6,10 +6,10 @@ module hn_tb_bank_monitor
 #(
     parameter int PORTS = 22
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic [GB_BANKS-1:0]               bank_open,
-    input logic [GB_BANKS-1:0][   PORTS-1:0] bank_port_request
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic [GB_BANKS-1:0]            bank_open,
+    input logic [GB_BANKS-1:0][PORTS-1:0] bank_port_request
 );
 
   // Count busy banks and banks that refuse a request in the same cycle

@@ -48,7 +48,7 @@ task automatic test_flow_order();
   younger = mode_plan(0, 1);
   younger.name = "flow_order_younger";
   if (!stage_plan(older, cursor) || !stage_plan(younger, cursor)) return;
-  older_reads = older.feeder_reads();
+  older_reads   = older.feeder_reads();
   younger_reads = younger.feeder_reads();
 
   // Job 0: the younger layer's input and parameters only
@@ -93,12 +93,10 @@ task automatic test_flow_order();
                                          MESH_DIM, 2 * MESH_DIM - 1), reads);
   landed = env.knobs.last_edge(3, low, high);
   report_handover_gaps("flow order");
-  env.check(reads.size() == older_reads + younger_reads, $sformatf(
-            "flow order: %0d feeder reads, %0d and %0d expected",
-            reads.size(),
-            older_reads,
-            younger_reads
-            ));
+  env.check(
+      reads.size() == older_reads + younger_reads, $sformatf(
+      "flow order: %0d feeder reads, %0d and %0d expected", reads.size(), older_reads, younger_reads
+      ));
   env.check(landed >= 0 && flow_handovers.size() == 2, $sformatf(
             "flow order: input of %s landed at %0d, %0d compute starts",
             older.name,

@@ -365,8 +365,8 @@ task automatic test_modes();
     $display("modes: layer %0d feeds from %0d to %0d, last output word at %0d", i, first_read,
              last_read, last_write);
     if (i > 0) begin
-      $display("modes: feeders idle %0d cycles between layer %0d and layer %0d", first_read -
-               previous_read - 1, i - 1, i);
+      $display("modes: feeders idle %0d cycles between layer %0d and layer %0d",
+               first_read - previous_read - 1, i - 1, i);
     end
     previous_read = last_read;
     if (i + 1 < plans.size() && read_index < reads.size()) begin
@@ -816,14 +816,15 @@ function automatic void check_reload_rules(int chain_clusters);
   string name;
   int cursor;
   int last;
-  name = $sformatf("reload_chain%0d", chain_clusters);
-  plan = reload_chain_plan(name, chain_clusters);
+  name   = $sformatf("reload_chain%0d", chain_clusters);
+  plan   = reload_chain_plan(name, chain_clusters);
   cursor = 0;
   if (!stage_plan(plan, cursor)) return;
   last = 4 * (chain_clusters - 1);
-  env.check(plan.placement[last].dest == PSUM_DEST_SPILL && plan.placement[last].reload_in &&
+  env.check(
+      plan.placement[last].dest == PSUM_DEST_SPILL && plan.placement[last].reload_in &&
                 !plan.placement[0].reload_in,
-            $sformatf("%s: cluster %0d spills and reloads its own chain", name, last));
+      $sformatf("%s: cluster %0d spills and reloads its own chain", name, last));
   check_plan_refusal(plan, 0, $sformatf("%s: reload at the spilling cluster", name));
 
   plan.placement[last].reload_in = 1'b0;

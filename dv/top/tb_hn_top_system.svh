@@ -779,8 +779,8 @@ task automatic sys_illegal_reloaders();
   hn_tb_directed_pkg::hn_tb_plan plan;
   string what;
   int cursor;
-  what = "two reloading clusters";
-  plan = reload_chain_plan("illegal_reloaders", 2);
+  what   = "two reloading clusters";
+  plan   = reload_chain_plan("illegal_reloaders", 2);
   cursor = 0;
   if (!stage_plan(plan, cursor)) return;
   check_plan_refusal(plan, 0, $sformatf("%s: one reloading cluster", what));
@@ -816,9 +816,10 @@ task automatic sys_illegal_link();
   route.south = ROUTE_FROM_WEST;
   hn_tb_put(d, DESC_OFF_ACT_ROUTES, 1024'(route), DESC_ROUTE_BYTES);
   route = hn_route_t'(sys_get(d, DESC_OFF_ACT_ROUTES + 4 * DESC_ROUTE_BYTES, DESC_ROUTE_BYTES));
-  env.check(route.north == ROUTE_NONE && route.south != ROUTE_FROM_NORTH &&
+  env.check(
+      route.north == ROUTE_NONE && route.south != ROUTE_FROM_NORTH &&
                 route.local0 != ROUTE_FROM_NORTH && route.local1 != ROUTE_FROM_NORTH,
-            $sformatf("%s: router (1, 0) reads no north input", what));
+      $sformatf("%s: router (1, 0) reads no north input", what));
   network = new();
   route_fields = network.route_rules(d, MESH_DIM);
   env.check(route_fields == 32'h1 << FIELD_ROUTE, $sformatf(
@@ -828,8 +829,7 @@ task automatic sys_illegal_link();
   env.flits.enabled = 1'b0;
   env.mark_counters();
   env.doorbell();
-  expected.push_back(env.fault_exact(env.next_job, index, FAULT_ILLEGAL_DESC, 64'(FIELD_ROUTE), 0
-                     ));
+  expected.push_back(env.fault_exact(env.next_job, index, FAULT_ILLEGAL_DESC, 64'(FIELD_ROUTE), 0));
   env.next_job++;
   sys_finish(expected, 40000, what);
   sys_close_unpredicted(what);
@@ -1379,7 +1379,7 @@ task automatic test_mutate(int count);
       layer_case.fill(env.rng);
       env.prepare_place(layer_case, 0, 1'b0);
       layer_case.build_descriptor(d);
-      text   = sys_mutate(layer_case, d, sem_area, modeled);
+      text = sys_mutate(layer_case, d, sem_area, modeled);
       fields = legality.broken(d);
 
       // Add the link and feeder edge rules, which only the mapping model checks

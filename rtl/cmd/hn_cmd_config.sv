@@ -312,7 +312,11 @@ module hn_cmd_config
 
   always_ff @(posedge clk) begin
     if (post_copy) begin
-      post_hold_q <= '{layer_parity: layer_parity_q, layer: layer, cluster_to_post: cluster_to_post};
+      post_hold_q <= '{
+          layer_parity: layer_parity_q,
+          layer: layer,
+          cluster_to_post: cluster_to_post
+      };
     end
   end
 

@@ -99,16 +99,16 @@ module hn_cmd_route_check
     /* verilator lint_on UNUSEDSIGNAL */
     logic [ROUTER_INPUTS-1:0] takes;
     hn_route_sel_e [ROUTER_OUTPUTS-1:0] select;
-    select[ROUTER_OUT_NORTH]  = route.north;
-    select[ROUTER_OUT_SOUTH]  = route.south;
-    select[ROUTER_OUT_EAST]   = route.east;
-    select[ROUTER_OUT_WEST]   = route.west;
+    select[ROUTER_OUT_NORTH] = route.north;
+    select[ROUTER_OUT_SOUTH] = route.south;
+    select[ROUTER_OUT_EAST] = route.east;
+    select[ROUTER_OUT_WEST] = route.west;
     select[ROUTER_OUT_LOCAL0] = route.local0;
     select[ROUTER_OUT_LOCAL1] = route.local1;
     takes = '0;
     for (int out = 0; out < ROUTER_OUTPUTS; out++) begin
-      takes[ROUTER_IN_WEST]  |= (select[out] == ROUTE_FROM_WEST);
-      takes[ROUTER_IN_EAST]  |= (select[out] == ROUTE_FROM_EAST);
+      takes[ROUTER_IN_WEST] |= (select[out] == ROUTE_FROM_WEST);
+      takes[ROUTER_IN_EAST] |= (select[out] == ROUTE_FROM_EAST);
       takes[ROUTER_IN_NORTH] |= (select[out] == ROUTE_FROM_NORTH);
       takes[ROUTER_IN_SOUTH] |= (select[out] == ROUTE_FROM_SOUTH);
     end

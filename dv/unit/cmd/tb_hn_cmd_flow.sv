@@ -603,7 +603,7 @@ module tb_hn_cmd_flow;
   // Units take configurations at once and finish layers a little later. The feeders can be
   // held off until a given cycle to place their take against a handover.
   longint feeder_due[$];
-  longint post_due  [$];
+  longint post_due[$];
   longint feeder_ready_from;
   longint post_delay;
   hn_feeder_cfg_t feeder_taken[$];
@@ -953,10 +953,15 @@ module tb_hn_cmd_flow;
       int row;
       row = shared_input ? 0 : 20 * layer;
       check(int'(feeder_taken[layer].input_region.base_row) == row, $sformatf(
-            "%s: take %0d reads rows from %0d, expected %0d", what, layer,
-            feeder_taken[layer].input_region.base_row, row));
+            "%s: take %0d reads rows from %0d, expected %0d",
+            what,
+            layer,
+            feeder_taken[layer].input_region.base_row,
+            row
+            ));
       check(feeder_taken[layer].layer_parity == (feeder_taken[0].layer_parity ^ layer[0]),
-            $sformatf("%s: take %0d has parity %0d", what, layer, feeder_taken[layer].layer_parity));
+            $sformatf("%s: take %0d has parity %0d", what, layer, feeder_taken[layer].layer_parity
+            ));
     end
     check(handover_cycles.size() == layers, $sformatf(
           "%s: %0d handovers, expected %0d", what, handover_cycles.size(), layers));
@@ -987,27 +992,29 @@ module tb_hn_cmd_flow;
     foreach (commit_cycles[index]) begin
       if (commit_cycles[index] - start < 400) before_release++;
     end
-    $display("tb_hn_cmd_flow: held feeders, commits at%s, handovers at%s, takes at%s",
-             relative(commit_cycles, start), relative(handover_cycles, start),
-             relative(feeder_take_cycles, start));
+    $display("tb_hn_cmd_flow: held feeders, commits at%s, handovers at%s, takes at%s", relative(
+             commit_cycles, start), relative(handover_cycles, start), relative(feeder_take_cycles,
+                                                                               start));
     check(before_release >= 3, $sformatf(
           "the third layer is validated while the first waits for the feeders (%0d commits)",
-          before_release));
+          before_release
+          ));
     for (int layer = 1; layer < reference.size(); layer++) begin
       if (reference[layer] >= 400) continue;
       for (int offset = -3; offset <= 3; offset++) begin
-        held_job(4, 1'b0, reference[layer] + longint'(offset),
-                 $sformatf("release at handover %0d offset %0d", layer, offset), start);
+        held_job(4, 1'b0, reference[layer] + longint'(offset), $sformatf(
+                 "release at handover %0d offset %0d", layer, offset), start);
         $display("tb_hn_cmd_flow: release at handover %0d offset %0d: handovers at%s, takes at%s",
-                 layer, offset, relative(handover_cycles, start),
-                 relative(feeder_take_cycles, start));
+                 layer, offset, relative(handover_cycles, start), relative(
+                 feeder_take_cycles, start));
       end
     end
     held_job(4, 1'b0, 400, "held feeders, transfer-only descriptor behind the first layer", start,
              1'b1);
-    $display("tb_hn_cmd_flow: with a transfer-only descriptor, commits at%s, handovers at%s, takes at%s",
-             relative(commit_cycles, start), relative(handover_cycles, start),
-             relative(feeder_take_cycles, start));
+    $display(
+        "tb_hn_cmd_flow: with a transfer-only descriptor, commits at%s, handovers at%s, takes at%s",
+        relative(commit_cycles, start), relative(handover_cycles, start), relative(
+        feeder_take_cycles, start));
     $display("tb_hn_cmd_flow: %0d compute starts in the cycle in which their own layer was copied",
              own_copy_starts);
     check(own_copy_starts > 0, "no compute start in the cycle in which its own layer was copied");
@@ -1041,13 +1048,21 @@ module tb_hn_cmd_flow;
       wait_idle();
       check(feeder_taken.size() == Layers && handover_cycles.size() == Layers, $sformatf(
             "drain after %0d cycles: %0d feeder takes and %0d compute starts, expected %0d",
-            delay, feeder_taken.size(), handover_cycles.size(), Layers));
+            delay,
+            feeder_taken.size(),
+            handover_cycles.size(),
+            Layers
+            ));
       for (int layer = 0; layer < feeder_taken.size(); layer++) begin
         int row;
         row = (layer == 0) ? 0 : 200 + 20 * (layer - 1);
         check(int'(feeder_taken[layer].input_region.base_row) == row, $sformatf(
-              "drain after %0d cycles: take %0d reads rows from %0d, expected %0d", delay, layer,
-              feeder_taken[layer].input_region.base_row, row));
+              "drain after %0d cycles: take %0d reads rows from %0d, expected %0d",
+              delay,
+              layer,
+              feeder_taken[layer].input_region.base_row,
+              row
+              ));
       end
       expect_record(first_record, RECORD_COMPLETION, FAULT_NONE, job,
                     (flow_ring_index + Layers - 1) % 65536, 0, Layers);
@@ -1072,7 +1087,7 @@ module tb_hn_cmd_flow;
   // ahead, even though those layers are validated long before its compute starts
   task automatic shared_input_case();
     longint start;
-    longint loads[$];
+    longint loads [$];
     held_job(3, 1'b1, 300, "shared input rows", start);
     foreach (issued[index]) begin
       if (issued[index].is_read && (issued[index].kind == int'(DMA_READ_TILE)) &&
@@ -1081,13 +1096,17 @@ module tb_hn_cmd_flow;
       end
     end
     $display("tb_hn_cmd_flow: shared input rows, commits at%s, input loads at%s, takes at%s",
-             relative(commit_cycles, start), relative(loads, start),
-             relative(feeder_take_cycles, start));
+             relative(commit_cycles, start), relative(loads, start), relative(feeder_take_cycles,
+                                                                              start));
     check(loads.size() == 3, $sformatf("%0d input loads, expected 3", loads.size()));
     for (int layer = 1; layer < loads.size() && layer <= feeder_take_cycles.size(); layer++) begin
       check(loads[layer] > feeder_take_cycles[layer-1] + 30, $sformatf(
             "input load of layer %0d at %0d waits for the feeders to finish layer %0d at %0d",
-            layer, loads[layer] - start, layer - 1, feeder_take_cycles[layer-1] + 30 - start));
+            layer,
+            loads[layer] - start,
+            layer - 1,
+            feeder_take_cycles[layer-1] + 30 - start
+            ));
     end
     feeder_ready_from = 0;
   endtask
@@ -1113,10 +1132,11 @@ module tb_hn_cmd_flow;
     @(negedge clk);
     abort = 1'b0;
     wait_idle();
-    check((records.size() == first_record + 1) &&
+    check(
+        (records.size() == first_record + 1) &&
               (records[first_record].kind == RECORD_FAULT) &&
-              (records[first_record].code == FAULT_ABORT), $sformatf(
-          "abort %0d cycles after the second commit writes an abort record", offset));
+              (records[first_record].code == FAULT_ABORT),
+        $sformatf("abort %0d cycles after the second commit writes an abort record", offset));
     check(feeder_taken.size() == 0, "no layer reaches the held feeders before the abort");
     flow_ring_index += 4;
     held_job(2, 1'b0, 0, $sformatf("job after the abort at %0d", offset), start);
@@ -1151,7 +1171,8 @@ module tb_hn_cmd_flow;
                   0);
     if (records.size() > first_record) begin
       check(records[first_record].detail_hi == 32'(burst[39:32]), $sformatf(
-            "%s: detail_hi %0h, expected %0h", what, records[first_record].detail_hi, burst[39:32]));
+            "%s: detail_hi %0h, expected %0h", what, records[first_record].detail_hi, burst[39:32]
+            ));
     end
 
     // The next job runs normally
@@ -1401,7 +1422,7 @@ module tb_hn_cmd_flow;
     $display("tb_hn_cmd_flow: error responses to a store, a semaphore signal and a load");
     begin
       desc_bits_t bits;
-      hn_xfer_t store;
+      hn_xfer_t   store;
       bits = compute_desc(0, 1, 64'h2_0000);
       store = bits[DESC_OFF_XFER_STORE*8+:DESC_XFER_BYTES*8];
       store.address = 64'h45_0007_6000;
@@ -1410,9 +1431,8 @@ module tb_hn_cmd_flow;
                           FAULT_WRITE_SLVERR);
       response_fault_case("store with DECERR", bits, 0, 64'h45_0007_6000, AXI_RESP_DECERR,
                           FAULT_WRITE_DECERR);
-      response_fault_case("semaphore signal with DECERR", sem_signal_desc(
-                          64'h7_6000, 64'h5_0200, 7), 0, 64'h5_0200, AXI_RESP_DECERR,
-                          FAULT_WRITE_DECERR);
+      response_fault_case("semaphore signal with DECERR", sem_signal_desc(64'h7_6000, 64'h5_0200, 7
+                          ), 0, 64'h5_0200, AXI_RESP_DECERR, FAULT_WRITE_DECERR);
       response_fault_case("input load with DECERR", compute_desc(0, 1, 64'h91_0002_4000), 1,
                           64'h91_0002_4000, AXI_RESP_DECERR, FAULT_READ_DECERR);
     end

@@ -534,7 +534,7 @@ module tb_hn_cmd_rules;
     bit [3:0] takes;
     hn_route_sel_e select[6];
     select = '{route.north, route.south, route.east, route.west, route.local0, route.local1};
-    takes = '0;
+    takes  = '0;
     foreach (select[out]) begin
       if (select[out] == ROUTE_FROM_WEST) takes[0] = 1;
       if (select[out] == ROUTE_FROM_EAST) takes[1] = 1;

@@ -245,7 +245,9 @@ module tb_hn_feeder_unit
       plane = RowWords / (rows * int'(prog.count2));
 
       // Fill the row buffer exactly, overfill it by one row of words, or leave it part empty
-      case ($urandom_range(5))
+      case ($urandom_range(
+          5
+      ))
         0: prog.count1 = 16'(plane);
         1: prog.count1 = 16'(plane + 1);
         default: prog.count1 = 16'($urandom_range(12, 1));
@@ -308,8 +310,8 @@ module tb_hn_feeder_unit
           prog.stride3 = 16'd1;
         end
         layer_cfg.programs[slot] = prog;
-        model_program(feeder, prog, layer_cfg.layer_parity, layer_cfg.in_width,
-                      layer_cfg.in_height, layer_cfg.input_region, layer_count);
+        model_program(feeder, prog, layer_cfg.layer_parity, layer_cfg.in_width, layer_cfg.in_height,
+                      layer_cfg.input_region, layer_count);
       end
       cfg_queue.push_back(layer_cfg);
       layer_count++;
@@ -431,8 +433,9 @@ module tb_hn_feeder_unit
   task automatic finish_phase(string phase, int errors_before);
     if (errors == errors_before) begin
       passed++;
-      $display("%s: %s passed (%0d flits checked, %0d padding, %0d from row buffers of %0d programs)",
-               NAME, phase, flits_checked, pad_flits, reused_flits, reuse_programs);
+      $display(
+          "%s: %s passed (%0d flits checked, %0d padding, %0d from row buffers of %0d programs)",
+          NAME, phase, flits_checked, pad_flits, reused_flits, reuse_programs);
     end else begin
       failed++;
       $display("%s: %s FAILED (%0d errors)", NAME, phase, errors - errors_before);

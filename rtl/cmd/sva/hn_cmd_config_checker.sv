@@ -4,31 +4,31 @@ module hn_cmd_config_checker
   import hn_pkg::*;
   import hn_cmd_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       flush,
-    input logic                       commit,
-    input logic                       config_free,
-    input logic                       feeder_handover,
-    input logic [SLOT_W-1:0]          feeder_handover_slot,
-    input logic                       copy_q,
-    input logic [SLOT_W-1:0]          capture_slot_q,
-    input logic                       parity_q,
-    input logic                       layer_parity_q,
-    input logic [       1:0]          feeder_valid_q,
-    input logic                       feeder_read_q,
-    input logic                       feeder_write_q,
-    input logic [       1:0]          feeder_starts_q,
-    input logic                       feeder_copy_waiting_q,
-    input logic [       1:0]          feeder_copy,
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          flush,
+    input logic                          commit,
+    input logic                          config_free,
+    input logic                          feeder_handover,
+    input logic [SLOT_W-1:0]             feeder_handover_slot,
+    input logic                          copy_q,
+    input logic [SLOT_W-1:0]             capture_slot_q,
+    input logic                          parity_q,
+    input logic                          layer_parity_q,
+    input logic [       1:0]             feeder_valid_q,
+    input logic                          feeder_read_q,
+    input logic                          feeder_write_q,
+    input logic [       1:0]             feeder_starts_q,
+    input logic                          feeder_copy_waiting_q,
+    input logic [       1:0]             feeder_copy,
     input logic [       1:0][SLOT_W-1:0] feeder_entry_slot,
-    input logic [       1:0]          feeder_entry_parity,
-    input logic                       post_valid_q,
-    input logic                       post_copy_waiting_q,
-    input logic                       post_copy,
-    input logic                       cmd_feeder_cfg_valid,
-    input logic                       feeder_cmd_cfg_ready,
-    input logic                       cmd_post_cfg_valid
+    input logic [       1:0]             feeder_entry_parity,
+    input logic                          post_valid_q,
+    input logic                          post_copy_waiting_q,
+    input logic                          post_copy,
+    input logic                          cmd_feeder_cfg_valid,
+    input logic                          feeder_cmd_cfg_ready,
+    input logic                          cmd_post_cfg_valid
 );
 
   default clocking @(posedge clk);
@@ -74,8 +74,12 @@ module hn_cmd_config_checker
   a_handover_slot :
   assert property (feeder_handover |-> ({1'b0, feeder_starts_q} < feeder_layers) &&
                    (feeder_handover_slot == expected_slot))
-  else $error("hn_cmd_config: compute start of slot %0d, queue expects slot %0d",
-              feeder_handover_slot, expected_slot);
+  else
+    $error(
+        "hn_cmd_config: compute start of slot %0d, queue expects slot %0d",
+        feeder_handover_slot,
+        expected_slot
+    );
 
   // The feeders see a layer only after its compute start
   a_feeder_send :

@@ -26,7 +26,7 @@ module hn_cmd_phase_checker
     input logic               [ SLOTS-1:0] legal_q,
     input hn_desc_flags_t     [ SLOTS-1:0] flags_q,
     input logic               [ SLOTS-1:0] handed_q,
-    input logic               [SLOT_W:0]   compute_candidate,
+    input logic               [  SLOT_W:0] compute_candidate,
     input logic                            verdict_accept
 );
 
@@ -109,8 +109,11 @@ module hn_cmd_phase_checker
   a_compute_in_order :
   assert property (compute_start |-> compute_candidate[SLOT_W] && (older_waiting == '0) &&
                    (state_q[compute_candidate[SLOT_W-1:0]] == SLOT_COMPUTE))
-  else $error("hn_cmd_phase: compute start of slot %0d ahead of an older layer",
-              compute_candidate[SLOT_W-1:0]);
+  else
+    $error(
+        "hn_cmd_phase: compute start of slot %0d ahead of an older layer",
+        compute_candidate[SLOT_W-1:0]
+    );
 
   // Nothing commits or starts while the fault sequence runs
   a_quiet_in_fault :

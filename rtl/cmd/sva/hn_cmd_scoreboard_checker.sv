@@ -4,36 +4,36 @@ module hn_cmd_scoreboard_checker
   import hn_pkg::*;
   import hn_cmd_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              clear,
-    input logic                              insert_valid,
-    input logic [SLOT_W-1:0]                 insert_slot,
-    input logic [ SLOTS-1:0][SB_REGIONS-1:0] release_regions,
-    input logic [ SLOTS-1:0][SB_REGIONS-1:0] pending_q,
-    input logic                              load_query_valid,
-    input logic                              load_ok,
-    input logic                              compute_query_valid,
-    input logic                              compute_ok,
-    input logic                              store_query_valid,
-    input logic                              store_ok,
-    input logic                              load_conflict,
-    input logic                              compute_conflict,
-    input logic                              store_conflict,
-    input logic                              load_query_q,
-    input logic                              compute_query_q,
-    input logic                              store_query_q,
-    input logic [SLOT_W-1:0]                 head_slot,
-    input logic [SLOT_W-1:0]                 load_query_slot,
-    input logic [$clog2(LOADS)-1:0]          load_query_xfer,
-    input logic [SLOT_W-1:0]                 load_ok_slot,
-    input logic [$clog2(LOADS)-1:0]          load_ok_xfer,
-    input logic [SLOT_W-1:0]                 compute_query_slot,
-    input logic [SLOT_W-1:0]                 compute_ok_slot,
-    input logic [SLOT_W-1:0]                 store_query_slot,
-    input logic [SLOT_W-1:0]                 store_ok_slot,
-    input hn_cmd_sb_region_t [SLOTS-1:0][SB_REGIONS-1:0] region_q,
-    input hn_cmd_mem_range_t [SLOTS-1:0][XFERS-1:0] range_q
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic                                                  clear,
+    input logic                                                  insert_valid,
+    input logic              [       SLOT_W-1:0]                 insert_slot,
+    input logic              [        SLOTS-1:0][SB_REGIONS-1:0] release_regions,
+    input logic              [        SLOTS-1:0][SB_REGIONS-1:0] pending_q,
+    input logic                                                  load_query_valid,
+    input logic                                                  load_ok,
+    input logic                                                  compute_query_valid,
+    input logic                                                  compute_ok,
+    input logic                                                  store_query_valid,
+    input logic                                                  store_ok,
+    input logic                                                  load_conflict,
+    input logic                                                  compute_conflict,
+    input logic                                                  store_conflict,
+    input logic                                                  load_query_q,
+    input logic                                                  compute_query_q,
+    input logic                                                  store_query_q,
+    input logic              [       SLOT_W-1:0]                 head_slot,
+    input logic              [       SLOT_W-1:0]                 load_query_slot,
+    input logic              [$clog2(LOADS)-1:0]                 load_query_xfer,
+    input logic              [       SLOT_W-1:0]                 load_ok_slot,
+    input logic              [$clog2(LOADS)-1:0]                 load_ok_xfer,
+    input logic              [       SLOT_W-1:0]                 compute_query_slot,
+    input logic              [       SLOT_W-1:0]                 compute_ok_slot,
+    input logic              [       SLOT_W-1:0]                 store_query_slot,
+    input logic              [       SLOT_W-1:0]                 store_ok_slot,
+    input hn_cmd_sb_region_t [        SLOTS-1:0][SB_REGIONS-1:0] region_q,
+    input hn_cmd_mem_range_t [        SLOTS-1:0][     XFERS-1:0] range_q
 );
 
   // Access of one unreleased region of a slot against every unreleased region of an earlier phase
@@ -58,9 +58,17 @@ module hn_cmd_scoreboard_checker
       logic older;
       older = SLOT_W'(SLOT_W'(other) - head_slot) < SLOT_W'(slot - head_slot);
       for (int region = 0; region < SB_REGIONS; region++) begin
-        if (pending_q[other][region] && (region_writes(region) || region_writes(own)) &&
-            (older || ((SLOT_W'(other) == slot) && (region_phase(region) < region_phase(own)))) &&
-            meets(region_q[other][region], region_q[slot][own])) begin
+        if (pending_q[other][region] && (region_writes(
+                region
+            ) || region_writes(
+                own
+            )) && (older || ((SLOT_W'(other) == slot) && (region_phase(
+                region
+            ) < region_phase(
+                own
+            )))) && meets(
+                region_q[other][region], region_q[slot][own]
+            )) begin
           found = 1'b1;
         end
       end
@@ -169,17 +177,20 @@ module hn_cmd_scoreboard_checker
   // No phase starts while an earlier phase still holds a region it conflicts with
   a_load_after_producer :
   assert property (load_start |-> !load_hazard)
-  else $error("hn_cmd_scoreboard: load of slot %0d started over an unreleased region", load_ok_slot);
+  else
+    $error("hn_cmd_scoreboard: load of slot %0d started over an unreleased region", load_ok_slot);
 
   a_compute_after_producer :
   assert property (compute_start |-> !compute_hazard)
-  else $error("hn_cmd_scoreboard: compute of slot %0d started over an unreleased region",
-              compute_ok_slot);
+  else
+    $error(
+        "hn_cmd_scoreboard: compute of slot %0d started over an unreleased region", compute_ok_slot
+    );
 
   a_store_after_producer :
   assert property (store_start |-> !store_hazard)
-  else $error("hn_cmd_scoreboard: store of slot %0d started over an unreleased region",
-              store_ok_slot);
+  else
+    $error("hn_cmd_scoreboard: store of slot %0d started over an unreleased region", store_ok_slot);
 
   c_load_waits :
   cover property (load_query_q && load_conflict);

@@ -8,30 +8,30 @@ module hn_dma_slots_checker
     parameter int SLOT_W = 2,
     parameter int PENDING_W = 6
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             cmd_valid,
-    input logic                             cmd_ready,
-    input logic                             take,
-    input logic [SLOT_W-1:0]                take_slot,
-    input logic [       1:0]                count_valid,
-    input logic [       1:0][   SLOT_W-1:0] count_slot,
-    input logic [       1:0]                retire_valid,
-    input logic [       1:0][   SLOT_W-1:0] retire_slot,
-    input logic [       1:0]                issued_valid,
-    input logic [       1:0][   SLOT_W-1:0] issued_slot,
-    input logic                             done_valid,
-    input logic                             idle,
-    input logic [ SLOTS-1:0]                slot_busy_q,
-    input logic [ SLOTS-1:0]                slot_issued_q,
-    input logic [ SLOTS-1:0]                slot_cancelled_q,
-    input logic [ SLOTS-1:0][PENDING_W-1:0] slot_pending_q,
-    input logic                             command_valid_q,
-    input logic                             command_cancelled_q,
-    input logic                             close_valid,
-    input logic [SLOT_W-1:0]                slot_close,
-    input hn_seq_t [SLOTS-1:0]              slot_seq_q,
-    input hn_seq_t                          done_seq
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                cmd_valid,
+    input logic                                cmd_ready,
+    input logic                                take,
+    input logic    [SLOT_W-1:0]                take_slot,
+    input logic    [       1:0]                count_valid,
+    input logic    [       1:0][   SLOT_W-1:0] count_slot,
+    input logic    [       1:0]                retire_valid,
+    input logic    [       1:0][   SLOT_W-1:0] retire_slot,
+    input logic    [       1:0]                issued_valid,
+    input logic    [       1:0][   SLOT_W-1:0] issued_slot,
+    input logic                                done_valid,
+    input logic                                idle,
+    input logic    [ SLOTS-1:0]                slot_busy_q,
+    input logic    [ SLOTS-1:0]                slot_issued_q,
+    input logic    [ SLOTS-1:0]                slot_cancelled_q,
+    input logic    [ SLOTS-1:0][PENDING_W-1:0] slot_pending_q,
+    input logic                                command_valid_q,
+    input logic                                command_cancelled_q,
+    input logic                                close_valid,
+    input logic    [SLOT_W-1:0]                slot_close,
+    input hn_seq_t [ SLOTS-1:0]                slot_seq_q,
+    input hn_seq_t                             done_seq
 );
 
   localparam logic [PENDING_W-1:0] PendingMax = '1;
@@ -128,13 +128,15 @@ module hn_dma_slots_checker
   // Check a slot keeps its command and its count moves only by events naming it
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_own
     a_slot_held :
-    assert property (slot_busy_q[slot] && !close_valid |=> slot_busy_q[slot] &&
-                     $stable(slot_seq_q[slot]))
+    assert property (slot_busy_q[slot] && !close_valid |=> slot_busy_q[slot] && $stable(
+        slot_seq_q[slot]
+    ))
     else $error("hn_dma_slots: slot %0d changed owner while busy", slot);
 
     a_retire_own :
-    assert property (count_hits[slot] == '0 && retire_hits[slot] == '0
-                     |=> $stable(slot_pending_q[slot]))
+    assert property (count_hits[slot] == '0 && retire_hits[slot] == '0 |=> $stable(
+        slot_pending_q[slot]
+    ))
     else $error("hn_dma_slots: count of slot %0d moved by another slot's event", slot);
   end
 

@@ -33,8 +33,8 @@ module hn_feeder_checker
     input logic       [ $clog2(ROW_WORDS+1)-1:0] row_free_q,
     input logic                                  row_write,
     input logic                                  row_read,
-    input logic       [    $clog2(ROW_WORDS)-1:0] row_write_pointer_q,
-    input logic       [    $clog2(ROW_WORDS)-1:0] row_read_pointer_q,
+    input logic       [   $clog2(ROW_WORDS)-1:0] row_write_pointer_q,
+    input logic       [   $clog2(ROW_WORDS)-1:0] row_read_pointer_q,
     input logic                                  row_rd_valid
 );
 

@@ -189,7 +189,8 @@ module hn_router_checker
 
     a_head_progress :
     assert property (head_free && branches_open |-> input_pop[port])
-    else $error("hn_router(%0d,%0d): input %0d held while every branch could take it", ROW, COL, port);
+    else
+      $error("hn_router(%0d,%0d): input %0d held while every branch could take it", ROW, COL, port);
   end
 
   // Check a table switch leaves no branch half served
