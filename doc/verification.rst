@@ -592,15 +592,17 @@ Coverage figures
 
 These figures come from the coverage run of ``.ci/run`` whose times the
 README gives, one ``make test`` of every target followed by ``make
-coverage``. The block reaches 99.9% of its lines (5,422 of 5,430) and 99.6%
-of its branches (2,280 of 2,289). Every unit reaches 100% of both except the
-command processor, at 99.7% of its lines (2,445 of 2,453) and 99.1% of its
-branches (953 of 962). The per-unit table is in the README. All 130
-covergroup bins are hit, and 73 of the 74 cover properties of the bound
-checkers. The cover properties are counted but are not a target. The run
-was taken before the tests for the last command processor lines and the
-missed cover property were added (see `Uncovered lines and branches`_), and
-``make coverage`` has not been run with them.
+coverage``. The block reaches 100.0% of its lines (5,491 of 5,492) and
+100.0% of its branches (2,326 of 2,327). The line and the branch left are
+the ``default`` arm of the record writer's state case
+(``hn_cmd_records.sv`` line 145), whose exclusion still named line 139, where
+the arm stood before the queue mask gained its load enable. The exclusion
+now names line 145. The branch has no exclusion, because the exclusion file
+takes lines only. The per-unit table is in the README. All 130 covergroup
+bins are hit, and 76 of the 77 cover properties of the bound checkers.
+``c_wrap`` of the residual word FIFO of post-processing (a full FIFO that
+is popped) is not hit. The cover properties are counted but are not a
+target.
 
 Uncovered lines and branches
 ----------------------------
