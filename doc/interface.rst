@@ -312,14 +312,16 @@ and bits not listed read as 0 and ignore writes.
    * - 0x00C
      - ``STATUS``
      - RO
-     - 0x1
+     - 0x9
      - Bit 0 ``idle``, bit 1 ``overflow`` (sticky), bit 2
-       ``record_error`` (sticky), bits 10:8 ``jobs`` queued
+       ``record_error`` (sticky), bit 3 ``gb_clear`` (buffer clear after
+       reset in progress), bits 10:8 ``jobs`` queued
    * - 0x010
      - ``IRQ_STATUS``
      - RW1C
      - 0
-     - Bit 0 completion, bit 1 fault, bit 2 overflow, bit 3 record error
+     - Bit 0 completion, bit 1 fault, bit 2 overflow, bit 3 record error,
+       bit 4 ECC corrected, bit 5 ECC uncorrectable
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -420,6 +422,34 @@ and bits not listed read as 0 and ignore writes.
      - RO
      - see text
      - Bits 15:0 cluster clock on (bit ``r*4 + c``), bits 23:16 bank awake
+   * - 0x0D0
+     - ``ECC_CTRL``
+     - RW
+     - 0x1
+     - Bit 0 ``enable``: buffer reads correct and report errors
+   * - 0x0D4
+     - ``ECC_CAPTURE``
+     - RO
+     - 0
+     - Bit 0 ``valid``, bit 1 ``uncorrectable``, bits 6:4 ``bank``, bits
+       18:8 ``row``, bits 31:24 ``syndrome``, of the first error since the
+       capture was last cleared
+   * - 0x0D8
+     - ``ECC_COUNT``
+     - RO
+     - 0
+     - Bits 15:0 corrected errors, saturating at 0xFFFF
+   * - 0x0DC
+     - ``ECC_CLEAR``
+     - WO
+     - n/a
+     - Bit 0 clears ``ECC_CAPTURE``, bit 1 clears ``ECC_COUNT``
+   * - 0x0E0
+     - ``ECC_INJECT``
+     - RW
+     - 0
+     - Bit 0 ``arm``, bits 6:4 ``bank``, bits 14:8 ``bit0``, bit 15
+       ``second``, bits 22:16 ``bit1``
 
 The ring and completion queue registers must be written only while
 ``CTRL.enable`` is 0 and ``STATUS.idle`` is 1. ``STATUS.idle`` is set when
@@ -434,9 +464,38 @@ Interrupt
 The command processor raises four events: completion (a completion record's
 write response was OKAY), fault (a fault record's write response was OKAY),
 overflow (a doorbell was refused) and record error (a record write failed).
-Each event sets its bit in ``IRQ_STATUS``, and you clear a bit by writing 1
+The buffer raises two more: ECC corrected (a read corrected a single-bit
+error) and ECC uncorrectable (a read found an uncorrectable word, whether
+or not a requester used it). Each event sets its bit in ``IRQ_STATUS``, and you clear a bit by writing 1
 to it. ``irq`` is high while any bit is set in both ``IRQ_STATUS`` and
 ``IRQ_ENABLE``.
+
+Buffer errors
+-------------
+
+The buffer's SECDED code, its syndrome and the reads that count as live
+are given in the block specification, section Error correction. Every read
+that the buffer performs with ``ECC_CTRL.enable`` set is checked, including
+reads whose data is then discarded. Each corrected error adds 1 to
+``ECC_COUNT``, which stops at 0xFFFF. When several banks return an error in
+one cycle, all corrected ones are counted, and the capture takes the one in
+the lowest-numbered bank.
+
+``ECC_CAPTURE`` holds the first error, corrected or uncorrectable, since
+reset or since software last wrote 1 to ``ECC_CLEAR`` bit 0. While
+``valid`` is set the capture holds its value. ``bank`` and ``row`` give
+the stored word's bank and row, and ``syndrome`` the 8-bit syndrome.
+
+``ECC_INJECT`` arms one injected error. Write ``arm`` = 1 with the bank and
+the stored bit positions (0 to 71, data in 63:0 and check bits in 71:64).
+The next port write granted to that bank stores its word with those bits
+flipped, and ``arm`` then reads 0. Writing ``arm`` = 0 disarms it. The
+clear after reset never takes the injection, so an injection armed during
+the clear waits for the first port write.
+
+After reset the buffer is cleared (``STATUS.gb_clear``, 2,048 cycles), and
+the banks stay awake until the clear has finished. Loads wait for the
+clear, and a doorbell during it is accepted.
 
 Counters
 --------
@@ -507,6 +566,13 @@ Requests that meet
        with the cluster clock enables high from the third cycle after the
        write is accepted. A refused or ignored doorbell wakes nothing. The
        doorbell is handled normally.
+   * - ``ECC_CLEAR`` bit 0 and a new buffer error in one cycle
+     - The error wins, and the capture holds it.
+   * - ``ECC_CLEAR`` bit 1 and a corrected error in one cycle
+     - The clear wins, and the count holds 0 after that cycle.
+   * - ``ECC_INJECT`` write and a port write to its bank in one cycle
+     - The injection applies from the next granted port write after the
+       register write has taken effect.
    * - Abort while the next layer's weights are preloaded
      - The flush discards the preloaded weights with the rest of the job.
        The next job loads its own weights and is not affected by them.
@@ -1136,6 +1202,10 @@ CQ_HEAD`` (modulo 2^16) equals ``CQ_SIZE``.
    * - 6
      - ``FAULT_ABORT``
      - 0
+   * - 7
+     - ``FAULT_GB_ECC``
+     - Bits 10:0 the buffer row and bits 18:16 the bank of the
+       uncorrectable word
 
 .. list-table:: Field identifiers
    :header-rows: 1

@@ -92,10 +92,11 @@ Global buffer
 =============
 
 The buffer has 8 banks (``GB_BANKS``) of 2,048 rows (``GB_ROWS``), and each
-row is one 64-bit word. Each bank performs at most one access a cycle. A
-read returns its data 3 cycles (``GB_READ_LATENCY``) after the cycle in
-which the request was accepted, and each requester receives its read data in
-request order. Writes are whole words because the macros have no byte mask.
+row is one 64-bit word with eight check bits. Each bank performs at most
+one access a cycle. A read returns its data 4 cycles (``GB_READ_LATENCY``)
+after the cycle in which the request was accepted, and each requester
+receives its read data in request order. Writes are whole words because the
+macros have no byte mask.
 
 Regions and the bank swizzle
 ----------------------------
@@ -158,6 +159,97 @@ advances only the queue's read pointer, and the room in the queue is known
 from the start of the cycle. The DMA queues whole load beats, so its two
 write ports keep the beat order, and it answers a load a cycle after the
 buffer has taken the load's last words.
+
+Error correction
+----------------
+
+Every buffer word is stored with a (72,64) SECDED code, so a single flipped
+bit is corrected and any two flipped bits are detected. The stored word has
+the data in bits 63:0 and check bits c0 to c7 in bits 71:64. The two macros
+of a bank hold stored bits 38:0 and 71:39.
+
+Data bit d (0 to 63) has the Hamming position p(d), the (d+1)-th positive
+integer that is not a power of two (3, 5, 6, 7, 9, ... 71). Check bit cj
+(j from 0 to 6) is the XOR of the data bits whose position has bit j set,
+and c7 is the XOR of the 64 data bits and c0 to c6. A zero word therefore
+has zero check bits.
+
+A read forms the 8-bit syndrome s. Bits 6:0 are the check bits c0 to c6
+computed from the data read, XOR the stored c0 to c6, and s[7] is the XOR
+of all 72 stored bits.
+
+.. list-table:: Syndrome decode
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Syndrome
+     - Outcome
+   * - s = 0
+     - No error
+   * - s[7] = 1, s[6:0] = 0
+     - c7 flipped, corrected
+   * - s[7] = 1, s[6:0] = 2^j
+     - cj flipped, corrected
+   * - s[7] = 1, s[6:0] = p(d)
+     - Data bit d flipped, corrected
+   * - s[7] = 1, s[6:0] from 72 to 127
+     - Uncorrectable
+   * - s[7] = 0, s[6:0] not 0
+     - Uncorrectable (two bits flipped)
+
+The check bits are written with every word, in the cycle of the macro
+write. The syndrome, the correction and the error flags are formed in a
+stage of their own after the registered macro output, which is why a read
+takes 4 cycles. A corrected word is returned in place of the stored word,
+and the stored word is not rewritten.
+
+Each error is counted and captured as the interface specification
+describes (``ECC_CAPTURE``, ``ECC_COUNT`` and the interrupt causes). An
+uncorrectable word is returned to its requester with an error flag. It
+becomes a fault only where the requester uses the word for a live layer,
+and it is then charged to the descriptor that owns the layer, as an AXI
+read error is (`Faults and abort`_). These reads are live:
+
+* a feeder read of a layer that has not been flushed,
+* a residual or parameter read of post-processing for a layer it has not
+  released,
+* a reload read of a layer that has not been flushed,
+* a DMA store read for a store slot that has not been cancelled.
+
+Every other read is discarded by design, and a flagged word among them
+updates the capture and the interrupt cause only: a parameter prefetch
+cancelled when post-processing releases its layer, a read flushed by a
+drain, and a store read for a cancelled slot. A descriptor is never charged
+by such a read, because the layer of its parity may by then be a younger,
+healthy one. A flagged word on a live store read is sent with its write
+strobes low, and so is every later beat of the same store burst, so a word
+known to be bad never reaches memory as data. Data returned with the flag
+may already have reached a PE, so the faulted job's outputs are undefined,
+as after an AXI read error. The next job is unaffected.
+
+With ``ECC_CTRL.enable`` cleared the check bits are still written, but a
+read returns the stored data bits unchanged and reports no error. The
+enable is meant for debug only.
+
+Clear after reset
+~~~~~~~~~~~~~~~~~
+
+The check bits of a row are valid only once the row has been written. After
+every reset the buffer writes zero to every row of every bank, all banks at
+once, in 2,048 cycles (``GB_CLEAR_CYCLES``), and grants no port request
+until the clear has finished. ``STATUS.gb_clear`` is set while it runs. A
+doorbell during the clear is accepted, and the job's loads wait for the
+buffer. A reset during the clear starts it again from row 0. The clear is
+not counted in ``GB_ACCESS`` and never takes an armed injection.
+
+Injection
+~~~~~~~~~
+
+``ECC_INJECT`` arms an error for the next port write granted to the chosen
+bank. That write stores its word with bit ``bit0`` of the 72 stored bits
+flipped, and also bit ``bit1`` when ``second`` is set, and the injection
+then disarms itself. A position above 71 flips nothing, and two equal
+positions cancel.
 
 Descriptors and jobs
 ====================
@@ -1520,6 +1612,11 @@ Faults and abort
    * - ``FAULT_ABORT``
      - 6
      - 1 was written to ``ABORT``. Detail is 0.
+   * - ``FAULT_GB_ECC``
+     - 7
+     - A live buffer read returned an uncorrectable word. Detail holds the
+       row in bits 10:0 and the bank in bits 18:16. The job's outputs are
+       undefined.
 
 A fault is charged to the descriptor that issued the failing request.
 Issue stops at that descriptor, and the older descriptors finish and
@@ -1603,7 +1700,9 @@ refused and ignored doorbells. The doorbell wake is therefore not what meets
 the doorbell-to-first-MAC target. The hold of the validated descriptor is.
 
 A bank sleeps after 16 idle cycles in which no in-flight region uses it and
-no request targets it. The buffer does not let an access reach a sleeping
+no request targets it. The clear after reset is an exception: every bank is
+held awake until its clear has finished, and the 16 idle cycles count from
+then. The buffer does not let an access reach a sleeping
 macro, and a request to a bank that is not awake waits. Buffer contents
 survive sleep. When the block is idle all clusters are gated and all banks
 sleep. ``POWER_STATUS`` shows the clock-on bit of each cluster and the
@@ -1623,8 +1722,8 @@ A reset returns the registers to their reset values, empties the job queue,
 clears the sticky errors, the interrupt status and the counters, restarts
 the job sequence number and the record timestamp at 0, and returns the ring
 and completion queue indices to 0. All flits, psums, configurations and
-outstanding requests are dropped. The global buffer contents are not defined
-after a reset. The first AXI4-Lite transfer after reset is accepted
+outstanding requests are dropped. The global buffer is cleared to zero
+after every reset (`Clear after reset`_). The first AXI4-Lite transfer after reset is accepted
 normally.
 
 Performance targets

@@ -51,7 +51,14 @@ package hn_pkg;
   localparam int GB_ROW_W = $clog2(GB_ROWS);
   localparam int GB_WORDS = GB_BANKS * GB_ROWS;
   localparam int GB_INDEX_W = $clog2(GB_WORDS);
-  localparam int GB_READ_LATENCY = 3;
+  localparam int GB_READ_LATENCY = 4;
+
+  // Buffer ECC: a (72,64) SECDED code, check bits stored above the data bits
+  localparam int GB_CHECK_W = 8;
+  localparam int GB_CODE_W = WORD_W + GB_CHECK_W;
+  localparam int GB_CODE_BIT_W = $clog2(GB_CODE_W);
+  localparam int GB_CLEAR_CYCLES = GB_ROWS;
+  localparam int GB_ECC_COUNT_W = 16;
 
   // AXI4 manager
   localparam int AXI_ADDR_W = 40;
@@ -115,6 +122,32 @@ package hn_pkg;
     logic [GB_INDEX_W-1:0] index;
     logic [WORD_W-1:0] wdata;
   } hn_gb_req_t;
+
+  // Uncorrectable word that a requester used for a live layer, reported to the command processor
+  typedef struct packed {
+    logic layer_parity;
+    hn_gb_location_t location;
+  } hn_gb_ecc_fault_t;
+
+  // Errors that the buffer found in one cycle, for the capture, count and interrupt registers. The
+  // capture fields are those of the lowest-numbered bank with an error in that cycle.
+  typedef struct packed {
+    logic [GB_BANK_W:0] corrected;
+    logic any_uncorrectable;
+    logic detected;
+    logic capture_uncorrectable;
+    hn_gb_location_t location;
+    logic [GB_CHECK_W-1:0] syndrome;
+  } hn_gb_ecc_event_t;
+
+  // Armed error injection: flip bit0, and bit1 too when second is set, of the next port write
+  // granted to bank
+  typedef struct packed {
+    logic [GB_BANK_W-1:0] bank;
+    logic [GB_CODE_BIT_W-1:0] bit0;
+    logic second;
+    logic [GB_CODE_BIT_W-1:0] bit1;
+  } hn_gb_inject_t;
 
   // Requester ports, in crossbar order
   localparam int GB_PORT_DMA_WRITE0 = 0;
@@ -523,10 +556,14 @@ package hn_pkg;
     logic [5:0] payload_bytes;
   } hn_dma_write_cmd_t;
 
+  // A store burst that read an uncorrectable word reports it in ecc_error, which takes precedence
+  // over its write response
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] address;
     logic error;
     axi_resp_e resp;
+    logic ecc_error;
+    hn_gb_location_t ecc_location;
     hn_seq_t seq;
   } hn_dma_rsp_t;
 
@@ -554,8 +591,13 @@ package hn_pkg;
     FAULT_WRITE_SLVERR = 8'd3,
     FAULT_WRITE_DECERR = 8'd4,
     FAULT_ILLEGAL_DESC = 8'd5,
-    FAULT_ABORT = 8'd6
+    FAULT_ABORT = 8'd6,
+    FAULT_GB_ECC = 8'd7
   } hn_fault_code_e;
+
+  // Detail word of a FAULT_GB_ECC record
+  localparam int FAULT_GB_ROW_LSB = 0;
+  localparam int FAULT_GB_BANK_LSB = 16;
 
   // Illegal descriptor field identifiers
   typedef enum logic [15:0] {
@@ -630,6 +672,11 @@ package hn_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_GB_ACCESS_LO = 12'h0A8;
   localparam logic [AXIL_ADDR_W-1:0] REG_GB_ACCESS_HI = 12'h0AC;
   localparam logic [AXIL_ADDR_W-1:0] REG_POWER_STATUS = 12'h0C0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_CTRL = 12'h0D0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_CAPTURE = 12'h0D4;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_COUNT = 12'h0D8;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_CLEAR = 12'h0DC;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_INJECT = 12'h0E0;
 
   // CTRL fields
   localparam int CTRL_ENABLE_BIT = 0;
@@ -638,6 +685,7 @@ package hn_pkg;
   localparam int STATUS_IDLE_BIT = 0;
   localparam int STATUS_OVERFLOW_BIT = 1;
   localparam int STATUS_RECORD_ERROR_BIT = 2;
+  localparam int STATUS_GB_CLEAR_BIT = 3;
   localparam int STATUS_JOBS_LSB = 8;
   localparam int STATUS_JOBS_W = 3;
 
@@ -646,11 +694,28 @@ package hn_pkg;
   localparam int IRQ_FAULT_BIT = 1;
   localparam int IRQ_OVERFLOW_BIT = 2;
   localparam int IRQ_RECORD_ERROR_BIT = 3;
-  localparam int IRQ_CAUSES = 4;
+  localparam int IRQ_ECC_CORRECTED_BIT = 4;
+  localparam int IRQ_ECC_UNCORRECTABLE_BIT = 5;
+  localparam int IRQ_CAUSES = 6;
 
   // ERROR_CLEAR fields
   localparam int ERROR_CLEAR_OVERFLOW_BIT = 0;
   localparam int ERROR_CLEAR_RECORD_BIT = 1;
+
+  // ECC register fields
+  localparam int ECC_CTRL_ENABLE_BIT = 0;
+  localparam int ECC_CAPTURE_VALID_BIT = 0;
+  localparam int ECC_CAPTURE_UNCORRECTABLE_BIT = 1;
+  localparam int ECC_CAPTURE_BANK_LSB = 4;
+  localparam int ECC_CAPTURE_ROW_LSB = 8;
+  localparam int ECC_CAPTURE_SYNDROME_LSB = 24;
+  localparam int ECC_CLEAR_CAPTURE_BIT = 0;
+  localparam int ECC_CLEAR_COUNT_BIT = 1;
+  localparam int ECC_INJECT_ARM_BIT = 0;
+  localparam int ECC_INJECT_BANK_LSB = 4;
+  localparam int ECC_INJECT_BIT0_LSB = 8;
+  localparam int ECC_INJECT_SECOND_BIT = 15;
+  localparam int ECC_INJECT_BIT1_LSB = 16;
 
   // COUNTER_CTRL fields
   localparam int COUNTER_CLEAR_BIT = 0;
