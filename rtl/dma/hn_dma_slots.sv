@@ -223,6 +223,8 @@ module hn_dma_slots
       done.resp    <= slot_resp_q[slot_close];
       done.seq     <= slot_seq_q[slot_close];
       done.address <= slot_address_q[slot_close];
+      done.ecc_error <= 1'b0;
+      done.ecc_location <= '0;
     end
   end
 

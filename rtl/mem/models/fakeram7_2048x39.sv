@@ -18,6 +18,11 @@ module fakeram7_2048x39 (
     end
   end
 
+  // Invert one stored bit, for error injection by the testbench
+  task automatic flip_bit(input int row, input int bit_index);
+    mem[row][bit_index] = ~mem[row][bit_index];
+  endtask
+
   // Leave the output unknown after an idle or write cycle so no reader can rely on it
   always_ff @(posedge clk) begin
     if (ce_in && !we_in) begin
