@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Draw one-line RTL faults into the mutant table
 #
-# Usage: mutants/draw.sh COUNT [TABLE] [SEED]
+# Usage: mutants/draw.sh COUNT [TABLE] [SEED] [SINCE]
 # Without SEED the draw uses shuf's own randomness; the committed table is the record of it.
+# With SINCE, a git revision, only lines added or changed since that revision are drawn.
 # Half of the rows come from control lines (if, case, state, valid, ready, enable).
 # Rows are only ever appended; ids continue after the last row of the table.
 set -euo pipefail
@@ -10,6 +11,7 @@ set -euo pipefail
 count=${1:?usage: draw.sh COUNT [TABLE] [SEED]}
 table=${2:-mutants/table.tsv}
 seed=${3:-}
+since=${4:-}
 root=$(git rev-parse --show-toplevel 2>/dev/null || pwd)
 cd "$root"
 
@@ -73,6 +75,24 @@ for unit in $units; do
       }' "$file"
   done
 done > "$work/candidates"
+
+# Keep only the lines added or changed since the given revision
+if [ -n "$since" ]; then
+  git rev-parse --verify --quiet "$since^{commit}" > /dev/null || { echo "draw: unknown revision $since"; exit 1; }
+  for unit in $units; do
+    git diff -U0 "$since" -- "rtl/$unit" | awk '
+      /^\+\+\+ / {file = substr($2, 3); next}
+      /^@@ / {
+        split($3, range, ",")
+        start = substr(range[1], 2) + 0
+        size = (range[2] == "") ? 1 : range[2] + 0
+        for (offset = 0; offset < size; offset++) print file ":" start + offset
+      }'
+  done > "$work/changed"
+  awk -F'\t' 'FILENAME == ARGV[1] {changed[$1] = 1; next} (($4 ":" $3) in changed)' "$work/changed" "$work/candidates" \
+    > "$work/recent"
+  mv "$work/recent" "$work/candidates"
+fi
 
 test -s "$work/candidates" || { echo "draw: no candidate lines under rtl/"; exit 1; }
 

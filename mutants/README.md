@@ -1,6 +1,6 @@
 # Mutants
 
-Every row of `table.tsv` is a deliberate test bug: a one-line fault planted in a copy of the RTL to show that the named test target catches it. The product tree is never changed. `draw.sh` drew the rows with `shuf` from the units' RTL files, half of them from control lines, and took each fault from its fixed operator list. Rows are only appended by later draws. A row leaves the table only when it does not build or its line is gone.
+Every row of `table.tsv` is a deliberate test bug: a one-line fault planted in a copy of the RTL to show that the named test target catches it. The product tree is never changed. `draw.sh` drew the rows with `shuf` from the units' RTL files, half of them from control lines, and took each fault from its fixed operator list. Rows are only appended by later draws. A draw given a git revision as its fourth argument takes only lines added or changed since that revision, so that a new feature's lines get rows of their own. A row leaves the table only when it does not build or its line is gone.
 
 Rows 8 and 11 of the first draw left the table because their faults did not build. Row 21 follows its line from `hn_dma_write.sv` into `hn_dma_slots.sv`, where the DMA's command intake and slot table moved unchanged. Row 6 left when the cluster stopped clearing its lane sums on a flush, and row 15 when the feeder check moved out of the decoder and its line was rewritten; rows 35 and 36 were drawn in their place. Rows 3, 5, 7 and 33 follow their lines to the positions they moved to, because the same text now stands more than once in those files.
 
