@@ -5,18 +5,28 @@ module hn_gbuf
 #(
     parameter int PORTS = 22
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic       [   PORTS-1:0]             port_req_valid,
-    output logic       [   PORTS-1:0]             port_req_ready,
-    input  hn_gb_req_t [   PORTS-1:0]             port_req,
-    output logic       [   PORTS-1:0]             port_rsp_valid,
-    output logic       [   PORTS-1:0][WORD_W-1:0] port_rsp_data,
-    input  logic       [GB_BANKS-1:0]             power_gbuf_sleep_req,
-    output logic       [GB_BANKS-1:0]             gbuf_power_awake,
-    output logic       [GB_BANKS-1:0]             gbuf_power_bank_demand,
-    output logic       [ GB_BANK_W:0]             gbuf_regs_access_count
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic             [   PORTS-1:0]             port_req_valid,
+    output logic             [   PORTS-1:0]             port_req_ready,
+    input  hn_gb_req_t       [   PORTS-1:0]             port_req,
+    output logic             [   PORTS-1:0]             port_rsp_valid,
+    output logic             [   PORTS-1:0][WORD_W-1:0] port_rsp_data,
+    output logic             [   PORTS-1:0]             port_rsp_error,
+    output hn_gb_location_t  [   PORTS-1:0]             port_rsp_location,
+    input  logic             [GB_BANKS-1:0]             power_gbuf_sleep_req,
+    output logic             [GB_BANKS-1:0]             gbuf_power_awake,
+    output logic             [GB_BANKS-1:0]             gbuf_power_bank_demand,
+    output logic             [ GB_BANK_W:0]             gbuf_regs_access_count,
+    input  logic                                        regs_gbuf_ecc_enable,
+    input  logic                                        regs_gbuf_inject_valid,
+    input  hn_gb_inject_t                               regs_gbuf_inject,
+    output logic                                        gbuf_regs_inject_taken,
+    output hn_gb_ecc_event_t                            gbuf_regs_ecc_event,
+    output logic                                        gbuf_regs_clearing
 );
+
+  localparam logic [GB_ROW_W-1:0] ClearLast = GB_ROW_W'(GB_CLEAR_CYCLES - 1);
 
   // Bank side of the request pipeline
   typedef struct packed {
@@ -26,32 +36,67 @@ module hn_gbuf
     logic [WORD_W-1:0] wdata;
   } bank_req_t;
 
-  hn_region_t      [   PORTS-1:0]               port_region;
-  hn_gb_location_t [   PORTS-1:0]               port_location;
-  logic            [GB_BANKS-1:0][   PORTS-1:0] bank_port_request;
-  logic            [GB_BANKS-1:0][   PORTS-1:0] bank_port_grant;
-  logic                                         active_q;
-  logic            [GB_BANKS-1:0]               bank_open;
-  logic            [GB_BANKS-1:0]               bank_granted;
-  logic            [GB_BANKS-1:0][   PORTS-1:0] bank_read_select;
+  hn_region_t       [    PORTS-1:0]                 port_region;
+  hn_gb_location_t  [    PORTS-1:0]                 port_location;
+  logic             [ GB_BANKS-1:0][     PORTS-1:0] bank_port_request;
+  logic             [ GB_BANKS-1:0][     PORTS-1:0] bank_port_grant;
+  logic             [ GB_BANKS-1:0]                 bank_open;
+  logic             [ GB_BANKS-1:0]                 bank_granted;
+  logic             [ GB_BANKS-1:0][     PORTS-1:0] bank_read_select;
 
-  bank_req_t       [   PORTS-1:0]               port_capture;
-  bank_req_t       [   PORTS-1:0]               port_req_q1;
-  logic            [GB_BANKS-1:0][   PORTS-1:0] bank_grant_q1;
-  logic            [GB_BANKS-1:0]               bank_req_valid_q1;
-  bank_req_t       [GB_BANKS-1:0]               bank_req_q1;
-  logic            [GB_BANKS-1:0][GB_ROW_W-1:0] bank_row_q1;
-  logic            [GB_BANKS-1:0][   PORTS-1:0] bank_select_q1;
-  logic            [GB_BANKS-1:0][   PORTS-1:0] bank_select_q2;
-  logic            [GB_BANKS-1:0][   PORTS-1:0] bank_select_q3;
+  logic                                             clearing_q;
+  logic             [ GB_ROW_W-1:0]                 clear_row_q;
+  logic                                             clear_issue;
+  logic                                             clear_write_q1;
+  logic             [ GB_ROW_W-1:0]                 clear_row_q1;
 
-  logic            [GB_BANKS-1:0]               bank_rdata_valid;
-  logic            [GB_BANKS-1:0][  WORD_W-1:0] bank_rdata;
+  bank_req_t        [    PORTS-1:0]                 port_capture;
+  bank_req_t        [    PORTS-1:0]                 port_req_q1;
+  logic             [ GB_BANKS-1:0][     PORTS-1:0] bank_grant_q1;
+  logic             [ GB_BANKS-1:0]                 bank_port_valid_q1;
+  logic             [ GB_BANKS-1:0]                 bank_req_valid_q1;
+  bank_req_t        [ GB_BANKS-1:0]                 bank_req_q1;
+  logic             [ GB_BANKS-1:0]                 bank_write_q1;
+  logic             [ GB_BANKS-1:0]                 bank_port_write_q1;
+  logic             [ GB_BANKS-1:0]                 bank_read_q1;
+  logic             [ GB_BANKS-1:0][  GB_ROW_W-1:0] bank_row_q1;
+  logic             [ GB_BANKS-1:0][GB_CHECK_W-1:0] bank_check_q1;
+  logic             [ GB_BANKS-1:0][ GB_CODE_W-1:0] bank_code_q1;
+  logic             [ GB_BANKS-1:0][     PORTS-1:0] bank_select_q1;
+  logic             [ GB_BANKS-1:0][     PORTS-1:0] bank_select_q2;
+  logic             [ GB_BANKS-1:0][     PORTS-1:0] bank_select_q3;
+  logic             [ GB_BANKS-1:0][     PORTS-1:0] bank_select_q4;
+  logic             [ GB_BANKS-1:0]                 bank_read_q2;
+  logic             [ GB_BANKS-1:0][  GB_ROW_W-1:0] bank_row_q2;
+  logic             [ GB_BANKS-1:0][  GB_ROW_W-1:0] bank_row_q3;
+
+  logic                                             ecc_enable_q;
+  logic                                             inject_armed_q;
+  logic                                             inject_spent_q;
+  hn_gb_inject_t                                    inject_q;
+  logic             [GB_CODE_W-1:0]                 inject_mask;
+  logic             [ GB_BANKS-1:0]                 inject_take;
+
+  logic             [ GB_BANKS-1:0]                 bank_rdata_valid;
+  logic             [ GB_BANKS-1:0][ GB_CODE_W-1:0] bank_rdata;
+  logic             [ GB_BANKS-1:0][    WORD_W-1:0] bank_decoded;
+  logic             [ GB_BANKS-1:0][GB_CHECK_W-1:0] bank_syndrome;
+  logic             [ GB_BANKS-1:0]                 bank_corrected;
+  logic             [ GB_BANKS-1:0]                 bank_uncorrectable;
+  logic             [ GB_BANKS-1:0]                 bank_valid_q4;
+  logic             [ GB_BANKS-1:0][    WORD_W-1:0] bank_data_q4;
+  logic             [ GB_BANKS-1:0]                 bank_corrected_q4;
+  logic             [ GB_BANKS-1:0]                 bank_uncorrectable_q4;
+  logic             [ GB_BANKS-1:0][GB_CHECK_W-1:0] bank_syndrome_q4;
+  logic             [ GB_BANKS-1:0][  GB_ROW_W-1:0] bank_row_q4;
+  logic             [ GB_BANKS-1:0]                 bank_error_q4;
+  hn_gb_ecc_event_t                                 ecc_event;
+
   // The acknowledge is only watched by the checker, because awake alone gates access
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [GB_BANKS-1:0]               bank_sleep_ack;
+  logic             [ GB_BANKS-1:0]                 bank_sleep_ack;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [GB_BANKS-1:0]               bank_awake;
+  logic             [ GB_BANKS-1:0]                 bank_awake;
 
   // Locate every port request relative to its base row, which is added after the bank register
   always_comb begin
@@ -73,17 +118,39 @@ module hn_gbuf
     end
   end
 
-  // Grant nothing until the first cycle after reset
+  // Clear every row of every bank after reset. A row is written only in a cycle in which every bank
+  // is awake and not asked to sleep, so a clear write never meets a sleeping macro. With the demand
+  // held high below the power manager asks no bank to sleep, and the clear takes GB_CLEAR_CYCLES.
+  assign clear_issue = clearing_q & (&(bank_awake & ~power_gbuf_sleep_req));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
+      clearing_q  <= 1'b1;
+      clear_row_q <= '0;
+    end else if (clear_issue) begin
+      clearing_q  <= (clear_row_q != ClearLast);
+      clear_row_q <= clear_row_q + 1'b1;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_write_q1 <= 1'b0;
+    end else begin
+      clear_write_q1 <= clear_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear_issue) begin
+      clear_row_q1 <= clear_row_q;
+    end
+  end
+
+  assign gbuf_regs_clearing = clearing_q;
+
   // Grant only banks that stay awake through the next cycle, so no access meets a sleeping macro
-  assign bank_open = active_q ? bank_awake & ~power_gbuf_sleep_req : '0;
+  assign bank_open = clearing_q ? '0 : bank_awake & ~power_gbuf_sleep_req;
 
   for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_arb
     logic [PORTS-1:0] arb_req;
@@ -121,11 +188,13 @@ module hn_gbuf
   // Register the bank requests
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_req_valid_q1 <= '0;
+      bank_port_valid_q1 <= '0;
     end else begin
-      bank_req_valid_q1 <= bank_granted;
+      bank_port_valid_q1 <= bank_granted;
     end
   end
+
+  assign bank_req_valid_q1 = bank_port_valid_q1 | {GB_BANKS{clear_write_q1}};
 
   // Capture every valid request and each bank's grant, and select a cycle later. The grant then
   // reaches only flop enables in its own cycle, never the wide data select.
@@ -142,18 +211,20 @@ module hn_gbuf
     end
   end
 
+  // A clear cycle loads an empty grant, so the select below gives a zero word
   for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_bank_grant
     always_ff @(posedge clk) begin
-      if (bank_granted[bank]) begin
+      if (bank_granted[bank] || clear_issue) begin
         bank_grant_q1[bank] <= bank_port_grant[bank];
       end
     end
   end
 
-  // Select the granted request per bank with a one-hot AND-OR
+  // Select the granted request per bank with a one-hot AND-OR, the clear row entering as one more term
   always_comb begin
     for (int bank = 0; bank < GB_BANKS; bank++) begin
       bank_req_q1[bank] = '0;
+      bank_req_q1[bank].offset = clear_row_q1 & {GB_ROW_W{clear_write_q1}};
       for (int port = 0; port < PORTS; port++) begin
         bank_req_q1[bank].write |= bank_grant_q1[bank][port] & port_req_q1[port].write;
         bank_req_q1[bank].base_row |= port_req_q1[port].base_row
@@ -164,21 +235,94 @@ module hn_gbuf
     end
   end
 
-  // Form the bank row
+  // Form the bank row and the kind of access
   for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_bank_row
     assign bank_row_q1[bank] = bank_req_q1[bank].base_row + bank_req_q1[bank].offset;
+    assign bank_write_q1[bank] = bank_req_q1[bank].write | clear_write_q1;
+    assign bank_port_write_q1[bank] = bank_port_valid_q1[bank] & bank_req_q1[bank].write;
+    assign bank_read_q1[bank] = bank_port_valid_q1[bank] & ~bank_req_q1[bank].write;
   end
 
-  // Carry the reading port alongside the macro latency
+  // Hold the injection registers locally, so that the register file drives only flops here
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_enable_q   <= 1'b1;
+      inject_armed_q <= 1'b0;
+      inject_q       <= '0;
+    end else begin
+      ecc_enable_q   <= regs_gbuf_ecc_enable;
+      inject_armed_q <= regs_gbuf_inject_valid;
+      inject_q       <= regs_gbuf_inject;
+    end
+  end
+
+  // Decode the injected positions; one above the last stored bit flips nothing
+  always_comb begin
+    for (int position = 0; position < GB_CODE_W; position++) begin
+      inject_mask[position] = (inject_q.bit0 == GB_CODE_BIT_W'(position))
+          ^ (inject_q.second && (inject_q.bit1 == GB_CODE_BIT_W'(position)));
+    end
+  end
+
+  // Take the armed injection at the first port write to its bank. The register file drops the arm
+  // a cycle or two after the taken pulse, so a spent arming is held off until the arm reads low.
+  always_comb begin
+    for (int bank = 0; bank < GB_BANKS; bank++) begin
+      inject_take[bank] = inject_armed_q && !inject_spent_q && bank_port_write_q1[bank]
+          && (inject_q.bank == GB_BANK_W'(bank));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_spent_q <= 1'b0;
+      gbuf_regs_inject_taken <= 1'b0;
+    end else begin
+      if (inject_take != '0) begin
+        inject_spent_q <= 1'b1;
+      end else if (!inject_armed_q) begin
+        inject_spent_q <= 1'b0;
+      end
+      gbuf_regs_inject_taken <= (inject_take != '0);
+    end
+  end
+
+  // Encode at the bank write port, in the cycle of the macro write
+  for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_encode
+    hn_gbuf_ecc_encode u_encode (
+        .data (bank_req_q1[bank].wdata),
+        .check(bank_check_q1[bank])
+    );
+
+    assign bank_code_q1[bank] = {bank_check_q1[bank], bank_req_q1[bank].wdata}
+        ^ (inject_mask & {GB_CODE_W{inject_take[bank]}});
+  end
+
+  // Carry the reading port and the row alongside the macro and decode latency
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_select_q1 <= '0;
       bank_select_q2 <= '0;
       bank_select_q3 <= '0;
+      bank_select_q4 <= '0;
+      bank_read_q2   <= '0;
     end else begin
       bank_select_q1 <= bank_read_select;
       bank_select_q2 <= bank_select_q1;
       bank_select_q3 <= bank_select_q2;
+      bank_select_q4 <= bank_select_q3;
+      bank_read_q2   <= bank_read_q1;
+    end
+  end
+
+  for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_read_row
+    always_ff @(posedge clk) begin
+      if (bank_read_q1[bank]) begin
+        bank_row_q2[bank] <= bank_row_q1[bank];
+      end
+      if (bank_read_q2[bank]) begin
+        bank_row_q3[bank] <= bank_row_q2[bank];
+      end
     end
   end
 
@@ -186,14 +330,14 @@ module hn_gbuf
   for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_bank
     hn_sram_sp #(
         .ROWS (GB_ROWS),
-        .WIDTH(WORD_W)
+        .WIDTH(GB_CODE_W)
     ) u_sram (
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (bank_req_valid_q1[bank]),
-        .write      (bank_req_q1[bank].write),
+        .write      (bank_write_q1[bank]),
         .addr       (bank_row_q1[bank]),
-        .wdata      (bank_req_q1[bank].wdata),
+        .wdata      (bank_code_q1[bank]),
         .rdata_valid(bank_rdata_valid[bank]),
         .rdata      (bank_rdata[bank]),
         .sleep_req  (power_gbuf_sleep_req[bank]),
@@ -202,28 +346,88 @@ module hn_gbuf
     );
   end
 
+  // Decode each word read in a stage of its own
+  for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_decode
+    hn_gbuf_ecc_decode u_decode (
+        .code         (bank_rdata[bank]),
+        .data         (bank_decoded[bank]),
+        .syndrome     (bank_syndrome[bank]),
+        .corrected    (bank_corrected[bank]),
+        .uncorrectable(bank_uncorrectable[bank])
+    );
+
+    always_ff @(posedge clk) begin
+      if (bank_rdata_valid[bank]) begin
+        bank_data_q4[bank] <= ecc_enable_q ? bank_decoded[bank] : bank_rdata[bank][WORD_W-1:0];
+        bank_corrected_q4[bank] <= ecc_enable_q & bank_corrected[bank];
+        bank_uncorrectable_q4[bank] <= ecc_enable_q & bank_uncorrectable[bank];
+        bank_syndrome_q4[bank] <= bank_syndrome[bank];
+        bank_row_q4[bank] <= bank_row_q3[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_valid_q4 <= '0;
+    end else begin
+      bank_valid_q4 <= bank_rdata_valid;
+    end
+  end
+
   // Return read data to its port
   always_comb begin
     port_rsp_valid = '0;
-    port_rsp_data  = '0;
+    port_rsp_data = '0;
+    port_rsp_error = '0;
+    port_rsp_location = '0;
     for (int port = 0; port < PORTS; port++) begin
       for (int bank = 0; bank < GB_BANKS; bank++) begin
-        port_rsp_valid[port] |= bank_select_q3[bank][port] & bank_rdata_valid[bank];
-        port_rsp_data[port] |= bank_rdata[bank] & {WORD_W{bank_select_q3[bank][port]}};
+        port_rsp_valid[port] |= bank_select_q4[bank][port] & bank_valid_q4[bank];
+        port_rsp_data[port] |= bank_data_q4[bank] & {WORD_W{bank_select_q4[bank][port]}};
+        port_rsp_error[port] |= bank_select_q4[bank][port] & bank_uncorrectable_q4[bank];
+        port_rsp_location[port].bank |= GB_BANK_W'(bank) & {GB_BANK_W{bank_select_q4[bank][port]}};
+        port_rsp_location[port].row |= bank_row_q4[bank] & {GB_ROW_W{bank_select_q4[bank][port]}};
       end
+    end
+  end
+
+  // Count the errors of the cycle and capture the lowest bank with one
+  always_comb begin
+    bank_error_q4 = bank_valid_q4 & (bank_corrected_q4 | bank_uncorrectable_q4);
+    ecc_event = '0;
+    ecc_event.detected = |bank_error_q4;
+    for (int bank = GB_BANKS - 1; bank >= 0; bank--) begin
+      ecc_event.corrected += (GB_BANK_W + 1)'(bank_valid_q4[bank] & bank_corrected_q4[bank]);
+      ecc_event.any_uncorrectable |= bank_valid_q4[bank] & bank_uncorrectable_q4[bank];
+      if (bank_error_q4[bank]) begin
+        ecc_event.capture_uncorrectable = bank_uncorrectable_q4[bank];
+        ecc_event.location.bank = GB_BANK_W'(bank);
+        ecc_event.location.row = bank_row_q4[bank];
+        ecc_event.syndrome = bank_syndrome_q4[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gbuf_regs_ecc_event <= '0;
+    end else begin
+      gbuf_regs_ecc_event <= ecc_event;
     end
   end
 
   // Report power and activity
   assign gbuf_power_awake = bank_awake;
 
-  // Register demand and activity, which only feed the power manager and the counters
+  // Register demand and activity, which only feed the power manager and the counters. Every bank is
+  // in demand while the clear runs, so the power manager sleeps none of them until it ends.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gbuf_power_bank_demand <= '0;
+      gbuf_power_bank_demand <= '1;
     end else begin
       for (int bank = 0; bank < GB_BANKS; bank++) begin
-        gbuf_power_bank_demand[bank] <= |bank_port_request[bank];
+        gbuf_power_bank_demand[bank] <= clearing_q | (|bank_port_request[bank]);
       end
     end
   end
@@ -231,7 +435,7 @@ module hn_gbuf
   always_comb begin
     gbuf_regs_access_count = '0;
     for (int bank = 0; bank < GB_BANKS; bank++) begin
-      gbuf_regs_access_count += (GB_BANK_W + 1)'(bank_req_valid_q1[bank]);
+      gbuf_regs_access_count += (GB_BANK_W + 1)'(bank_port_valid_q1[bank]);
     end
   end
 
