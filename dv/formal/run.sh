@@ -20,6 +20,7 @@ proofs=(
   "scoreboard scoreboard.sby -"
   "dma_slots dma_slots.sby -"
   "psum_order psum_order.sby -"
+  "gbuf_ecc gbuf_ecc.sby -"
 )
 
 command -v sby >/dev/null 2>&1 || { echo "formal: sby not found on PATH"; exit 1; }
