@@ -46,9 +46,7 @@ module hn_gbuf
 
   logic                                             clearing_q;
   logic             [ GB_ROW_W-1:0]                 clear_row_q;
-  logic                                             clear_issue;
-  logic                                             clear_write_q1;
-  logic             [ GB_ROW_W-1:0]                 clear_row_q1;
+  logic                                             clear_write;
 
   bank_req_t        [    PORTS-1:0]                 port_capture;
   bank_req_t        [    PORTS-1:0]                 port_req_q1;
@@ -118,32 +116,19 @@ module hn_gbuf
     end
   end
 
-  // Clear every row of every bank after reset. A row is written only in a cycle in which every bank
-  // is awake and not asked to sleep, so a clear write never meets a sleeping macro. With the demand
-  // held high below the power manager asks no bank to sleep, and the clear takes GB_CLEAR_CYCLES.
-  assign clear_issue = clearing_q & (&(bank_awake & ~power_gbuf_sleep_req));
+  // Clear every row of every bank after reset, writing in the cycle of the decision. The wrapper
+  // leaves its awake state only a cycle after a sleep request, so a row written while every bank is
+  // awake never meets a sleeping macro. With the demand held high below, the power manager asks no
+  // bank to sleep and the clear takes GB_CLEAR_CYCLES.
+  assign clear_write = clearing_q & (&bank_awake);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clearing_q  <= 1'b1;
       clear_row_q <= '0;
-    end else if (clear_issue) begin
+    end else if (clear_write) begin
       clearing_q  <= (clear_row_q != ClearLast);
       clear_row_q <= clear_row_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clear_write_q1 <= 1'b0;
-    end else begin
-      clear_write_q1 <= clear_issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (clear_issue) begin
-      clear_row_q1 <= clear_row_q;
     end
   end
 
@@ -194,7 +179,7 @@ module hn_gbuf
     end
   end
 
-  assign bank_req_valid_q1 = bank_port_valid_q1 | {GB_BANKS{clear_write_q1}};
+  assign bank_req_valid_q1 = bank_port_valid_q1 | {GB_BANKS{clear_write}};
 
   // Capture every valid request and each bank's grant, and select a cycle later. The grant then
   // reaches only flop enables in its own cycle, never the wide data select.
@@ -211,10 +196,12 @@ module hn_gbuf
     end
   end
 
-  // A clear cycle loads an empty grant, so the select below gives a zero word
+  // Hold the grant empty from reset to the end of the clear, so the select below gives a zero word
   for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_bank_grant
-    always_ff @(posedge clk) begin
-      if (bank_granted[bank] || clear_issue) begin
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_grant_q1[bank] <= '0;
+      end else if (bank_granted[bank] || clearing_q) begin
         bank_grant_q1[bank] <= bank_port_grant[bank];
       end
     end
@@ -224,7 +211,7 @@ module hn_gbuf
   always_comb begin
     for (int bank = 0; bank < GB_BANKS; bank++) begin
       bank_req_q1[bank] = '0;
-      bank_req_q1[bank].offset = clear_row_q1 & {GB_ROW_W{clear_write_q1}};
+      bank_req_q1[bank].offset = clear_row_q & {GB_ROW_W{clear_write}};
       for (int port = 0; port < PORTS; port++) begin
         bank_req_q1[bank].write |= bank_grant_q1[bank][port] & port_req_q1[port].write;
         bank_req_q1[bank].base_row |= port_req_q1[port].base_row
@@ -238,7 +225,7 @@ module hn_gbuf
   // Form the bank row and the kind of access
   for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_bank_row
     assign bank_row_q1[bank] = bank_req_q1[bank].base_row + bank_req_q1[bank].offset;
-    assign bank_write_q1[bank] = bank_req_q1[bank].write | clear_write_q1;
+    assign bank_write_q1[bank] = bank_req_q1[bank].write | clear_write;
     assign bank_port_write_q1[bank] = bank_port_valid_q1[bank] & bank_req_q1[bank].write;
     assign bank_read_q1[bank] = bank_port_valid_q1[bank] & ~bank_req_q1[bank].write;
   end

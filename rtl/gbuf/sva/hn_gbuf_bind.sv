@@ -30,7 +30,7 @@ bind hn_gbuf hn_gbuf_checker #(
     .bank_uncorrectable_q4 (bank_uncorrectable_q4),
     .bank_syndrome_q4      (bank_syndrome_q4),
     .bank_row_q4           (bank_row_q4),
-    .clear_write_q1        (clear_write_q1),
+    .clear_write           (clear_write),
     .ecc_enable_q          (ecc_enable_q),
     .inject_armed_q        (inject_armed_q),
     .inject_q              (inject_q),

@@ -32,7 +32,7 @@ module hn_gbuf_checker
     input logic             [GB_BANKS-1:0]                 bank_uncorrectable_q4,
     input logic             [GB_BANKS-1:0][GB_CHECK_W-1:0] bank_syndrome_q4,
     input logic             [GB_BANKS-1:0][  GB_ROW_W-1:0] bank_row_q4,
-    input logic                                            clear_write_q1,
+    input logic                                            clear_write,
     input logic                                            ecc_enable_q,
     input logic                                            inject_armed_q,
     input hn_gb_inject_t                                   inject_q,
@@ -176,7 +176,7 @@ module hn_gbuf_checker
       clear_next_row_q <= '0;
       inject_blocked_q <= 1'b0;
     end else begin
-      if (clear_write_q1) clear_next_row_q <= clear_next_row_q + 1'b1;
+      if (clear_write) clear_next_row_q <= clear_next_row_q + 1'b1;
       if (inject_take != '0) begin
         inject_blocked_q <= 1'b1;
       end else if (!inject_armed_q) begin
@@ -210,11 +210,11 @@ module hn_gbuf_checker
 
     // Check the clear writes zero to an awake bank, row after row
     a_clear_awake :
-    assert property (clear_write_q1 |-> gbuf_power_awake[bank])
+    assert property (clear_write |-> gbuf_power_awake[bank])
     else $error("hn_gbuf: clear write to bank %0d while not awake", bank);
 
     a_clear_word :
-    assert property (clear_write_q1 |-> bank_req_valid_q1[bank] && bank_write_q1[bank]
+    assert property (clear_write |-> bank_req_valid_q1[bank] && bank_write_q1[bank]
         && (bank_code_q1[bank] == '0) && (bank_row_q1[bank] == clear_next_row_q))
     else
       $error(
@@ -231,7 +231,7 @@ module hn_gbuf_checker
 
     a_inject_port_write :
     assert property (inject_take[bank] |-> bank_port_valid_q1[bank] && bank_write_q1[bank]
-        && !clear_write_q1 && (inject_q.bank == GB_BANK_W'(bank)))
+        && !clear_write && (inject_q.bank == GB_BANK_W'(bank)))
     else $error("hn_gbuf: injection taken by bank %0d without a port write", bank);
 
     // Check the decoded word against the shadow: one differing bit is corrected, two are flagged
@@ -356,11 +356,15 @@ module hn_gbuf_checker
   else $error("hn_gbuf: bank demand %b during the clear", gbuf_power_bank_demand);
 
   a_clear_end :
-  assert property ($fell(gbuf_regs_clearing) |-> clear_write_q1 && (clear_next_row_q == ClearLast))
+  assert property ($fell(
+      gbuf_regs_clearing
+  ) |-> $past(
+      clear_write && (clear_next_row_q == ClearLast)
+  ))
   else $error("hn_gbuf: clear ended at row %0d", clear_next_row_q);
 
   a_clear_only_clearing :
-  assert property (clear_write_q1 |-> gbuf_regs_clearing || $fell(gbuf_regs_clearing))
+  assert property (clear_write |-> gbuf_regs_clearing)
   else $error("hn_gbuf: clear write after the clear");
 
   // Check each arming is taken once, by one bank, and reported the next cycle
