@@ -205,8 +205,8 @@ and the stored word is not rewritten.
 
 Each error is counted and captured as the interface specification
 describes (``ECC_CAPTURE``, ``ECC_COUNT`` and the interrupt causes). An
-uncorrectable word is returned to its requester with an error flag. It
-becomes a fault only where the requester uses the word for a live layer,
+uncorrectable word is returned to its requester with an error flag and its
+stored data bits unchanged. It becomes a fault only where the requester uses the word for a live layer,
 and it is then charged to the descriptor that owns the layer, as an AXI
 read error is (`Faults and abort`_). These reads are live:
 
@@ -242,6 +242,13 @@ doorbell during the clear is accepted, and the job's loads wait for the
 buffer. A reset during the clear starts it again from row 0. The clear is
 not counted in ``GB_ACCESS`` and never takes an armed injection.
 
+The buffer writes a clear row only in a cycle in which every bank is awake
+and not asked to sleep, so a clear write never meets a sleeping macro. The
+power manager asks no bank to sleep during the clear, because the buffer
+holds the demand of every bank high until it ends. A bank that is asked to
+sleep all the same, for example by a unit testbench, delays the clear by
+the cycles it takes to sleep and wake again.
+
 Injection
 ~~~~~~~~~
 
@@ -249,7 +256,8 @@ Injection
 bank. That write stores its word with bit ``bit0`` of the 72 stored bits
 flipped, and also bit ``bit1`` when ``second`` is set, and the injection
 then disarms itself. A position above 71 flips nothing, and two equal
-positions cancel.
+positions cancel. The buffer takes a new arming only after ``arm`` has read
+0 for at least one cycle, so one arming never flips two writes.
 
 Descriptors and jobs
 ====================

@@ -106,7 +106,20 @@ Tests
      - passes
    * - ``test-gbuf``
      - Bank swizzle, per-bank arbitration of every requester port, read
-       latency, bank sleep and wake.
+       latency 4 on every port, bank sleep and wake. The error correction
+       is checked against the testbench's own SECDED encoder: each of the
+       72 stored bits flipped alone through the macro model is corrected
+       and reported with its syndrome, the stored word is not rewritten,
+       65 double flips are flagged, and errors on several banks in one
+       cycle are all counted with the lowest bank captured. Injection of
+       one and two bits, positions above 71 and equal positions, one
+       arming taken by one write only, and an injection armed during the
+       clear. With ECC disabled the stored data bits return unchanged and
+       check bits are still written. The clear after reset takes 2,048
+       cycles with requests waiting and grants none of them until the
+       first cycle after it, a reset in its middle starts it again, and a
+       bank asked to sleep at reset or during the clear only delays it.
+       Every error report is compared each cycle with the model.
      - passes
    * - ``test-psum``
      - The spill writers and reload readers with the real buffer in the 2x2
@@ -929,6 +942,14 @@ issues``. You run one proof with ``bash dv/formal/run.sh NAME``.
        flush, those of the current cycle included, never outnumber the spill
        writes of that word accepted in earlier cycles. Two rows may read the
        word in one cycle.
+   * - ``gbuf_ecc``
+     - ``hn_formal_gbuf_ecc`` on the buffer's encoder and decoder
+     - ``abc pdr``
+     - For any 64-bit data word and any two distinct stored bit positions
+       from 0 to 71, the decoder returns the code word of the encoder
+       unchanged with no flag, returns the data with the corrected flag
+       and no uncorrectable flag when one bit is flipped, and raises the
+       uncorrectable flag when both bits are flipped.
 
 Mesh delivery by composition
 ----------------------------
@@ -1170,7 +1191,12 @@ each head of its selected input once and in order), ``a_load_after_producer``,
 ``a_compute_after_producer`` and ``a_store_after_producer`` in the
 scoreboard checker, ``a_slot_held``, ``a_retire_own`` and ``a_done_own`` in
 the DMA slot checker, ``a_reload_after_spill`` in the psum checker, and
-``a_fill_written`` in the PE checker. The router checker's
+``a_fill_written`` in the PE checker. The buffer checker keeps a copy of
+every word written through a bank port and compares the stored bits of each
+read with its code word: ``a_read_corrected`` (at most one bit differs, and
+the read returns the written data) and ``a_read_double`` (exactly two
+differ, and the read is flagged uncorrectable) hold the ``gbuf_ecc``
+property on every read of every test that includes the buffer. The router checker's
 ``a_head_progress`` holds the step of the router progress proof: a head
 that may pass leaves in any cycle in which every branch that selects it
 has taken it or is ready. The psum checker's ``a_reload_after_spill``
@@ -1216,6 +1242,8 @@ was refilled since its query.
      - Passed in 88 s, by k-induction at depth 1 (68 s of CPU time), in a
        run of this proof alone pinned to one core of the same loaded
        machine.
+   * - ``gbuf_ecc``
+     - Passed in 39 s to 49 s, in runs of this proof alone.
 
 The other times come from one ``make formal`` pinned to six cores of an 8-core
 machine on which several simulator builds and other proofs ran at the same
