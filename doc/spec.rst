@@ -242,8 +242,8 @@ doorbell during the clear is accepted, and the job's loads wait for the
 buffer. A reset during the clear starts it again from row 0. The clear is
 not counted in ``GB_ACCESS`` and never takes an armed injection.
 
-The buffer writes a clear row only in a cycle in which every bank is awake
-and not asked to sleep, so a clear write never meets a sleeping macro. The
+The buffer writes a clear row only in a cycle in which every bank is
+awake, so a clear write never meets a sleeping macro. The
 power manager asks no bank to sleep during the clear, because the buffer
 holds the demand of every bank high until it ends. A bank that is asked to
 sleep all the same, for example by a unit testbench, delays the clear by
