@@ -66,14 +66,16 @@ module hn_dma
     output logic                     dma_cmd_idle,
 
     // Buffer ports
-    output logic       [1:0]             dma_gbuf_write_valid,
-    input  logic       [1:0]             gbuf_dma_write_ready,
-    output hn_gb_req_t [1:0]             dma_gbuf_write_req,
-    output logic       [1:0]             dma_gbuf_read_valid,
-    input  logic       [1:0]             gbuf_dma_read_ready,
-    output hn_gb_req_t [1:0]             dma_gbuf_read_req,
-    input  logic       [1:0]             gbuf_dma_read_data_valid,
-    input  logic       [1:0][WORD_W-1:0] gbuf_dma_read_data,
+    output logic            [1:0]             dma_gbuf_write_valid,
+    input  logic            [1:0]             gbuf_dma_write_ready,
+    output hn_gb_req_t      [1:0]             dma_gbuf_write_req,
+    output logic            [1:0]             dma_gbuf_read_valid,
+    input  logic            [1:0]             gbuf_dma_read_ready,
+    output hn_gb_req_t      [1:0]             dma_gbuf_read_req,
+    input  logic            [1:0]             gbuf_dma_read_data_valid,
+    input  logic            [1:0][WORD_W-1:0] gbuf_dma_read_data,
+    input  logic            [1:0]             gbuf_dma_read_data_error,
+    input  hn_gb_location_t [1:0]             gbuf_dma_read_data_location,
 
     // Weight ring
     output logic                    dma_wpath_reserve_valid,
@@ -85,29 +87,32 @@ module hn_dma
     output logic [  AXI_DATA_W-1:0] dma_wpath_write_data
 );
 
-  logic                                            land_beat_valid;
-  logic                                            land_beat_pending;
-  logic                                            land_beat_ready;
-  hn_dma_land_op_t                                 land_beat_op;
-  logic                                            land_pad_valid;
-  logic                                            land_pad_ready;
-  hn_dma_land_op_t                                 land_pad_op;
-  hn_region_t         [ DMA_READ_SLOTS-1:0]        read_slot_region;
-  logic               [ DMA_READ_SLOTS-1:0]        read_slot_cancelled;
-  logic                                            land_retire_valid;
-  logic               [DMA_READ_SLOT_W-1:0]        land_retire_slot;
-  logic                                            land_empty;
-  logic                                            read_idle;
+  logic                                             land_beat_valid;
+  logic                                             land_beat_pending;
+  logic                                             land_beat_ready;
+  hn_dma_land_op_t                                  land_beat_op;
+  logic                                             land_pad_valid;
+  logic                                             land_pad_ready;
+  hn_dma_land_op_t                                  land_pad_op;
+  hn_region_t         [  DMA_READ_SLOTS-1:0]        read_slot_region;
+  logic               [  DMA_READ_SLOTS-1:0]        read_slot_cancelled;
+  logic                                             land_retire_valid;
+  logic               [ DMA_READ_SLOT_W-1:0]        land_retire_slot;
+  logic                                             land_empty;
+  logic                                             read_idle;
 
-  logic                                            wburst_valid;
-  logic                                            wburst_ready;
-  hn_dma_wburst_t                                  wburst;
-  hn_dma_write_kind_e [DMA_WRITE_SLOTS-1:0]        write_slot_kind;
-  hn_region_t         [DMA_WRITE_SLOTS-1:0]        write_slot_region;
-  logic               [DMA_WRITE_SLOTS-1:0][255:0] write_slot_payload;
-  logic               [DMA_WRITE_SLOTS-1:0]        write_slot_cancelled;
-  logic                                            wdata_empty;
-  logic                                            write_idle;
+  logic                                             wburst_valid;
+  logic                                             wburst_ready;
+  hn_dma_wburst_t                                   wburst;
+  hn_dma_write_kind_e [ DMA_WRITE_SLOTS-1:0]        write_slot_kind;
+  hn_region_t         [ DMA_WRITE_SLOTS-1:0]        write_slot_region;
+  logic               [ DMA_WRITE_SLOTS-1:0][255:0] write_slot_payload;
+  logic               [ DMA_WRITE_SLOTS-1:0]        write_slot_cancelled;
+  logic                                             store_ecc_valid;
+  logic               [DMA_WRITE_SLOT_W-1:0]        store_ecc_slot;
+  hn_gb_location_t                                  store_ecc_location;
+  logic                                             wdata_empty;
+  logic                                             write_idle;
 
   // Drive fixed AXI attributes
   assign m_axi_awsize  = DMA_AXI_SIZE;
@@ -218,31 +223,39 @@ module hn_dma
       .slot_region             (write_slot_region),
       .slot_payload            (write_slot_payload),
       .slot_cancelled          (write_slot_cancelled),
+      .ecc_valid               (store_ecc_valid),
+      .ecc_slot                (store_ecc_slot),
+      .ecc_location            (store_ecc_location),
       .write_idle              (write_idle)
   );
 
   // Store data
   hn_dma_wdata u_wdata (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .wburst_valid            (wburst_valid),
-      .wburst_ready            (wburst_ready),
-      .wburst                  (wburst),
-      .slot_kind               (write_slot_kind),
-      .slot_region             (write_slot_region),
-      .slot_payload            (write_slot_payload),
-      .slot_cancelled          (write_slot_cancelled),
-      .dma_gbuf_read_valid     (dma_gbuf_read_valid),
-      .gbuf_dma_read_ready     (gbuf_dma_read_ready),
-      .dma_gbuf_read_req       (dma_gbuf_read_req),
-      .gbuf_dma_read_data_valid(gbuf_dma_read_data_valid),
-      .gbuf_dma_read_data      (gbuf_dma_read_data),
-      .m_axi_wvalid            (m_axi_wvalid),
-      .m_axi_wready            (m_axi_wready),
-      .m_axi_wdata             (m_axi_wdata),
-      .m_axi_wstrb             (m_axi_wstrb),
-      .m_axi_wlast             (m_axi_wlast),
-      .wdata_empty             (wdata_empty)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .wburst_valid               (wburst_valid),
+      .wburst_ready               (wburst_ready),
+      .wburst                     (wburst),
+      .slot_kind                  (write_slot_kind),
+      .slot_region                (write_slot_region),
+      .slot_payload               (write_slot_payload),
+      .slot_cancelled             (write_slot_cancelled),
+      .dma_gbuf_read_valid        (dma_gbuf_read_valid),
+      .gbuf_dma_read_ready        (gbuf_dma_read_ready),
+      .dma_gbuf_read_req          (dma_gbuf_read_req),
+      .gbuf_dma_read_data_valid   (gbuf_dma_read_data_valid),
+      .gbuf_dma_read_data         (gbuf_dma_read_data),
+      .gbuf_dma_read_data_error   (gbuf_dma_read_data_error),
+      .gbuf_dma_read_data_location(gbuf_dma_read_data_location),
+      .m_axi_wvalid               (m_axi_wvalid),
+      .m_axi_wready               (m_axi_wready),
+      .m_axi_wdata                (m_axi_wdata),
+      .m_axi_wstrb                (m_axi_wstrb),
+      .m_axi_wlast                (m_axi_wlast),
+      .ecc_valid                  (store_ecc_valid),
+      .ecc_slot                   (store_ecc_slot),
+      .ecc_location               (store_ecc_location),
+      .wdata_empty                (wdata_empty)
   );
 
   // Report idle from registered state, counting a command taken this cycle as busy

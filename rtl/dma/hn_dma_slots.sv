@@ -41,6 +41,12 @@ module hn_dma_slots
     input axi_resp_e                  error_resp,
     input logic      [AXI_ADDR_W-1:0] error_address,
 
+    // Uncorrectable buffer words of a slot, from the write engine only. The defaults hold the
+    // inputs low where an instance leaves them open, as the formal harness does.
+    input logic                         ecc_valid = 1'b0,
+    input logic            [SLOT_W-1:0] ecc_slot = '0,
+    input hn_gb_location_t              ecc_location = '0,
+
     // Slot table
     output INFO_T   [SLOTS-1:0] slot_info,
     output hn_seq_t [SLOTS-1:0] slot_seq,
@@ -53,27 +59,29 @@ module hn_dma_slots
     output logic        idle
 );
 
-  logic      [ SLOTS-1:0]                 slot_busy_q;
-  hn_seq_t   [ SLOTS-1:0]                 slot_seq_q;
-  INFO_T     [ SLOTS-1:0]                 slot_info_q;
-  logic      [ SLOTS-1:0]                 slot_cancelled_q;
-  logic      [ SLOTS-1:0]                 slot_issued_q;
-  logic      [ SLOTS-1:0][ PENDING_W-1:0] slot_pending_q;
-  logic      [ SLOTS-1:0]                 slot_error_q;
-  axi_resp_e [ SLOTS-1:0]                 slot_resp_q;
-  logic      [ SLOTS-1:0][AXI_ADDR_W-1:0] slot_address_q;
+  logic            [ SLOTS-1:0]                 slot_busy_q;
+  hn_seq_t         [ SLOTS-1:0]                 slot_seq_q;
+  INFO_T           [ SLOTS-1:0]                 slot_info_q;
+  logic            [ SLOTS-1:0]                 slot_cancelled_q;
+  logic            [ SLOTS-1:0]                 slot_issued_q;
+  logic            [ SLOTS-1:0][ PENDING_W-1:0] slot_pending_q;
+  logic            [ SLOTS-1:0]                 slot_error_q;
+  axi_resp_e       [ SLOTS-1:0]                 slot_resp_q;
+  logic            [ SLOTS-1:0][AXI_ADDR_W-1:0] slot_address_q;
+  logic            [ SLOTS-1:0]                 slot_ecc_q;
+  hn_gb_location_t [ SLOTS-1:0]                 slot_ecc_location_q;
 
-  logic                                   active_q;
-  logic                                   command_valid_q;
-  logic                                   command_cancelled_q;
-  logic                                   command_drop;
-  CMD_T                                   command_q;
-  logic      [ SLOTS-1:0]                 slot_free;
-  logic      [ SLOTS-1:0]                 slot_alloc_onehot;
-  logic      [ SLOTS-1:0]                 slot_closing;
-  logic      [ SLOTS-1:0]                 slot_close_onehot;
-  logic      [SLOT_W-1:0]                 slot_close;
-  logic                                   close_valid;
+  logic                                         active_q;
+  logic                                         command_valid_q;
+  logic                                         command_cancelled_q;
+  logic                                         command_drop;
+  CMD_T                                         command_q;
+  logic            [ SLOTS-1:0]                 slot_free;
+  logic            [ SLOTS-1:0]                 slot_alloc_onehot;
+  logic            [ SLOTS-1:0]                 slot_closing;
+  logic            [ SLOTS-1:0]                 slot_close_onehot;
+  logic            [SLOT_W-1:0]                 slot_close;
+  logic                                         close_valid;
 
   // Pick the lowest free slot
   assign slot_free = ~slot_busy_q;
@@ -149,6 +157,7 @@ module hn_dma_slots
       slot_issued_q    <= '0;
       slot_pending_q   <= '0;
       slot_error_q     <= '0;
+      slot_ecc_q       <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         logic [PENDING_W-1:0] pending;
@@ -168,6 +177,7 @@ module hn_dma_slots
           slot_cancelled_q[slot] <= cancel_valid && seq_cancelled(command_q.seq, cancel_seq);
           slot_issued_q[slot]    <= 1'b0;
           slot_error_q[slot]     <= 1'b0;
+          slot_ecc_q[slot]       <= 1'b0;
         end else begin
           if (close_valid && slot_close == SLOT_W'(slot)) begin
             slot_busy_q[slot] <= 1'b0;
@@ -185,6 +195,9 @@ module hn_dma_slots
           if (error_valid && error_slot == SLOT_W'(slot) && !slot_error_q[slot]) begin
             slot_error_q[slot] <= 1'b1;
           end
+          if (ecc_valid && ecc_slot == SLOT_W'(slot)) begin
+            slot_ecc_q[slot] <= 1'b1;
+          end
         end
       end
     end
@@ -200,6 +213,12 @@ module hn_dma_slots
       end else if (error_valid && error_slot == SLOT_W'(slot) && !slot_error_q[slot]) begin
         slot_resp_q[slot]    <= error_resp;
         slot_address_q[slot] <= error_address;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (ecc_valid && ecc_slot == SLOT_W'(slot) && !slot_ecc_q[slot]) begin
+        slot_ecc_location_q[slot] <= ecc_location;
       end
     end
   end
@@ -219,12 +238,12 @@ module hn_dma_slots
 
   always_ff @(posedge clk) begin
     if (close_valid) begin
-      done.error   <= slot_error_q[slot_close];
-      done.resp    <= slot_resp_q[slot_close];
-      done.seq     <= slot_seq_q[slot_close];
-      done.address <= slot_address_q[slot_close];
-      done.ecc_error <= 1'b0;
-      done.ecc_location <= '0;
+      done.error        <= slot_error_q[slot_close];
+      done.resp         <= slot_resp_q[slot_close];
+      done.seq          <= slot_seq_q[slot_close];
+      done.address      <= slot_address_q[slot_close];
+      done.ecc_error    <= slot_ecc_q[slot_close];
+      done.ecc_location <= slot_ecc_q[slot_close] ? slot_ecc_location_q[slot_close] : '0;
     end
   end
 

@@ -17,11 +17,13 @@ module hn_dma_wdata
     input  logic               [DMA_WRITE_SLOTS-1:0]        slot_cancelled,
 
     // Buffer read ports
-    output logic       [1:0]             dma_gbuf_read_valid,
-    input  logic       [1:0]             gbuf_dma_read_ready,
-    output hn_gb_req_t [1:0]             dma_gbuf_read_req,
-    input  logic       [1:0]             gbuf_dma_read_data_valid,
-    input  logic       [1:0][WORD_W-1:0] gbuf_dma_read_data,
+    output logic            [1:0]             dma_gbuf_read_valid,
+    input  logic            [1:0]             gbuf_dma_read_ready,
+    output hn_gb_req_t      [1:0]             dma_gbuf_read_req,
+    input  logic            [1:0]             gbuf_dma_read_data_valid,
+    input  logic            [1:0][WORD_W-1:0] gbuf_dma_read_data,
+    input  logic            [1:0]             gbuf_dma_read_data_error,
+    input  hn_gb_location_t [1:0]             gbuf_dma_read_data_location,
 
     // AXI4 write data channel
     output logic                  m_axi_wvalid,
@@ -30,12 +32,21 @@ module hn_dma_wdata
     output logic [AXI_STRB_W-1:0] m_axi_wstrb,
     output logic                  m_axi_wlast,
 
+    // First uncorrectable word of a live store burst
+    output logic                                   ecc_valid,
+    output logic            [DMA_WRITE_SLOT_W-1:0] ecc_slot,
+    output hn_gb_location_t                        ecc_location,
+
     output logic wdata_empty
 );
 
+  // A word holds its credit from the cycle after its read is queued until the cycle its beat
+  // leaves: one cycle in the read queue, the buffer latency and one in the data queue head. One
+  // credit more than that streams a beat a cycle, and one spare rides out a lost grant.
+  localparam int ReadRoundTrip = GB_READ_LATENCY + 2;
   localparam int BurstDepth = DMA_WRITE_TAGS;
-  localparam int DataDepth = 8;
-  localparam int BeatDepth = 8;
+  localparam int DataDepth = ReadRoundTrip + 2;
+  localparam int BeatDepth = DataDepth;
   localparam int CreditW = $clog2(DataDepth + 1);
   localparam int WOutW = AXI_DATA_W + AXI_STRB_W + 1;
 
@@ -49,6 +60,13 @@ module hn_dma_wdata
     logic [1:0] payload_word;
     logic [AXI_STRB_W-1:0] strobe;
   } beat_t;
+
+  // Buffer word with its error flag
+  typedef struct packed {
+    logic error;
+    hn_gb_location_t location;
+    logic [WORD_W-1:0] data;
+  } read_word_t;
 
   logic                                                               head_valid;
   logic                                                               head_pop;
@@ -79,7 +97,8 @@ module hn_dma_wdata
   logic           [                     1:0][            CreditW-1:0] credit_used_q;
   logic           [                     1:0]                          data_out_valid;
   logic           [                     1:0]                          data_pop;
-  logic           [                     1:0][             WORD_W-1:0] data_out;
+  read_word_t     [                     1:0]                          data_in;
+  read_word_t     [                     1:0]                          data_out;
   // Credits track the data queues, so their levels are not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [                     1:0][$clog2(DataDepth+1)-1:0] data_level;
@@ -93,6 +112,11 @@ module hn_dma_wdata
   logic           [                   255:0]                          payload;
   logic           [                     3:0][             WORD_W-1:0] payload_words;
   logic           [          AXI_DATA_W-1:0]                          beat_data;
+  logic                                                               beat_cancelled;
+  logic           [                     1:0]                          word_flagged;
+  logic                                                               beat_flagged;
+  logic                                                               burst_flagged_q;
+  logic                                                               beat_strobe_off;
 
   // Queue bursts in address order
   hn_fifo #(
@@ -117,9 +141,10 @@ module hn_dma_wdata
   assign word_valid[0] = !(beat_q == '0 && first_half) && (half < head.words);
   assign word_valid[1] = (half + 1'b1) < head.words;
   assign low_index = head.index + GB_INDEX_W'({beat_q, 1'b0}) - GB_INDEX_W'(first_half);
-  assign head_from_buffer = (slot_kind[head.slot] == DMA_WRITE_TILE);
+  assign head_from_buffer = (slot_kind[head.slot] == DMA_WRITE_TILE) && !slot_cancelled[head.slot];
 
-  // Read only with room for the data, a free read slot and a free beat entry
+  // Read only with room for the data, a free read slot and a free beat entry. A cancelled store
+  // reads nothing, because its beats go out with zero data and no byte enabled.
   assign word_needed = head_from_buffer ? word_valid : 2'b00;
 
   always_comb begin
@@ -211,15 +236,19 @@ module hn_dma_wdata
     logic data_in_ready;
     /* verilator lint_on UNUSEDSIGNAL */
 
+    assign data_in[lane].error    = gbuf_dma_read_data_error[lane];
+    assign data_in[lane].location = gbuf_dma_read_data_location[lane];
+    assign data_in[lane].data     = gbuf_dma_read_data[lane];
+
     hn_fifo #(
-        .WIDTH(WORD_W),
+        .WIDTH($bits(read_word_t)),
         .DEPTH(DataDepth)
     ) u_data_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (gbuf_dma_read_data_valid[lane]),
         .in_ready (data_in_ready),
-        .in_data  (gbuf_dma_read_data[lane]),
+        .in_data  (data_in[lane]),
         .out_valid(data_out_valid[lane]),
         .out_ready(data_pop[lane]),
         .out_data (data_out[lane]),
@@ -247,9 +276,13 @@ module hn_dma_wdata
   assign payload = slot_payload[beat_out.slot];
   assign payload_words = payload;
 
+  assign beat_cancelled = slot_cancelled[beat_out.slot];
+
   always_comb begin
-    if (beat_out.from_buffer) begin
-      beat_data = {data_out[1], data_out[0]};
+    if (beat_cancelled) begin
+      beat_data = '0;
+    end else if (beat_out.from_buffer) begin
+      beat_data = {data_out[1].data, data_out[0].data};
     end else if (slot_kind[beat_out.slot] == DMA_WRITE_SEM) begin
       beat_data = {4{payload[31:0]}};
     end else begin
@@ -257,10 +290,28 @@ module hn_dma_wdata
     end
   end
 
-  // Cancelled slots finish their bursts with no byte enabled
-  assign w_in_data = {
-    beat_data, slot_cancelled[beat_out.slot] ? AXI_STRB_W'(0) : beat_out.strobe, beat_out.last
-  };
+  // Find uncorrectable words in the beat
+  assign word_flagged[0] = beat_out.from_buffer & beat_out.low_valid & data_out[0].error;
+  assign word_flagged[1] = beat_out.from_buffer & beat_out.high_valid & data_out[1].error;
+  assign beat_flagged = word_flagged != 2'b00;
+
+  // Hold the strobes low from a flagged beat to the end of its burst
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_flagged_q <= 1'b0;
+    end else if (beat_out_ready) begin
+      burst_flagged_q <= (burst_flagged_q | beat_flagged) & ~beat_out.last;
+    end
+  end
+
+  // Enable no byte of a cancelled slot or a flagged burst
+  assign beat_strobe_off = beat_cancelled | beat_flagged | burst_flagged_q;
+  assign w_in_data = {beat_data, beat_strobe_off ? AXI_STRB_W'(0) : beat_out.strobe, beat_out.last};
+
+  // Report a flagged word of a live slot, the low word first
+  assign ecc_valid = beat_out_ready & beat_flagged & ~beat_cancelled;
+  assign ecc_slot = beat_out.slot;
+  assign ecc_location = word_flagged[0] ? data_out[0].location : data_out[1].location;
 
   hn_skid #(
       .WIDTH(WOutW)

@@ -31,13 +31,16 @@ module hn_dma_write
     input  logic [           1:0] m_axi_bresp,
 
     // Write data engine
-    output logic                                            wburst_valid,
-    input  logic                                            wburst_ready,
-    output hn_dma_wburst_t                                  wburst,
-    output hn_dma_write_kind_e [DMA_WRITE_SLOTS-1:0]        slot_kind,
-    output hn_region_t         [DMA_WRITE_SLOTS-1:0]        slot_region,
-    output logic               [DMA_WRITE_SLOTS-1:0][255:0] slot_payload,
-    output logic               [DMA_WRITE_SLOTS-1:0]        slot_cancelled,
+    output logic                                             wburst_valid,
+    input  logic                                             wburst_ready,
+    output hn_dma_wburst_t                                   wburst,
+    output hn_dma_write_kind_e [ DMA_WRITE_SLOTS-1:0]        slot_kind,
+    output hn_region_t         [ DMA_WRITE_SLOTS-1:0]        slot_region,
+    output logic               [ DMA_WRITE_SLOTS-1:0][255:0] slot_payload,
+    output logic               [ DMA_WRITE_SLOTS-1:0]        slot_cancelled,
+    input  logic                                             ecc_valid,
+    input  logic               [DMA_WRITE_SLOT_W-1:0]        ecc_slot,
+    input  hn_gb_location_t                                  ecc_location,
 
     output logic write_idle
 );
@@ -139,6 +142,9 @@ module hn_dma_write
       .error_slot    (b_slot),
       .error_resp    (b_resp_q),
       .error_address ({tag_address_q[b_tag_q], 4'b0000}),
+      .ecc_valid     (ecc_valid),
+      .ecc_slot      (ecc_slot),
+      .ecc_location  (ecc_location),
       .slot_info     (slot_info),
       .slot_seq      (slot_seq_unused),
       .slot_cancelled(slot_cancelled),
