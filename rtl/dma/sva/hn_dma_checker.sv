@@ -40,6 +40,8 @@ module hn_dma_checker
     input logic       [           1:0] dma_gbuf_read_valid,
     input logic       [           1:0] gbuf_dma_read_ready,
     input hn_gb_req_t [           1:0] dma_gbuf_read_req,
+    input logic       [           1:0] gbuf_dma_read_data_valid,
+    input logic       [           1:0] gbuf_dma_read_data_error,
     input logic                        dma_wpath_reserve_valid,
     input logic                        wpath_dma_reserve_ready,
     input logic       [           4:0] dma_wpath_reserve_beats,
@@ -64,6 +66,7 @@ module hn_dma_checker
   logic                 w_known;
   logic [          7:0] w_len_head;
   logic                 cancel_seen_q;
+  logic                 flag_seen_q;
   logic                 aw_wait_q;
   logic                 aw_new;
 
@@ -142,6 +145,14 @@ module hn_dma_checker
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_seen_q <= 1'b0;
+    end else if ((gbuf_dma_read_data_valid & gbuf_dma_read_data_error) != '0) begin
+      flag_seen_q <= 1'b1;
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
 
@@ -211,8 +222,8 @@ module hn_dma_checker
   else $error("hn_dma: WLAST at beat %0d of len %0d", w_beat_q, w_len_head);
 
   a_w_strobe_cancel :
-  assert property (w_take && !cancel_seen_q |-> m_axi_wstrb != '0)
-  else $error("hn_dma: empty write strobe without a cancel");
+  assert property (w_take && !cancel_seen_q && !flag_seen_q |-> m_axi_wstrb != '0)
+  else $error("hn_dma: empty write strobe without a cancel or an uncorrectable word");
 
   a_b_ready :
   assert property ($past(rst_n) |-> m_axi_bready)

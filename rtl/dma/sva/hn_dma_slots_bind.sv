@@ -28,5 +28,10 @@ bind hn_dma_slots hn_dma_slots_checker #(
     .close_valid        (close_valid),
     .slot_close         (slot_close),
     .slot_seq_q         (slot_seq_q),
-    .done_seq           (done.seq)
+    .done_seq           (done.seq),
+    .ecc_valid          (ecc_valid),
+    .ecc_slot           (ecc_slot),
+    .ecc_location       (ecc_location),
+    .done_ecc_error     (done.ecc_error),
+    .done_ecc_location  (done.ecc_location)
 );

@@ -8,30 +8,35 @@ module hn_dma_slots_checker
     parameter int SLOT_W = 2,
     parameter int PENDING_W = 6
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                cmd_valid,
-    input logic                                cmd_ready,
-    input logic                                take,
-    input logic    [SLOT_W-1:0]                take_slot,
-    input logic    [       1:0]                count_valid,
-    input logic    [       1:0][   SLOT_W-1:0] count_slot,
-    input logic    [       1:0]                retire_valid,
-    input logic    [       1:0][   SLOT_W-1:0] retire_slot,
-    input logic    [       1:0]                issued_valid,
-    input logic    [       1:0][   SLOT_W-1:0] issued_slot,
-    input logic                                done_valid,
-    input logic                                idle,
-    input logic    [ SLOTS-1:0]                slot_busy_q,
-    input logic    [ SLOTS-1:0]                slot_issued_q,
-    input logic    [ SLOTS-1:0]                slot_cancelled_q,
-    input logic    [ SLOTS-1:0][PENDING_W-1:0] slot_pending_q,
-    input logic                                command_valid_q,
-    input logic                                command_cancelled_q,
-    input logic                                close_valid,
-    input logic    [SLOT_W-1:0]                slot_close,
-    input hn_seq_t [ SLOTS-1:0]                slot_seq_q,
-    input hn_seq_t                             done_seq
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        cmd_valid,
+    input logic                                        cmd_ready,
+    input logic                                        take,
+    input logic            [SLOT_W-1:0]                take_slot,
+    input logic            [       1:0]                count_valid,
+    input logic            [       1:0][   SLOT_W-1:0] count_slot,
+    input logic            [       1:0]                retire_valid,
+    input logic            [       1:0][   SLOT_W-1:0] retire_slot,
+    input logic            [       1:0]                issued_valid,
+    input logic            [       1:0][   SLOT_W-1:0] issued_slot,
+    input logic                                        done_valid,
+    input logic                                        idle,
+    input logic            [ SLOTS-1:0]                slot_busy_q,
+    input logic            [ SLOTS-1:0]                slot_issued_q,
+    input logic            [ SLOTS-1:0]                slot_cancelled_q,
+    input logic            [ SLOTS-1:0][PENDING_W-1:0] slot_pending_q,
+    input logic                                        command_valid_q,
+    input logic                                        command_cancelled_q,
+    input logic                                        close_valid,
+    input logic            [SLOT_W-1:0]                slot_close,
+    input hn_seq_t         [ SLOTS-1:0]                slot_seq_q,
+    input hn_seq_t                                     done_seq,
+    input logic                                        ecc_valid,
+    input logic            [SLOT_W-1:0]                ecc_slot,
+    input hn_gb_location_t                             ecc_location,
+    input logic                                        done_ecc_error,
+    input hn_gb_location_t                             done_ecc_location
 );
 
   localparam logic [PENDING_W-1:0] PendingMax = '1;
@@ -39,8 +44,35 @@ module hn_dma_slots_checker
   logic [SLOTS-1:0][1:0] retire_hits;
   logic [SLOTS-1:0][1:0] count_hits;
   logic close_live;
+  logic [SLOTS-1:0] ecc_seen_q;
+  hn_gb_location_t [SLOTS-1:0] ecc_first_q;
+  logic close_ecc_seen;
+  hn_gb_location_t close_ecc_first;
 
   assign close_live = close_valid && !slot_cancelled_q[slot_close];
+
+  // Remember whether each command reported an uncorrectable word, and its first location
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_seen_q <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (take && take_slot == SLOT_W'(slot)) begin
+          ecc_seen_q[slot] <= 1'b0;
+        end else if (ecc_valid && ecc_slot == SLOT_W'(slot)) begin
+          ecc_seen_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (ecc_valid && ecc_slot == SLOT_W'(slot) && !ecc_seen_q[slot]) begin
+        ecc_first_q[slot] <= ecc_location;
+      end
+    end
+  end
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -153,6 +185,22 @@ module hn_dma_slots_checker
   a_done_close :
   assert property (done_valid |-> $past(close_live))
   else $error("hn_dma_slots: response without a close");
+
+  assign close_ecc_seen  = ecc_seen_q[slot_close];
+  assign close_ecc_first = ecc_first_q[slot_close];
+
+  // Check an uncorrectable word reaches the answer of its own live command, and nothing else does
+  a_ecc_busy :
+  assert property (ecc_valid |-> slot_busy_q[ecc_slot] && !(close_valid && slot_close == ecc_slot))
+  else $error("hn_dma_slots: error report for slot %0d outside its command", ecc_slot);
+
+  a_ecc_done :
+  assert property (close_live |=> done_ecc_error == $past(
+      close_ecc_seen
+  ) && (!done_ecc_error || done_ecc_location == $past(
+      close_ecc_first
+  )))
+  else $error("hn_dma_slots: response error flag or location differs from the slot's reports");
 
   a_idle :
   assert property (idle |-> slot_busy_q == '0 && !command_valid_q)
