@@ -85,6 +85,8 @@ module tb_hn_dma;
   hn_gb_req_t        [             1:0]             dma_gbuf_read_req;
   logic              [             1:0]             gbuf_dma_read_data_valid;
   logic              [             1:0][WORD_W-1:0] gbuf_dma_read_data;
+  logic              [             1:0]             gbuf_dma_read_data_error;
+  hn_gb_location_t   [             1:0]             gbuf_dma_read_data_location;
 
   logic                                             dma_wpath_reserve_valid;
   logic                                             wpath_dma_reserve_ready;
@@ -103,6 +105,14 @@ module tb_hn_dma;
   logic              [    GB_BANKS-1:0]             gbuf_power_awake;
   logic              [    GB_BANKS-1:0]             gbuf_power_bank_demand;
   logic              [     GB_BANK_W:0]             gbuf_regs_access_count;
+  logic              [       Ports-1:0]             port_rsp_error;
+  hn_gb_location_t   [       Ports-1:0]             port_rsp_location;
+  logic                                             regs_gbuf_ecc_enable;
+  logic                                             regs_gbuf_inject_valid;
+  hn_gb_inject_t                                    regs_gbuf_inject;
+  logic                                             gbuf_regs_inject_taken;
+  hn_gb_ecc_event_t                                 gbuf_regs_ecc_event;
+  logic                                             gbuf_regs_clearing;
 
   logic                                             interfere_valid;
   hn_gb_req_t                                       interfere_req;
@@ -117,7 +127,24 @@ module tb_hn_dma;
     gbuf_dma_read_ready = port_req_ready[3:2];
     gbuf_dma_read_data_valid = port_rsp_valid[3:2];
     gbuf_dma_read_data = {port_rsp_data[3], port_rsp_data[2]};
+    gbuf_dma_read_data_error = port_rsp_error[3:2];
+    gbuf_dma_read_data_location = {port_rsp_location[3], port_rsp_location[2]};
   end
+
+  // Correct and flag every read, and arm no injection
+  assign regs_gbuf_ecc_enable   = 1'b1;
+  assign regs_gbuf_inject_valid = 1'b0;
+  assign regs_gbuf_inject       = '0;
+
+  // The buffer of a build without error correction flags nothing and has no clear after reset.
+  // The unit make fragment defines HN_TB_GBUF_ECC when the buffer has error outputs.
+`ifndef HN_TB_GBUF_ECC
+  assign port_rsp_error         = '0;
+  assign port_rsp_location      = '0;
+  assign gbuf_regs_inject_taken = 1'b0;
+  assign gbuf_regs_ecc_event    = '0;
+  assign gbuf_regs_clearing     = 1'b0;
+`endif
 
   hn_gbuf #(
       .PORTS(Ports)
@@ -132,6 +159,16 @@ module tb_hn_dma;
       .power_gbuf_sleep_req  (power_gbuf_sleep_req),
       .gbuf_power_awake      (gbuf_power_awake),
       .gbuf_power_bank_demand(gbuf_power_bank_demand),
+`ifdef HN_TB_GBUF_ECC
+      .port_rsp_error        (port_rsp_error),
+      .port_rsp_location     (port_rsp_location),
+      .regs_gbuf_ecc_enable  (regs_gbuf_ecc_enable),
+      .regs_gbuf_inject_valid(regs_gbuf_inject_valid),
+      .regs_gbuf_inject      (regs_gbuf_inject),
+      .gbuf_regs_inject_taken(gbuf_regs_inject_taken),
+      .gbuf_regs_ecc_event   (gbuf_regs_ecc_event),
+      .gbuf_regs_clearing    (gbuf_regs_clearing),
+`endif
       .gbuf_regs_access_count(gbuf_regs_access_count)
   );
 
@@ -187,7 +224,15 @@ module tb_hn_dma;
     int weight_beats;
     int weight_written;
     bit sem_seen;
+    bit expect_ecc;
+    hn_gb_location_t ecc_location;
   } cmd_rec_t;
+
+  // Memory address of a word that a store reads flagged as uncorrectable
+  typedef struct {
+    int rec;
+    longint unsigned address;
+  } flagged_word_t;
 
   int passed = 0;
   int failed = 0;
@@ -209,6 +254,13 @@ module tb_hn_dma;
   int unsigned next_desc = 0;
   int outstanding = 0;
   int rready_low_cycles = 0;
+  flagged_word_t flagged_words[$];
+  int store_ecc_reports = 0;
+  int cancelled_flagged_beats = 0;
+  longint unsigned w_stream_beats = 0;
+  longint unsigned w_stream_first = 0;
+  longint unsigned w_stream_last = 0;
+  int clear_grants = 0;
 
   // Weight ring sink
   int ring_owner[WRING_SLOTS];
@@ -234,6 +286,24 @@ module tb_hn_dma;
   // Buffer backdoor, written from the region formula
   // ---------------------------------------------------------------------------
 
+  // Encode a word with the (72,64) SECDED code of the specification
+  function automatic logic [GB_CODE_W-1:0] ecc_encode(logic [WORD_W-1:0] data);
+    logic [GB_CHECK_W-1:0] check_bits;
+    int position;
+    check_bits = '0;
+    position   = 1;
+    for (int d = 0; d < WORD_W; d++) begin
+      position++;
+      while ((position & (position - 1)) == 0) position++;
+      for (int j = 0; j < GB_CHECK_W - 1; j++) begin
+        if (((position >> j) & 1) == 1) check_bits[j] ^= data[d];
+      end
+    end
+    check_bits[GB_CHECK_W-1] = ^{data, check_bits[GB_CHECK_W-2:0]};
+    return {check_bits, data};
+  endfunction
+
+  // Stored bit k of a row lives in bit k % 39 of column k / 39
   for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_backdoor
     function automatic logic [63:0] peek(int row);
       return {
@@ -242,9 +312,15 @@ module tb_hn_dma;
       };
     endfunction
     function automatic void poke(int row, logic [63:0] value);
-      u_gbuf.g_bank[bank].u_sram.gen_column[0].u_macro.mem[row] = value[38:0];
-      u_gbuf.g_bank[bank].u_sram.gen_column[1].u_macro.mem[row] = {14'b0, value[63:39]};
+      logic [GB_CODE_W-1:0] code;
+      code = ecc_encode(value);
+      u_gbuf.g_bank[bank].u_sram.gen_column[0].u_macro.mem[row] = code[38:0];
+      u_gbuf.g_bank[bank].u_sram.gen_column[1].u_macro.mem[row] = {6'b0, code[71:39]};
     endfunction
+    task automatic flip(int row, int code_bit);
+      if (code_bit < 39) u_gbuf.g_bank[bank].u_sram.gen_column[0].u_macro.flip_bit(row, code_bit);
+      else u_gbuf.g_bank[bank].u_sram.gen_column[1].u_macro.flip_bit(row, code_bit - 39);
+    endtask
   end
 
   function automatic logic [63:0] buffer_peek(int bank, int row);
@@ -272,6 +348,19 @@ module tb_hn_dma;
       default: g_backdoor[7].poke(row, value);
     endcase
   endfunction
+
+  task automatic buffer_flip(int bank, int row, int code_bit);
+    case (bank)
+      0: g_backdoor[0].flip(row, code_bit);
+      1: g_backdoor[1].flip(row, code_bit);
+      2: g_backdoor[2].flip(row, code_bit);
+      3: g_backdoor[3].flip(row, code_bit);
+      4: g_backdoor[4].flip(row, code_bit);
+      5: g_backdoor[5].flip(row, code_bit);
+      6: g_backdoor[6].flip(row, code_bit);
+      default: g_backdoor[7].flip(row, code_bit);
+    endcase
+  endtask
 
   function automatic void locate(hn_region_t region, int index, output int bank, output int row);
     int k;
@@ -435,6 +524,8 @@ module tb_hn_dma;
     rec.weight_beats = 0;
     rec.weight_written = 0;
     rec.sem_seen = 0;
+    rec.expect_ecc = 0;
+    rec.ecc_location = '0;
     return rec;
   endfunction
 
@@ -786,6 +877,18 @@ module tb_hn_dma;
         check(matched, $sformatf("semaphore value %h matches no open read", dma_cmd_sem_value));
       end
 
+      // Count the store's own error reports, and grants while the buffer clears itself
+      if (u_dma.store_ecc_valid) store_ecc_reports++;
+      if (u_dma.u_wdata.beat_out_ready && u_dma.u_wdata.beat_flagged
+          && u_dma.u_wdata.beat_cancelled)
+        cancelled_flagged_beats++;
+      if (gbuf_regs_clearing && port_req_ready != '0) clear_grants++;
+      if (m_axi_wvalid && m_axi_wready) begin
+        if (w_stream_beats == 0) w_stream_first = cycle;
+        w_stream_last = cycle;
+        w_stream_beats++;
+      end
+
       if (dma_cmd_read_done_valid) complete(dma_cmd_read_done, 0);
       if (dma_cmd_write_done_valid) complete(dma_cmd_write_done, 1);
     end
@@ -838,6 +941,20 @@ module tb_hn_dma;
         response.resp,
         recs[index].expect_error
         ));
+    check(
+        response.ecc_error == recs[index].expect_ecc
+          && (!recs[index].expect_ecc || response.ecc_location == recs[index].ecc_location),
+        $sformatf(
+        "sequence %0d.%0d: ecc_error %0d at bank %0d row %0d, expected %0d at bank %0d row %0d",
+        response.seq.job,
+        response.seq.desc,
+        response.ecc_error,
+        response.ecc_location.bank,
+        response.ecc_location.row,
+        recs[index].expect_ecc,
+        recs[index].ecc_location.bank,
+        recs[index].ecc_location.row
+        ));
     if (recs[index].expect_error) begin
       check_error_address(response.address, is_write, response.seq);
       resync(index);
@@ -859,6 +976,8 @@ module tb_hn_dma;
               ));
         default: check(recs[index].sem_seen, "semaphore done before its value");
       endcase
+    end else if (recs[index].expect_ecc) begin
+      check_flagged_store(index);
     end else begin
       check_store(index);
     end
@@ -946,6 +1065,81 @@ module tb_hn_dma;
           ));
   endfunction
 
+  // Find the write burst that holds a beat, from the bursts the memory accepted
+  function automatic void burst_of(longint unsigned beat, output longint unsigned first,
+                                   output longint unsigned last);
+    first = 0;
+    last  = 0;
+    for (int i = u_mem.aw_addr_log.size() - 1; i >= 0; i--) begin
+      if (beat >= u_mem.aw_addr_log[i]
+          && beat < u_mem.aw_addr_log[i] + 16 * (longint'(u_mem.aw_len_log[i]) + 1)) begin
+        first = u_mem.aw_addr_log[i];
+        last  = first + 16 * longint'(u_mem.aw_len_log[i]);
+        return;
+      end
+    end
+  endfunction
+
+  // A store that read flagged words leaves memory as before from the beat of each flagged word
+  // to the end of its burst, and writes every other byte
+  function automatic void check_flagged_store(int index);
+    longint unsigned addrs[$];
+    byte unsigned values[$];
+    bit held_beats[longint unsigned];
+    int mismatches = 0;
+    int strobed = 0;
+    int held = 0;
+    foreach (flagged_words[f]) begin
+      if (flagged_words[f].rec == index) begin
+        longint unsigned first;
+        longint unsigned last;
+        longint unsigned beat;
+        beat = flagged_words[f].address & ~64'hF;
+        burst_of(beat, first, last);
+        check(last != 0, $sformatf("no write burst holds flagged word %h", beat));
+        for (longint unsigned held_beat = beat; held_beat <= last; held_beat += 16) begin
+          held_beats[held_beat] = 1;
+        end
+      end
+    end
+    foreach (held_beats[beat]) if (u_mem.strobed_beats.exists(beat)) strobed++;
+    write_image(index, addrs, values);
+    foreach (addrs[i]) begin
+      byte unsigned expected;
+      if (held_beats.exists(addrs[i] & ~64'hF)) begin
+        expected = expected_store.exists(addrs[i]) ? expected_store[addrs[i]] :
+            u_mem.background(addrs[i]);
+        held++;
+      end else begin
+        expected = values[i];
+      end
+      if (u_mem.peek(addrs[i]) !== expected) begin
+        if (mismatches < 4)
+          $display(
+              "  flagged store byte %h: %h, expected %h", addrs[i], u_mem.peek(addrs[i]), expected
+          );
+        mismatches++;
+      end
+      expected_store[addrs[i]] = expected;
+    end
+    $display("tb_hn_dma: store %0d.%0d held %0d bytes in %0d beats after its flagged words",
+             recs[index].seq.job, recs[index].seq.desc, held, held_beats.num());
+    check(strobed == 0, $sformatf(
+          "store %0d.%0d: %0d beats strobed after a flagged word in their burst",
+          recs[index].seq.job,
+          recs[index].seq.desc,
+          strobed
+          ));
+    check(held > 0, "flagged store held no byte");
+    check(mismatches == 0, $sformatf(
+          "flagged store %0d.%0d: %0d of %0d bytes wrong",
+          recs[index].seq.job,
+          recs[index].seq.desc,
+          mismatches,
+          addrs.size()
+          ));
+  endfunction
+
   // Accept whatever a failed or cancelled command left, byte by byte old or new
   function automatic void resync(int index);
     if (recs[index].is_write) begin
@@ -1020,6 +1214,19 @@ module tb_hn_dma;
     repeat (cycles) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+  endtask
+
+  // Wait out the clear that follows every reset, in which the buffer grants no request
+  task automatic wait_clear();
+`ifdef HN_TB_GBUF_ECC
+    longint unsigned start;
+    repeat (2) @(posedge clk);
+    start = cycle;
+    check(gbuf_regs_clearing, "buffer not clearing after reset");
+    while (gbuf_regs_clearing && cycle - start < 2 * GB_CLEAR_CYCLES) @(posedge clk);
+    $display("tb_hn_dma: buffer clear ended %0d cycles after reset", cycle - start + 2);
+    check(!gbuf_regs_clearing, "buffer clear never ended");
+`endif
   endtask
 
   task automatic set_knobs(int latency_max, int ready_pct, int interfere);
@@ -1260,6 +1467,159 @@ module tb_hn_dma;
     compare_memory("after cancel");
   endtask
 
+`ifdef HN_TB_GBUF_ECC
+  // Flip one or two stored bits of a region word and give its location
+  task automatic corrupt_word(hn_region_t region, int index, int first_bit, bit second,
+                              output hn_gb_location_t location);
+    int bank;
+    int row;
+    int second_bit;
+    locate(region, index, bank, row);
+    buffer_flip(bank, row, first_bit);
+    if (second) begin
+      second_bit = (first_bit + $urandom_range(1, GB_CODE_W - 1)) % GB_CODE_W;
+      buffer_flip(bank, row, second_bit);
+      $display("tb_hn_dma: flipped bits %0d and %0d of region word %0d (bank %0d row %0d)",
+               first_bit, second_bit, index, bank, row);
+    end else begin
+      $display("tb_hn_dma: flipped bit %0d of region word %0d (bank %0d row %0d)", first_bit,
+               index, bank, row);
+    end
+    location.bank = GB_BANK_W'(bank);
+    location.row  = GB_ROW_W'(row);
+  endtask
+
+  // Give a region fresh random words
+  function automatic void fill_region(hn_region_t region, int words);
+    for (int index = 0; index < words; index++) begin
+      int bank;
+      int row;
+      locate(region, index, bank, row);
+      shadow[bank][row] = {$urandom(), $urandom()};
+      buffer_poke(bank, row, shadow[bank][row]);
+    end
+  endfunction
+
+  // Rewrite a corrupted word with its good value and check bits
+  function automatic void repair_word(hn_region_t region, int index);
+    int bank;
+    int row;
+    locate(region, index, bank, row);
+    buffer_poke(bank, row, shadow[bank][row]);
+  endfunction
+
+  // One plain run of words at a fresh memory address
+  function automatic hn_xfer_t plain_store(int words, longint unsigned offset);
+    hn_xfer_t xfer;
+    xfer = '0;
+    xfer.address = 64'(next_store + offset);
+    xfer.run_bytes = 16'(8 * words);
+    xfer.count1 = 16'd1;
+    xfer.count2 = 16'd1;
+    xfer.count3 = 16'd1;
+    xfer.region = new_region(words);
+    fill_region(xfer.region, words);
+    next_store += 64'h10_0000;
+    return xfer;
+  endfunction
+
+  task automatic phase_ecc();
+    hn_xfer_t xfer;
+    hn_gb_location_t location;
+    hn_gb_location_t unused_location;
+    int index;
+    int reports;
+    longint unsigned start;
+    bit returned;
+
+    // Two double-bit errors in two bursts of one store. The store starts 8 bytes below a burst
+    // boundary, so its first burst holds one word, word 11 is the low word of its beat and word 100
+    // the high word of its beat.
+    $display("tb_hn_dma: uncorrectable words on a live store");
+    set_knobs(60, 90, 0);
+    reports = store_ecc_reports;
+    xfer = plain_store(150, 64'h1F8);
+    corrupt_word(xfer.region, 11, $urandom_range(GB_CODE_W - 1), 1, location);
+    corrupt_word(xfer.region, 100, $urandom_range(GB_CODE_W - 1), 1, unused_location);
+    queue_write(int'(DMA_WRITE_TILE), xfer, '0, 0);
+    index = recs.size() - 1;
+    recs[index].expect_ecc = 1;
+    recs[index].ecc_location = location;
+    flagged_words.push_back('{index, xfer.address + 8 * 11});
+    flagged_words.push_back('{index, xfer.address + 8 * 100});
+    wait_all("uncorrectable words");
+    check(store_ecc_reports > reports, "uncorrectable words: the store reported no error");
+    repair_word(xfer.region, 11);
+    repair_word(xfer.region, 100);
+
+    // Single-bit errors in data and check bits are corrected and not reported
+    $display("tb_hn_dma: correctable words on a live store");
+    reports = store_ecc_reports;
+    xfer = plain_store(80, 64'h0);
+    for (int word = 5; word < 80; word += 17) begin
+      corrupt_word(xfer.region, word, (word == 5) ? $urandom_range(GB_CODE_W - 1, WORD_W
+                   ) : $urandom_range(WORD_W - 1), 0, unused_location);
+    end
+    queue_write(int'(DMA_WRITE_TILE), xfer, '0, 0);
+    wait_all("correctable words");
+    check(store_ecc_reports == reports, "correctable words: the store reported an error");
+    for (int word = 5; word < 80; word += 17) repair_word(xfer.region, word);
+
+    // An uncorrectable word read for a store that is cancelled before the word's beat leaves.
+    // With WREADY low the first two beats fill the output register, and word 9 waits in the
+    // data queue of beat 4.
+    $display("tb_hn_dma: uncorrectable word on a cancelled store");
+    next_job++;
+    next_desc = 0;
+    reports = store_ecc_reports;
+    u_mem.w_ready_pct = 0;
+    xfer = plain_store(200, 64'h0);
+    corrupt_word(xfer.region, 9, $urandom_range(GB_CODE_W - 1), 1, location);
+    queue_write(int'(DMA_WRITE_TILE), xfer, '0, 0);
+    index = recs.size() - 1;
+    start = cycle;
+    returned = 0;
+    while (!returned && cycle - start < 5000) begin
+      @(posedge clk);
+      for (int lane = 0; lane < 2; lane++) begin
+        if (gbuf_dma_read_data_valid[lane] && gbuf_dma_read_data_error[lane]
+            && gbuf_dma_read_data_location[lane] == location)
+          returned = 1;
+      end
+    end
+    check(returned, "cancelled store: the flagged word was never read");
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    recs[index].cancelled = 1;
+    outstanding--;
+    cmd_dma_cancel_valid = 1'b1;
+    cmd_dma_cancel_seq   = recs[index].seq;
+    @(negedge clk);
+    cmd_dma_cancel_valid = 1'b0;
+    u_mem.w_ready_pct = 100;
+    start = cycle;
+    while (!dma_cmd_idle && cycle - start < 20_000) @(posedge clk);
+    wait_all("cancelled store");
+    resync(index);
+    check(cancelled_flagged_beats > 0, "cancelled store: no flagged beat left after the cancel");
+    check(store_ecc_reports == reports, "cancelled store: the flagged word was reported");
+    repair_word(xfer.region, 9);
+
+    // The next store answers without an error
+    next_job++;
+    next_desc = 0;
+    queue_tile_store(300);
+    wait_all("after the cancelled store");
+    compare_buffer("buffer errors");
+    compare_memory("buffer errors");
+  endtask
+`else
+  task automatic phase_ecc();
+    $display(
+        "tb_hn_dma: SKIPPED the buffer error cases, because this build's buffer reports no errors");
+  endtask
+`endif
+
   task automatic phase_throughput();
     hn_xfer_t xfer;
     longint unsigned start;
@@ -1296,6 +1656,7 @@ module tb_hn_dma;
     xfer.address = 64'(StoreArea + 64'h800_0000);
     start = cycle;
     beats = u_mem.w_beats;
+    w_stream_beats = 0;
     queue_write(int'(DMA_WRITE_TILE), xfer, '0, 0);
     wait_all("write throughput");
     beats = u_mem.w_beats - beats;
@@ -1304,6 +1665,12 @@ module tb_hn_dma;
         "tb_hn_dma: wrote %0d beats in %0d cycles, %0.3f beats per cycle, %0d outstanding at most",
         beats, cycle - start, rate, u_mem.writes_outstanding_max);
     check(rate > 0.85, $sformatf("write throughput %0.3f beats per cycle", rate));
+
+    // The store streams its buffer reads at one beat a cycle once its first beat leaves
+    rate = real'(w_stream_beats) / real'(w_stream_last - w_stream_first + 1);
+    $display("tb_hn_dma: store beats %0d from cycle %0d to %0d, %0.4f beats per cycle",
+             w_stream_beats, w_stream_first, w_stream_last, rate);
+    check(rate > 0.99, $sformatf("store streamed %0.4f beats per cycle", rate));
     compare_buffer("throughput");
     compare_memory("throughput");
   endtask
@@ -1324,7 +1691,12 @@ module tb_hn_dma;
     for (int i = WRING_SLOTS - 1; i >= 0; i--) ring_full[i] = 0;
     ring_used = 0;
     for (int bank = 0; bank < GB_BANKS; bank++) begin
+`ifdef HN_TB_GBUF_ECC
+      // The clear after reset zeroes every word
+      for (int row = 0; row < GB_ROWS; row++) shadow[bank][row] = '0;
+`else
       for (int row = 0; row < GB_ROWS; row++) shadow[bank][row] = buffer_peek(bank, row);
+`endif
     end
     foreach (u_mem.store[addr]) expected_store[addr] = u_mem.store[addr];
     next_row = 0;
@@ -1334,6 +1706,7 @@ module tb_hn_dma;
     // Offer a command in the first cycle after reset
     queue_tile_load(200);
     queue_tile_store(200);
+    wait_clear();
     wait_all("after reset");
     compare_buffer("after reset");
     compare_memory("after reset");
@@ -1389,6 +1762,7 @@ module tb_hn_dma;
     write_gap_pct = 0;
     for (int i = 0; i < WRING_SLOTS; i++) ring_full[i] = 0;
     do_reset(5);
+    wait_clear();
     init_buffer();
     repeat (5) @(posedge clk);
 
@@ -1403,11 +1777,14 @@ module tb_hn_dma;
     phase_random(60, 20, 100, 0);
     phase_errors();
     phase_cancel();
+    phase_ecc();
     read_gap_pct  = 0;
     write_gap_pct = 0;
     phase_throughput();
     phase_reset();
     phase_ring_wait();
+
+    check(clear_grants == 0, $sformatf("%0d requests granted during the clear", clear_grants));
 
     $display("tb_hn_dma: %0d passed, %0d failed", passed, failed);
     $finish;

@@ -78,6 +78,12 @@ module tb_hn_dma_axi_mem
   int unsigned protocol_errors = 0;
   longint unsigned r_beats = 0;
   longint unsigned w_beats = 0;
+  longint unsigned empty_w_beats = 0;
+
+  // Beat addresses written with at least one strobe, and every write burst as it was accepted
+  int unsigned strobed_beats[longint unsigned];
+  longint unsigned aw_addr_log[$];
+  int unsigned aw_len_log[$];
 
   // Written bytes; every other byte reads as a hash of its address
   byte unsigned store[longint unsigned];
@@ -144,6 +150,11 @@ module tb_hn_dma_axi_mem
       base = writes[0].addr + 16 * longint'(writes[0].beat);
       for (int b = 0; b < AXI_STRB_W; b++) begin
         if (beat.strb[b]) store[base+longint'(b)] = beat.data[8*b+:8];
+      end
+      if (beat.strb != '0) begin
+        strobed_beats[base] = strobed_beats.exists(base) ? strobed_beats[base] + 1 : 1;
+      end else begin
+        empty_w_beats++;
       end
       if (beat.last != (writes[0].beat == writes[0].len)) begin
         protocol_error($sformatf(
@@ -240,6 +251,8 @@ module tb_hn_dma_axi_mem
         burst.due = 0;
         burst.error = (burst.addr >= write_error_base) && (burst.addr < write_error_base + write_error_size);
         writes.push_back(burst);
+        aw_addr_log.push_back(burst.addr);
+        aw_len_log.push_back(burst.len);
         writes_outstanding++;
         if (writes_outstanding > writes_outstanding_max)
           writes_outstanding_max = writes_outstanding;
