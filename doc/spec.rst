@@ -343,6 +343,10 @@ for writes. A command is answered when its last beat has landed in the
 buffer, the weight ring or the command processor, or when its last write
 response has arrived. Answers of different commands can come in any order.
 
+A store whose slot is cancelled reads no more buffer words. Its remaining
+beats are sent with zero data and WSTRB = 0, and a word read for it before
+the cancel is discarded without a report.
+
 Read order
 ----------
 

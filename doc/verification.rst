@@ -101,9 +101,22 @@ Tests
      - Tile loads with padding, stores, weight stream reservation, record
        and semaphore traffic, 4 KB boundaries, out-of-order and interleaved
        read data with up to 300 cycles of latency, error responses, cancel
-       and reset under traffic, and other reads passing five weight reads
-       that wait for ring space.
-     - passes
+       and reset under traffic, other reads passing five weight reads
+       that wait for ring space, and a long store that sends a beat every
+       cycle from its first beat to its last. The testbench writes buffer
+       words with their check bits through the macro backdoor, from its own
+       encoder. With a buffer that has error outputs it also waits out the
+       clear after each reset and runs the buffer error cases: two
+       uncorrectable words in two bursts of one store (no beat strobed from
+       each word's beat to the end of its burst, and the answer carries
+       ``ecc_error`` with the first word's location), single-bit errors in
+       data and check bits (corrected and not reported), and an
+       uncorrectable word read for a store that is cancelled before the
+       word's beat leaves (not reported). The test-dma target builds these
+       cases only when ``rtl/gbuf/hn_gbuf.sv`` declares ``port_rsp_error``,
+       and the test prints that it skipped them otherwise.
+     - passes, with the buffer error cases skipped, because the buffer of
+       this revision has no error outputs
    * - ``test-gbuf``
      - Bank swizzle, per-bank arbitration of every requester port, read
        latency, bank sleep and wake.
