@@ -115,8 +115,10 @@ Tests
        word's beat leaves (not reported). The test-dma target builds these
        cases only when ``rtl/gbuf/hn_gbuf.sv`` declares ``port_rsp_error``,
        and the test prints that it skipped them otherwise.
-     - passes, with the buffer error cases skipped, because the buffer of
-       this revision has no error outputs
+     - fails: the buffer of this revision still answers in 3 cycles
+       against a read latency of 4, and its own checker stops the run. With
+       the latency at 3 the test passes, with the buffer error cases
+       skipped because that buffer has no error outputs.
    * - ``test-gbuf``
      - Bank swizzle, per-bank arbitration of every requester port, read
        latency, bank sleep and wake.
