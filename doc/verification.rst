@@ -105,20 +105,14 @@ Tests
        that wait for ring space, and a long store that sends a beat every
        cycle from its first beat to its last. The testbench writes buffer
        words with their check bits through the macro backdoor, from its own
-       encoder. With a buffer that has error outputs it also waits out the
-       clear after each reset and runs the buffer error cases: two
-       uncorrectable words in two bursts of one store (no beat strobed from
-       each word's beat to the end of its burst, and the answer carries
-       ``ecc_error`` with the first word's location), single-bit errors in
-       data and check bits (corrected and not reported), and an
-       uncorrectable word read for a store that is cancelled before the
-       word's beat leaves (not reported). The test-dma target builds these
-       cases only when ``rtl/gbuf/hn_gbuf.sv`` declares ``port_rsp_error``,
-       and the test prints that it skipped them otherwise.
-     - fails: the buffer of this revision still answers in 3 cycles
-       against a read latency of 4, and its own checker stops the run. With
-       the latency at 3 the test passes, with the buffer error cases
-       skipped because that buffer has no error outputs.
+       encoder. It waits out the clear after each reset and runs the buffer
+       error cases: two uncorrectable words in two bursts of one store (no
+       beat strobed from each word's beat to the end of its burst, and the
+       answer carries ``ecc_error`` with the first word's location),
+       single-bit errors in data and check bits (corrected and not
+       reported), and an uncorrectable word read for a store that is
+       cancelled before the word's beat leaves (not reported).
+     - passes
    * - ``test-gbuf``
      - Bank swizzle, per-bank arbitration of every requester port, read
        latency 4 on every port, bank sleep and wake. The error correction

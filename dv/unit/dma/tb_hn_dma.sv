@@ -136,16 +136,6 @@ module tb_hn_dma;
   assign regs_gbuf_inject_valid = 1'b0;
   assign regs_gbuf_inject       = '0;
 
-  // The buffer of a build without error correction flags nothing and has no clear after reset.
-  // The unit make fragment defines HN_TB_GBUF_ECC when the buffer has error outputs.
-`ifndef HN_TB_GBUF_ECC
-  assign port_rsp_error         = '0;
-  assign port_rsp_location      = '0;
-  assign gbuf_regs_inject_taken = 1'b0;
-  assign gbuf_regs_ecc_event    = '0;
-  assign gbuf_regs_clearing     = 1'b0;
-`endif
-
   hn_gbuf #(
       .PORTS(Ports)
   ) u_gbuf (
@@ -159,7 +149,6 @@ module tb_hn_dma;
       .power_gbuf_sleep_req  (power_gbuf_sleep_req),
       .gbuf_power_awake      (gbuf_power_awake),
       .gbuf_power_bank_demand(gbuf_power_bank_demand),
-`ifdef HN_TB_GBUF_ECC
       .port_rsp_error        (port_rsp_error),
       .port_rsp_location     (port_rsp_location),
       .regs_gbuf_ecc_enable  (regs_gbuf_ecc_enable),
@@ -168,7 +157,6 @@ module tb_hn_dma;
       .gbuf_regs_inject_taken(gbuf_regs_inject_taken),
       .gbuf_regs_ecc_event   (gbuf_regs_ecc_event),
       .gbuf_regs_clearing    (gbuf_regs_clearing),
-`endif
       .gbuf_regs_access_count(gbuf_regs_access_count)
   );
 
@@ -1218,7 +1206,6 @@ module tb_hn_dma;
 
   // Wait out the clear that follows every reset, in which the buffer grants no request
   task automatic wait_clear();
-`ifdef HN_TB_GBUF_ECC
     longint unsigned start;
     repeat (2) @(posedge clk);
     start = cycle;
@@ -1226,7 +1213,6 @@ module tb_hn_dma;
     while (gbuf_regs_clearing && cycle - start < 2 * GB_CLEAR_CYCLES) @(posedge clk);
     $display("tb_hn_dma: buffer clear ended %0d cycles after reset", cycle - start + 2);
     check(!gbuf_regs_clearing, "buffer clear never ended");
-`endif
   endtask
 
   task automatic set_knobs(int latency_max, int ready_pct, int interfere);
@@ -1467,7 +1453,6 @@ module tb_hn_dma;
     compare_memory("after cancel");
   endtask
 
-`ifdef HN_TB_GBUF_ECC
   // Flip one or two stored bits of a region word and give its location
   task automatic corrupt_word(hn_region_t region, int index, int first_bit, bit second,
                               output hn_gb_location_t location);
@@ -1613,12 +1598,6 @@ module tb_hn_dma;
     compare_buffer("buffer errors");
     compare_memory("buffer errors");
   endtask
-`else
-  task automatic phase_ecc();
-    $display(
-        "tb_hn_dma: SKIPPED the buffer error cases, because this build's buffer reports no errors");
-  endtask
-`endif
 
   task automatic phase_throughput();
     hn_xfer_t xfer;
@@ -1691,12 +1670,8 @@ module tb_hn_dma;
     for (int i = WRING_SLOTS - 1; i >= 0; i--) ring_full[i] = 0;
     ring_used = 0;
     for (int bank = 0; bank < GB_BANKS; bank++) begin
-`ifdef HN_TB_GBUF_ECC
       // The clear after reset zeroes every word
       for (int row = 0; row < GB_ROWS; row++) shadow[bank][row] = '0;
-`else
-      for (int row = 0; row < GB_ROWS; row++) shadow[bank][row] = buffer_peek(bank, row);
-`endif
     end
     foreach (u_mem.store[addr]) expected_store[addr] = u_mem.store[addr];
     next_row = 0;
