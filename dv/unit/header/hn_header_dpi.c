@@ -124,17 +124,25 @@ static void build_values(void)
     VALUE(HN_REG_GB_ACCESS_LO);
     VALUE(HN_REG_GB_ACCESS_HI);
     VALUE(HN_REG_POWER_STATUS);
+    VALUE(HN_REG_ECC_CTRL);
+    VALUE(HN_REG_ECC_CAPTURE);
+    VALUE(HN_REG_ECC_COUNT);
+    VALUE(HN_REG_ECC_CLEAR);
+    VALUE(HN_REG_ECC_INJECT);
 
     /* Register fields */
     VALUE(HN_CTRL_ENABLE);
     VALUE(HN_STATUS_IDLE);
     VALUE(HN_STATUS_OVERFLOW);
     VALUE(HN_STATUS_RECORD_ERROR);
+    VALUE(HN_STATUS_GB_CLEAR);
     VALUE(HN_STATUS_JOBS_MASK);
     VALUE(HN_IRQ_COMPLETION);
     VALUE(HN_IRQ_FAULT);
     VALUE(HN_IRQ_OVERFLOW);
     VALUE(HN_IRQ_RECORD_ERROR);
+    VALUE(HN_IRQ_ECC_CORRECTED);
+    VALUE(HN_IRQ_ECC_UNCORRECTABLE);
     VALUE(HN_IRQ_CAUSES);
     VALUE(HN_IRQ_ALL);
     VALUE(HN_RING_INDEX_MASK);
@@ -146,6 +154,16 @@ static void build_values(void)
     VALUE(HN_COUNTER_FREEZE);
     VALUE(HN_POWER_CLUSTERS_MASK);
     VALUE(HN_POWER_BANKS_MASK);
+    VALUE(HN_ECC_CTRL_ENABLE);
+    VALUE(HN_ECC_CAPTURE_VALID);
+    VALUE(HN_ECC_CAPTURE_UNCORRECTABLE);
+    VALUE(HN_ECC_COUNT_MASK);
+    VALUE(HN_ECC_CLEAR_CAPTURE);
+    VALUE(HN_ECC_CLEAR_COUNT);
+    VALUE(HN_ECC_INJECT_ARM);
+    VALUE(HN_ECC_INJECT_SECOND);
+    VALUE(HN_GB_CODE_BITS);
+    add_value("hn_ecc_inject", (long long)hn_ecc_inject(5u, 70u, 1u, 3u));
 
     /* Geometry and limits */
     VALUE(HN_MESH_DIM_MAX);
@@ -258,6 +276,7 @@ static void build_values(void)
     VALUE(HN_FAULT_WRITE_DECERR);
     VALUE(HN_FAULT_ILLEGAL_DESC);
     VALUE(HN_FAULT_ABORT);
+    VALUE(HN_FAULT_GB_ECC);
     VALUE(HN_FIELD_MAGIC);
     VALUE(HN_FIELD_WEIGHT_STREAM);
     VALUE(HN_FIELD_SEMAPHORE);
@@ -286,6 +305,16 @@ static void build_fields(void)
     add_mask("status.jobs", 0, HN_STATUS_JOBS_MASK);
     add_mask("power.clusters", 0, HN_POWER_CLUSTERS_MASK);
     add_mask("power.banks", 0, HN_POWER_BANKS_MASK);
+    add_mask("status.gb_clear", 0, HN_STATUS_GB_CLEAR);
+    add_mask("ecc_capture.bank", 0, HN_ECC_CAPTURE_BANK_MASK);
+    add_mask("ecc_capture.row", 0, HN_ECC_CAPTURE_ROW_MASK);
+    add_mask("ecc_capture.syndrome", 0, HN_ECC_CAPTURE_SYNDROME_MASK);
+    add_mask("ecc_count", 0, HN_ECC_COUNT_MASK);
+    add_mask("ecc_inject.bank", 0, HN_ECC_INJECT_BANK_MASK);
+    add_mask("ecc_inject.bit0", 0, HN_ECC_INJECT_BIT0_MASK);
+    add_mask("ecc_inject.bit1", 0, HN_ECC_INJECT_BIT1_MASK);
+    add_mask("fault_gb.row", 0, HN_FAULT_GB_ROW_MASK);
+    add_mask("fault_gb.bank", 0, HN_FAULT_GB_BANK_MASK);
 
     /* Descriptor flags */
     add_mask("flags.sem_wait", 0, HN_DESC_FLAG_SEM_WAIT);

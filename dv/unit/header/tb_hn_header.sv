@@ -124,6 +124,11 @@ module tb_hn_header;
     check_value("HN_REG_GB_ACCESS_LO", longint'(REG_GB_ACCESS_LO));
     check_value("HN_REG_GB_ACCESS_HI", longint'(REG_GB_ACCESS_HI));
     check_value("HN_REG_POWER_STATUS", longint'(REG_POWER_STATUS));
+    check_value("HN_REG_ECC_CTRL", longint'(REG_ECC_CTRL));
+    check_value("HN_REG_ECC_CAPTURE", longint'(REG_ECC_CAPTURE));
+    check_value("HN_REG_ECC_COUNT", longint'(REG_ECC_COUNT));
+    check_value("HN_REG_ECC_CLEAR", longint'(REG_ECC_CLEAR));
+    check_value("HN_REG_ECC_INJECT", longint'(REG_ECC_INJECT));
 
     // Check register fields
     $display("header: register fields");
@@ -131,11 +136,14 @@ module tb_hn_header;
     check_value("HN_STATUS_IDLE", longint'(1) << STATUS_IDLE_BIT);
     check_value("HN_STATUS_OVERFLOW", longint'(1) << STATUS_OVERFLOW_BIT);
     check_value("HN_STATUS_RECORD_ERROR", longint'(1) << STATUS_RECORD_ERROR_BIT);
+    check_value("HN_STATUS_GB_CLEAR", longint'(1) << STATUS_GB_CLEAR_BIT);
     check_value("HN_STATUS_JOBS_MASK", ((longint'(1) << STATUS_JOBS_W) - 1) << STATUS_JOBS_LSB);
     check_value("HN_IRQ_COMPLETION", longint'(1) << IRQ_COMPLETION_BIT);
     check_value("HN_IRQ_FAULT", longint'(1) << IRQ_FAULT_BIT);
     check_value("HN_IRQ_OVERFLOW", longint'(1) << IRQ_OVERFLOW_BIT);
     check_value("HN_IRQ_RECORD_ERROR", longint'(1) << IRQ_RECORD_ERROR_BIT);
+    check_value("HN_IRQ_ECC_CORRECTED", longint'(1) << IRQ_ECC_CORRECTED_BIT);
+    check_value("HN_IRQ_ECC_UNCORRECTABLE", longint'(1) << IRQ_ECC_UNCORRECTABLE_BIT);
     check_value("HN_IRQ_CAUSES", longint'(IRQ_CAUSES));
     check_value("HN_IRQ_ALL", (longint'(1) << IRQ_CAUSES) - 1);
     check_value("HN_RING_INDEX_MASK", (longint'(1) << RING_INDEX_W) - 1);
@@ -158,6 +166,40 @@ module tb_hn_header;
     check_field("status.idle", AXIL_DATA_W, ProbeWidth'(1) << STATUS_IDLE_BIT);
     check_field("power.clusters", AXIL_DATA_W, (ProbeWidth'(1) << MAX_CLUSTERS) - 1);
     check_field("power.banks", AXIL_DATA_W, ((ProbeWidth'(1) << GB_BANKS) - 1) << MAX_CLUSTERS);
+    check_field("status.gb_clear", AXIL_DATA_W, ProbeWidth'(1) << STATUS_GB_CLEAR_BIT);
+
+    // Check the buffer ECC registers
+    $display("header: buffer ECC registers");
+    check_value("HN_ECC_CTRL_ENABLE", longint'(1) << ECC_CTRL_ENABLE_BIT);
+    check_value("HN_ECC_CAPTURE_VALID", longint'(1) << ECC_CAPTURE_VALID_BIT);
+    check_value("HN_ECC_CAPTURE_UNCORRECTABLE", longint'(1) << ECC_CAPTURE_UNCORRECTABLE_BIT);
+    check_field("ecc_capture.bank", AXIL_DATA_W,
+                ((ProbeWidth'(1) << GB_BANK_W) - 1) << ECC_CAPTURE_BANK_LSB);
+    check_field("ecc_capture.row", AXIL_DATA_W,
+                ((ProbeWidth'(1) << GB_ROW_W) - 1) << ECC_CAPTURE_ROW_LSB);
+    check_field("ecc_capture.syndrome", AXIL_DATA_W,
+                ((ProbeWidth'(1) << GB_CHECK_W) - 1) << ECC_CAPTURE_SYNDROME_LSB);
+    check_value("HN_ECC_COUNT_MASK", (longint'(1) << GB_ECC_COUNT_W) - 1);
+    check_field("ecc_count", AXIL_DATA_W, (ProbeWidth'(1) << GB_ECC_COUNT_W) - 1);
+    check_value("HN_ECC_CLEAR_CAPTURE", longint'(1) << ECC_CLEAR_CAPTURE_BIT);
+    check_value("HN_ECC_CLEAR_COUNT", longint'(1) << ECC_CLEAR_COUNT_BIT);
+    check_value("HN_ECC_INJECT_ARM", longint'(1) << ECC_INJECT_ARM_BIT);
+    check_value("HN_ECC_INJECT_SECOND", longint'(1) << ECC_INJECT_SECOND_BIT);
+    check_field("ecc_inject.bank", AXIL_DATA_W,
+                ((ProbeWidth'(1) << GB_BANK_W) - 1) << ECC_INJECT_BANK_LSB);
+    check_field("ecc_inject.bit0", AXIL_DATA_W,
+                ((ProbeWidth'(1) << GB_CODE_BIT_W) - 1) << ECC_INJECT_BIT0_LSB);
+    check_field("ecc_inject.bit1", AXIL_DATA_W,
+                ((ProbeWidth'(1) << GB_CODE_BIT_W) - 1) << ECC_INJECT_BIT1_LSB);
+    check_value("HN_GB_CODE_BITS", longint'(GB_CODE_W));
+    check_value("hn_ecc_inject",
+                (longint'(1) << ECC_INJECT_ARM_BIT) |
+                (longint'(5) << ECC_INJECT_BANK_LSB) | (longint'(70) << ECC_INJECT_BIT0_LSB) |
+                (longint'(1) << ECC_INJECT_SECOND_BIT) | (longint'(3) << ECC_INJECT_BIT1_LSB));
+    check_field("fault_gb.row", AXIL_DATA_W,
+                ((ProbeWidth'(1) << GB_ROW_W) - 1) << FAULT_GB_ROW_LSB);
+    check_field("fault_gb.bank", AXIL_DATA_W,
+                ((ProbeWidth'(1) << GB_BANK_W) - 1) << FAULT_GB_BANK_LSB);
 
     // Check geometry and limits
     $display("header: geometry and limits");
@@ -444,6 +486,7 @@ module tb_hn_header;
     check_value("HN_FAULT_WRITE_DECERR", longint'(FAULT_WRITE_DECERR));
     check_value("HN_FAULT_ILLEGAL_DESC", longint'(FAULT_ILLEGAL_DESC));
     check_value("HN_FAULT_ABORT", longint'(FAULT_ABORT));
+    check_value("HN_FAULT_GB_ECC", longint'(FAULT_GB_ECC));
     check_value("HN_FIELD_MAGIC", longint'(FIELD_MAGIC));
     check_value("HN_FIELD_WEIGHT_STREAM", longint'(FIELD_WEIGHT_STREAM));
     check_value("HN_FIELD_SEMAPHORE", longint'(FIELD_SEMAPHORE));
