@@ -573,6 +573,10 @@ Requests that meet
    * - ``ECC_INJECT`` write and a port write to its bank in one cycle
      - The injection applies from the next granted port write after the
        register write has taken effect.
+   * - ``ECC_INJECT`` write and the buffer taking the armed injection in
+       one cycle
+     - The write wins. ``arm`` holds the written value, so a new arming
+       waits for the next port write to its bank.
    * - Abort while the next layer's weights are preloaded
      - The flush discards the preloaded weights with the rest of the job.
        The next job loads its own weights and is not affected by them.

@@ -47,6 +47,14 @@ module hn_regs
     input logic [     MAX_CLUSTERS-1:0]                  power_regs_cluster_on,
     input logic [         GB_BANKS-1:0]                  power_regs_bank_awake,
 
+    // Global buffer ECC
+    input  hn_gb_ecc_event_t gbuf_regs_ecc_event,
+    input  logic             gbuf_regs_clearing,
+    input  logic             gbuf_regs_inject_taken,
+    output logic             regs_gbuf_ecc_enable,
+    output logic             regs_gbuf_inject_valid,
+    output hn_gb_inject_t    regs_gbuf_inject,
+
     output logic irq
 );
 
@@ -160,6 +168,9 @@ module hn_regs
   logic write_cq_head;
   logic write_abort;
   logic write_counter_ctrl;
+  logic write_ecc_ctrl;
+  logic write_ecc_clear;
+  logic write_ecc_inject;
   logic write_read_only;
 
   // Decode the write address
@@ -178,6 +189,9 @@ module hn_regs
     write_cq_head = 1'b0;
     write_abort = 1'b0;
     write_counter_ctrl = 1'b0;
+    write_ecc_ctrl = 1'b0;
+    write_ecc_clear = 1'b0;
+    write_ecc_inject = 1'b0;
     write_read_only = 1'b0;
     case (write_addr)
       REG_CTRL: write_ctrl = 1'b1;
@@ -194,10 +208,13 @@ module hn_regs
       REG_CQ_HEAD: write_cq_head = 1'b1;
       REG_ABORT: write_abort = 1'b1;
       REG_COUNTER_CTRL: write_counter_ctrl = 1'b1;
+      REG_ECC_CTRL: write_ecc_ctrl = 1'b1;
+      REG_ECC_CLEAR: write_ecc_clear = 1'b1;
+      REG_ECC_INJECT: write_ecc_inject = 1'b1;
       REG_ID, REG_VERSION, REG_STATUS, REG_RING_HEAD, REG_RING_TAIL, REG_CQ_TAIL,
       REG_CYCLES_LO, REG_CYCLES_HI, REG_MAC_ACTIVE_LO, REG_MAC_ACTIVE_HI,
       REG_STALL_LO, REG_STALL_HI, REG_GB_ACCESS_LO, REG_GB_ACCESS_HI,
-      REG_POWER_STATUS:
+      REG_POWER_STATUS, REG_ECC_CAPTURE, REG_ECC_COUNT:
       write_read_only = 1'b1;
       default: ;
     endcase
@@ -206,7 +223,7 @@ module hn_regs
   assign write_decoded = write_ctrl | write_irq_status | write_irq_enable | write_doorbell |
       write_error_clear | write_ring_base_lo | write_ring_base_hi | write_ring_size |
       write_cq_base_lo | write_cq_base_hi | write_cq_size | write_cq_head | write_abort |
-      write_counter_ctrl | write_read_only;
+      write_counter_ctrl | write_ecc_ctrl | write_ecc_clear | write_ecc_inject | write_read_only;
 
   // Merge a write into a register under the byte strobes
   function automatic logic [DataWidth-1:0] merge(
@@ -327,17 +344,56 @@ module hn_regs
     end
   end
 
-  // Interrupt status: a new event wins over a clear in the same cycle
+  // Buffer ECC registers
+  logic [DataWidth-1:0] ecc_ctrl_word;
+  logic [DataWidth-1:0] ecc_capture_word;
+  logic [DataWidth-1:0] ecc_count_word;
+  logic [DataWidth-1:0] ecc_inject_word;
+  logic ecc_irq_corrected;
+  logic ecc_irq_uncorrectable;
+
+  hn_regs_ecc u_ecc (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctrl_write            (write_accept && write_ecc_ctrl),
+      .clear_write           (write_accept && write_ecc_clear),
+      .inject_write          (write_accept && write_ecc_inject),
+      .write_data            (s_axil_wdata),
+      .write_mask            (write_mask),
+      .gbuf_regs_ecc_event   (gbuf_regs_ecc_event),
+      .gbuf_regs_inject_taken(gbuf_regs_inject_taken),
+      .regs_gbuf_ecc_enable  (regs_gbuf_ecc_enable),
+      .regs_gbuf_inject_valid(regs_gbuf_inject_valid),
+      .regs_gbuf_inject      (regs_gbuf_inject),
+      .ctrl_word             (ecc_ctrl_word),
+      .capture_word          (ecc_capture_word),
+      .count_word            (ecc_count_word),
+      .inject_word           (ecc_inject_word),
+      .irq_corrected         (ecc_irq_corrected),
+      .irq_uncorrectable     (ecc_irq_uncorrectable)
+  );
+
+  // Interrupt status: a new event wins over a clear in the same cycle. The command processor
+  // raises the first four causes and the buffer ECC the last two.
+  logic [IRQ_CAUSES-1:0] irq_event;
   logic [IRQ_CAUSES-1:0] irq_clear;
   logic irq_q;
+
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_RECORD_ERROR_BIT:IRQ_COMPLETION_BIT] =
+        cmd_regs_irq_event[IRQ_RECORD_ERROR_BIT:IRQ_COMPLETION_BIT];
+    irq_event[IRQ_ECC_CORRECTED_BIT] = ecc_irq_corrected;
+    irq_event[IRQ_ECC_UNCORRECTABLE_BIT] = ecc_irq_uncorrectable;
+  end
 
   assign irq_clear = (write_accept && write_irq_status) ? write_data_masked[IRQ_CAUSES-1:0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_status_q <= '0;
-    end else if ((irq_clear != '0) || (cmd_regs_irq_event != '0)) begin
-      irq_status_q <= (irq_status_q & ~irq_clear) | cmd_regs_irq_event;
+    end else if ((irq_clear != '0) || (irq_event != '0)) begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
     end
   end
 
@@ -541,6 +597,7 @@ module hn_regs
     status_word[STATUS_IDLE_BIT] = cmd_regs_status.idle;
     status_word[STATUS_OVERFLOW_BIT] = cmd_regs_status.overflow_error;
     status_word[STATUS_RECORD_ERROR_BIT] = cmd_regs_status.record_error;
+    status_word[STATUS_GB_CLEAR_BIT] = gbuf_regs_clearing;
     status_word[STATUS_JOBS_LSB+:STATUS_JOBS_W] = cmd_regs_status.jobs_queued;
     power_word = '0;
     power_word[MAX_CLUSTERS-1:0] = power_regs_cluster_on;
@@ -558,7 +615,7 @@ module hn_regs
       REG_STATUS: read_value = status_word;
       REG_IRQ_STATUS: read_value = DataWidth'(irq_status_q);
       REG_IRQ_ENABLE: read_value = DataWidth'(irq_enable_q);
-      REG_DOORBELL, REG_ERROR_CLEAR, REG_ABORT: read_value = '0;
+      REG_DOORBELL, REG_ERROR_CLEAR, REG_ABORT, REG_ECC_CLEAR: read_value = '0;
       REG_RING_BASE_LO: read_value = ring_base_q[31:0];
       REG_RING_BASE_HI: read_value = DataWidth'(ring_base_q[AXI_ADDR_W-1:32]);
       REG_RING_SIZE: read_value = DataWidth'(ring_size_q);
@@ -591,6 +648,10 @@ module hn_regs
       end
       REG_GB_ACCESS_HI: read_value = counter_hi_latched[CounterAccess];
       REG_POWER_STATUS: read_value = power_word;
+      REG_ECC_CTRL: read_value = ecc_ctrl_word;
+      REG_ECC_CAPTURE: read_value = ecc_capture_word;
+      REG_ECC_COUNT: read_value = ecc_count_word;
+      REG_ECC_INJECT: read_value = ecc_inject_word;
       default: read_decoded = 1'b0;
     endcase
   end
@@ -614,7 +675,8 @@ module hn_regs
     end
   end
 
-  // Protection and high counter halves are not used by this block
+  // Protection, bits outside the fields and the ECC causes, which the command processor holds at
+  // 0, are not used by this block
   logic unused_inputs;
   assign unused_inputs = ^{
     s_axil_awprot,
@@ -632,7 +694,8 @@ module hn_regs
     ctrl_next[DataWidth-1:1],
     counter_ctrl_next[DataWidth-1:2],
     counter_ctrl_next[0],
-    write_data_masked[DataWidth-1:RING_INDEX_W]
+    write_data_masked[DataWidth-1:RING_INDEX_W],
+    cmd_regs_irq_event[IRQ_CAUSES-1:IRQ_RECORD_ERROR_BIT+1]
   };
 
 endmodule

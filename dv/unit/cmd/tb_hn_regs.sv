@@ -13,17 +13,24 @@ module tb_hn_regs;
   localparam int LaneLag = 2;
 
   // Address lists
-  localparam logic [AXIL_ADDR_W-1:0] ReadOnly[7] = '{
+  localparam logic [AXIL_ADDR_W-1:0] ReadOnly[9] = '{
       REG_ID,
       REG_VERSION,
       REG_STATUS,
       REG_RING_HEAD,
       REG_RING_TAIL,
       REG_CQ_TAIL,
-      REG_POWER_STATUS
+      REG_POWER_STATUS,
+      REG_ECC_CAPTURE,
+      REG_ECC_COUNT
   };
-  localparam logic [AXIL_ADDR_W-1:0] WriteOnly[3] = '{REG_DOORBELL, REG_ERROR_CLEAR, REG_ABORT};
-  localparam logic [AXIL_ADDR_W-1:0] Unmapped[8] = '{
+  localparam logic [AXIL_ADDR_W-1:0] WriteOnly[4] = '{
+      REG_DOORBELL,
+      REG_ERROR_CLEAR,
+      REG_ABORT,
+      REG_ECC_CLEAR
+  };
+  localparam logic [AXIL_ADDR_W-1:0] Unmapped[10] = '{
       12'h034,
       12'h038,
       12'h054,
@@ -31,8 +38,13 @@ module tb_hn_regs;
       12'h084,
       12'h0B0,
       12'h0C4,
+      12'h0CC,
+      12'h0E4,
       12'hFFC
   };
+  // Interrupt causes of the command processor, bits 3:0, and of the buffer ECC, bits 5:4
+  localparam logic [31:0] IrqAll = 32'h3F;
+  localparam logic [31:0] CmdIrqMask = 32'hF;
 
   logic clk;
   logic rst_n;
@@ -69,6 +81,12 @@ module tb_hn_regs;
   logic [GB_BANK_W:0] access_count;
   logic [MAX_CLUSTERS-1:0] cluster_on;
   logic [GB_BANKS-1:0] bank_awake;
+  hn_gb_ecc_event_t ecc_event;
+  logic gb_clearing;
+  logic inject_taken;
+  logic ecc_enable;
+  logic inject_valid;
+  hn_gb_inject_t inject;
   logic irq;
 
   hn_regs #(
@@ -109,6 +127,12 @@ module tb_hn_regs;
       .gbuf_regs_access_count     (access_count),
       .power_regs_cluster_on      (cluster_on),
       .power_regs_bank_awake      (bank_awake),
+      .gbuf_regs_ecc_event        (ecc_event),
+      .gbuf_regs_clearing         (gb_clearing),
+      .gbuf_regs_inject_taken     (inject_taken),
+      .regs_gbuf_ecc_enable       (ecc_enable),
+      .regs_gbuf_inject_valid     (inject_valid),
+      .regs_gbuf_inject           (inject),
       .irq                        (irq)
   );
 
@@ -172,8 +196,82 @@ module tb_hn_regs;
     end
   end
 
+  // Buffer ECC events and injection takes. A meet replaces them, in the cycle in which the bus
+  // accepts a write to its register or in the cycle after, by its own event and take.
+  typedef enum int {
+    MEET_NONE,
+    MEET_SAME,
+    MEET_AFTER
+  } meet_e;
+
+  meet_e meet_mode;
+  logic [AXIL_ADDR_W-1:0] meet_address;
+  hn_gb_ecc_event_t meet_event;
+  logic meet_taken;
+  hn_gb_ecc_event_t ecc_event_base;
+  logic inject_taken_base;
+  logic meet_accept;
+  logic meet_accept_q;
+
+  assign meet_accept = awvalid && awready && (awaddr == meet_address);
+
+  always_ff @(posedge clk) begin
+    meet_accept_q <= meet_accept;
+  end
+
+  always_comb begin
+    ecc_event = ecc_event_base;
+    inject_taken = inject_taken_base;
+    if (((meet_mode == MEET_SAME) && meet_accept) || ((meet_mode == MEET_AFTER) && meet_accept_q))
+    begin
+      ecc_event = meet_event;
+      inject_taken = meet_taken;
+    end
+  end
+
+  // Errors of one cycle: corrected words, any uncorrectable, and the fields of the captured one
+  function automatic hn_gb_ecc_event_t ecc_error(
+      int corrected, bit uncorrectable, bit capture_uncorrectable, int bank, int row, int syndrome);
+    hn_gb_ecc_event_t result;
+    result.corrected = (GB_BANK_W + 1)'(corrected);
+    result.any_uncorrectable = uncorrectable;
+    result.detected = (corrected != 0) || uncorrectable;
+    result.capture_uncorrectable = capture_uncorrectable;
+    result.location.bank = GB_BANK_W'(bank);
+    result.location.row = GB_ROW_W'(row);
+    result.syndrome = GB_CHECK_W'(syndrome);
+    return result;
+  endfunction
+
+  // ECC_CAPTURE as the register map lays it out
+  function automatic logic [31:0] capture_value(bit uncorrectable, int bank, int row, int syndrome);
+    return 32'h1 | (32'(uncorrectable) << 1) | (32'(bank & 7) << 4) | (32'(row & 'h7FF) << 8) |
+        (32'(syndrome & 'hFF) << 24);
+  endfunction
+
+  // ECC_INJECT as the register map lays it out
+  function automatic logic [31:0] inject_value(bit arm, int bank, int bit0, bit second, int bit1);
+    return 32'(arm) | (32'(bank & 7) << 4) | (32'(bit0 & 'h7F) << 8) | (32'(second) << 15) |
+        (32'(bit1 & 'h7F) << 16);
+  endfunction
+
+  task automatic pulse_ecc(hn_gb_ecc_event_t error);
+    @(posedge clk);
+    ecc_event_base <= error;
+    @(posedge clk);
+    ecc_event_base <= '0;
+  endtask
+
+  task automatic pulse_taken();
+    @(posedge clk);
+    inject_taken_base <= 1'b1;
+    @(posedge clk);
+    inject_taken_base <= 1'b0;
+  endtask
+
   // Random backpressure, off for the exact timing sections
   int stall_percent;
+  longint write_accept_cycle;
 
   function automatic bit stall();
     return ($urandom_range(99) < stall_percent);
@@ -203,6 +301,7 @@ module tb_hn_regs;
       @(posedge clk);
       if (awvalid && awready) begin
         address_done = 1;
+        write_accept_cycle = cycle;
       end
       if (wvalid && wready) begin
         data_done = 1;
@@ -318,6 +417,13 @@ module tb_hn_regs;
     access_count = '0;
     cluster_on = '0;
     bank_awake = '0;
+    ecc_event_base = '0;
+    inject_taken_base = 1'b0;
+    gb_clearing = 1'b0;
+    meet_mode = MEET_NONE;
+    meet_address = '0;
+    meet_event = '0;
+    meet_taken = 1'b0;
 
     // Access in the first cycle after reset: AW, W and AR are all offered during reset
     rst_n = 1'b0;
@@ -366,8 +472,10 @@ module tb_hn_regs;
     expect_read(REG_IRQ_ENABLE, 32'h5, "IRQ_ENABLE after the first write");
     expect_write_okay(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
 
-    // Reset values
+    // Reset values, with the buffer clearing and the command processor idle
     $display("tb_hn_regs: reset values");
+    gb_clearing = 1'b1;
+    status.idle = 1'b1;
     rst_n = 1'b0;
     wait_cycles(3);
     rst_n = 1'b1;
@@ -391,6 +499,16 @@ module tb_hn_regs;
           "CQ_SIZE resets to a power of two, read %0d", read_data));
     check(!ring_cfg.enable, "fetch disabled after reset");
     check(!irq, "irq low after reset");
+    expect_read(REG_STATUS, 32'h9, "STATUS during the buffer clear");
+    expect_read(REG_ECC_CTRL, 32'h1, "ECC_CTRL");
+    expect_read(REG_ECC_CAPTURE, 32'h0, "ECC_CAPTURE");
+    expect_read(REG_ECC_COUNT, 32'h0, "ECC_COUNT");
+    expect_read(REG_ECC_INJECT, 32'h0, "ECC_INJECT");
+    check(ecc_enable, "buffer ECC enabled after reset");
+    check(!inject_valid, "no injection armed after reset");
+    gb_clearing = 1'b0;
+    status = '0;
+    expect_read(REG_STATUS, 32'h0, "STATUS after the buffer clear");
 
     // Random backpressure from here on
     stall_percent = 40;
@@ -407,10 +525,12 @@ module tb_hn_regs;
       status.cq_tail = 16'($urandom);
       cluster_on = 16'($urandom);
       bank_awake = 8'($urandom);
+      gb_clearing = 1'($urandom);
       expected = '0;
       expected[0] = status.idle;
       expected[1] = status.overflow_error;
       expected[2] = status.record_error;
+      expected[3] = gb_clearing;
       expected[10:8] = status.jobs_queued;
       expect_read(REG_STATUS, expected, "STATUS");
       expect_read(REG_RING_HEAD, 32'(status.ring_head), "RING_HEAD");
@@ -424,6 +544,8 @@ module tb_hn_regs;
     expect_read(REG_ID, 32'h484E_5055, "ID after a write");
     expect_read(REG_VERSION, 32'h0001_0000, "VERSION after a write");
     expect_read(REG_RING_HEAD, 32'(status.ring_head), "RING_HEAD after a write");
+    expect_read(REG_ECC_CAPTURE, 32'h0, "ECC_CAPTURE after a write");
+    expect_read(REG_ECC_COUNT, 32'h0, "ECC_COUNT after a write");
     check(doorbells == 0 && aborts == 0, "writes to read-only registers send no pulse");
 
     // Read-write registers, with byte strobes and field widths
@@ -452,8 +574,20 @@ module tb_hn_regs;
       expect_read(REG_CTRL, data & 32'h1, "CTRL");
       check(ring_cfg.enable == data[0], "enable to the processor");
       expect_write_okay(REG_IRQ_ENABLE, data, "IRQ_ENABLE");
-      expect_read(REG_IRQ_ENABLE, data & 32'hF, "IRQ_ENABLE");
+      expect_read(REG_IRQ_ENABLE, data & IrqAll, "IRQ_ENABLE");
+      expect_write_okay(REG_ECC_CTRL, data, "ECC_CTRL");
+      expect_read(REG_ECC_CTRL, data & 32'h1, "ECC_CTRL");
+      check(ecc_enable == data[0], "ECC enable to the buffer");
+      expect_write_okay(REG_ECC_INJECT, data, "ECC_INJECT");
+      expect_read(REG_ECC_INJECT, data & 32'h007F_FF71, "ECC_INJECT");
+      check(inject_valid == data[0], "injection arm to the buffer");
+      check(
+          (inject.bank == data[6:4]) && (inject.bit0 == data[14:8]) &&
+                (inject.second == data[15]) && (inject.bit1 == data[22:16]),
+          "injection fields to the buffer");
     end
+    expect_write_okay(REG_ECC_INJECT, 32'h0, "ECC_INJECT");
+    expect_write_okay(REG_ECC_CTRL, 32'h1, "ECC_CTRL");
 
     // Byte strobes: only the named bytes change
     expect_write_okay(REG_CQ_HEAD, 32'h0000_1234, "CQ_HEAD");
@@ -517,30 +651,41 @@ module tb_hn_regs;
     // Interrupt status and the irq output
     $display("tb_hn_regs: interrupts");
     expect_write_okay(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
-    expect_write_okay(REG_IRQ_STATUS, 32'hF, "IRQ_STATUS clear all");
+    expect_write_okay(REG_IRQ_STATUS, IrqAll, "IRQ_STATUS clear all");
     expect_read(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after clear");
-    for (int round = 0; round < 16; round++) begin
-      logic [IRQ_CAUSES-1:0] events;
-      logic [IRQ_CAUSES-1:0] enables;
-      logic [IRQ_CAUSES-1:0] clears;
-      events  = 4'($urandom);
-      enables = 4'($urandom);
-      clears  = 4'($urandom);
+    for (int round = 0; round < 32; round++) begin
+      logic [5:0] events;
+      logic [5:0] enables;
+      logic [5:0] clears;
+      int corrected;
+      bit uncorrectable;
+
+      // The command processor raises bits 3:0, and the buffer's corrected and uncorrectable
+      // errors raise bits 4 and 5
+      events = 6'($urandom) & 6'(CmdIrqMask);
+      corrected = ($urandom_range(1) == 1) ? $urandom_range(1, 8) : 0;
+      uncorrectable = 1'($urandom);
+      events[4] = (corrected != 0);
+      events[5] = uncorrectable;
+      enables = 6'($urandom);
+      clears = 6'($urandom);
       expect_write_okay(REG_IRQ_ENABLE, 32'(enables), "IRQ_ENABLE");
       @(posedge clk);
-      irq_event <= events;
+      irq_event <= IRQ_CAUSES'(events & 6'(CmdIrqMask));
+      ecc_event_base <= ecc_error(corrected, uncorrectable, uncorrectable, 1, 2, 3);
       @(posedge clk);
       irq_event <= '0;
+      ecc_event_base <= '0;
       wait_cycles(IrqSettle);
       expect_read(REG_IRQ_STATUS, 32'(events), "IRQ_STATUS after events");
       wait_cycles(IrqSettle);
       check(irq == |(events & enables), $sformatf(
             "irq %0b with status %b and enable %b", irq, events, enables));
       expect_write_okay(REG_IRQ_STATUS, 32'(clears), "IRQ_STATUS write one to clear");
-      expect_read(REG_IRQ_STATUS, 32'(4'(events & ~clears)), "IRQ_STATUS after clear");
+      expect_read(REG_IRQ_STATUS, 32'(6'(events & ~clears)), "IRQ_STATUS after clear");
       wait_cycles(IrqSettle);
       check(irq == |(events & ~clears & enables), "irq after clear");
-      expect_write_okay(REG_IRQ_STATUS, 32'hF, "IRQ_STATUS clear all");
+      expect_write_okay(REG_IRQ_STATUS, IrqAll, "IRQ_STATUS clear all");
       wait_cycles(IrqSettle);
       check(!irq, "irq low with no status");
     end
@@ -672,7 +817,7 @@ module tb_hn_regs;
     wait_cycles(300);
     for (int round = 0; round < 4; round++) begin
       expect_write_okay(REG_COUNTER_CTRL, 32'h1, "COUNTER_CTRL clear under traffic");
-      start_cycle = cycle;
+      start_cycle = write_accept_cycle;
       read_counter(REG_MAC_ACTIVE_LO, value, accepted);
       check((value % (64 * Clusters)) == 0, "MAC_ACTIVE whole cycles after clear");
       check(value <= (accepted - start_cycle + 2) * 64 * Clusters, $sformatf(
@@ -804,12 +949,181 @@ module tb_hn_regs;
           1: begin
             axil_write(REG_IRQ_ENABLE, data, strobes, write_response);
             check(write_response == AXI_RESP_OKAY, "random IRQ_ENABLE write");
-            shadow_enable = ((shadow_enable & ~mask) | (data & mask)) & 32'hF;
+            shadow_enable = ((shadow_enable & ~mask) | (data & mask)) & IrqAll;
           end
           2: expect_read(REG_CQ_HEAD, shadow_head, "random CQ_HEAD read");
           default: expect_read(REG_IRQ_ENABLE, shadow_enable, "random IRQ_ENABLE read");
         endcase
       end
+    end
+
+    // Buffer ECC capture: the first error since a clear is held
+    $display("tb_hn_regs: ECC capture");
+    stall_percent = 40;
+    expect_write_okay(REG_ECC_CLEAR, 32'h3, "ECC_CLEAR capture and count");
+    expect_read(REG_ECC_CAPTURE, 32'h0, "ECC_CAPTURE after its clear");
+    expect_read(REG_ECC_COUNT, 32'h0, "ECC_COUNT after its clear");
+    for (int round = 0; round < 8; round++) begin
+      int bank;
+      int row;
+      int syndrome;
+      bit uncorrectable;
+      logic [31:0] first;
+      bank = $urandom_range(7);
+      row = $urandom_range(GB_ROWS - 1);
+      syndrome = $urandom_range(255);
+      uncorrectable = 1'($urandom);
+      first = capture_value(uncorrectable, bank, row, syndrome);
+      pulse_ecc(ecc_error(uncorrectable ? 0 : 1, uncorrectable, uncorrectable, bank, row, syndrome
+                ));
+      expect_read(REG_ECC_CAPTURE, first, "ECC_CAPTURE of the first error");
+      pulse_ecc(ecc_error(2, 1, !uncorrectable, bank ^ 1, row ^ 5, syndrome ^ 'h81));
+      expect_read(REG_ECC_CAPTURE, first, "ECC_CAPTURE holds the first error");
+      axil_write(REG_ECC_CLEAR, 32'h1, 4'h0, write_response);
+      expect_read(REG_ECC_CAPTURE, first, "ECC_CAPTURE after a clear with no strobe");
+      expect_write_okay(REG_ECC_CLEAR, 32'h2, "ECC_CLEAR count");
+      expect_read(REG_ECC_CAPTURE, first, "ECC_CAPTURE after a count clear");
+      expect_write_okay(REG_ECC_CLEAR, 32'h1, "ECC_CLEAR capture");
+      expect_read(REG_ECC_CAPTURE, 32'h0, "ECC_CAPTURE after its clear");
+    end
+
+    // Buffer ECC count: every corrected word of a cycle, saturating at 0xFFFF
+    $display("tb_hn_regs: ECC count");
+    begin
+      int total;
+      int corrected;
+      total = 0;
+      expect_write_okay(REG_ECC_CLEAR, 32'h2, "ECC_CLEAR count");
+      @(posedge clk);
+      for (int step = 0; step < 300; step++) begin
+        corrected = $urandom_range(GB_BANKS);
+        total += corrected;
+        ecc_event_base <= ecc_error(corrected, 1'($urandom), 0, 0, 0, 0);
+        @(posedge clk);
+      end
+      ecc_event_base <= '0;
+      expect_read(REG_ECC_COUNT, 32'(total), "ECC_COUNT of random corrected errors");
+      expect_write_okay(REG_ECC_CLEAR, 32'h1, "ECC_CLEAR capture");
+      expect_read(REG_ECC_COUNT, 32'(total), "ECC_COUNT after a capture clear");
+
+      // Run past 0xFFFF with eight corrected words a cycle
+      @(posedge clk);
+      ecc_event_base <= ecc_error(GB_BANKS, 0, 0, 0, 0, 0);
+      wait_cycles((32'hFFFF - total) / GB_BANKS);
+      ecc_event_base <= '0;
+      expect_read(REG_ECC_COUNT, 32'(total + ((32'hFFFF - total) / GB_BANKS) * GB_BANKS),
+                  "ECC_COUNT just below its limit");
+      pulse_ecc(ecc_error(GB_BANKS, 0, 0, 0, 0, 0));
+      expect_read(REG_ECC_COUNT, 32'hFFFF, "ECC_COUNT saturated");
+      @(posedge clk);
+      ecc_event_base <= ecc_error(GB_BANKS, 0, 0, 0, 0, 0);
+      wait_cycles(40);
+      ecc_event_base <= '0;
+      expect_read(REG_ECC_COUNT, 32'hFFFF, "ECC_COUNT held at its limit");
+      expect_write_okay(REG_ECC_CLEAR, 32'h2, "ECC_CLEAR count");
+      expect_read(REG_ECC_COUNT, 32'h0, "ECC_COUNT after its clear");
+    end
+
+    // Buffer ECC enable and injection
+    $display("tb_hn_regs: ECC enable and injection");
+    expect_write_okay(REG_ECC_CTRL, 32'h0, "ECC_CTRL disable");
+    check(!ecc_enable, "ECC disabled at the buffer");
+    expect_write_okay(REG_ECC_CTRL, 32'h1, "ECC_CTRL enable");
+    check(ecc_enable, "ECC enabled at the buffer");
+    for (int round = 0; round < 8; round++) begin
+      int bank;
+      int bit0;
+      int bit1;
+      bit second;
+      logic [31:0] armed;
+      bank   = $urandom_range(7);
+      bit0   = $urandom_range(127);
+      bit1   = $urandom_range(127);
+      second = 1'($urandom);
+      armed  = inject_value(1, bank, bit0, second, bit1);
+      expect_write_okay(REG_ECC_INJECT, armed, "ECC_INJECT arm");
+      expect_read(REG_ECC_INJECT, armed, "ECC_INJECT armed");
+      check(
+          inject_valid && (inject.bank == 3'(bank)) && (inject.bit0 == 7'(bit0)) &&
+                (inject.second == second) && (inject.bit1 == 7'(bit1)),
+          "armed injection at the buffer");
+      pulse_taken();
+      @(posedge clk);
+      check(!inject_valid, "injection disarmed once taken");
+      expect_read(REG_ECC_INJECT, armed & ~32'h1, "ECC_INJECT after the take keeps its fields");
+      pulse_taken();
+      expect_read(REG_ECC_INJECT, armed & ~32'h1, "ECC_INJECT after a take while disarmed");
+      expect_write_okay(REG_ECC_INJECT, armed, "ECC_INJECT arm again");
+      expect_write_okay(REG_ECC_INJECT, armed & ~32'h1, "ECC_INJECT disarm");
+      check(!inject_valid, "injection disarmed by a write of 0");
+    end
+    expect_write_okay(REG_ECC_INJECT, 32'h0, "ECC_INJECT clear");
+    axil_write(REG_ECC_INJECT, 32'h007F_FF71, 4'b0001, write_response);
+    expect_read(REG_ECC_INJECT, 32'h71, "ECC_INJECT written in its low byte only");
+    expect_write_okay(REG_ECC_INJECT, 32'h0, "ECC_INJECT clear");
+
+    // Requests that meet in the cycle in which a write is accepted, and in the cycles around it
+    $display("tb_hn_regs: ECC requests that meet");
+    stall_percent = 0;
+    for (int offset = -1; offset <= 1; offset++) begin
+      hn_gb_ecc_event_t first;
+      hn_gb_ecc_event_t second;
+      logic [31:0] expected_capture;
+      logic [31:0] expected_count;
+      logic [31:0] expected_inject;
+      first  = ecc_error(1, 0, 0, 2, 100, 'h41);
+      second = ecc_error(5, 1, 1, 5, 1234, 'h3C);
+
+      // Capture clear and a new error: the error wins
+      expect_write_okay(REG_ECC_CLEAR, 32'h3, "ECC_CLEAR capture and count");
+      pulse_ecc(first);
+      meet_address = REG_ECC_CLEAR;
+      meet_event   = second;
+      meet_taken   = 1'b0;
+      if (offset < 0) begin
+        pulse_ecc(second);
+      end
+      meet_mode <= (offset == 0) ? MEET_SAME : (offset > 0) ? MEET_AFTER : MEET_NONE;
+      expect_write_okay(REG_ECC_CLEAR, 32'h1, "ECC_CLEAR capture meeting an error");
+      meet_mode <= MEET_NONE;
+      expected_capture = (offset < 0) ? 32'h0 : capture_value(1, 5, 1234, 'h3C);
+      expect_read(REG_ECC_CAPTURE, expected_capture, $sformatf(
+                  "ECC_CAPTURE with an error %0d cycles from its clear", offset));
+
+      // Count clear and corrected errors: the clear wins
+      expect_write_okay(REG_ECC_CLEAR, 32'h2, "ECC_CLEAR count");
+      pulse_ecc(ecc_error(7, 0, 0, 0, 0, 0));
+      if (offset < 0) begin
+        pulse_ecc(second);
+      end
+      meet_mode <= (offset == 0) ? MEET_SAME : (offset > 0) ? MEET_AFTER : MEET_NONE;
+      expect_write_okay(REG_ECC_CLEAR, 32'h2, "ECC_CLEAR count meeting corrected errors");
+      meet_mode <= MEET_NONE;
+      expected_count = (offset > 0) ? 32'd5 : 32'd0;
+      expect_read(REG_ECC_COUNT, expected_count, $sformatf(
+                  "ECC_COUNT with five corrected errors %0d cycles from its clear", offset));
+
+      // A new arming and the take of the previous one: the write wins
+      expect_write_okay(REG_ECC_INJECT, inject_value(1, 1, 10, 0, 0), "ECC_INJECT arm");
+      meet_address = REG_ECC_INJECT;
+      meet_event   = '0;
+      meet_taken   = 1'b1;
+      if (offset < 0) begin
+        pulse_taken();
+      end
+      meet_mode <= (offset == 0) ? MEET_SAME : (offset > 0) ? MEET_AFTER : MEET_NONE;
+      expect_write_okay(REG_ECC_INJECT, inject_value(1, 6, 70, 1, 65), "ECC_INJECT rearm");
+      meet_mode <= MEET_NONE;
+      expected_inject = inject_value((offset <= 0), 6, 70, 1, 65);
+      expect_read(REG_ECC_INJECT, expected_inject, $sformatf(
+                  "ECC_INJECT with a take %0d cycles from a new arming", offset));
+      check(inject_valid == (offset <= 0), "arm at the buffer after the meeting take");
+
+      // A disarming write and a take: both leave arm at 0
+      meet_mode <= (offset == 0) ? MEET_SAME : (offset > 0) ? MEET_AFTER : MEET_NONE;
+      expect_write_okay(REG_ECC_INJECT, inject_value(0, 6, 70, 1, 65), "ECC_INJECT disarm");
+      meet_mode <= MEET_NONE;
+      expect_read(REG_ECC_INJECT, inject_value(0, 6, 70, 1, 65), "ECC_INJECT disarmed");
     end
 
     $display("tb_hn_regs: %0d passed, %0d failed", passed, failed);
