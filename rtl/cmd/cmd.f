@@ -14,6 +14,7 @@ rtl/cmd/hn_cmd_chain_check.sv
 rtl/cmd/hn_cmd_route_check.sv
 rtl/cmd/hn_cmd_decode.sv
 rtl/cmd/hn_cmd_config.sv
+rtl/cmd/hn_cmd_ecc.sv
 rtl/cmd/hn_cmd_scoreboard.sv
 rtl/cmd/hn_cmd_sem.sv
 rtl/cmd/hn_cmd_slots.sv

@@ -67,6 +67,14 @@ module hn_cmd
     input logic post_cmd_done,
     input logic psum_cmd_done,
 
+    // Uncorrectable buffer words used for a live layer
+    input logic             feeder_cmd_ecc_valid,
+    input hn_gb_ecc_fault_t feeder_cmd_ecc,
+    input logic             psum_cmd_ecc_valid,
+    input hn_gb_ecc_fault_t psum_cmd_ecc,
+    input logic             post_cmd_ecc_valid,
+    input hn_gb_ecc_fault_t post_cmd_ecc,
+
     // Data sources stop, flush
     output logic cmd_sources_stop,
     output logic cmd_flush,
@@ -250,6 +258,9 @@ module hn_cmd
 
   // Phases
   logic [SLOT_W-1:0] head_slot;
+  logic slot_retire;
+  logic [SLOTS-1:0] ecc_fault_set;
+  hn_cmd_fault_t [SLOTS-1:0] ecc_fault;
   logic phase_busy;
   logic weights_request;
   logic weights_grant;
@@ -325,6 +336,7 @@ module hn_cmd
       .slot_fetching           (slot_fetching),
       .slot_blocked            (slot_blocked),
       .head_slot               (head_slot),
+      .slot_retire             (slot_retire),
       .busy                    (phase_busy),
       .verdict_valid           (verdict_valid),
       .verdict_slot            (verdict_slot),
@@ -385,6 +397,8 @@ module hn_cmd
       .feeder_cmd_done         (feeder_cmd_done),
       .post_cmd_done           (post_cmd_done),
       .psum_cmd_done           (psum_cmd_done),
+      .ecc_fault_set           (ecc_fault_set),
+      .ecc_fault               (ecc_fault),
       .record_valid            (phase_record_valid),
       .record_ready            (phase_record_ready),
       .record                  (phase_record),
@@ -427,6 +441,8 @@ module hn_cmd
   );
 
   // Unit configurations
+  hn_cmd_take_t [ECC_SOURCES-1:0] layer_take;
+
   hn_cmd_config #(
       .MESH_DIM(MESH_DIM)
   ) u_config (
@@ -466,7 +482,40 @@ module hn_cmd
       .cmd_post_cfg             (cmd_post_cfg),
       .cmd_psum_cfg_valid       (cmd_psum_cfg_valid),
       .psum_cmd_cfg_ready       (psum_cmd_cfg_ready),
-      .cmd_psum_cfg             (cmd_psum_cfg)
+      .cmd_psum_cfg             (cmd_psum_cfg),
+      .feeder_layer_take        (layer_take[ECC_FEEDER]),
+      .psum_layer_take          (layer_take[ECC_PSUM]),
+      .post_layer_take          (layer_take[ECC_POST])
+  );
+
+  // Owners of buffer errors
+  logic [ECC_SOURCES-1:0] ecc_report_valid;
+  hn_gb_ecc_fault_t [ECC_SOURCES-1:0] ecc_report;
+
+  always_comb begin
+    ecc_report_valid = '0;
+    ecc_report_valid[ECC_FEEDER] = feeder_cmd_ecc_valid;
+    ecc_report_valid[ECC_PSUM] = psum_cmd_ecc_valid;
+    ecc_report_valid[ECC_POST] = post_cmd_ecc_valid;
+    ecc_report = '0;
+    ecc_report[ECC_FEEDER] = feeder_cmd_ecc;
+    ecc_report[ECC_PSUM] = psum_cmd_ecc;
+    ecc_report[ECC_POST] = post_cmd_ecc;
+  end
+
+  hn_cmd_ecc u_ecc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (fault_clear),
+      .fault_active(fault_active),
+      .slot_used   (~slot_free),
+      .head_slot   (head_slot),
+      .retire      (slot_retire),
+      .layer_take  (layer_take),
+      .report_valid(ecc_report_valid),
+      .report      (ecc_report),
+      .fault_set   (ecc_fault_set),
+      .fault       (ecc_fault)
   );
 
   // Records

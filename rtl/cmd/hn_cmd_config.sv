@@ -50,7 +50,12 @@ module hn_cmd_config
     output hn_post_cfg_t                            cmd_post_cfg,
     output logic                                    cmd_psum_cfg_valid,
     input  logic                                    psum_cmd_cfg_ready,
-    output hn_psum_cfg_t                            cmd_psum_cfg
+    output hn_psum_cfg_t                            cmd_psum_cfg,
+
+    // Configurations taken by the units that report buffer errors
+    output hn_cmd_take_t feeder_layer_take,
+    output hn_cmd_take_t psum_layer_take,
+    output hn_cmd_take_t post_layer_take
 );
 
   localparam int Clusters = MESH_DIM * MESH_DIM;
@@ -299,6 +304,7 @@ module hn_cmd_config
 
   // Post-processing hold, refilled only when it was empty at the start of the cycle
   hn_post_cfg_t post_hold_q;
+  logic [SLOT_W-1:0] post_slot_q;
   logic post_valid_q;
   logic post_copy_waiting_q;
   logic post_copy_due;
@@ -317,6 +323,7 @@ module hn_cmd_config
           layer: layer,
           cluster_to_post: cluster_to_post
       };
+      post_slot_q <= capture_slot_q;
     end
   end
 
@@ -414,6 +421,23 @@ module hn_cmd_config
       };
   assign cmd_feeder_cfg_valid = feeder_valid_q[feeder_read_q] && (feeder_starts_q != '0);
   assign cmd_feeder_cfg = feeder_entry_q[feeder_read_q].cfg;
+  // Report each take with its slot and parity
+  assign feeder_layer_take = '{
+          valid: feeder_take,
+          slot: feeder_entry_q[feeder_read_q].slot,
+          parity: feeder_entry_q[feeder_read_q].cfg.layer_parity
+      };
+  assign psum_layer_take = '{
+          valid: psum_pending_q && psum_cmd_cfg_ready,
+          slot: capture_slot_q,
+          parity: layer_parity_q
+      };
+  assign post_layer_take = '{
+          valid: post_take,
+          slot: post_slot_q,
+          parity: post_hold_q.layer_parity
+      };
+
   assign cmd_wpath_cfg_valid = wpath_pending_q;
   assign cmd_wpath_cfg = '{
           layer_parity: layer_parity_q,

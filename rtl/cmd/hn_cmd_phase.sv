@@ -34,6 +34,7 @@ module hn_cmd_phase
     output logic [SLOTS-1:0] slot_fetching,
     output logic [SLOTS-1:0] slot_blocked,
     output logic [SLOT_W-1:0] head_slot,
+    output logic slot_retire,
     output logic busy,
 
     // Verdict
@@ -109,6 +110,10 @@ module hn_cmd_phase
     input logic feeder_cmd_done,
     input logic post_cmd_done,
     input logic psum_cmd_done,
+
+    // Buffer errors charged by their owners
+    input logic          [SLOTS-1:0] ecc_fault_set,
+    input hn_cmd_fault_t [SLOTS-1:0] ecc_fault,
 
     // Records and faults
     output logic               record_valid,
@@ -203,6 +208,7 @@ module hn_cmd_phase
   logic [SLOT_W-1:0] write_slot;
   logic read_error;
   logic write_error;
+  logic write_ecc;
   logic desc_done_event;
   logic sem_done_event;
   logic weights_done_event;
@@ -223,6 +229,7 @@ module hn_cmd_phase
       .write_slot              (write_slot),
       .read_error              (read_error),
       .write_error             (write_error),
+      .write_ecc               (write_ecc),
       .desc_done_event         (desc_done_event),
       .sem_done_event          (sem_done_event),
       .weights_done_event      (weights_done_event),
@@ -515,6 +522,7 @@ module hn_cmd_phase
   assign retire_ready = (state_q[head_q] == SLOT_RETIRE) && !slot_blocked[head_q] &&
       (load_pending_q[head_q] == '0) && !weights_pending_q[head_q] && !fault_active;
   assign retire = retire_ready && (!retire_needs_record || record_ready);
+  assign slot_retire = retire;
   assign record_valid = retire_ready && retire_needs_record;
   assign job_retire = retire && last_q[head_q];
 
@@ -670,6 +678,10 @@ module hn_cmd_phase
       .write_error       (write_error),
       .write_resp        (dma_cmd_write_done.resp),
       .write_address     (dma_cmd_write_done.address),
+      .write_ecc         (write_ecc),
+      .write_ecc_location(dma_cmd_write_done.ecc_location),
+      .ecc_fault_set     (ecc_fault_set),
+      .ecc_fault         (ecc_fault),
       .state_q           (state_q),
       .seq_q             (seq_q),
       .ring_index_q      (ring_index_q),

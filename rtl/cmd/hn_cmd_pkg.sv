@@ -131,6 +131,34 @@ package hn_cmd_pkg;
     logic [31:0] detail_hi;
   } hn_cmd_fault_t;
 
+  // Units that report uncorrectable buffer words of their layers
+  localparam int ECC_SOURCES = 3;
+  localparam int ECC_FEEDER = 0;
+  localparam int ECC_PSUM = 1;
+  localparam int ECC_POST = 2;
+
+  // Configuration taken by a unit: the descriptor slot and the layer parity it carries
+  typedef struct packed {
+    logic valid;
+    logic [SLOT_W-1:0] slot;
+    logic parity;
+  } hn_cmd_take_t;
+
+  // Slot holding a unit's layer of one parity
+  typedef struct packed {
+    logic valid;
+    logic [SLOT_W-1:0] slot;
+  } hn_cmd_owner_t;
+
+  // Detail word of a buffer ECC fault
+  function automatic logic [31:0] gb_ecc_detail(hn_gb_location_t location);
+    logic [31:0] detail;
+    detail = '0;
+    detail[FAULT_GB_ROW_LSB+:GB_ROW_W] = location.row;
+    detail[FAULT_GB_BANK_LSB+:GB_BANK_W] = location.bank;
+    return detail;
+  endfunction
+
   // Work out a region's bank set and row range
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic hn_cmd_sb_region_t sb_region_of(hn_region_t region);

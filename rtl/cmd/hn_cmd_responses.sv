@@ -21,6 +21,7 @@ module hn_cmd_responses
     output logic [SLOT_W-1:0] write_slot,
     output logic              read_error,
     output logic              write_error,
+    output logic              write_ecc,
     output logic              desc_done_event,
     output logic              sem_done_event,
     output logic              weights_done_event,
@@ -52,7 +53,9 @@ module hn_cmd_responses
   // Name the event of each response
   always_comb begin
     read_error = read_match && dma_cmd_read_done.error;
-    write_error = write_match && dma_cmd_write_done.error;
+    // An uncorrectable word read for a store takes precedence over the burst's response
+    write_ecc = write_match && dma_cmd_write_done.ecc_error;
+    write_error = write_match && (dma_cmd_write_done.error || dma_cmd_write_done.ecc_error);
     desc_done_event = read_match && !read_error && (read_purpose == READ_MAIN) &&
         (slot_state[read_slot] == SLOT_FETCH);
     sem_done_event = read_match && !read_error && (read_purpose == READ_MAIN) &&

@@ -69,6 +69,10 @@ module hn_cmd_slots
     input logic write_error,
     input axi_resp_e write_resp,
     input logic [AXI_ADDR_W-1:0] write_address,
+    input logic write_ecc,
+    input hn_gb_location_t write_ecc_location,
+    input logic [SLOTS-1:0] ecc_fault_set,
+    input hn_cmd_fault_t [SLOTS-1:0] ecc_fault,
 
     // Slot state
     output hn_cmd_slot_state_e [SLOTS-1:0]                   state_q,
@@ -129,13 +133,25 @@ module hn_cmd_slots
         fault_set[slot] = 1'b1;
         fault_new[slot] = '{code: FAULT_ILLEGAL_DESC, detail: 32'(verdict_field), detail_hi: '0};
       end
+      if (ecc_fault_set[slot]) begin
+        fault_set[slot] = 1'b1;
+        fault_new[slot] = ecc_fault[slot];
+      end
       if (write_error && (write_slot == SLOT_W'(slot))) begin
         fault_set[slot] = 1'b1;
-        fault_new[slot] = '{
-            code: write_code(write_resp),
-            detail: write_address[31:0],
-            detail_hi: 32'(write_address[AXI_ADDR_W-1:32])
-        };
+        if (write_ecc) begin
+          fault_new[slot] = '{
+              code: FAULT_GB_ECC,
+              detail: gb_ecc_detail(write_ecc_location),
+              detail_hi: '0
+          };
+        end else begin
+          fault_new[slot] = '{
+              code: write_code(write_resp),
+              detail: write_address[31:0],
+              detail_hi: 32'(write_address[AXI_ADDR_W-1:32])
+          };
+        end
       end
       if (read_error && (read_slot == SLOT_W'(slot))) begin
         fault_set[slot] = 1'b1;

@@ -39,3 +39,26 @@ bind hn_cmd hn_cmd_config_checker u_config_checker (
     .feeder_cmd_cfg_ready(u_config.feeder_cmd_cfg_ready),
     .cmd_post_cfg_valid(u_config.cmd_post_cfg_valid)
 );
+
+// Bind the buffer error checker above the owners, because it keeps the committed parities apart
+bind hn_cmd hn_cmd_ecc_checker u_ecc_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(fault_clear),
+    .fault_active(fault_active),
+    .commit(u_config.commit),
+    .commit_slot(u_config.commit_slot),
+    .parity_q(u_config.parity_q),
+    .slot_used(~slot_free),
+    .head_slot(head_slot),
+    .retire(slot_retire),
+    .layer_take(layer_take),
+    .report_valid(ecc_report_valid),
+    .report(ecc_report),
+    .fault_set(ecc_fault_set),
+    .fault(ecc_fault),
+    .unit_done({post_cmd_done, psum_cmd_done, feeder_cmd_done}),
+    .dma_cmd_write_done_valid(dma_cmd_write_done_valid),
+    .dma_cmd_write_done(dma_cmd_write_done),
+    .write_ecc(u_phase.write_ecc)
+);
