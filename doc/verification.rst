@@ -59,6 +59,15 @@ Tests
        three-descriptor job, illegal descriptors with their field
        identifiers, a failing load, recovery, a doorbell into a full queue,
        the psum configuration handshake and the release of the spill region.
+       Uncorrectable buffer words reported by the feeders, the psum unit
+       and post-processing are charged as ``FAULT_GB_ECC`` to the descriptor
+       whose layer has the reported parity: while the layer runs, in the
+       cycle of the unit's layer end, a few cycles after it with the next
+       layer already in the unit, and for the older and the younger of two
+       layers in a unit. A report for a layer that has retired, reports with
+       no layer in the units and reports during a fault sequence charge
+       nothing. A store whose burst read an uncorrectable word is charged
+       with its location, ahead of an SLVERR, DECERR or OKAY response.
      - passes
    * - ``test-cmd-rules``
      - The decoder's validation against a model of the legality rules
@@ -95,7 +104,12 @@ Tests
      - Reset values and access types of every register, SLVERR on unmapped
        addresses, write-one-to-clear interrupt status, the 64-bit counters
        with their atomic reads, and an access in the first cycle after
-       reset, under random AXI4-Lite backpressure.
+       reset, under random AXI4-Lite backpressure. The buffer ECC registers:
+       the enable, the capture of the first error, the count with its
+       saturation, both clears, the injection with its take, the clear
+       status bit and the two ECC interrupt causes. Each of the three ECC
+       requests that meet is placed in the cycle in which the bus accepts
+       the write, and in the cycles before and after it.
      - passes
    * - ``test-dma``
      - Tile loads with padding, stores, weight stream reservation, record

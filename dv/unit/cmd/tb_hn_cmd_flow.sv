@@ -69,6 +69,12 @@ module tb_hn_cmd_flow;
   logic feeder_done;
   logic wpath_done;
   logic post_done;
+  logic feeder_ecc_valid;
+  hn_gb_ecc_fault_t feeder_ecc;
+  logic psum_ecc_valid;
+  hn_gb_ecc_fault_t psum_ecc;
+  logic post_ecc_valid;
+  hn_gb_ecc_fault_t post_ecc;
   logic sources_stop;
   logic flush;
   logic [Clusters-1:0] cluster_hold;
@@ -131,6 +137,12 @@ module tb_hn_cmd_flow;
       .wpath_cmd_done             (wpath_done),
       .post_cmd_done              (post_done),
       .psum_cmd_done              (psum_done),
+      .feeder_cmd_ecc_valid       (feeder_ecc_valid),
+      .feeder_cmd_ecc             (feeder_ecc),
+      .psum_cmd_ecc_valid         (psum_ecc_valid),
+      .psum_cmd_ecc               (psum_ecc),
+      .post_cmd_ecc_valid         (post_ecc_valid),
+      .post_cmd_ecc               (post_ecc),
       .cmd_sources_stop           (sources_stop),
       .cmd_flush                  (flush),
       .cmd_power_cluster_hold     (cluster_hold),
@@ -144,6 +156,10 @@ module tb_hn_cmd_flow;
   axi_resp_e read_error_resp;
   longint write_error_address;
   axi_resp_e write_error_resp;
+  // Store whose burst read an uncorrectable word, and the response it carries beside the flag
+  longint ecc_store_address;
+  hn_gb_location_t ecc_store_location;
+  axi_resp_e ecc_store_resp;
 
   function automatic logic [127:0] beat_at(longint address);
     longint key;
@@ -580,6 +596,8 @@ module tb_hn_cmd_flow;
           // Report the second burst of the command as the failing one
           read_done.address <= (longint'(entry.read.xfer.address) == error_address) ?
               AXI_ADDR_W'(error_address + 'h100) : '0;
+          read_done.ecc_error <= 1'b0;
+          read_done.ecc_location <= '0;
         end
       end else begin
         write_done_valid <= 1'b1;
@@ -590,6 +608,16 @@ module tb_hn_cmd_flow;
             write_error_resp : AXI_RESP_OKAY;
         write_done.address <= (longint'(entry.write.xfer.address) == write_error_address) ?
             AXI_ADDR_W'(write_error_address + 'h100) : '0;
+        write_done.ecc_error <= 1'b0;
+        write_done.ecc_location <= '0;
+        if ((entry.write.kind == DMA_WRITE_TILE) &&
+            (longint'(entry.write.xfer.address) == ecc_store_address)) begin
+          write_done.ecc_error <= 1'b1;
+          write_done.ecc_location <= ecc_store_location;
+          write_done.error <= (ecc_store_resp != AXI_RESP_OKAY);
+          write_done.resp <= ecc_store_resp;
+          write_done.address <= AXI_ADDR_W'(ecc_store_address + 'h40);
+        end
         answered.push_back('{cycle: cycle, is_read: 0, kind: int'(entry.write.kind),
                            seq: entry.write.seq, address: longint'(entry.write.xfer.address),
                            value: entry.write.payload[31:0], ring_index: -1});
@@ -615,9 +643,14 @@ module tb_hn_cmd_flow;
   assign cluster_cfg_ready = '1;
   assign act_cfg_ready = 1'b1;
   assign weight_cfg_ready = 1'b1;
-  assign feeder_cfg_ready = (cycle >= feeder_ready_from);
+  // With hold_two each unit holds at most two layers, as the real units do
+  bit hold_two;
+  longint feeder_delay;
+  int post_held;
+
+  assign feeder_cfg_ready = (cycle >= feeder_ready_from) && (!hold_two || (feeder_due.size() < 2));
   assign wpath_cfg_ready = 1'b1;
-  assign post_cfg_ready = 1'b1;
+  assign post_cfg_ready = !hold_two || (post_held < 2);
   assign wpath_done = 1'b0;
 
   // Psum unit: takes each configuration at once and reports it after psum_delay cycles
@@ -626,7 +659,7 @@ module tb_hn_cmd_flow;
   longint psum_done_cycles[$];
   longint psum_delay;
 
-  assign psum_cfg_ready = 1'b1;
+  assign psum_cfg_ready = !hold_two || (psum_due.size() < 2);
 
   always @(posedge clk) begin
     if (rst_n && psum_cfg_valid && psum_cfg_ready && !flush) begin
@@ -644,6 +677,7 @@ module tb_hn_cmd_flow;
       void'(psum_due.pop_front());
       psum_done <= 1'b1;
       psum_done_cycles.push_back(cycle);
+      ecc_done_cycles[hn_cmd_pkg::ECC_PSUM].push_back(cycle);
     end
   end
 
@@ -655,7 +689,7 @@ module tb_hn_cmd_flow;
       handover_cycle = cycle;
     end
     if (rst_n && feeder_cfg_valid && feeder_cfg_ready && !flush) begin
-      feeder_due.push_back(cycle + 30);
+      feeder_due.push_back(cycle + feeder_delay);
       post_due.push_back(cycle + post_delay);
       feeder_taken.push_back(feeder_cfg);
       feeder_take_cycles.push_back(cycle);
@@ -677,6 +711,7 @@ module tb_hn_cmd_flow;
     if (flush) begin
       feeder_due.delete();
       post_due.delete();
+      post_held = 0;
     end
     if (rst_n && irq_event[IRQ_COMPLETION_BIT]) irq_completions++;
     if (rst_n && irq_event[IRQ_FAULT_BIT]) irq_faults++;
@@ -689,10 +724,122 @@ module tb_hn_cmd_flow;
     if ((feeder_due.size() > 0) && (feeder_due[0] <= cycle)) begin
       void'(feeder_due.pop_front());
       feeder_done <= 1'b1;
+      ecc_done_cycles[hn_cmd_pkg::ECC_FEEDER].push_back(cycle);
     end
     if ((post_due.size() > 0) && (post_due[0] <= cycle)) begin
       void'(post_due.pop_front());
       post_done <= 1'b1;
+      ecc_done_cycles[hn_cmd_pkg::ECC_POST].push_back(cycle);
+      post_held--;
+    end
+  end
+
+  // Buffer error reports. The takes and layer ends of each unit are logged, and a planned report
+  // is sent a number of cycles after one of them, with the parity of a layer the unit took.
+  typedef enum int {
+    AT_TAKE,
+    AT_DONE,
+    AT_RETIRE,
+    AT_FLUSH,
+    AT_CYCLE
+  } ecc_trigger_e;
+
+  typedef struct {
+    int source;
+    ecc_trigger_e trigger;
+    longint index;
+    longint offset;
+    int parity_of;
+    hn_gb_location_t location;
+    longint sent;
+  } ecc_plan_t;
+
+  ecc_plan_t ecc_plans[$];
+  longint ecc_take_cycles[hn_cmd_pkg::ECC_SOURCES][$];
+  logic ecc_take_parity[hn_cmd_pkg::ECC_SOURCES][$];
+  longint ecc_done_cycles[hn_cmd_pkg::ECC_SOURCES][$];
+  longint retire_cycles[$];
+  longint flush_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && feeder_cfg_valid && feeder_cfg_ready && !flush) begin
+      ecc_take_cycles[hn_cmd_pkg::ECC_FEEDER].push_back(cycle);
+      ecc_take_parity[hn_cmd_pkg::ECC_FEEDER].push_back(feeder_cfg.layer_parity);
+    end
+    if (rst_n && psum_cfg_valid && psum_cfg_ready && !flush) begin
+      ecc_take_cycles[hn_cmd_pkg::ECC_PSUM].push_back(cycle);
+      ecc_take_parity[hn_cmd_pkg::ECC_PSUM].push_back(psum_cfg.layer_parity);
+    end
+    if (rst_n && post_cfg_valid && post_cfg_ready && !flush) begin
+      ecc_take_cycles[hn_cmd_pkg::ECC_POST].push_back(cycle);
+      ecc_take_parity[hn_cmd_pkg::ECC_POST].push_back(post_cfg.layer_parity);
+      post_held++;
+    end
+    if (rst_n && u_dut.slot_retire) begin
+      retire_cycles.push_back(cycle);
+    end
+    if (rst_n && flush && (flush_cycle < 0)) begin
+      flush_cycle = cycle;
+    end
+  end
+
+  // Send each planned report once, after the unit models have driven their layer ends
+  always @(negedge clk) begin
+    #1;
+    feeder_ecc_valid <= 1'b0;
+    psum_ecc_valid   <= 1'b0;
+    post_ecc_valid   <= 1'b0;
+    foreach (ecc_plans[index]) begin
+      int source;
+      longint due;
+      hn_gb_ecc_fault_t report;
+      source = ecc_plans[index].source;
+      due = -1;
+      case (ecc_plans[index].trigger)
+        AT_TAKE: begin
+          if (longint'(ecc_take_cycles[source].size()) > ecc_plans[index].index) begin
+            due = ecc_take_cycles[source][ecc_plans[index].index] + ecc_plans[index].offset;
+          end
+        end
+        AT_DONE: begin
+          if (longint'(ecc_done_cycles[source].size()) > ecc_plans[index].index) begin
+            due = ecc_done_cycles[source][ecc_plans[index].index] + ecc_plans[index].offset;
+          end
+        end
+        AT_RETIRE: begin
+          if (longint'(retire_cycles.size()) > ecc_plans[index].index) begin
+            due = retire_cycles[ecc_plans[index].index] + ecc_plans[index].offset;
+          end
+        end
+        AT_FLUSH: begin
+          if (flush_cycle >= 0) due = flush_cycle + ecc_plans[index].offset;
+        end
+        default: due = ecc_plans[index].index;
+      endcase
+      if ((ecc_plans[index].sent < 0) && (due == cycle)) begin
+        // A negative parity_of names the parity itself: -1 for 0, -2 for 1
+        if (ecc_plans[index].parity_of < 0) begin
+          report.layer_parity = (ecc_plans[index].parity_of == -2);
+        end else begin
+          report.layer_parity = ecc_take_parity[source][ecc_plans[index].parity_of];
+        end
+        report.location = ecc_plans[index].location;
+        case (source)
+          hn_cmd_pkg::ECC_FEEDER: begin
+            feeder_ecc_valid <= 1'b1;
+            feeder_ecc <= report;
+          end
+          hn_cmd_pkg::ECC_PSUM: begin
+            psum_ecc_valid <= 1'b1;
+            psum_ecc <= report;
+          end
+          default: begin
+            post_ecc_valid <= 1'b1;
+            post_ecc <= report;
+          end
+        endcase
+        ecc_plans[index].sent = cycle;
+      end
     end
   end
 
@@ -1183,6 +1330,246 @@ module tb_hn_cmd_flow;
     flow_ring_index += 2;
   endtask
 
+  // Plan one report of a unit, sent offset cycles after the index-th event of the trigger
+  function automatic ecc_plan_t ecc_report(int source, ecc_trigger_e trigger, longint index,
+                                           int offset, int parity_of, int bank, int row);
+    ecc_plan_t plan;
+    plan.source = source;
+    plan.trigger = trigger;
+    plan.index = index;
+    plan.offset = longint'(offset);
+    plan.parity_of = parity_of;
+    plan.location.bank = GB_BANK_W'(bank);
+    plan.location.row = GB_ROW_W'(row);
+    plan.sent = -1;
+    return plan;
+  endfunction
+
+  // Detail word of a FAULT_GB_ECC record: row in bits 10:0, bank in bits 18:16
+  function automatic int ecc_detail(int bank, int row);
+    return (row & 'h7FF) | ((bank & 7) << 16);
+  endfunction
+
+  function automatic longint first_after(longint cycles[$], longint after);
+    foreach (cycles[index]) begin
+      if (cycles[index] > after) return cycles[index];
+    end
+    return -1;
+  endfunction
+
+  // Run a job of compute layers with the planned reports, and expect a FAULT_GB_ECC record for
+  // fault_layer with the location of the first report, or a completion when fault_layer is -1.
+  // The next job, a single layer, must complete.
+  task automatic ecc_job(string what, int layers, int fault_layer);
+    int first_record;
+    int job;
+    first_record = records.size();
+    job = int'(records[first_record-1].job) + 1;
+    for (int layer = 0; layer < layers; layer++) begin
+      put_desc((flow_ring_index + layer) % 16, flow_desc(layer, 1'b0));
+    end
+    put_desc((flow_ring_index + layers) % 16, flow_desc(0, 1'b0));
+    for (int source = 0; source < hn_cmd_pkg::ECC_SOURCES; source++) begin
+      ecc_take_cycles[source].delete();
+      ecc_take_parity[source].delete();
+      ecc_done_cycles[source].delete();
+    end
+    retire_cycles.delete();
+    flush_cycle = -1;
+    ring(flow_ring_index + layers);
+    wait_idle();
+    foreach (ecc_plans[index]) begin
+      check(ecc_plans[index].sent >= 0, $sformatf("%s: report %0d sent", what, index));
+    end
+    if (fault_layer >= 0) begin
+      expect_record(first_record, RECORD_FAULT, FAULT_GB_ECC, job,
+                    (flow_ring_index + fault_layer) % 65536, ecc_detail(
+                    int'(ecc_plans[0].location.bank), int'(ecc_plans[0].location.row)),
+                    fault_layer);
+      if (records.size() > first_record) begin
+        check(records[first_record].detail_hi == 0, $sformatf(
+              "%s: detail_hi %0h", what, records[first_record].detail_hi));
+      end
+      check(records.size() == first_record + 1, $sformatf(
+            "%s: %0d records, expected 1", what, records.size() - first_record));
+    end else begin
+      expect_record(first_record, RECORD_COMPLETION, FAULT_NONE, job,
+                    (flow_ring_index + layers - 1) % 65536, 0, layers);
+    end
+    flow_ring_index += layers;
+    ecc_plans.delete();
+
+    // The next job runs normally
+    first_record = records.size();
+    ring(flow_ring_index + 1);
+    wait_idle();
+    expect_record(first_record, RECORD_COMPLETION, FAULT_NONE, job + 1, flow_ring_index % 65536, 0,
+                  1);
+    flow_ring_index += 1;
+  endtask
+
+  // Charge reports of every unit to the descriptor that owns the layer of the reported parity
+  task automatic ecc_unit_cases();
+    longint sent;
+    int unit;
+    hold_two = 1;
+    feeder_delay = 80;
+    post_delay = 120;
+
+    $display("tb_hn_cmd_flow: feeder report while the layer feeds");
+    unit = hn_cmd_pkg::ECC_FEEDER;
+    ecc_plans.push_back(ecc_report(unit, AT_TAKE, 0, 5, 0, 3, 1000));
+    ecc_job("feeder report while feeding", 2, 0);
+
+    $display("tb_hn_cmd_flow: feeder report in the cycle of the feeders' layer end");
+    ecc_plans.push_back(ecc_report(unit, AT_DONE, 1, 0, 1, 7, 2047));
+    ecc_job("feeder report in the done cycle", 2, 1);
+
+    $display("tb_hn_cmd_flow: feeder report for the older of two layers in the feeders");
+    ecc_plans.push_back(ecc_report(unit, AT_TAKE, 1, 2, 0, 1, 5));
+    ecc_job("feeder report for the older layer", 2, 0);
+    sent = ecc_take_cycles[unit][1] + 2;
+    check((ecc_done_cycles[unit].size() == 0) || (ecc_done_cycles[unit][0] > sent),
+          "feeders still held the older layer at the report");
+
+    $display("tb_hn_cmd_flow: feeder report two cycles after the layer end, next layer held");
+    ecc_plans.push_back(ecc_report(unit, AT_DONE, 0, 2, 0, 2, 321));
+    ecc_job("feeder report after the layer end", 2, 0);
+    check(
+        (ecc_take_cycles[unit].size() > 1) &&
+              (ecc_take_cycles[unit][1] < ecc_done_cycles[unit][0] + 2),
+        "feeders held the next layer at the late report");
+
+    $display("tb_hn_cmd_flow: psum report three cycles after its layer end, next layer held");
+    unit = hn_cmd_pkg::ECC_PSUM;
+    psum_delay = 100;
+    ecc_plans.push_back(ecc_report(unit, AT_DONE, 0, 3, 0, 4, 777));
+    ecc_job("psum report after the layer end", 2, 0);
+    check(
+        (ecc_take_cycles[unit].size() > 1) &&
+              (ecc_take_cycles[unit][1] < ecc_done_cycles[unit][0] + 3),
+        "psum unit held the next layer at the late report");
+
+    $display("tb_hn_cmd_flow: psum report for the younger of two layers");
+    ecc_plans.push_back(ecc_report(unit, AT_TAKE, 1, 2, 1, 6, 1500));
+    ecc_job("psum report for the younger layer", 2, 1);
+    check(
+        (ecc_done_cycles[unit].size() == 0) ||
+              (ecc_done_cycles[unit][0] > ecc_take_cycles[unit][1] + 2),
+        "psum unit still held the older layer at the report");
+
+    $display("tb_hn_cmd_flow: psum report in the cycle of its layer end");
+    ecc_plans.push_back(ecc_report(unit, AT_DONE, 1, 0, 1, 0, 12));
+    ecc_job("psum report in the done cycle", 2, 1);
+    psum_delay = 1;
+
+    $display("tb_hn_cmd_flow: post-processing report in the cycle of its layer end");
+    unit = hn_cmd_pkg::ECC_POST;
+    ecc_plans.push_back(ecc_report(unit, AT_DONE, 1, 0, 1, 5, 640));
+    ecc_job("post report in the done cycle", 2, 1);
+
+    $display("tb_hn_cmd_flow: post-processing report for the older of two layers");
+    ecc_plans.push_back(ecc_report(unit, AT_TAKE, 1, 2, 0, 3, 64));
+    ecc_job("post report for the older layer", 2, 0);
+    check(
+        (ecc_done_cycles[unit].size() == 0) ||
+              (ecc_done_cycles[unit][0] > ecc_take_cycles[unit][1] + 2),
+        "post-processing still held the older layer at the report");
+
+    $display("tb_hn_cmd_flow: post-processing report for the younger of two layers");
+    ecc_plans.push_back(ecc_report(unit, AT_TAKE, 1, 3, 1, 1, 99));
+    ecc_job("post report for the younger layer", 2, 1);
+
+    // The owner of a retired layer is gone, so the report charges nothing and the layer of the
+    // other parity, still in the unit, completes
+    $display("tb_hn_cmd_flow: post-processing report for a layer that retired");
+    ecc_plans.push_back(ecc_report(unit, AT_RETIRE, 0, 1, 0, 2, 200));
+    ecc_job("post report after the retire", 2, -1);
+    sent = (retire_cycles.size() > 0) ? retire_cycles[0] + 1 : -1;
+    check((ecc_done_cycles[unit].size() > 1) && (ecc_done_cycles[unit][1] > sent),
+          "post-processing still held the younger layer at the report");
+
+    $display("tb_hn_cmd_flow: reports of every unit while nothing runs");
+    @(negedge clk);
+    for (int source = 0; source < hn_cmd_pkg::ECC_SOURCES; source++) begin
+      ecc_plans.push_back(
+          ecc_report(source, AT_CYCLE, cycle + 2 + longint'(source), 0, -1 - (source % 2), 1, 1));
+    end
+    repeat (8) @(negedge clk);
+    check(status.idle && !u_dut.fault_active, "idle after reports with no layer");
+    ecc_job("one layer after reports with no layer", 1, -1);
+
+    hold_two = 0;
+    feeder_delay = 30;
+    post_delay = 60;
+  endtask
+
+  // A store burst that read an uncorrectable word is charged to the store's descriptor, and its
+  // ECC flag takes precedence over the write response
+  task automatic ecc_store_case(string what, desc_bits_t bits, longint address, axi_resp_e resp,
+                                int bank, int row);
+    int first_record;
+    int job;
+    first_record = records.size();
+    job = int'(records[first_record-1].job) + 1;
+    put_desc(flow_ring_index % 16, bits);
+    put_desc((flow_ring_index + 1) % 16, compute_desc(0, 1, 64'h2_0000));
+    ecc_store_address = address;
+    ecc_store_location.bank = GB_BANK_W'(bank);
+    ecc_store_location.row = GB_ROW_W'(row);
+    ecc_store_resp = resp;
+    ring(flow_ring_index + 1);
+    wait_idle();
+    ecc_store_address = -1;
+    expect_record(first_record, RECORD_FAULT, FAULT_GB_ECC, job, flow_ring_index % 65536,
+                  ecc_detail(bank, row), 0);
+    if (records.size() > first_record) begin
+      check(records[first_record].detail_hi == 0, $sformatf(
+            "%s: detail_hi %0h", what, records[first_record].detail_hi));
+    end
+    ring(flow_ring_index + 2);
+    wait_idle();
+    expect_record(first_record + 1, RECORD_COMPLETION, FAULT_NONE, job + 1,
+                  (flow_ring_index + 1) % 65536, 0, 1);
+    flow_ring_index += 2;
+  endtask
+
+  // Reports of every unit during the fault sequence of a failing load are ignored
+  task automatic ecc_in_fault_case();
+    int first_record;
+    int job;
+    longint burst;
+    first_record = records.size();
+    job = int'(records[first_record-1].job) + 1;
+    burst = 64'h3_0000 + 'h100;
+    for (int layer = 0; layer < 2; layer++) begin
+      put_desc((flow_ring_index + layer) % 16, flow_desc(layer, 1'b0));
+    end
+    put_desc((flow_ring_index + 2) % 16, flow_desc(0, 1'b0));
+    flush_cycle = -1;
+    for (int source = 0; source < hn_cmd_pkg::ECC_SOURCES; source++) begin
+      ecc_plans.push_back(ecc_report(source, AT_FLUSH, 0, 2 + source, -1, 4, 4));
+      ecc_plans.push_back(ecc_report(source, AT_FLUSH, 0, 20 + source, -2, 4, 4));
+    end
+    error_address   = 64'h3_0000;
+    read_error_resp = AXI_RESP_SLVERR;
+    ring(flow_ring_index + 2);
+    wait_idle();
+    error_address = -1;
+    foreach (ecc_plans[index]) begin
+      check(ecc_plans[index].sent >= 0, $sformatf("report %0d in the fault sequence sent", index));
+    end
+    ecc_plans.delete();
+    expect_record(first_record, RECORD_FAULT, FAULT_READ_SLVERR, job, flow_ring_index % 65536,
+                  int'(burst[31:0]), 0);
+    check(records.size() == first_record + 1, "one record for a failing load with reports");
+    ring(flow_ring_index + 3);
+    wait_idle();
+    expect_record(first_record + 1, RECORD_COMPLETION, FAULT_NONE, job + 1,
+                  (flow_ring_index + 2) % 65536, 0, 1);
+    flow_ring_index += 3;
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1206,6 +1593,13 @@ module tb_hn_cmd_flow;
     feeder_ready_from = 0;
     post_delay = 60;
     own_copy_starts = 0;
+    ecc_store_address = -1;
+    ecc_store_location = '0;
+    ecc_store_resp = AXI_RESP_OKAY;
+    hold_two = 0;
+    feeder_delay = 30;
+    post_held = 0;
+    flush_cycle = -1;
     if ($value$plusargs("latency=%d", Latency)) begin
       $display("tb_hn_cmd_flow: memory latency %0d", Latency);
     end
@@ -1439,6 +1833,28 @@ module tb_hn_cmd_flow;
 
     $display("tb_hn_cmd_flow: compute start in the cycle of a copy into the feeder queue");
     handover_in_copy_case();
+
+    $display("tb_hn_cmd_flow: uncorrectable buffer words reported by the units");
+    ecc_unit_cases();
+
+    $display("tb_hn_cmd_flow: uncorrectable buffer words read for stores");
+    begin
+      desc_bits_t bits;
+      hn_xfer_t   store;
+      bits = compute_desc(0, 1, 64'h2_0000);
+      store = bits[DESC_OFF_XFER_STORE*8+:DESC_XFER_BYTES*8];
+      store.address = 64'h7_6000;
+      bits[DESC_OFF_XFER_STORE*8+:DESC_XFER_BYTES*8] = store;
+      ecc_store_case("store with an uncorrectable word and SLVERR", bits, 64'h7_6000,
+                     AXI_RESP_SLVERR, 6, 1999);
+      ecc_store_case("store with an uncorrectable word and OKAY", bits, 64'h7_6000, AXI_RESP_OKAY,
+                     1, 7);
+      ecc_store_case("store-only descriptor with an uncorrectable word", store_desc(0), 64'h7_8000,
+                     AXI_RESP_DECERR, 7, 1024);
+    end
+
+    $display("tb_hn_cmd_flow: reports during the fault sequence are ignored");
+    ecc_in_fault_case();
 
     // Leave the last job queued behind a disabled ring, so that the case can end the test
     $display("tb_hn_cmd_flow: doorbells past the ring size or behind the tail");

@@ -62,6 +62,7 @@ module tb_hn_cmd_rules;
   hn_post_cfg_t post_cfg;
   logic psum_cfg_valid;
   hn_psum_cfg_t psum_cfg;
+  hn_cmd_take_t [ECC_SOURCES-1:0] layer_take;
 
   hn_cmd_decode #(
       .MESH_DIM(MeshDim)
@@ -136,7 +137,10 @@ module tb_hn_cmd_rules;
       .cmd_post_cfg             (post_cfg),
       .cmd_psum_cfg_valid       (psum_cfg_valid),
       .psum_cmd_cfg_ready       (1'b1),
-      .cmd_psum_cfg             (psum_cfg)
+      .cmd_psum_cfg             (psum_cfg),
+      .feeder_layer_take        (layer_take[ECC_FEEDER]),
+      .psum_layer_take          (layer_take[ECC_PSUM]),
+      .post_layer_take          (layer_take[ECC_POST])
   );
 
   // Descriptor store with the two-cycle read of the real one
