@@ -106,10 +106,12 @@ if {[current_design] ne $top_design} {
 # settle 17 to 23% of the period after the clock reaches the launching register. The buffer's own
 # path from a request to its ready output (bank select, then arbitration) takes most of a period,
 # so a unit layout of the buffer gives those inputs a quarter of the period instead of the default
-# share. The full build has these ports inside and times the path from register to register.
+# share. The bank sleep requests take the same path into the grant, and the power manager drives
+# each of them from its bank state register through one compare, so they get the same share. The
+# full build has these ports inside and times the path from register to register.
 set gbuf_request_share 0.25
 set gbuf_request_delay_max [expr {$clock_period * $gbuf_request_share}]
-set gbuf_request_pattern {^port_req(_valid)?\[}
+set gbuf_request_pattern {^(port_req(_valid)?|power_gbuf_sleep_req)\[}
 
 # Apply the request budget to the buffer's request inputs
 set gbuf_request_inputs {}
