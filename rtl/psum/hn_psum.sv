@@ -44,6 +44,7 @@ module hn_psum
   logic done_ptr_q;
   logic old_ptr_q;
   logic done_q;
+  logic active_q;
 
   logic cfg_take;
   logic [ENTRIES-1:0] entry_load;
@@ -70,8 +71,17 @@ module hn_psum
     end
   end
 
+  // Keep the configuration port closed through reset and the cycle after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
   // Take a configuration into the free entry at the load pointer
-  assign psum_cmd_cfg_ready = ~entry_valid_q[load_ptr_q] & ~cmd_flush;
+  assign psum_cmd_cfg_ready = active_q & ~entry_valid_q[load_ptr_q] & ~cmd_flush;
   assign cfg_take = cmd_psum_cfg_valid & psum_cmd_cfg_ready;
 
   always_comb begin

@@ -167,6 +167,7 @@ module tb_hn_psum
   int cfg_taken = 0;
   int cfg_offered = 0;
   bit expect_take = 1'b0;
+  int take_grace = 0;
   int done_next = 0;
   bit flushing = 1'b0;
   int flush_count = 0;
@@ -587,10 +588,15 @@ module tb_hn_psum
           cmd_flush <= 1'b0;
         end
       end else begin
-        // Observe handshakes of this edge
-        if (expect_take) begin
+        // Observe handshakes of this edge. The port may refuse the first cycle after a reset, never
+        // the first after a flush.
+        if (expect_take && !psum_cmd_cfg_ready && take_grace > 0) begin
+          take_grace--;
+        end else if (expect_take) begin
           check(cmd_psum_cfg_valid && psum_cmd_cfg_ready, $sformatf(
-                "layer %0d not taken in the first cycle after a flush or reset", cfg_next));
+                "layer %0d not taken in the first cycle after a flush or the second after a reset",
+                cfg_next
+                ));
           expect_take = 1'b0;
         end
         if (cmd_psum_cfg_valid && psum_cmd_cfg_ready) begin
@@ -752,6 +758,7 @@ module tb_hn_psum
     cmd_psum_cfg = layer_cfg(0);
     cfg_offered = 1;
     expect_take = 1'b1;
+    take_grace = 1;
 
     // Run until every layer is done or progress stops
     finished = 1'b0;
@@ -782,12 +789,18 @@ module tb_hn_psum
         reload_ready = '0;
         noise_valid = '0;
         flush_models(ResetLayer + 1);
-        repeat (3) @(negedge clk);
+
+        // Check the port stays closed in reset, where both entries have just been freed
+        repeat (3) begin
+          @(negedge clk);
+          check(!psum_cmd_cfg_ready, "configuration ready in reset");
+        end
         rst_n = 1'b1;
         cmd_psum_cfg_valid = 1'b1;
         cmd_psum_cfg = layer_cfg(ResetLayer + 1);
         cfg_offered = ResetLayer + 2;
         expect_take = 1'b1;
+        take_grace = 1;
         last_progress = cycle;
       end
       if (cycle - last_progress > longint'(StallLimit)) begin
