@@ -25,6 +25,7 @@ module hn_feeders
 
   localparam int Feeders = 2 * MESH_DIM;
 
+  logic started_q;
   logic shadow_valid_q;
   hn_feeder_prog_t [Feeders-1:0] shadow_program_q;
   logic shadow_parity_q;
@@ -62,9 +63,18 @@ module hn_feeders
     end
   end
 
+  // Keep the configuration port closed through reset and the cycle after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
   // Shadow configuration
-  assign feeder_cmd_cfg_ready = ~shadow_valid_q;
-  assign cfg_take = cmd_feeder_cfg_valid & ~shadow_valid_q & ~cmd_flush;
+  assign feeder_cmd_cfg_ready = started_q & ~shadow_valid_q;
+  assign cfg_take = cmd_feeder_cfg_valid & feeder_cmd_cfg_ready & ~cmd_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

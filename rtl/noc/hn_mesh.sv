@@ -34,9 +34,19 @@ module hn_mesh
   hn_flit_t [Routers-1:0][Outputs-1:0] link_out_flit;
   logic [Routers-1:0] router_shadow_empty;
   logic cfg_load;
+  logic active_q;
+
+  // Keep the configuration port closed through reset and the cycle after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
 
   // Load every shadow table at once
-  assign cfg_ready = &router_shadow_empty;
+  assign cfg_ready = active_q & (&router_shadow_empty);
   assign cfg_load  = cfg_valid & cfg_ready;
 
   for (genvar row = 0; row < MESH_DIM; row++) begin : g_row

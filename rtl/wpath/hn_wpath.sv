@@ -68,6 +68,7 @@ module hn_wpath
   logic [AXI_DATA_W-1:0] write_data_q;
 
   // Configuration
+  logic active_q;
   logic shadow_valid_q;
   hn_wpath_cfg_t shadow_cfg_q;
   logic cfg_take;
@@ -117,10 +118,20 @@ module hn_wpath
   logic [1:0] flit_level_unused;
   logic [27:0] header_reserved_unused;
 
+  // Keep the reserve and configuration ports closed through reset and the cycle after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
   // Reserve contiguous slots at the reserve pointer
   assign ring_used = reserve_ptr_q - free_ptr_q;
   assign ring_free = RingSlots - ring_used;
-  assign wpath_dma_reserve_ready = ~cmd_sources_stop & ~cmd_flush & (ring_free >= PtrWidth'(dma_wpath_reserve_beats));
+  assign wpath_dma_reserve_ready = active_q & ~cmd_sources_stop & ~cmd_flush
+      & (ring_free >= PtrWidth'(dma_wpath_reserve_beats));
   assign reserve_fire = dma_wpath_reserve_valid & wpath_dma_reserve_ready;
   assign wpath_dma_reserve_slot = reserve_ptr_q[WRING_SLOT_W-1:0];
 
@@ -168,8 +179,8 @@ module hn_wpath
   end
 
   // Shadow configuration
-  assign wpath_cmd_cfg_ready = ~shadow_valid_q;
-  assign cfg_take = cmd_wpath_cfg_valid & ~shadow_valid_q & ~cmd_flush;
+  assign wpath_cmd_cfg_ready = active_q & ~shadow_valid_q;
+  assign cfg_take = cmd_wpath_cfg_valid & wpath_cmd_cfg_ready & ~cmd_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

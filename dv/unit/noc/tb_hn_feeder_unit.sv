@@ -582,6 +582,28 @@ module tb_hn_feeder_unit
     end
     finish_phase("flush with rows held", errors_before);
 
+    // Reset under traffic, then fresh layers, with the configuration port closed in reset
+    errors_before = errors;
+    $display("%s: reset under traffic", NAME);
+    for (int layer = 0; layer < 4; layer++) build_layer();
+    layers_built = layer_count;
+    repeat ($urandom_range(40, 3)) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      if (cfg_ready) begin
+        $display("%s: ERROR configuration ready in reset", NAME);
+        errors++;
+      end
+    end
+    start_epoch();
+    rst_n = 1'b1;
+    last_progress = cycle;
+    for (int layer = 0; layer < 4; layer++) build_layer();
+    layers_built = layer_count;
+    run_to_drain("reset");
+    finish_phase("reset", errors_before);
+
     done = 1'b1;
   end
 

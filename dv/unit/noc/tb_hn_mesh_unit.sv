@@ -490,6 +490,29 @@ module tb_hn_mesh_unit
     end
     finish_phase("flush", errors_before);
 
+    // Reset under traffic, then fresh layers, with the configuration port closed in reset
+    errors_before = errors;
+    $display("%s: reset under traffic", NAME);
+    pick_rates();
+    for (int layer = 0; layer < 4; layer++) build_layer();
+    repeat ($urandom_range(120, 10)) @(negedge clk);
+    rst_n = 1'b0;
+    clear_queues();
+    repeat (3) begin
+      @(negedge clk);
+      if (cfg_ready) begin
+        $display("%s: ERROR configuration ready in reset", NAME);
+        errors++;
+      end
+    end
+    rst_n = 1'b1;
+    epoch++;
+    layer_count   = 0;
+    last_progress = cycle;
+    for (int layer = 0; layer < 4; layer++) build_layer();
+    run_to_drain("reset");
+    finish_phase("reset", errors_before);
+
     done = 1'b1;
   end
 

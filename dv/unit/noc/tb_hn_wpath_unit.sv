@@ -359,6 +359,38 @@ module tb_hn_wpath_unit
     $display("%s: %0d bursts landed after a flush", NAME, stale_writes);
     finish_phase("flush", errors_before);
 
+    // Reset in mid-stream, which also drops the DMA's bursts, and check both ports stay closed
+    errors_before = errors;
+    $display("%s: reset in mid-stream", NAME);
+    write_percent = 50;
+    for (int layer = 0; layer < 4; layer++) build_layer();
+    layers_built = layer_count;
+    repeat ($urandom_range(80, 10)) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      if (cfg_ready || reserve_ready) begin
+        $display("%s: ERROR ready in reset (configuration %b, reserve %b)", NAME, cfg_ready,
+                 reserve_ready);
+        errors++;
+      end
+    end
+    bursts.delete();
+    expect_flit.delete();
+    beat_queue.delete();
+    cfg_queue.delete();
+    layer_count  = 0;
+    layers_built = 0;
+    done_count   = 0;
+    epoch++;
+    rst_n = 1'b1;
+    last_progress = cycle;
+    write_percent = 70;
+    for (int layer = 0; layer < LAYERS; layer++) build_layer();
+    layers_built = layer_count;
+    run_to_drain("reset");
+    finish_phase("reset", errors_before);
+
     done = 1'b1;
   end
 
