@@ -35,6 +35,7 @@ module hn_post
   logic oldest_q;
   logic [1:0] release_q;
   logic done_q;
+  logic active_q;
 
   // Trim the configuration to what the lanes and packer use
   hn_post_layer_t cfg_layer;
@@ -66,7 +67,16 @@ module hn_post
   // The command processor packs the cluster mask densely, row * MESH_DIM + col
   assign cfg_clusters = cmd_post_cfg.cluster_to_post[NC-1:0];
 
-  assign post_cmd_cfg_ready = ~(slot_valid_q[0] & slot_valid_q[1]) & ~cmd_flush;
+  // Keep the configuration port closed through reset and the cycle after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign post_cmd_cfg_ready = active_q & ~(slot_valid_q[0] & slot_valid_q[1]) & ~cmd_flush;
   assign cfg_take = cmd_post_cfg_valid & post_cmd_cfg_ready;
 
   // Groups

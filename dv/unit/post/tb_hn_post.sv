@@ -844,6 +844,8 @@ module tb_hn_post;
     @(posedge clk);
     model_clear();
     repeat (4) @(posedge clk);
+    if (post_cmd_cfg_ready !== 1'b0) fail("reset: configuration ready in reset");
+    else passed++;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
   endtask
