@@ -671,8 +671,10 @@ module hn_top
     // its switch ports follow the published layers in order, so it takes the next layer that
     // uses it whatever its parity.
     logic cfg_offer;
+    logic cfg_skip;
 
     assign cfg_offer = cmd_cluster_cfg_valid[cluster] & cmd_cluster_used[cluster];
+    assign cfg_skip  = cmd_cluster_cfg_valid[cluster] & ~cmd_cluster_used[cluster];
 
     hn_cluster u_cluster (
         .clk            (power_cluster_clk[cluster]),
@@ -706,8 +708,9 @@ module hn_top
         .flush          (cmd_flush)
     );
 
-    // Qualify the boundary with the clock enable
-    assign cluster_cmd_cfg_ready[cluster] = ~cmd_cluster_used[cluster] | (cfg_ready & clk_on);
+    // Qualify the boundary with the clock enable. A left-out cluster answers only a pending
+    // offer, because the configuration it is read from is not reset.
+    assign cluster_cmd_cfg_ready[cluster] = cfg_skip | (cfg_ready & clk_on);
     assign act_mesh_local_ready[cluster] = act_ready & {2{clk_on}};
     assign weight_mesh_local_ready[cluster][0] = weight_ready & clk_on;
     assign chain_in_ready[cluster] = chain_ready & clk_on;
