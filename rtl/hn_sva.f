@@ -10,3 +10,4 @@
 -f rtl/psum/psum_sva.f
 -f rtl/post/post_sva.f
 -f rtl/power/power_sva.f
+rtl/common/sva/hn_reset_ready_bind.sv
