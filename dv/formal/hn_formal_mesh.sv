@@ -217,12 +217,14 @@ module hn_formal_mesh
 
   // Lead of each source's layer over the next configuration, and the publish rule: a feeder starts
   // layer n only after its commit, which waits until the mesh has taken layer n-1. A source that
-  // waits at lead 1 has started the layer at lead 0, so sources behind it must offer.
+  // waits at lead 1 has started the layer at lead 0, so sources behind it must offer. No source
+  // starts before the mesh opens after reset, because the feeders' own configuration port opens in
+  // the same cycle.
   always_comb begin
     cfg_needed = 1'b0;
     for (int source = 0; source < Sources; source++) begin
       source_lead[source] = source_layer_q[source] - cfg_layer_q;
-      source_started[source] = ($signed(source_lead[source]) <= 0);
+      source_started[source] = ($signed(source_lead[source]) <= 0) && u_mesh.active_q;
       cfg_needed |= ($signed(source_lead[source]) >= 0);
     end
     for (int source = 0; source < Sources; source++) begin
@@ -726,6 +728,9 @@ module hn_formal_mesh
       end
       invariant_ok &= (loads_q <= 2'd2);
       invariant_ok &= track_parity_q == track_layer_q[0];
+
+      // The configuration port opens in the cycle after reset, before any load
+      invariant_ok &= (loads_q == 2'd0) || u_mesh.active_q;
       if (loads_q == 2'd0) begin
         invariant_ok &= (cfg_layer_q == '0) && (shadow_valid == '0) && (stage_count == '0);
         invariant_ok &= (source_layer_q == '0) && (source_count_q == '0) && !tracking_q;
