@@ -1718,6 +1718,12 @@ are low and the AXI4 manager drives no valid. Because in-flight AXI
 transfers are abandoned, the memory interconnect must be reset with the
 block.
 
+Inside the block, no configuration or request port between units accepts a
+transfer while the synchronized reset of the unit behind it is asserted. A
+port may refuse the first cycle after the release but must then take an
+access offered in that cycle, and a bound assertion checks both rules at
+every such port.
+
 A reset returns the registers to their reset values, empties the job queue,
 clears the sticky errors, the interrupt status and the counters, restarts
 the job sequence number and the record timestamp at 0, and returns the ring

@@ -115,11 +115,14 @@ Tests
        columns, passes of eight psums that race the reload of a word
        against its spill, random backpressure and bank contention, a flush
        and a reset in mid-stream with two layers open and a configuration
-       in the first cycle after each, a layer with no reload, and a timed
-       layer at one word a cycle. Back-to-back spilling layers overlap (the
-       second writes before the first is reported), a layer on the spill
-       region of the one before waits for its report as the scoreboard
-       makes it, and the cluster models run ahead to a layer whose
+       offered in the first cycle after each, a layer with no reload, and a
+       timed layer at one word a cycle. The configuration must be taken in
+       that cycle after the flush and by the next after the reset, and the
+       configuration port must stay closed while the reset is held.
+       Back-to-back spilling layers overlap (the second writes before the
+       first is reported), a layer on the spill region of the one before
+       waits for its report as the scoreboard makes it, and the cluster
+       models run ahead to a layer whose
        configuration waits at the full port. The clusters are models, not
        the output stage.
      - passes
@@ -132,6 +135,10 @@ Tests
        it by one row, or leave it part empty, back to back with plain
        layers, under backpressure, source stops and a flush with rows held,
        with a stride-2 window over an odd width and a plane of 256 columns.
+       The meshes, the feeders and the weight path are each reset under
+       traffic, with their configuration ports (and the weight path's reserve
+       port) checked closed while the reset is held, and then run fresh
+       layers.
      - passes
    * - ``test-pe``
      - PE products and psum order against an independent 1-D convolution
@@ -160,7 +167,7 @@ Tests
        cache, packing of whole words, 2x2 max and average pooling on odd and
        even shapes with ReLU, ReLU6 and residual, the gather table at its
        limit and one word past it, end-of-layer report, flush and reset
-       under traffic.
+       under traffic with the configuration port checked closed in reset.
      - passes
    * - ``test-power``
      - Cluster clock hold, idle hysteresis, wake on doorbell into a fully
@@ -823,6 +830,30 @@ it is reached at least once. No cover property of the checker names it.
 Other checks
 ============
 
+The rule of the specification's Reset section is asserted inside the
+block by ``hn_reset_ready_checker``, bound into the top level from
+``rtl/common/sva/hn_reset_ready_bind.sv``. It covers the configuration
+ports of the clusters, both networks, the feeders, the weight path,
+post-processing and the psum unit, the weight path's reserve port, the
+DMA's two command ports and every request port of the buffer. Each port is
+sampled on the ungated clock against the synchronized reset, and the
+cluster readies include the clock enable. ``a_closed_in_reset`` requires
+the ready to be low at every edge while the reset is asserted.
+``a_first_access`` requires an access offered in the first cycle after the
+release to be taken within 4 cycles, unless its source withdraws it or the
+reset returns. The buffer ports have 2,048 cycles plus twice their port
+count instead, for the clear after reset and a round of arbitration.
+
+Ports whose ready does not wait for a valid are bound with the valid tied
+high, so ``a_first_access`` runs at every reset of the top-level tests. The
+cluster and buffer readies follow their offers, and no top-level test
+offers them anything in that first cycle, so for them the second assertion
+is not exercised. The unit tests of the psum unit, the networks, the
+feeders, the weight path and post-processing check the closed port
+directly, and ``test-psum`` also offers a configuration in the first cycle.
+The flit and psum streams between units (network edges and local ports,
+chains, spill, reload and the post-processing inputs) are not covered.
+
 ``make lint`` runs Verilator with ``-Wall`` and slang on both builds, and
 ``make elab`` runs the synthesis linter on the whole design. Both run their
 passes side by side, one per core.
@@ -1011,6 +1042,10 @@ about their timing:
 - A feeder starts layer n only after the commit of layer n, and the commit
   waits until the mesh has taken layer n-1. The harness lets a source start
   layer n only once the mesh has loaded the configuration of layer n-1.
+- The mesh and the feeders keep their configuration ports closed in the
+  first cycle after reset, so no feeder starts a layer in that cycle. The
+  harness lets no source start before the mesh's port opens, and an
+  invariant ties every loaded configuration to an open port.
 - A committed layer is offered to the mesh until the mesh takes it. The
   harness offers configuration n whenever a source has started or finished
   layer n, and at any other time as it likes.

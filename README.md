@@ -164,7 +164,7 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - `test-top-modes` (4x4) runs all seven layers bit-exact, but layer 4 starts feeding at cycle 2,054, 82 cycles after layer 3 has written its last output word at 1,972, where the test requires each next layer to start while the previous one drains; every other switch overlaps. The fifth descriptor is fetched only when the first retires after its store, because four descriptors are in flight. Six slots would cost about 2,200 flops and 2 KiB of descriptor memory (counted from the declarations, not synthesized); that change has not been planned or reviewed. The feeders' part of a committed layer now waits in a two-entry queue and post-processing's part in a one-entry hold, and compute starts are counted, so the next descriptor is validated and loaded while a layer waits for its compute start; with it `test-top-2x2-modes` passes.
 - The command processor refuses feeder programs that can break the look-ahead rule between PEs (`FIELD_LOOK_AHEAD`) by a sufficient condition. The condition counts every PE that a program serves, although only the PEs of one cluster or chain wait for each other, so it refuses some legal programs (the specification names them). No route rule ties the weight path to the west input of router (0, 0), so a weight table with no listener at all is refused only if another rule refuses it.
 - The shared-word part of `FIELD_OUTPUT_GROUP` is evaluated for the first output pass and does not drop words outside the tile, so it can refuse an unusual legal mapping. The pooling check takes up to 256 cycles for a pooled layer with four fmaps. The feeder bound treats columns, rows and passes as independent, so it can refuse an unusual program that moves its tile window between passes without moving its address.
-- At most five weight reads can wait for ring space; a sixth waits at the DMA's command port and holds back every read behind it. The psum unit raises its configuration ready while it is in reset.
+- At most five weight reads can wait for ring space; a sixth waits at the DMA's command port and holds back every read behind it.
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
 - Layout has been run unit by unit (`make pnr-units`); see the layout table above. The whole 2x2 build has not been laid out as one, and one cluster stands for the four. The unit ports' minimum budget uses the fast corner's clock-to-output delay at both corners, so the slow corner's hold checks are pessimistic, and its 10 ps skew allowance comes from the command processor's clock tree; without a layout of the whole 2x2 build the skew between units is not confirmed. The layout scripts turn off the recovery and removal checks of the asynchronous reset at every stage, so the timing of the reset release is not checked in any layout. The power manager's feed-through from the buffer's awake bits to the registers meets hold at the fast corner by 2.6 ps, because both of its ends have the same 21 ps budget. The feeders' equivalence check lets the reference's unknown values take any value: held, the check ends without an answer.
 - `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 15 s of simulation, on the netlist of this revision) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed. Its synthesis of the 2x2 build (1,087,397 cells) misses the clock by 21.5 ps at 4 endpoints, all in the command processor's decoder: the transfer check's word product (-21.5 ps), the fold check's pixel pairs from its chain ends (-12.7 and -5.9 ps) and the feeder check's lowest pass row (-2.4 ps). These are the synthesis tool's estimates before placement; the layout of the command processor alone meets setup by 281.4 ps at the slow corner.
