@@ -472,8 +472,11 @@ reviewed in the same way before the RTL was written.
    * - No test offered a configuration in the first cycle after a reset or
        a flush with two layers open.
      - low (test gap)
-     - Both cases were added, and the configuration must be taken in that
-       cycle.
+     - Both cases were added. A configuration offered in the first cycle
+       after a flush must be taken in that cycle. After a reset the port
+       stays closed for that first cycle, because no port accepts a
+       transfer while its unit is in reset, and takes the configuration in
+       the next.
      - ``test-psum`` (flush and reset each with two configurations open).
    * - The plan's flush list left out the walks and stream counters, so a
        walk that survived a flush would never start the next layer (hang).
