@@ -2,6 +2,7 @@
 +incdir+dv/top
 dv/model/hn_ref_model_pkg.sv
 dv/model/hn_mapping_model_pkg.sv
+dv/model/hn_ecc_model_pkg.sv
 dv/tb/hn_tb_base_pkg.sv
 dv/tb/hn_tb_case_pkg.sv
 dv/tb/hn_tb_layer_pkg.sv
