@@ -1212,6 +1212,20 @@ package hn_tb_env_pkg;
       counters_marked = 1'b0;
     endtask
 
+    // Poll STATUS until the buffer clear after reset has finished
+    task wait_gb_clear(int limit, string what, output int waited);
+      bit [31:0] status;
+      waited = 0;
+      axil.read_ok(REG_STATUS, status);
+      while (status[STATUS_GB_CLEAR_BIT] && waited < limit) begin
+        repeat (16) @(posedge axil.vif.clk);
+        waited += 16;
+        axil.read_ok(REG_STATUS, status);
+      end
+      if (status[STATUS_GB_CLEAR_BIT])
+        check(1'b0, $sformatf("%s: STATUS.gb_clear still set after %0d cycles", what, waited));
+    endtask
+
     // Wait until every cluster clock is gated and every bank sleeps, then read POWER_STATUS
     task wait_power_down(int limit, string what, output bit reached);
       bit [31:0] power;

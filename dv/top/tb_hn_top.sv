@@ -202,14 +202,17 @@ module tb_hn_top;
     if (env != null) env.sample_reset();
   end
 
-  // Apply reset for a number of cycles; the test continues at a rising edge
-  task automatic apply_reset(int cycles);
+  // Apply reset for a number of cycles, then wait for the buffer clear unless told not to; the
+  // test continues at a rising edge
+  task automatic apply_reset(int cycles, bit wait_clear = 1'b1);
+    int waited;
     @(posedge clk);
     rst_n <= 1'b0;
     env.axil.idle();
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
+    if (wait_clear) env.wait_gb_clear(4 * GB_CLEAR_CYCLES, "reset", waited);
   endtask
 
   // Identify the block
@@ -492,11 +495,13 @@ module tb_hn_top;
     reset_then_read(7);
     env.check(axil.irq == 1'b0, "irq low after reset");
     reset_then_write(3);
-    env.axil.expect_read(REG_STATUS, 32'h0000_0707, 32'h0000_0001, "STATUS idle after reset");
+    env.axil.expect_read(REG_STATUS, 32'h0000_070F, 32'h0000_0009,
+                         "STATUS idle with the buffer clear running after reset");
     env.axil.expect_read(REG_CQ_TAIL, 32'hFFFF, 32'h0, "CQ_TAIL after reset");
     check_axil("registers after reset");
 
-    // A clean job afterwards
+    // A clean job once the buffer clear has finished
+    env.wait_gb_clear(4 * GB_CLEAR_CYCLES, "reset", waited);
     env.flits.clear();
     env.flits.enabled = 1'b1;
     env.knobs.protocol_errors = 0;
