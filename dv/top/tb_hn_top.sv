@@ -1087,6 +1087,7 @@ module tb_hn_top;
   `include "tb_hn_top_layers.svh"
   `include "tb_hn_top_preload.svh"
   `include "tb_hn_top_gate.svh"
+  `include "tb_hn_top_ecc.svh"
 
   initial begin
     longint unsigned seed;
@@ -1126,6 +1127,9 @@ module tb_hn_top;
       "preload_stall": cycle_limit = 300000;
       "gate": cycle_limit = 100000;
       "flow_order": cycle_limit = 100000;
+      "ecc_single": cycle_limit = 600000;
+      "ecc_double": cycle_limit = 1000000;
+      "ecc_review": cycle_limit = 1000000;
       default: cycle_limit = 100000;
     endcase
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
@@ -1183,6 +1187,11 @@ module tb_hn_top;
       "preload_stall": test_preload_stall();
       "gate": test_gate();
       "flow_order": test_flow_order();
+`ifndef HN_GATE_SIM
+      "ecc_single": test_ecc_single();
+      "ecc_double": test_ecc_double();
+      "ecc_review": test_ecc_review();
+`endif
       default: env.check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d layer dumps in %s", test_name, env.dumps, env.dump_dir);
