@@ -627,6 +627,81 @@ reviewed in the same way before the RTL was written.
        ``test-top-folds-random`` (passes with that checker change applied
        in the working tree, which this change does not carry).
 
+Buffer ECC
+==========
+
+The plan for the global buffer's SECDED code, its clear after reset and its
+injection register was reviewed in the same way before the RTL was
+written. The fixes are part of the block specification (Error correction,
+Clear after reset, Injection and Power). The ECC tests were written from
+the specification alone and were built against the RTL before the buffer's
+ECC was merged into it. They fail there, as listed in
+``dv/known_failing.txt``, so no row below has a result yet.
+
+.. list-table:: Review findings on the buffer ECC plan
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - E1. A job that uses one bank is rung right after reset. The other
+       banks have no region in flight, so they sleep during the clear, and
+       their rows keep check bits that were never written. A later read of
+       such a row reports an error that no write caused.
+     - high (false errors, faults)
+     - Each bank is held awake until its clear has finished, and its 16
+       idle cycles count from then.
+     - ``test-top-2x2-ecc-review`` (not run on the merged RTL) rings a
+       one-bank job during the clear, checks that every bank stays awake
+       through the clear, and stores every row of every bank, which must
+       read zero or the last word written, with no error.
+   * - E2. A double-bit word is read by a parameter prefetch that is
+       cancelled when post-processing releases its layer, or for a store
+       slot that a fault cancelled. The error is charged by layer parity,
+       which by then may belong to a younger, healthy job, and that job
+       faults.
+     - high (a healthy job faults)
+     - Only live reads fault: a feeder or reload read of a layer not
+       flushed, a residual or parameter read of a layer that
+       post-processing has not released, and a store read of a slot that
+       was not cancelled. Other reads update the capture and the interrupt
+       cause only.
+     - ``test-top-2x2-ecc-review`` (not run on the merged RTL) breaks the
+       parameter words of a layer once it has written its last output
+       word, and the unread output words of a store after an abort. The
+       jobs must complete or end with the abort's record alone, and the
+       capture must hold the first broken word read.
+   * - E3. The injection register is armed in the first cycle after reset.
+       The clear's first write to that bank takes the injection, and the
+       error never reaches the word that software meant to break.
+     - medium (test feature lost)
+     - Clear writes never take an armed injection. It waits for the first
+       port write to its bank.
+     - ``test-top-2x2-ecc-review`` (not run on the merged RTL) arms the
+       injection in the first cycle after reset, checks that it is still
+       armed after the clear, and that the first word loaded into the bank
+       holds the flipped bit and is corrected when it is read.
+   * - E4. A double-bit word read by a live store is written to memory as
+       data before the fault stops the store.
+     - high (silent corruption in memory)
+     - The flagged word's beat is sent with its strobes low, and so is
+       every later beat of the same burst.
+     - ``test-top-2x2-ecc-double`` (not run on the merged RTL) breaks an
+       output word in the middle of a store burst and checks that no
+       strobe is set from that word to the end of its burst and that
+       memory keeps its poison there.
+   * - E5. An encoder placed before the bank write needs the bank's grant,
+       which arrives late in the cycle, or delays the write by a cycle,
+       which changes the write timing that the requesters rely on.
+     - medium (timing)
+     - The check bits are encoded after arbitration in the write cycle, or
+       once per requester port from its registered request. The write is
+       never delayed.
+     - No simulation test. The buffer's unit layout and the full
+       synthesis cover it, and neither has been run on the merged RTL.
+
 Protocol models
 ===============
 

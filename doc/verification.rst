@@ -239,8 +239,9 @@ Tests
    * - ``test-top-reset``
      - A reset in mid-traffic followed by a read in the first cycle after
        it ends, a second reset followed by a write in the first cycle after
-       it ends, the idle status and the completion queue index after reset,
-       then a clean job.
+       it ends, the idle status with the buffer clear running (``STATUS``
+       0x9) and the completion queue index after reset, then a clean job
+       once the clear has finished.
      - passes
    * - ``test-top-faults``
      - A read SLVERR on the eleventh input burst under 300 cycles of read
@@ -403,6 +404,66 @@ Tests
        the middle layer. Every output is bit-exact and every flit is counted
        at its PE.
      - passes
+   * - ``test-top-2x2-ecc-single``
+     - A single-bit error at each of the 72 stored bits, one in each of 72
+       words of a row-stationary layer folded over channel passes with a
+       residual: input, residual and parameter words and spill words. Each
+       flipped word must be read and corrected, every output bit-exact, the
+       check bits of every flipped word as the SECDED model encodes its
+       data, ``ECC_COUNT`` equal to the reads of the flipped words,
+       ``ECC_CAPTURE`` the first of them with the model's syndrome,
+       ``IRQ_STATUS`` bit 4 set and bit 5 clear, and ``GB_ACCESS`` equal to
+       the same job's count without errors.
+     - fails, listed as a known issue
+   * - ``test-top-2x2-ecc-double``
+     - A double-bit error on a feeder read, a residual read, a reload read
+       and a store read of the same folded layer. Each must write one
+       ``FAULT_GB_ECC`` record whose detail names the word's bank and row,
+       set ``IRQ_STATUS`` bit 5 and capture the word as uncorrectable, and
+       a bit-exact job follows. In the store case, no strobe may be set from
+       the bad word to the end of its burst, and memory must keep its
+       poison there.
+     - fails, listed as a known issue
+   * - ``test-top-2x2-ecc-review``
+     - The cases of the ECC design review and the clear after reset:
+       ``STATUS.gb_clear`` set from reset and clear 2,048 to 2,058 cycles
+       later (the 10 cycles cover the two edges of the reset synchronizer
+       and the register stages between the buffer and the ``STATUS``
+       read), the reset values of ``STATUS`` (0x9) and the ECC registers,
+       every bank awake through the clear and asleep after it, a reset in
+       the middle of the clear that starts it again, a doorbell during the
+       clear for a job on one bank that waits for the clear and completes
+       bit-exact, and a store of every row of every bank that reads zero or
+       the last word written. A job after the banks slept finds no error.
+       With ``ECC_CTRL.enable`` clear, check bits are still written and a
+       flipped bit reaches the output uncorrected and uncounted.
+       ``ECC_CLEAR`` is written while a job corrects 24 words, and then
+       bit by bit. Double-bit words read only after post-processing released
+       the layer, and only by store slots that an abort cancelled, must not
+       fault a job. ``ECC_INJECT`` is armed in the first cycle after reset
+       and must survive the clear, and single, double, equal and out of
+       range positions and a disarm are injected through the register.
+       The prefetch case runs only if post-processing reads a parameter
+       word 16 or more cycles after the layer's last output word is
+       written, and it fails when no such read is seen, because the
+       testbench cannot reach a cancelled prefetch in any other way. On
+       this revision's RTL no such read was seen.
+     - fails, listed as a known issue
+
+The ECC tests need no change to the design to inject errors. They invert
+stored bits through the macro model's ``flip_bit`` task, read the stored
+word from the macro model, and follow the buffer's requester ports with a
+monitor that logs the bank and row of every accepted request. A word of a
+resident tensor is flipped while the block is idle between a load-only job
+and the compute job that reads it. A spill or output word is flipped four
+cycles after its write is accepted, and only when no request for it has
+been accepted since, so the flip follows the macro write and precedes the
+read. A word that a request reached in the cycle before a flip is left
+alone, because that read may reach the macro on either side of it. The
+expected count and capture come from the reads that the monitor sees after
+each flip, and the syndromes from the SECDED model in
+``dv/model/hn_ecc_model_pkg.sv``, which every ECC test first checks against
+every single and a sample of double flips.
 
 Each directed layer is written out field by field in
 ``dv/tb/hn_tb_directed_pkg.sv`` and is run through that package's own
@@ -412,6 +473,11 @@ depthwise layers, adds the chains, spills and reloads of each pass, and
 requires every output to appear once with the model's accumulator. A monitor
 bound into the buffer counts the requests accepted at each port, which is
 the testbench's own count of buffer accesses.
+
+After every reset, the top-level testbench polls ``STATUS`` until
+``gb_clear`` is 0 before the test goes on, so that no test measures the
+2,048 cycles of the buffer clear. Only ``test-top-reset`` and
+``test-top-2x2-ecc-review`` access the block during the clear.
 
 Every top-level run dumps its layers, and ``dv/scripts/check_accumulators.py``
 recomputes their 32-bit accumulators with onnxruntime's ConvInteger and with
