@@ -202,14 +202,17 @@ module tb_hn_top;
     if (env != null) env.sample_reset();
   end
 
-  // Apply reset for a number of cycles; the test continues at a rising edge
-  task automatic apply_reset(int cycles);
+  // Apply reset for a number of cycles, then wait for the buffer clear unless told not to; the
+  // test continues at a rising edge
+  task automatic apply_reset(int cycles, bit wait_clear = 1'b1);
+    int waited;
     @(posedge clk);
     rst_n <= 1'b0;
     env.axil.idle();
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
+    if (wait_clear) env.wait_gb_clear(4 * GB_CLEAR_CYCLES, "reset", waited);
   endtask
 
   // Identify the block
@@ -492,11 +495,13 @@ module tb_hn_top;
     reset_then_read(7);
     env.check(axil.irq == 1'b0, "irq low after reset");
     reset_then_write(3);
-    env.axil.expect_read(REG_STATUS, 32'h0000_0707, 32'h0000_0001, "STATUS idle after reset");
+    env.axil.expect_read(REG_STATUS, 32'h0000_070F, 32'h0000_0009,
+                         "STATUS idle with the buffer clear running after reset");
     env.axil.expect_read(REG_CQ_TAIL, 32'hFFFF, 32'h0, "CQ_TAIL after reset");
     check_axil("registers after reset");
 
-    // A clean job afterwards
+    // A clean job once the buffer clear has finished
+    env.wait_gb_clear(4 * GB_CLEAR_CYCLES, "reset", waited);
     env.flits.clear();
     env.flits.enabled = 1'b1;
     env.knobs.protocol_errors = 0;
@@ -1082,6 +1087,7 @@ module tb_hn_top;
   `include "tb_hn_top_layers.svh"
   `include "tb_hn_top_preload.svh"
   `include "tb_hn_top_gate.svh"
+  `include "tb_hn_top_ecc.svh"
 
   initial begin
     longint unsigned seed;
@@ -1121,6 +1127,9 @@ module tb_hn_top;
       "preload_stall": cycle_limit = 300000;
       "gate": cycle_limit = 100000;
       "flow_order": cycle_limit = 100000;
+      "ecc_single": cycle_limit = 600000;
+      "ecc_double": cycle_limit = 1000000;
+      "ecc_review": cycle_limit = 1000000;
       default: cycle_limit = 100000;
     endcase
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
@@ -1178,6 +1187,11 @@ module tb_hn_top;
       "preload_stall": test_preload_stall();
       "gate": test_gate();
       "flow_order": test_flow_order();
+`ifndef HN_GATE_SIM
+      "ecc_single": test_ecc_single();
+      "ecc_double": test_ecc_double();
+      "ecc_review": test_ecc_review();
+`endif
       default: env.check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
     $display("%s: %0d layer dumps in %s", test_name, env.dumps, env.dump_dir);
