@@ -132,6 +132,11 @@ Tests
        it by one row, or leave it part empty, back to back with plain
        layers, under backpressure, source stops and a flush with rows held,
        with a stride-2 window over an odd width and a plane of 256 columns.
+       Every feeder must read a 256-word program at one word a cycle. The
+       buffer model flags feeder words at random and every read that a
+       flush catches in flight. Each flagged live word must be reported in
+       the next cycle by a report that names one such word, with its layer
+       parity, bank and row, and no other cycle may carry a report.
      - passes
    * - ``test-pe``
      - PE products and psum order against an independent 1-D convolution

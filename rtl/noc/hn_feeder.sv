@@ -6,28 +6,32 @@ module hn_feeder
     parameter int FIFO_DEPTH = 8,
     parameter int ROW_WORDS  = 128
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         flush,
-    input  logic                         stop,
-    input  logic                         start,
-    input  hn_feeder_prog_t              start_program,
-    input  logic            [      15:0] start_window_words,
-    input  logic                         start_plane_small,
-    input  logic            [      15:0] start_plane_words,
-    input  logic                         layer_parity,
-    input  logic            [      15:0] in_width,
-    input  logic            [      15:0] in_height,
-    input  hn_region_t                   input_region,
-    output logic                         busy,
-    output logic                         gbuf_valid,
-    input  logic                         gbuf_ready,
-    output hn_gb_req_t                   gbuf_req,
-    input  logic                         rsp_valid,
-    input  logic            [WORD_W-1:0] rsp_data,
-    output logic                         mesh_valid,
-    input  logic                         mesh_ready,
-    output hn_flit_t                     mesh_flit
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          flush,
+    input  logic                          stop,
+    input  logic                          start,
+    input  hn_feeder_prog_t               start_program,
+    input  logic             [      15:0] start_window_words,
+    input  logic                          start_plane_small,
+    input  logic             [      15:0] start_plane_words,
+    input  logic                          layer_parity,
+    input  logic             [      15:0] in_width,
+    input  logic             [      15:0] in_height,
+    input  hn_region_t                    input_region,
+    output logic                          busy,
+    output logic                          gbuf_valid,
+    input  logic                          gbuf_ready,
+    output hn_gb_req_t                    gbuf_req,
+    input  logic                          rsp_valid,
+    input  logic             [WORD_W-1:0] rsp_data,
+    input  logic                          rsp_error,
+    input  hn_gb_location_t               rsp_location,
+    output logic                          ecc_valid,
+    output hn_gb_ecc_fault_t              ecc_fault,
+    output logic                          mesh_valid,
+    input  logic                          mesh_ready,
+    output hn_flit_t                      mesh_flit
 );
 
   localparam int Latency = GB_READ_LATENCY;
@@ -41,7 +45,13 @@ module hn_feeder
   localparam int ReuseWidth = 2;
 
   if (RowReadStage < 0) begin : gen_latency_check
-    $error("hn_feeder needs a buffer read latency of at least 3");
+    $error("hn_feeder needs a buffer read latency of at least %0d", RowReadLatency + 1);
+  end
+
+  // A credit leaves at issue and returns the cycle after its flit leaves the output queue, so
+  // reading one word a cycle takes the read latency plus two credits
+  if (FIFO_DEPTH < Latency + 2) begin : gen_depth_check
+    $error("hn_feeder needs an output queue of at least %0d words", Latency + 2);
   end
 
   typedef struct packed {
@@ -107,7 +117,7 @@ module hn_feeder
   logic fifo_pop;
   logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_level_unused;
   logic [20:0] program_unused;
-  logic [4:0] checked_unused;
+  logic [3:0] checked_unused;
 
   // Row buffer
   logic [ReuseWidth-1:0] reuse_rows;
@@ -358,7 +368,7 @@ module hn_feeder
   );
 
   // A reused word waits until it has landed, and a kept word until it has a slot. A word that is
-  // both frees the slot it reads, which its own write takes three cycles later.
+  // both frees the slot it reads, which its own write takes a read latency later.
   assign credit_ok = (credit_q != '0);
   assign head_reads = ~issue_head.entry.pad & ~issue_head.entry.reuse;
   assign row_ok = (~issue_head.entry.reuse | (row_landed_q != '0))
@@ -417,6 +427,11 @@ module hn_feeder
       fifo_in_flit.data = rsp_data;
     end
   end
+
+  // Flag an uncorrectable word as it leaves the latency line, where a flush has not dropped it
+  assign ecc_valid = delay_push & ~delay_out.pad & ~delay_out.reuse & rsp_valid & rsp_error;
+  assign ecc_fault.layer_parity = delay_out.tag.layer_parity;
+  assign ecc_fault.location = rsp_location;
 
   // Row buffer occupancy, claimed at issue and filled as kept words leave the latency line
   assign row_claim = issue_fire & issue_head.entry.reuse;
@@ -491,7 +506,7 @@ module hn_feeder
   );
 
   // Read data timing and queue room are guaranteed by construction and checked by assertions
-  assign checked_unused = {rsp_valid, fifo_in_ready, row_rd_valid, address_value[15:GB_INDEX_W]};
+  assign checked_unused = {fifo_in_ready, row_rd_valid, address_value[15:GB_INDEX_W]};
 
   assign fifo_pop = mesh_valid & mesh_ready & ~flush;
 

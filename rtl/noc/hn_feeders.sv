@@ -5,22 +5,26 @@ module hn_feeders
 #(
     parameter int MESH_DIM = 4
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        cmd_feeder_cfg_valid,
-    output logic                                        feeder_cmd_cfg_ready,
-    input  hn_feeder_cfg_t                              cmd_feeder_cfg,
-    output logic                                        feeder_cmd_done,
-    output logic           [2*MESH_DIM-1:0]             feeder_gbuf_valid,
-    input  logic           [2*MESH_DIM-1:0]             gbuf_feeder_ready,
-    output hn_gb_req_t     [2*MESH_DIM-1:0]             feeder_gbuf_req,
-    input  logic           [2*MESH_DIM-1:0]             gbuf_feeder_rsp_valid,
-    input  logic           [2*MESH_DIM-1:0][WORD_W-1:0] gbuf_feeder_rsp_data,
-    output logic           [2*MESH_DIM-1:0]             feeder_mesh_valid,
-    input  logic           [2*MESH_DIM-1:0]             mesh_feeder_ready,
-    output hn_flit_t       [2*MESH_DIM-1:0]             feeder_mesh_flit,
-    input  logic                                        cmd_sources_stop,
-    input  logic                                        cmd_flush
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          cmd_feeder_cfg_valid,
+    output logic                                          feeder_cmd_cfg_ready,
+    input  hn_feeder_cfg_t                                cmd_feeder_cfg,
+    output logic                                          feeder_cmd_done,
+    output logic             [2*MESH_DIM-1:0]             feeder_gbuf_valid,
+    input  logic             [2*MESH_DIM-1:0]             gbuf_feeder_ready,
+    output hn_gb_req_t       [2*MESH_DIM-1:0]             feeder_gbuf_req,
+    input  logic             [2*MESH_DIM-1:0]             gbuf_feeder_rsp_valid,
+    input  logic             [2*MESH_DIM-1:0][WORD_W-1:0] gbuf_feeder_rsp_data,
+    input  logic             [2*MESH_DIM-1:0]             gbuf_feeder_rsp_error,
+    input  hn_gb_location_t  [2*MESH_DIM-1:0]             gbuf_feeder_rsp_location,
+    output logic             [2*MESH_DIM-1:0]             feeder_mesh_valid,
+    input  logic             [2*MESH_DIM-1:0]             mesh_feeder_ready,
+    output hn_flit_t         [2*MESH_DIM-1:0]             feeder_mesh_flit,
+    input  logic                                          cmd_sources_stop,
+    input  logic                                          cmd_flush,
+    output logic                                          feeder_cmd_ecc_valid,
+    output hn_gb_ecc_fault_t                              feeder_cmd_ecc
 );
 
   localparam int Feeders = 2 * MESH_DIM;
@@ -45,6 +49,10 @@ module hn_feeders
   logic [Feeders-1:0] feeder_flush_q;
   logic done_q;
   hn_feeder_prog_t [Feeders-1:0] cfg_program;
+  logic [Feeders-1:0] feeder_ecc_valid;
+  hn_gb_ecc_fault_t [Feeders-1:0] feeder_ecc_fault;
+  logic [Feeders-1:0] ecc_live;
+  hn_gb_ecc_fault_t ecc_report;
 
   // Products that the feeders need at the start to find their row reuse
   logic [Feeders-1:0][15:0] shadow_window_words_q;
@@ -153,6 +161,7 @@ module hn_feeders
     assign request_mask = cmd_flush | feeder_flush_q[feeder];
     assign feeder_gbuf_valid[feeder] = gbuf_valid & ~request_mask;
     assign feeder_mesh_valid[feeder] = mesh_valid & ~request_mask;
+    assign ecc_live[feeder] = feeder_ecc_valid[feeder] & ~request_mask;
 
     hn_feeder u_feeder (
         .clk               (clk),
@@ -174,10 +183,42 @@ module hn_feeders
         .gbuf_req          (feeder_gbuf_req[feeder]),
         .rsp_valid         (gbuf_feeder_rsp_valid[feeder]),
         .rsp_data          (gbuf_feeder_rsp_data[feeder]),
+        .rsp_error         (gbuf_feeder_rsp_error[feeder]),
+        .rsp_location      (gbuf_feeder_rsp_location[feeder]),
+        .ecc_valid         (feeder_ecc_valid[feeder]),
+        .ecc_fault         (feeder_ecc_fault[feeder]),
         .mesh_valid        (mesh_valid),
         .mesh_ready        (mesh_feeder_ready[feeder]),
         .mesh_flit         (feeder_mesh_flit[feeder])
     );
+  end
+
+  // Report one flagged word a cycle. A layer starts only once every feeder has queued the last
+  // flit of the one before, so words that land together belong to one layer, and the lowest
+  // feeder's word stands for the others.
+  always_comb begin
+    ecc_report = '0;
+    for (int feeder = Feeders - 1; feeder >= 0; feeder--) begin
+      if (ecc_live[feeder]) begin
+        ecc_report = feeder_ecc_fault[feeder];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feeder_cmd_ecc_valid <= 1'b0;
+    end else begin
+      feeder_cmd_ecc_valid <= (ecc_live != '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feeder_cmd_ecc <= '0;
+    end else if (ecc_live != '0) begin
+      feeder_cmd_ecc <= ecc_report;
+    end
   end
 
 endmodule

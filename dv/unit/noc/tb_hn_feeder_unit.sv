@@ -20,6 +20,7 @@ module tb_hn_feeder_unit
 
   typedef struct {
     int layer;
+    logic parity;
     logic [GB_INDEX_W-1:0] index;
     hn_region_t region;
   } read_t;
@@ -34,6 +35,10 @@ module tb_hn_feeder_unit
   hn_gb_req_t [Feeders-1:0] gbuf_req;
   logic [Feeders-1:0] rsp_valid;
   logic [Feeders-1:0][WORD_W-1:0] rsp_data;
+  logic [Feeders-1:0] rsp_error;
+  hn_gb_location_t [Feeders-1:0] rsp_location;
+  logic ecc_valid;
+  hn_gb_ecc_fault_t ecc;
   logic [Feeders-1:0] mesh_valid;
   logic [Feeders-1:0] mesh_ready;
   hn_flit_t [Feeders-1:0] mesh_flit;
@@ -43,22 +48,26 @@ module tb_hn_feeder_unit
   hn_feeders #(
       .MESH_DIM(MESH_DIM)
   ) u_dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .cmd_feeder_cfg_valid (cfg_valid),
-      .feeder_cmd_cfg_ready (cfg_ready),
-      .cmd_feeder_cfg       (cfg),
-      .feeder_cmd_done      (feeder_done),
-      .feeder_gbuf_valid    (gbuf_valid),
-      .gbuf_feeder_ready    (gbuf_ready),
-      .feeder_gbuf_req      (gbuf_req),
-      .gbuf_feeder_rsp_valid(rsp_valid),
-      .gbuf_feeder_rsp_data (rsp_data),
-      .feeder_mesh_valid    (mesh_valid),
-      .mesh_feeder_ready    (mesh_ready),
-      .feeder_mesh_flit     (mesh_flit),
-      .cmd_sources_stop     (sources_stop),
-      .cmd_flush            (flush)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cmd_feeder_cfg_valid    (cfg_valid),
+      .feeder_cmd_cfg_ready    (cfg_ready),
+      .cmd_feeder_cfg          (cfg),
+      .feeder_cmd_done         (feeder_done),
+      .feeder_gbuf_valid       (gbuf_valid),
+      .gbuf_feeder_ready       (gbuf_ready),
+      .feeder_gbuf_req         (gbuf_req),
+      .gbuf_feeder_rsp_valid   (rsp_valid),
+      .gbuf_feeder_rsp_data    (rsp_data),
+      .gbuf_feeder_rsp_error   (rsp_error),
+      .gbuf_feeder_rsp_location(rsp_location),
+      .feeder_mesh_valid       (mesh_valid),
+      .mesh_feeder_ready       (mesh_ready),
+      .feeder_mesh_flit        (mesh_flit),
+      .cmd_sources_stop        (sources_stop),
+      .cmd_flush               (flush),
+      .feeder_cmd_ecc_valid    (ecc_valid),
+      .feeder_cmd_ecc          (ecc)
   );
 
   hn_feeder_cfg_t cfg_queue[$];
@@ -82,10 +91,44 @@ module tb_hn_feeder_unit
   logic [Latency-1:0] pipe_valid[Feeders];
   logic [WORD_W-1:0] pipe_data[Feeders][Latency];
 
+  // Buffer errors: each read is flagged at random, with its own percentage for reads that a flush
+  // catches in flight. A read is live from its accept until a flush.
+  int error_percent;
+  int flush_error_percent;
+  logic [Latency-1:0] pipe_error[Feeders];
+  logic [Latency-1:0] pipe_live[Feeders];
+  logic [Latency-1:0] pipe_parity[Feeders];
+  hn_gb_location_t pipe_location[Feeders][Latency];
+  bit flagged_before;
+  bit flagged_parity_before;
+  hn_gb_location_t flagged_locations_before[$];
+  int ecc_reports;
+  int ecc_discarded;
+
+  // One read a cycle: accepts per feeder while the rate is watched
+  bit rate_watch;
+  longint rate_first[Feeders];
+  longint rate_last[Feeders];
+  int rate_reads[Feeders];
+
   // Buffer contents as a function of the location
   function automatic logic [WORD_W-1:0] memory_word(hn_region_t region,
                                                     logic [GB_INDEX_W-1:0] index);
     return {16'(region.base_row) ^ 16'h5A00, 8'(epoch), 8'(region.first_bank), 18'd0, index};
+  endfunction
+
+  // Bank and row of a region word, from the region rule
+  function automatic hn_gb_location_t locate(hn_region_t region, logic [GB_INDEX_W-1:0] index);
+    hn_gb_location_t location;
+    int k;
+    int low;
+    int high;
+    k = int'(region.bank_log2);
+    low = int'(index) & ((1 << k) - 1);
+    high = (int'(index) >> k) & ((1 << k) - 1);
+    location.bank = GB_BANK_W'(int'(region.first_bank) + (low ^ high));
+    location.row = GB_ROW_W'(int'(region.base_row) + (int'(index) >> k));
+    return location;
   endfunction
 
   // Window rows that a program takes from its row buffer in every pass after the first
@@ -150,6 +193,7 @@ module tb_hn_feeder_unit
             end else if (x >= 0 && x < int'(width) && y >= 0 && y < int'(height)) begin
               read_t read;
               read.layer  = layer;
+              read.parity = parity;
               read.index  = address[GB_INDEX_W-1:0];
               read.region = region;
               expect_read[feeder].push_back(read);
@@ -318,6 +362,41 @@ module tb_hn_feeder_unit
     end
   endtask
 
+  // One layer in which every feeder reads 256 words inside the tile, with no padding or reuse
+  task automatic build_rate_layer();
+    hn_feeder_cfg_t layer_cfg;
+    layer_cfg = '0;
+    layer_cfg.layer_parity = layer_count[0];
+    layer_cfg.in_width = 16'd8;
+    layer_cfg.in_height = 16'd8;
+    layer_cfg.input_region.bank_log2 = 2'd3;
+    layer_cfg.input_region.base_row = 11'($urandom);
+    layer_cfg.input_region.row_count = 12'd2047;
+    reads_left[layer_count] = 0;
+    for (int feeder = 0; feeder < Feeders; feeder++) begin
+      hn_feeder_prog_t prog;
+      int slot;
+      slot = (feeder < MESH_DIM) ? feeder : MAX_MESH_DIM + feeder - MESH_DIM;
+      prog = '0;
+      prog.enable = 1'b1;
+      prog.base = 16'(feeder * 256);
+      prog.count0 = 16'd4;
+      prog.count1 = 16'd8;
+      prog.count2 = 16'd8;
+      prog.count3 = 16'd1;
+      prog.stride0 = 16'd1;
+      prog.stride1 = 16'd4;
+      prog.stride2 = 16'd32;
+      prog.tag_row_select = 8'b0010;
+      prog.tag_col_select = 8'b0100;
+      layer_cfg.programs[slot] = prog;
+      model_program(feeder, prog, layer_cfg.layer_parity, layer_cfg.in_width, layer_cfg.in_height,
+                    layer_cfg.input_region, layer_count);
+    end
+    cfg_queue.push_back(layer_cfg);
+    layer_count++;
+  endtask
+
   function automatic bit all_drained();
     foreach (expect_flit[feeder]) if (expect_flit[feeder].size() != 0) return 1'b0;
     return (cfg_queue.size() == 0) && !cfg_valid && (done_count == layers_built);
@@ -345,7 +424,9 @@ module tb_hn_feeder_unit
   always_comb begin
     for (int feeder = 0; feeder < Feeders; feeder++) begin
       rsp_valid[feeder] = pipe_valid[feeder][Latency-1];
-      rsp_data[feeder]  = pipe_data[feeder][Latency-1];
+      rsp_data[feeder] = pipe_data[feeder][Latency-1];
+      rsp_error[feeder] = pipe_valid[feeder][Latency-1] & pipe_error[feeder][Latency-1];
+      rsp_location[feeder] = pipe_location[feeder][Latency-1];
     end
   end
 
@@ -353,16 +434,24 @@ module tb_hn_feeder_unit
     cycle <= cycle + 1;
     for (int feeder = 0; feeder < Feeders; feeder++) begin
       logic accept;
+      logic parity;
       accept = rst_n && gbuf_valid[feeder] && gbuf_ready[feeder];
+      parity = 1'b0;
       if (accept) begin
         last_progress = cycle;
+        if (rate_watch) begin
+          if (rate_reads[feeder] == 0) rate_first[feeder] = cycle;
+          rate_last[feeder] = cycle;
+          rate_reads[feeder]++;
+        end
         if (expect_read[feeder].size() == 0) begin
           $display("%s: ERROR feeder %0d unexpected read of %0d", NAME, feeder,
                    gbuf_req[feeder].index);
           errors++;
         end else begin
           read_t read;
-          read = expect_read[feeder].pop_front();
+          read   = expect_read[feeder].pop_front();
+          parity = read.parity;
           if (gbuf_req[feeder].index !== read.index || gbuf_req[feeder].region !== read.region
               || gbuf_req[feeder].write !== 1'b0) begin
             $display("%s: ERROR feeder %0d read %0d region %h, expected %0d region %h", NAME,
@@ -374,13 +463,71 @@ module tb_hn_feeder_unit
           layer_last_accept[read.layer] = cycle;
         end
       end
-      pipe_valid[feeder]   <= rst_n ? {pipe_valid[feeder][Latency-2:0], accept} : '0;
+      pipe_valid[feeder] <= rst_n ? {pipe_valid[feeder][Latency-2:0], accept} : '0;
       pipe_data[feeder][0] <= memory_word(gbuf_req[feeder].region, gbuf_req[feeder].index);
-      for (int stage = 1; stage < Latency; stage++)
-      pipe_data[feeder][stage] <= pipe_data[feeder][stage-1];
+      pipe_error[feeder][0] <= ($urandom_range(99) < error_percent);
+      pipe_live[feeder][0] <= accept && !flush;
+      pipe_parity[feeder][0] <= parity;
+      pipe_location[feeder][0] <= locate(gbuf_req[feeder].region, gbuf_req[feeder].index);
+      for (int stage = 1; stage < Latency; stage++) begin
+        pipe_data[feeder][stage] <= pipe_data[feeder][stage-1];
+        pipe_error[feeder][stage] <= pipe_error[feeder][stage-1];
+        pipe_live[feeder][stage] <= pipe_live[feeder][stage-1] && !flush;
+        pipe_parity[feeder][stage] <= pipe_parity[feeder][stage-1];
+        pipe_location[feeder][stage] <= pipe_location[feeder][stage-1];
+        if (flush && pipe_valid[feeder][stage-1] && $urandom_range(99) < flush_error_percent) begin
+          pipe_error[feeder][stage] <= 1'b1;
+        end
+      end
       gbuf_ready[feeder] <= ($urandom_range(99) < ready_percent);
       mesh_ready[feeder] <= ($urandom_range(99) < mesh_percent);
     end
+  end
+
+  // Error reports: the cycle after one or more live reads return flagged words, one report names
+  // one of those words, and no report follows any other cycle
+  always @(posedge clk) begin
+    bit flagged;
+    bit flagged_parity;
+    hn_gb_location_t flagged_locations[$];
+    flagged = 1'b0;
+    flagged_parity = 1'b0;
+    if (rst_n) begin
+      for (int feeder = 0; feeder < Feeders; feeder++) begin
+        if (rsp_valid[feeder] && rsp_error[feeder]) begin
+          if (pipe_live[feeder][Latency-1] && !flush) begin
+            if (flagged && flagged_parity != pipe_parity[feeder][Latency-1]) begin
+              $display("%s: ERROR flagged reads of both layer parities in one cycle", NAME);
+              errors++;
+            end
+            flagged = 1'b1;
+            flagged_parity = pipe_parity[feeder][Latency-1];
+            flagged_locations.push_back(pipe_location[feeder][Latency-1]);
+          end else begin
+            ecc_discarded++;
+          end
+        end
+      end
+      if (ecc_valid !== flagged_before) begin
+        $display("%s: ERROR error report %0d, expected %0d", NAME, ecc_valid, flagged_before);
+        errors++;
+      end else if (ecc_valid) begin
+        bit named;
+        ecc_reports++;
+        named = 1'b0;
+        foreach (flagged_locations_before[item]) begin
+          if (ecc.location === flagged_locations_before[item]) named = 1'b1;
+        end
+        if (ecc.layer_parity !== flagged_parity_before || !named) begin
+          $display("%s: ERROR error report parity %0d bank %0d row %0d names no flagged read",
+                   NAME, ecc.layer_parity, ecc.location.bank, ecc.location.row);
+          errors++;
+        end
+      end
+    end
+    flagged_before = flagged;
+    flagged_parity_before = flagged_parity;
+    flagged_locations_before = flagged_locations;
   end
 
   // Flit scoreboard
@@ -477,6 +624,15 @@ module tb_hn_feeder_unit
     sources_stop = 1'b0;
     cfg = '0;
     foreach (pipe_data[feeder, stage]) pipe_data[feeder][stage] = '0;
+    foreach (pipe_error[feeder]) pipe_error[feeder] = '0;
+    foreach (pipe_live[feeder]) pipe_live[feeder] = '0;
+    error_percent = 0;
+    flush_error_percent = 0;
+    flagged_before = 1'b0;
+    flagged_parity_before = 1'b0;
+    ecc_reports = 0;
+    ecc_discarded = 0;
+    rate_watch = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
@@ -581,6 +737,71 @@ module tb_hn_feeder_unit
       errors++;
     end
     finish_phase("flush with rows held", errors_before);
+
+    // Every feeder reads one word a cycle when nothing pushes back
+    errors_before = errors;
+    $display("%s: one read a cycle", NAME);
+    ready_percent = 100;
+    mesh_percent  = 100;
+    foreach (rate_reads[feeder]) rate_reads[feeder] = 0;
+    rate_watch = 1'b1;
+    build_rate_layer();
+    layers_built = layer_count;
+    run_to_drain("one read a cycle");
+    rate_watch = 1'b0;
+    for (int feeder = 0; feeder < Feeders; feeder++) begin
+      if (rate_reads[feeder] != 256 || rate_last[feeder] - rate_first[feeder] + 1 != 256) begin
+        $display("%s: ERROR feeder %0d made %0d reads in %0d cycles, expected 256 in 256", NAME,
+                 feeder, rate_reads[feeder], rate_last[feeder] - rate_first[feeder] + 1);
+        errors++;
+      end
+    end
+    finish_phase("one read a cycle", errors_before);
+
+    // Flagged words on live reads, at full rate and under backpressure, then on reads in flight
+    // when a flush comes, which must stay silent
+    errors_before = errors;
+    $display("%s: buffer errors", NAME);
+    error_percent = 5;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      if ($urandom_range(1) == 0) build_layer();
+      else build_reuse_layer();
+    end
+    layers_built = layer_count;
+    run_to_drain("buffer errors");
+    ready_percent = $urandom_range(90, 30);
+    mesh_percent  = $urandom_range(90, 20);
+    for (int layer = 0; layer < LAYERS; layer++) build_layer();
+    layers_built = layer_count;
+    run_to_drain("buffer errors backpressure");
+    error_percent = 30;
+    flush_error_percent = 100;
+    for (int round = 0; round < 4; round++) begin
+      ready_percent = (round < 2) ? 100 : 70;
+      mesh_percent  = (round < 2) ? 100 : 60;
+      for (int layer = 0; layer < 3; layer++) build_layer();
+      layers_built = layer_count;
+      repeat ($urandom_range(40, 10)) @(negedge clk);
+      flush = 1'b1;
+      repeat ($urandom_range(3, 1)) @(negedge clk);
+      start_epoch();
+      flush = 1'b0;
+      last_progress = cycle;
+      for (int layer = 0; layer < 3; layer++) build_layer();
+      layers_built = layer_count;
+      run_to_drain("buffer errors flush");
+    end
+    error_percent = 0;
+    flush_error_percent = 0;
+    repeat (4) @(negedge clk);
+    if (ecc_reports == 0 || ecc_discarded == 0) begin
+      $display("%s: ERROR %0d error reports and %0d dropped flagged words, expected some of each",
+               NAME, ecc_reports, ecc_discarded);
+      errors++;
+    end
+    $display("%s: %0d error reports, %0d flagged words dropped by a flush", NAME, ecc_reports,
+             ecc_discarded);
+    finish_phase("buffer errors", errors_before);
 
     done = 1'b1;
   end

@@ -6,36 +6,41 @@ module hn_feeder_checker
     parameter int FIFO_DEPTH = 8,
     parameter int ROW_WORDS  = 128
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  flush,
-    input logic                                  start,
-    input logic                                  busy,
-    input logic                                  gbuf_valid,
-    input logic                                  gbuf_ready,
-    input hn_gb_req_t                            gbuf_req,
-    input logic                                  rsp_valid,
-    input logic                                  mesh_valid,
-    input logic                                  mesh_ready,
-    input hn_flit_t                              mesh_flit,
-    input logic                                  delay_push,
-    input logic                                  fifo_in_ready,
-    input logic       [     GB_READ_LATENCY-1:0] delay_valid_q,
-    input logic                                  delay_pad,
-    input logic                                  delay_reuse,
-    input logic       [$clog2(FIFO_DEPTH+1)-1:0] credit_q,
-    input logic                                  walk_valid_q,
-    input logic                                  issue_fire,
-    input logic                                  head_reuse,
-    input logic                                  head_keep,
-    input logic                                  head_waits_row,
-    input logic       [ $clog2(ROW_WORDS+1)-1:0] row_landed_q,
-    input logic       [ $clog2(ROW_WORDS+1)-1:0] row_free_q,
-    input logic                                  row_write,
-    input logic                                  row_read,
-    input logic       [   $clog2(ROW_WORDS)-1:0] row_write_pointer_q,
-    input logic       [   $clog2(ROW_WORDS)-1:0] row_read_pointer_q,
-    input logic                                  row_rd_valid
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        flush,
+    input logic                                        start,
+    input logic                                        busy,
+    input logic                                        gbuf_valid,
+    input logic                                        gbuf_ready,
+    input hn_gb_req_t                                  gbuf_req,
+    input logic                                        rsp_valid,
+    input logic                                        rsp_error,
+    input hn_gb_location_t                             rsp_location,
+    input logic                                        layer_parity,
+    input logic                                        ecc_valid,
+    input hn_gb_ecc_fault_t                            ecc_fault,
+    input logic                                        mesh_valid,
+    input logic                                        mesh_ready,
+    input hn_flit_t                                    mesh_flit,
+    input logic                                        delay_push,
+    input logic                                        fifo_in_ready,
+    input logic             [     GB_READ_LATENCY-1:0] delay_valid_q,
+    input logic                                        delay_pad,
+    input logic                                        delay_reuse,
+    input logic             [$clog2(FIFO_DEPTH+1)-1:0] credit_q,
+    input logic                                        walk_valid_q,
+    input logic                                        issue_fire,
+    input logic                                        head_reuse,
+    input logic                                        head_keep,
+    input logic                                        head_waits_row,
+    input logic             [ $clog2(ROW_WORDS+1)-1:0] row_landed_q,
+    input logic             [ $clog2(ROW_WORDS+1)-1:0] row_free_q,
+    input logic                                        row_write,
+    input logic                                        row_read,
+    input logic             [   $clog2(ROW_WORDS)-1:0] row_write_pointer_q,
+    input logic             [   $clog2(ROW_WORDS)-1:0] row_read_pointer_q,
+    input logic                                        row_rd_valid
 );
 
   localparam int RowCountWidth = $clog2(ROW_WORDS + 1);
@@ -130,6 +135,46 @@ module hn_feeder_checker
   a_start_idle :
   assert property (start |-> !busy)
   else $error("hn_feeder: started while busy");
+
+  // Follow every accepted read through the buffer latency, dropping it at a flush
+  logic [GB_READ_LATENCY:1] read_live_q;
+  logic [GB_READ_LATENCY:1] read_parity_q;
+  logic read_flagged_live;
+  logic read_flagged;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_live_q   <= '0;
+      read_parity_q <= '0;
+    end else begin
+      read_live_q   <= flush ? '0 : {read_live_q[GB_READ_LATENCY-1:1], gbuf_valid && gbuf_ready};
+      read_parity_q <= {read_parity_q[GB_READ_LATENCY-1:1], layer_parity};
+    end
+  end
+
+  assign read_flagged = rsp_valid && rsp_error;
+  assign read_flagged_live = read_flagged && read_live_q[GB_READ_LATENCY] && !flush;
+
+  // Check a word is flagged exactly when it answers a live read and carries that read's layer
+  a_ecc_live_only :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_valid == read_flagged_live)
+  else
+    $error(
+        "hn_feeder: error flag %0d for a read whose live flag is %0d", ecc_valid, read_flagged_live
+    );
+
+  a_ecc_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_valid
+      |-> ecc_fault.location == rsp_location
+      && ecc_fault.layer_parity == read_parity_q[GB_READ_LATENCY])
+  else $error("hn_feeder: error report does not name the flagged word");
+
+  c_ecc_live :
+  cover property (@(posedge clk) disable iff (!rst_n) ecc_valid);
+
+  c_ecc_flushed :
+  cover property (@(posedge clk) disable iff (!rst_n) read_flagged
+      && (flush || !read_live_q[GB_READ_LATENCY]));
 
   c_stall :
   cover property (gbuf_valid && !gbuf_ready);

@@ -56,6 +56,11 @@ bind hn_feeder hn_feeder_checker #(
     .gbuf_ready         (gbuf_ready),
     .gbuf_req           (gbuf_req),
     .rsp_valid          (rsp_valid),
+    .rsp_error          (rsp_error),
+    .rsp_location       (rsp_location),
+    .layer_parity       (layer_parity),
+    .ecc_valid          (ecc_valid),
+    .ecc_fault          (ecc_fault),
     .mesh_valid         (mesh_valid),
     .mesh_ready         (mesh_ready),
     .mesh_flit          (mesh_flit),
@@ -79,7 +84,9 @@ bind hn_feeder hn_feeder_checker #(
     .row_rd_valid       (row_rd_valid)
 );
 
-bind hn_feeders hn_feeders_checker u_checker (
+bind hn_feeders hn_feeders_checker #(
+    .FEEDERS(Feeders)
+) u_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
     .cmd_flush           (cmd_flush),
@@ -87,5 +94,10 @@ bind hn_feeders hn_feeders_checker u_checker (
     .feeder_cmd_cfg_ready(feeder_cmd_cfg_ready),
     .cmd_feeder_cfg      (cmd_feeder_cfg),
     .feeder_cmd_done     (feeder_cmd_done),
-    .active_valid_q      (active_valid_q)
+    .active_valid_q      (active_valid_q),
+    .feeder_flush_q      (feeder_flush_q),
+    .feeder_ecc_valid    (feeder_ecc_valid),
+    .feeder_ecc_fault    (feeder_ecc_fault),
+    .feeder_cmd_ecc_valid(feeder_cmd_ecc_valid),
+    .feeder_cmd_ecc      (feeder_cmd_ecc)
 );
