@@ -121,7 +121,13 @@ Tests
        region of the one before waits for its report as the scoreboard
        makes it, and the cluster models run ahead to a layer whose
        configuration waits at the full port. The clusters are models, not
-       the output stage.
+       the output stage. The buffer flags reload words at random, more
+       often in the two layers that reload side by side, and flags every
+       read that the flush catches in flight. Each error report must name
+       a word flagged on a live read one or two cycles before, with its
+       layer parity, bank and row, each flagged live word must be reported,
+       and flushed reads must stay silent. The buffer of this revision has
+       no error flags, so the testbench returns them itself.
      - passes
    * - ``test-noc``
      - Routers and meshes with random legal multicast trees, back-to-back

@@ -6,27 +6,31 @@ module hn_psum
 #(
     parameter int MESH_DIM = 4
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  logic                                              cmd_flush,
-    input  logic                                              cmd_psum_cfg_valid,
-    output logic                                              psum_cmd_cfg_ready,
-    input  hn_psum_cfg_t                                      cmd_psum_cfg,
-    output logic                                              psum_cmd_done,
-    input  logic          [MESH_DIM*MESH_DIM-1:0]             cluster_psum_spill_valid,
-    output logic          [MESH_DIM*MESH_DIM-1:0]             psum_cluster_spill_ready,
-    input  hn_psum_pair_t [MESH_DIM*MESH_DIM-1:0]             cluster_psum_spill,
-    output logic          [MESH_DIM*MESH_DIM-1:0]             psum_cluster_reload_valid,
-    input  logic          [MESH_DIM*MESH_DIM-1:0]             cluster_psum_reload_ready,
-    output hn_psum_pair_t [MESH_DIM*MESH_DIM-1:0]             psum_cluster_reload,
-    output logic          [         MESH_DIM-1:0]             spill_gbuf_valid,
-    input  logic          [         MESH_DIM-1:0]             gbuf_spill_ready,
-    output hn_gb_req_t    [         MESH_DIM-1:0]             spill_gbuf_req,
-    output logic          [         MESH_DIM-1:0]             reload_gbuf_valid,
-    input  logic          [         MESH_DIM-1:0]             gbuf_reload_ready,
-    output hn_gb_req_t    [         MESH_DIM-1:0]             reload_gbuf_req,
-    input  logic          [         MESH_DIM-1:0]             gbuf_reload_rsp_valid,
-    input  logic          [         MESH_DIM-1:0][WORD_W-1:0] gbuf_reload_rsp_data
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  logic                                                 cmd_flush,
+    input  logic                                                 cmd_psum_cfg_valid,
+    output logic                                                 psum_cmd_cfg_ready,
+    input  hn_psum_cfg_t                                         cmd_psum_cfg,
+    output logic                                                 psum_cmd_done,
+    input  logic             [MESH_DIM*MESH_DIM-1:0]             cluster_psum_spill_valid,
+    output logic             [MESH_DIM*MESH_DIM-1:0]             psum_cluster_spill_ready,
+    input  hn_psum_pair_t    [MESH_DIM*MESH_DIM-1:0]             cluster_psum_spill,
+    output logic             [MESH_DIM*MESH_DIM-1:0]             psum_cluster_reload_valid,
+    input  logic             [MESH_DIM*MESH_DIM-1:0]             cluster_psum_reload_ready,
+    output hn_psum_pair_t    [MESH_DIM*MESH_DIM-1:0]             psum_cluster_reload,
+    output logic             [         MESH_DIM-1:0]             spill_gbuf_valid,
+    input  logic             [         MESH_DIM-1:0]             gbuf_spill_ready,
+    output hn_gb_req_t       [         MESH_DIM-1:0]             spill_gbuf_req,
+    output logic             [         MESH_DIM-1:0]             reload_gbuf_valid,
+    input  logic             [         MESH_DIM-1:0]             gbuf_reload_ready,
+    output hn_gb_req_t       [         MESH_DIM-1:0]             reload_gbuf_req,
+    input  logic             [         MESH_DIM-1:0]             gbuf_reload_rsp_valid,
+    input  logic             [         MESH_DIM-1:0][WORD_W-1:0] gbuf_reload_rsp_data,
+    input  logic             [         MESH_DIM-1:0]             gbuf_reload_rsp_error,
+    input  hn_gb_location_t  [         MESH_DIM-1:0]             gbuf_reload_rsp_location,
+    output logic                                                 psum_cmd_ecc_valid,
+    output hn_gb_ecc_fault_t                                     psum_cmd_ecc
 );
 
   localparam int SOURCE_W = $clog2(MAX_CLUSTERS);
@@ -59,6 +63,18 @@ module hn_psum
   logic [ENTRIES-1:0] drained_all;
   logic [MESH_DIM-1:0][MESH_DIM-1:0][ENTRIES-1:0][PSUM_COUNT_W-1:0] row_written;
   logic [MAX_CLUSTERS-1:0][ENTRIES-1:0][PSUM_COUNT_W-1:0] written_count;
+
+  // Uncorrectable reload words
+  logic [MESH_DIM-1:0] row_ecc_valid;
+  hn_gb_ecc_fault_t [MESH_DIM-1:0] row_ecc_fault;
+  logic [1:0] ecc_hit;
+  hn_gb_location_t [1:0] ecc_hit_location;
+  logic ecc_report_valid;
+  hn_gb_ecc_fault_t ecc_report;
+  logic ecc_defer_parity;
+  logic ecc_defer_valid;
+  logic ecc_pending_valid_q;
+  hn_gb_ecc_fault_t ecc_pending_q;
 
   // Mark the clusters of this build in the 4x4 indexing
   always_comb begin
@@ -233,23 +249,27 @@ module hn_psum
     hn_psum_reload #(
         .MESH_DIM(MESH_DIM)
     ) u_reload (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .flush         (cmd_flush),
-        .entry_load    (entry_load),
-        .layer         (layer_q),
-        .stream_enable (reload_enable),
-        .stream_source (reload_source),
-        .written_count (written_count),
-        .stream_valid  (psum_cluster_reload_valid[row*MESH_DIM+:MESH_DIM]),
-        .stream_ready  (cluster_psum_reload_ready[row*MESH_DIM+:MESH_DIM]),
-        .stream_pair   (psum_cluster_reload[row*MESH_DIM+:MESH_DIM]),
-        .gbuf_valid    (reload_gbuf_valid[row]),
-        .gbuf_ready    (gbuf_reload_ready[row]),
-        .gbuf_req      (reload_gbuf_req[row]),
-        .gbuf_rsp_valid(gbuf_reload_rsp_valid[row]),
-        .gbuf_rsp_data (gbuf_reload_rsp_data[row]),
-        .drained       (reload_drained[row])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .flush            (cmd_flush),
+        .entry_load       (entry_load),
+        .layer            (layer_q),
+        .stream_enable    (reload_enable),
+        .stream_source    (reload_source),
+        .written_count    (written_count),
+        .stream_valid     (psum_cluster_reload_valid[row*MESH_DIM+:MESH_DIM]),
+        .stream_ready     (cluster_psum_reload_ready[row*MESH_DIM+:MESH_DIM]),
+        .stream_pair      (psum_cluster_reload[row*MESH_DIM+:MESH_DIM]),
+        .gbuf_valid       (reload_gbuf_valid[row]),
+        .gbuf_ready       (gbuf_reload_ready[row]),
+        .gbuf_req         (reload_gbuf_req[row]),
+        .gbuf_rsp_valid   (gbuf_reload_rsp_valid[row]),
+        .gbuf_rsp_data    (gbuf_reload_rsp_data[row]),
+        .gbuf_rsp_error   (gbuf_reload_rsp_error[row]),
+        .gbuf_rsp_location(gbuf_reload_rsp_location[row]),
+        .ecc_valid        (row_ecc_valid[row]),
+        .ecc_fault        (row_ecc_fault[row]),
+        .drained          (reload_drained[row])
     );
   end
 
@@ -260,6 +280,60 @@ module hn_psum
       for (int col = 0; col < MESH_DIM; col++) begin
         written_count[row*MAX_MESH_DIM+col] = row_written[row][col];
       end
+    end
+  end
+
+  // Find the flagged reload words of each layer parity, lowest row first
+  always_comb begin
+    ecc_hit = '0;
+    ecc_hit_location = '0;
+    for (int row = MESH_DIM - 1; row >= 0; row--) begin
+      if (row_ecc_valid[row]) begin
+        ecc_hit[row_ecc_fault[row].layer_parity] = 1'b1;
+        ecc_hit_location[row_ecc_fault[row].layer_parity] = row_ecc_fault[row].location;
+      end
+    end
+  end
+
+  // Report one word a cycle. Rows may reload two layers at once, so a word of the other parity
+  // waits a cycle rather than being dropped, while further words of the reported parity are
+  // merged into its report because that layer faults either way.
+  always_comb begin
+    ecc_report_valid = ecc_pending_valid_q | (ecc_hit != '0);
+    if (ecc_pending_valid_q) begin
+      ecc_report = ecc_pending_q;
+    end else begin
+      ecc_report.layer_parity = ~ecc_hit[0];
+      ecc_report.location = ecc_hit[0] ? ecc_hit_location[0] : ecc_hit_location[1];
+    end
+    ecc_defer_parity = ~ecc_report.layer_parity;
+    ecc_defer_valid  = ecc_hit[ecc_defer_parity];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_pending_valid_q <= 1'b0;
+      psum_cmd_ecc_valid  <= 1'b0;
+    end else begin
+      ecc_pending_valid_q <= ecc_defer_valid;
+      psum_cmd_ecc_valid  <= ecc_report_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_pending_q <= '0;
+    end else if (ecc_defer_valid) begin
+      ecc_pending_q.layer_parity <= ecc_defer_parity;
+      ecc_pending_q.location <= ecc_hit_location[ecc_defer_parity];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      psum_cmd_ecc <= '0;
+    end else if (ecc_report_valid) begin
+      psum_cmd_ecc <= ecc_report;
     end
   end
 

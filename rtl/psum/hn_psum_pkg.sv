@@ -6,8 +6,11 @@ package hn_psum_pkg;
   // Word and pass counts follow the 16-bit mapping fields
   localparam int PSUM_COUNT_W = 16;
 
-  // Reload data slots per cluster, enough to cover the read round trip at one word a cycle
-  localparam int RELOAD_DEPTH = 8;
+  // Reload data slots per cluster. A stream that reads one word a cycle holds a slot from its
+  // request through the request queue, the read latency, the slot write and the take, rounded up
+  // to a power of two for the slot pointers.
+  localparam int RELOAD_STAGES = 3;
+  localparam int RELOAD_DEPTH = 2 ** $clog2(GB_READ_LATENCY + RELOAD_STAGES);
   localparam int RELOAD_PTR_W = $clog2(RELOAD_DEPTH);
   localparam int RELOAD_LEVEL_W = $clog2(RELOAD_DEPTH + 1);
 

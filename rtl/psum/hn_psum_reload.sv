@@ -22,6 +22,10 @@ module hn_psum_reload
     output hn_gb_req_t gbuf_req,
     input logic gbuf_rsp_valid,
     input logic [WORD_W-1:0] gbuf_rsp_data,
+    input logic gbuf_rsp_error,
+    input hn_gb_location_t gbuf_rsp_location,
+    output logic ecc_valid,
+    output hn_gb_ecc_fault_t ecc_fault,
     output logic [ENTRIES-1:0] drained
 );
 
@@ -304,6 +308,11 @@ module hn_psum_reload
       end
     end
   end
+
+  // Flag an uncorrectable word as it fills its slot. Only a flush discards a reload read.
+  assign ecc_valid = gbuf_rsp_valid & tag_valid_q[GB_READ_LATENCY] & gbuf_rsp_error & ~flush;
+  assign ecc_fault.layer_parity = tag_q[GB_READ_LATENCY].layer_parity;
+  assign ecc_fault.location = gbuf_rsp_location;
 
   // Count the reads of each entry in the skid and find the drained entries
   hn_psum_outstanding #(

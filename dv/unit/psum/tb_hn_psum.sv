@@ -35,6 +35,7 @@ module tb_hn_psum
     int go_pct;
     int ready_pct;
     int noise_pct;
+    int ecc_pct;
     role_e role[Clusters];
     bit chain_in[Clusters];
     bit reload_in[Clusters];
@@ -60,36 +61,42 @@ module tb_hn_psum
   always #1 clk = ~clk;
 
   // Unit and buffer
-  logic                               cmd_flush;
-  logic                               cmd_psum_cfg_valid;
-  logic                               psum_cmd_cfg_ready;
-  hn_psum_cfg_t                       cmd_psum_cfg;
-  logic                               psum_cmd_done;
-  logic          [Clusters-1:0]       spill_valid;
-  logic          [Clusters-1:0]       spill_ready;
-  hn_psum_pair_t [Clusters-1:0]       spill_pair;
-  logic          [Clusters-1:0]       reload_valid;
-  logic          [Clusters-1:0]       reload_ready;
-  hn_psum_pair_t [Clusters-1:0]       reload_pair;
-  logic          [ MeshDim-1:0]       spill_gbuf_valid;
-  logic          [ MeshDim-1:0]       gbuf_spill_ready;
-  hn_gb_req_t    [ MeshDim-1:0]       spill_gbuf_req;
-  logic          [ MeshDim-1:0]       reload_gbuf_valid;
-  logic          [ MeshDim-1:0]       gbuf_reload_ready;
-  hn_gb_req_t    [ MeshDim-1:0]       reload_gbuf_req;
-  logic          [ MeshDim-1:0]       gbuf_reload_rsp_valid;
-  logic          [ MeshDim-1:0][63:0] gbuf_reload_rsp_data;
+  logic                                  cmd_flush;
+  logic                                  cmd_psum_cfg_valid;
+  logic                                  psum_cmd_cfg_ready;
+  hn_psum_cfg_t                          cmd_psum_cfg;
+  logic                                  psum_cmd_done;
+  logic             [Clusters-1:0]       spill_valid;
+  logic             [Clusters-1:0]       spill_ready;
+  hn_psum_pair_t    [Clusters-1:0]       spill_pair;
+  logic             [Clusters-1:0]       reload_valid;
+  logic             [Clusters-1:0]       reload_ready;
+  hn_psum_pair_t    [Clusters-1:0]       reload_pair;
+  logic             [ MeshDim-1:0]       spill_gbuf_valid;
+  logic             [ MeshDim-1:0]       gbuf_spill_ready;
+  hn_gb_req_t       [ MeshDim-1:0]       spill_gbuf_req;
+  logic             [ MeshDim-1:0]       reload_gbuf_valid;
+  logic             [ MeshDim-1:0]       gbuf_reload_ready;
+  hn_gb_req_t       [ MeshDim-1:0]       reload_gbuf_req;
+  logic             [ MeshDim-1:0]       gbuf_reload_rsp_valid;
+  logic             [ MeshDim-1:0][63:0] gbuf_reload_rsp_data;
+  logic             [ MeshDim-1:0]       gbuf_reload_rsp_error;
+  hn_gb_location_t  [ MeshDim-1:0]       gbuf_reload_rsp_location;
+  logic                                  psum_cmd_ecc_valid;
+  hn_gb_ecc_fault_t                      psum_cmd_ecc;
+  logic             [ MeshDim-1:0]       buffer_rsp_valid;
+  logic             [ MeshDim-1:0][63:0] buffer_rsp_data;
 
-  logic          [   Ports-1:0]       port_req_valid;
-  logic          [   Ports-1:0]       port_req_ready;
-  hn_gb_req_t    [   Ports-1:0]       port_req;
-  logic          [   Ports-1:0]       port_rsp_valid;
-  logic          [   Ports-1:0][63:0] port_rsp_data;
-  logic          [GB_BANKS-1:0]       gbuf_power_awake;
-  logic          [GB_BANKS-1:0]       gbuf_power_bank_demand;
-  logic          [ GB_BANK_W:0]       gbuf_regs_access_count;
-  logic          [   Ports-1:0]       noise_valid;
-  hn_gb_req_t    [   Ports-1:0]       noise_req;
+  logic             [   Ports-1:0]       port_req_valid;
+  logic             [   Ports-1:0]       port_req_ready;
+  hn_gb_req_t       [   Ports-1:0]       port_req;
+  logic             [   Ports-1:0]       port_rsp_valid;
+  logic             [   Ports-1:0][63:0] port_rsp_data;
+  logic             [GB_BANKS-1:0]       gbuf_power_awake;
+  logic             [GB_BANKS-1:0]       gbuf_power_bank_demand;
+  logic             [ GB_BANK_W:0]       gbuf_regs_access_count;
+  logic             [   Ports-1:0]       noise_valid;
+  hn_gb_req_t       [   Ports-1:0]       noise_req;
 
   hn_psum #(
       .MESH_DIM(MeshDim)
@@ -114,7 +121,11 @@ module tb_hn_psum
       .gbuf_reload_ready        (gbuf_reload_ready),
       .reload_gbuf_req          (reload_gbuf_req),
       .gbuf_reload_rsp_valid    (gbuf_reload_rsp_valid),
-      .gbuf_reload_rsp_data     (gbuf_reload_rsp_data)
+      .gbuf_reload_rsp_data     (gbuf_reload_rsp_data),
+      .gbuf_reload_rsp_error    (gbuf_reload_rsp_error),
+      .gbuf_reload_rsp_location (gbuf_reload_rsp_location),
+      .psum_cmd_ecc_valid       (psum_cmd_ecc_valid),
+      .psum_cmd_ecc             (psum_cmd_ecc)
   );
 
   hn_gbuf #(
@@ -144,8 +155,142 @@ module tb_hn_psum
       port_req[gb_port_reload(MeshDim, row)] = reload_gbuf_req[row];
       gbuf_spill_ready[row] = port_req_ready[gb_port_spill(row)];
       gbuf_reload_ready[row] = port_req_ready[gb_port_reload(MeshDim, row)];
-      gbuf_reload_rsp_valid[row] = port_rsp_valid[gb_port_reload(MeshDim, row)];
-      gbuf_reload_rsp_data[row] = port_rsp_data[gb_port_reload(MeshDim, row)];
+      buffer_rsp_valid[row] = port_rsp_valid[gb_port_reload(MeshDim, row)];
+      buffer_rsp_data[row] = port_rsp_data[gb_port_reload(MeshDim, row)];
+    end
+  end
+
+  // Buffer errors. Each accepted reload read is queued with the bank and row it reads, its layer
+  // parity, whether it is still live (no flush since its accept) and whether the buffer flags it.
+  // A flush flags every read it catches in flight, which must then stay silent.
+  typedef struct {
+    hn_gb_location_t location;
+    bit parity;
+    bit live;
+    bit error;
+  } flag_t;
+
+  flag_t read_flags[MeshDim][$];
+  flag_t flag_front[MeshDim];
+  int read_layer[MeshDim];
+  int ecc_reports = 0;
+  int ecc_live = 0;
+  int ecc_discarded = 0;
+  bit [1:0] flagged_parity_q1 = '0;
+  bit [1:0] flagged_parity_q2 = '0;
+  bit [1:0] reported_parity_q1 = '0;
+  hn_gb_ecc_fault_t flagged_q1[$];
+  hn_gb_ecc_fault_t flagged_q2[$];
+
+  // The buffer of this tree returns read data three cycles after the accept. The stages below
+  // stand in for its decode stage, which makes the latency GB_READ_LATENCY, and the flag and
+  // location of each word come from the queued reads.
+  localparam int BufferCoreLatency = 3;
+  localparam int DecodeStages = GB_READ_LATENCY - BufferCoreLatency;
+
+  if (DecodeStages < 0) begin : gen_decode_check
+    $error("tb_hn_psum: the buffer is slower than GB_READ_LATENCY");
+  end else if (DecodeStages == 0) begin : gen_decode_none
+    assign gbuf_reload_rsp_valid = buffer_rsp_valid;
+    assign gbuf_reload_rsp_data  = buffer_rsp_data;
+  end else begin : gen_decode
+    logic [DecodeStages-1:0][MeshDim-1:0] valid_q;
+    logic [DecodeStages-1:0][MeshDim-1:0][63:0] data_q;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q <= '0;
+      end else begin
+        valid_q[0] <= buffer_rsp_valid;
+        data_q[0]  <= buffer_rsp_data;
+        for (int stage = 1; stage < DecodeStages; stage++) begin
+          valid_q[stage] <= valid_q[stage-1];
+          data_q[stage]  <= data_q[stage-1];
+        end
+      end
+    end
+
+    assign gbuf_reload_rsp_valid = valid_q[DecodeStages-1];
+    assign gbuf_reload_rsp_data  = data_q[DecodeStages-1];
+  end
+
+  always_comb begin
+    for (int row = 0; row < MeshDim; row++) begin
+      gbuf_reload_rsp_error[row] = gbuf_reload_rsp_valid[row] && flag_front[row].error;
+      gbuf_reload_rsp_location[row] = flag_front[row].location;
+    end
+  end
+
+  // Match returned words to their queued reads, and check the error reports: each names a word
+  // flagged on a live read one or two cycles before, and a flagged live word is reported in the
+  // next cycle or, when that cycle reports the other parity, in the one after
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (read_flags[row]) read_flags[row].delete();
+      flagged_q1.delete();
+      flagged_q2.delete();
+      flagged_parity_q1  = '0;
+      flagged_parity_q2  = '0;
+      reported_parity_q1 = '0;
+    end else begin
+      hn_gb_ecc_fault_t flagged[$];
+      bit [1:0] flagged_parity;
+      flagged_parity = '0;
+      for (int row = 0; row < MeshDim; row++) begin
+        if (gbuf_reload_rsp_valid[row]) begin
+          if (read_flags[row].size() == 0) begin
+            check(0, $sformatf("row %0d read data with no read in flight", row));
+          end else begin
+            flag_t item;
+            item = read_flags[row].pop_front();
+            if (item.error && item.live && !cmd_flush) begin
+              hn_gb_ecc_fault_t fault;
+              fault.layer_parity = item.parity;
+              fault.location = item.location;
+              flagged.push_back(fault);
+              flagged_parity[item.parity] = 1'b1;
+              ecc_live++;
+            end else if (item.error) begin
+              ecc_discarded++;
+            end
+          end
+        end
+      end
+
+      if (psum_cmd_ecc_valid) begin
+        bit named;
+        named = 1'b0;
+        foreach (flagged_q1[position]) if (flagged_q1[position] == psum_cmd_ecc) named = 1'b1;
+        foreach (flagged_q2[position]) if (flagged_q2[position] == psum_cmd_ecc) named = 1'b1;
+        ecc_reports++;
+        check(named, $sformatf(
+              "error report of parity %0d, bank %0d, row %0d names no flagged live read",
+              psum_cmd_ecc.layer_parity,
+              psum_cmd_ecc.location.bank,
+              psum_cmd_ecc.location.row
+              ));
+      end
+      for (int parity = 0; parity < 2; parity++) begin
+        if (flagged_parity_q2[parity] && !reported_parity_q1[parity]) begin
+          check(psum_cmd_ecc_valid && psum_cmd_ecc.layer_parity == 1'(parity), $sformatf(
+                "flagged live read of parity %0d not reported", parity));
+        end
+      end
+      flagged_q2 = flagged_q1;
+      flagged_q1 = flagged;
+      flagged_parity_q2 = flagged_parity_q1;
+      flagged_parity_q1 = flagged_parity;
+      reported_parity_q1 = {
+        psum_cmd_ecc_valid && psum_cmd_ecc.layer_parity,
+        psum_cmd_ecc_valid && !psum_cmd_ecc.layer_parity
+      };
+    end
+  end
+
+  // Present the flag of the oldest read in flight, once every edge's updates are done
+  always @(negedge clk) begin
+    for (int row = 0; row < MeshDim; row++) begin
+      flag_front[row] = (read_flags[row].size() > 0) ? read_flags[row][0] : '{default: 0};
     end
   end
 
@@ -348,6 +493,7 @@ module tb_hn_psum
     item.go_pct = go_pct;
     item.ready_pct = ready_pct;
     item.noise_pct = load_pct;
+    item.ecc_pct = 2;
     for (int cluster = 0; cluster < Clusters; cluster++) begin
       item.role[cluster] = ROLE_IDLE;
       item.chain_in[cluster] = 1'b0;
@@ -426,17 +572,57 @@ module tb_hn_psum
     end
   endfunction
 
+  // Bank and row of a region word, from the region rule
+  function automatic hn_gb_location_t locate(hn_region_t region, logic [GB_INDEX_W-1:0] index);
+    hn_gb_location_t location;
+    int k;
+    int low;
+    int high;
+    k = int'(region.bank_log2);
+    low = int'(index) & ((1 << k) - 1);
+    high = (int'(index) >> k) & ((1 << k) - 1);
+    location.bank = GB_BANK_W'(int'(region.first_bank) + (low ^ high));
+    location.row = GB_ROW_W'(int'(region.base_row) + (int'(index) >> k));
+    return location;
+  endfunction
+
+  // Drop and flag every read in flight at a flush
+  function automatic void flush_reads();
+    foreach (read_flags[row, position]) begin
+      read_flags[row][position].live  = 1'b0;
+      read_flags[row][position].error = 1'b1;
+    end
+  endfunction
+
+  function automatic int reads_in_flight();
+    int count;
+    count = 0;
+    foreach (read_flags[row]) count += read_flags[row].size();
+    return count;
+  endfunction
+
+  // Queue an accepted reload read with the flag the buffer will return for it
+  function automatic void queue_read(int row, hn_gb_req_t request, int layer);
+    flag_t item;
+    item.location = locate(request.region, request.index);
+    item.parity = (layer >= 0) ? layers[layer].parity : 1'b0;
+    item.live = (layer >= 0);
+    item.error = (layer >= 0) ? ($urandom_range(99) < layers[layer].ecc_pct) : 1'b1;
+    read_flags[row].push_back(item);
+  endfunction
+
   // Charge an accepted reload read to the oldest open layer of its region that still reads
-  function automatic void take_read(int row, hn_gb_req_t request);
+  function automatic int take_read(int row, hn_gb_req_t request);
     for (int layer = done_next; layer < cfg_taken && layer < Layers; layer++) begin
       if (layers[layer].region == request.region && layer_reads_seen[layer] < layer_reads(
               layer
           )) begin
         layer_reads_seen[layer]++;
-        return;
+        return layer;
       end
     end
     check(0, $sformatf("row %0d reload read of word %0d in no open layer", row, request.index));
+    return -1;
   endfunction
 
   // Check a reload pair against the next word the cluster expects
@@ -581,6 +767,11 @@ module tb_hn_psum
 
       // Finish the flush and restart after the flushed layer
       if (flushing) begin
+        for (int row = 0; row < MeshDim; row++) begin
+          if (reload_gbuf_valid[row] && gbuf_reload_ready[row]) begin
+            queue_read(row, reload_gbuf_req[row], -1);
+          end
+        end
         flush_count++;
         if (flush_count == FlushCycles) begin
           flushing  <= 1'b0;
@@ -601,7 +792,8 @@ module tb_hn_psum
           if (spill_gbuf_valid[row] && gbuf_spill_ready[row]) take_write(row, spill_gbuf_req[row]);
           if (reload_gbuf_valid[row] && gbuf_reload_ready[row]) begin
             reads_seen++;
-            take_read(row, reload_gbuf_req[row]);
+            read_layer[row] = take_read(row, reload_gbuf_req[row]);
+            queue_read(row, reload_gbuf_req[row], read_layer[row]);
           end
         end
         if (psum_cmd_done) begin
@@ -634,18 +826,21 @@ module tb_hn_psum
         // Step the clusters, bottom row first, so a chained pair waits a cycle
         for (int cluster = Clusters - 1; cluster >= 0; cluster--) step_cluster(cluster);
 
-        // Flush in mid-stream once the flushed layer is half done and the next one is taken
+        // Flush in mid-stream once the flushed layer is half done, the next one is taken and a
+        // reload read is in flight
         if (!flush_done && flush_steps > 0 && flush_steps >= layer_steps(
                 FlushLayer
-            ) / 2 && cfg_taken > FlushLayer + 1) begin
-          $display("[%0d] flush in layer %0d after %0d pairs, %0d configurations open", cycle,
-                   FlushLayer, flush_steps, cfg_taken - done_next);
+            ) / 2 && cfg_taken > FlushLayer + 1 && reads_in_flight() > 0) begin
+          $display(
+              "[%0d] flush in layer %0d after %0d pairs, %0d configurations open, %0d reads in flight",
+              cycle, FlushLayer, flush_steps, cfg_taken - done_next, reads_in_flight());
           check(cfg_taken - done_next >= 2, "flush with fewer than two configurations open");
           flush_done <= 1'b1;
           flushing   <= 1'b1;
           flush_count = 0;
           cmd_flush <= 1'b1;
           flush_models(FlushLayer + 1);
+          flush_reads();
         end
       end
 
@@ -738,9 +933,14 @@ module tb_hn_psum
     make_layer(OverlapSecond, 16, 2, 2, 100, 100, 0, 4);
     make_layer(OverlapShared, 16, 2, 1, 100, 100, 0, 3);
     make_layer(OverlapAfter, 6, 1, 2, 100, 100, 0, 0);
-    layers[OverlapFirst].region  = fixed_region(64, 0);
+    layers[OverlapFirst].region = fixed_region(64, 0);
     layers[OverlapSecond].region = fixed_region(16, 512);
     layers[OverlapShared].region = fixed_region(16, 512);
+
+    // Flag words often where two layers reload side by side, and never in the timed layer
+    layers[OverlapFirst].ecc_pct = 20;
+    layers[OverlapSecond].ecc_pct = 20;
+    layers[TimedLayer].ecc_pct = 0;
     make_layer(Layers - 1, 4, 4, 2, 100, 100, 90, 2);
     flush_models(0);
 
@@ -810,6 +1010,10 @@ module tb_hn_psum
             "cluster %0d has %0d reload pairs left", cluster, reload_queue[cluster].size()));
     end
     check(!psum_cmd_done && psum_cmd_cfg_ready, "unit not idle at the end");
+    $display("buffer errors: %0d reported, %0d flagged words on live reads, %0d dropped by a flush",
+             ecc_reports, ecc_live, ecc_discarded);
+    check(ecc_reports > 0 && ecc_discarded > 0,
+          "expected error reports and flagged words dropped by a flush");
     $display("timed layer: %0d pairs in %0d cycles", 2 * layers[TimedLayer].words,
              timed_last - timed_first + 1);
     check(timed_last - timed_first + 1 <= longint'(2 * layers[TimedLayer].words + 24), $sformatf(

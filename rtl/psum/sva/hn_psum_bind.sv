@@ -47,19 +47,38 @@ bind hn_psum_spill hn_psum_spill_checker #(
 bind hn_psum_reload hn_psum_reload_checker #(
     .MESH_DIM(MESH_DIM)
 ) u_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .flush          (flush),
-    .words          (stream_words),
-    .start          (start),
-    .walk_active    (walk_active),
-    .step           (step),
-    .credit_level   (credit_level),
-    .stored_level   (stored_level),
-    .requested_count(requested_count),
-    .source_count   (source_count),
-    .gbuf_rsp_valid (gbuf_rsp_valid),
-    .tag_valid_q    (tag_valid_q)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .flush            (flush),
+    .words            (stream_words),
+    .start            (start),
+    .walk_active      (walk_active),
+    .step             (step),
+    .credit_level     (credit_level),
+    .stored_level     (stored_level),
+    .requested_count  (requested_count),
+    .source_count     (source_count),
+    .gbuf_rsp_valid   (gbuf_rsp_valid),
+    .tag_valid_q      (tag_valid_q),
+    .gbuf_valid       (gbuf_valid),
+    .gbuf_ready       (gbuf_ready),
+    .accept_parity    (req_out.tag.layer_parity),
+    .gbuf_rsp_error   (gbuf_rsp_error),
+    .gbuf_rsp_location(gbuf_rsp_location),
+    .ecc_valid        (ecc_valid),
+    .ecc_fault        (ecc_fault)
+);
+
+bind hn_psum hn_psum_ecc_checker #(
+    .ROWS(MESH_DIM)
+) u_ecc_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .row_ecc_valid      (row_ecc_valid),
+    .row_ecc_fault      (row_ecc_fault),
+    .ecc_pending_valid_q(ecc_pending_valid_q),
+    .report_valid       (psum_cmd_ecc_valid),
+    .report             (psum_cmd_ecc)
 );
 
 // Count the requests of each entry against the skid. A queued write keeps its entry bit just

@@ -6,19 +6,26 @@ module hn_psum_reload_checker
 #(
     parameter int MESH_DIM = 4
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                                         flush,
-    input logic [     MESH_DIM-1:0][  PSUM_COUNT_W-1:0] words,
-    input logic [     MESH_DIM-1:0]                     start,
-    input logic [     MESH_DIM-1:0]                     walk_active,
-    input logic [     MESH_DIM-1:0]                     step,
-    input logic [     MESH_DIM-1:0][RELOAD_LEVEL_W-1:0] credit_level,
-    input logic [     MESH_DIM-1:0][RELOAD_LEVEL_W-1:0] stored_level,
-    input logic [     MESH_DIM-1:0][  PSUM_COUNT_W-1:0] requested_count,
-    input logic [     MESH_DIM-1:0][  PSUM_COUNT_W-1:0] source_count,
-    input logic                                         gbuf_rsp_valid,
-    input logic [GB_READ_LATENCY:1]                     tag_valid_q
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     flush,
+    input logic             [     MESH_DIM-1:0][  PSUM_COUNT_W-1:0] words,
+    input logic             [     MESH_DIM-1:0]                     start,
+    input logic             [     MESH_DIM-1:0]                     walk_active,
+    input logic             [     MESH_DIM-1:0]                     step,
+    input logic             [     MESH_DIM-1:0][RELOAD_LEVEL_W-1:0] credit_level,
+    input logic             [     MESH_DIM-1:0][RELOAD_LEVEL_W-1:0] stored_level,
+    input logic             [     MESH_DIM-1:0][  PSUM_COUNT_W-1:0] requested_count,
+    input logic             [     MESH_DIM-1:0][  PSUM_COUNT_W-1:0] source_count,
+    input logic                                                     gbuf_rsp_valid,
+    input logic             [GB_READ_LATENCY:1]                     tag_valid_q,
+    input logic                                                     gbuf_valid,
+    input logic                                                     gbuf_ready,
+    input logic                                                     accept_parity,
+    input logic                                                     gbuf_rsp_error,
+    input hn_gb_location_t                                          gbuf_rsp_location,
+    input logic                                                     ecc_valid,
+    input hn_gb_ecc_fault_t                                         ecc_fault
 );
 
   // Follow a flush through the read latency, because reads it cancels still return data
@@ -79,5 +86,45 @@ module hn_psum_reload_checker
     assert property (step[stream] |-> source_count[stream] != requested_count[stream])
     else $error("hn_psum_reload: stream %0d read a word before its write was counted", stream);
   end
+
+  // Follow every accepted read through the buffer latency, dropping it at a flush
+  logic [GB_READ_LATENCY:1] read_live_q;
+  logic [GB_READ_LATENCY:1] read_parity_q;
+  logic read_flagged;
+  logic read_flagged_live;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_live_q   <= '0;
+      read_parity_q <= '0;
+    end else begin
+      read_live_q   <= flush ? '0 : {read_live_q[GB_READ_LATENCY-1:1], gbuf_valid && gbuf_ready};
+      read_parity_q <= {read_parity_q[GB_READ_LATENCY-1:1], accept_parity};
+    end
+  end
+
+  assign read_flagged = gbuf_rsp_valid && gbuf_rsp_error;
+  assign read_flagged_live = read_flagged && read_live_q[GB_READ_LATENCY] && !flush;
+
+  // Check a word is flagged exactly when it answers a live read and carries that read's layer
+  a_ecc_live_only :
+  assert property (disable iff (!rst_n) ecc_valid == read_flagged_live)
+  else
+    $error(
+        "hn_psum_reload: error flag %0d for a read whose live flag is %0d",
+        ecc_valid,
+        read_flagged_live
+    );
+
+  a_ecc_fault :
+  assert property (disable iff (!rst_n) ecc_valid |-> ecc_fault.location == gbuf_rsp_location
+      && ecc_fault.layer_parity == read_parity_q[GB_READ_LATENCY])
+  else $error("hn_psum_reload: error report does not name the flagged word");
+
+  c_ecc_live :
+  cover property (disable iff (!rst_n) ecc_valid);
+
+  c_ecc_flushed :
+  cover property (disable iff (!rst_n) read_flagged && (flush || !read_live_q[GB_READ_LATENCY]));
 
 endmodule
