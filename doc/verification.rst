@@ -171,7 +171,16 @@ Tests
        cache, packing of whole words, 2x2 max and average pooling on odd and
        even shapes with ReLU, ReLU6 and residual, the gather table at its
        limit and one word past it, end-of-layer report, flush and reset
-       under traffic.
+       under traffic. The buffer model flags residual and parameter words.
+       A report must name a word flagged on a live read of its parity, a
+       flagged residual word must be reported within two cycles, and a
+       layer of one channel block with a flagged parameter word must be
+       reported before its release. A flush with flagged reads in flight
+       must stay silent. A layer whose cluster 0 prefetches a block that it
+       never uses, with every word of that prefetch flagged, runs with a
+       slow and a fast read port in group 0: the prefetch that the release
+       cancels must stay silent, and the one that completes first must be
+       reported.
      - passes
    * - ``test-power``
      - Cluster clock hold, idle hysteresis, wake on doorbell into a fully

@@ -6,24 +6,28 @@ module hn_post
 #(
     parameter int MESH_DIM = 4
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  logic                                              cmd_post_cfg_valid,
-    output logic                                              post_cmd_cfg_ready,
-    input  hn_post_cfg_t                                      cmd_post_cfg,
-    input  logic          [MESH_DIM*MESH_DIM-1:0]             cluster_post_valid,
-    output logic          [MESH_DIM*MESH_DIM-1:0]             post_cluster_ready,
-    input  hn_psum_pair_t [MESH_DIM*MESH_DIM-1:0]             cluster_post_psum,
-    output logic          [         MESH_DIM-1:0]             post_gbuf_write_valid,
-    input  logic          [         MESH_DIM-1:0]             gbuf_post_write_ready,
-    output hn_gb_req_t    [         MESH_DIM-1:0]             post_gbuf_write_req,
-    output logic          [         MESH_DIM-1:0]             post_gbuf_read_valid,
-    input  logic          [         MESH_DIM-1:0]             gbuf_post_read_ready,
-    output hn_gb_req_t    [         MESH_DIM-1:0]             post_gbuf_read_req,
-    input  logic          [         MESH_DIM-1:0]             gbuf_post_rsp_valid,
-    input  logic          [         MESH_DIM-1:0][WORD_W-1:0] gbuf_post_rsp_data,
-    output logic                                              post_cmd_done,
-    input  logic                                              cmd_flush
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  logic                                                 cmd_post_cfg_valid,
+    output logic                                                 post_cmd_cfg_ready,
+    input  hn_post_cfg_t                                         cmd_post_cfg,
+    input  logic             [MESH_DIM*MESH_DIM-1:0]             cluster_post_valid,
+    output logic             [MESH_DIM*MESH_DIM-1:0]             post_cluster_ready,
+    input  hn_psum_pair_t    [MESH_DIM*MESH_DIM-1:0]             cluster_post_psum,
+    output logic             [         MESH_DIM-1:0]             post_gbuf_write_valid,
+    input  logic             [         MESH_DIM-1:0]             gbuf_post_write_ready,
+    output hn_gb_req_t       [         MESH_DIM-1:0]             post_gbuf_write_req,
+    output logic             [         MESH_DIM-1:0]             post_gbuf_read_valid,
+    input  logic             [         MESH_DIM-1:0]             gbuf_post_read_ready,
+    output hn_gb_req_t       [         MESH_DIM-1:0]             post_gbuf_read_req,
+    input  logic             [         MESH_DIM-1:0]             gbuf_post_rsp_valid,
+    input  logic             [         MESH_DIM-1:0][WORD_W-1:0] gbuf_post_rsp_data,
+    input  logic             [         MESH_DIM-1:0]             gbuf_post_rsp_error,
+    input  hn_gb_location_t  [         MESH_DIM-1:0]             gbuf_post_rsp_location,
+    output logic                                                 post_cmd_done,
+    output logic                                                 post_cmd_ecc_valid,
+    output hn_gb_ecc_fault_t                                     post_cmd_ecc,
+    input  logic                                                 cmd_flush
 );
 
   localparam int NC = MESH_DIM * MESH_DIM;
@@ -72,6 +76,8 @@ module hn_post
   // Groups
   logic [MESH_DIM-1:0][1:0][MESH_DIM-1:0] group_done;
   logic [1:0][NC-1:0] cluster_done;
+  logic [MESH_DIM-1:0] group_ecc_valid;
+  hn_gb_ecc_fault_t [MESH_DIM-1:0] group_ecc_fault;
 
   for (genvar group = 0; group < MESH_DIM; group++) begin : gen_group
     hn_post_group #(
@@ -97,6 +103,10 @@ module hn_post
         .read_req(post_gbuf_read_req[group]),
         .rsp_valid(gbuf_post_rsp_valid[group]),
         .rsp_data(gbuf_post_rsp_data[group]),
+        .rsp_error(gbuf_post_rsp_error[group]),
+        .rsp_location(gbuf_post_rsp_location[group]),
+        .ecc_valid(group_ecc_valid[group]),
+        .ecc_fault(group_ecc_fault[group]),
         .layer_done(group_done[group])
     );
 
@@ -148,5 +158,68 @@ module hn_post
   end
 
   assign post_cmd_done = done_q;
+
+  // Find the flagged words of each layer parity, lowest group first
+  logic [1:0] ecc_hit;
+  hn_gb_location_t [1:0] ecc_hit_location;
+  logic ecc_report_valid;
+  hn_gb_ecc_fault_t ecc_report;
+  logic ecc_defer_parity;
+  logic ecc_defer_valid;
+  logic ecc_pending_valid_q;
+  hn_gb_ecc_fault_t ecc_pending_q;
+
+  always_comb begin
+    ecc_hit = '0;
+    ecc_hit_location = '0;
+    for (int group = MESH_DIM - 1; group >= 0; group--) begin
+      if (group_ecc_valid[group]) begin
+        ecc_hit[group_ecc_fault[group].layer_parity] = 1'b1;
+        ecc_hit_location[group_ecc_fault[group].layer_parity] = group_ecc_fault[group].location;
+      end
+    end
+  end
+
+  // Report one word a cycle. Groups may work on both layers at once, so a word of the other
+  // parity waits a cycle rather than being dropped, while further words of the reported parity
+  // are merged into its report because that layer faults either way.
+  always_comb begin
+    ecc_report_valid = ecc_pending_valid_q | (ecc_hit != '0);
+    if (ecc_pending_valid_q) begin
+      ecc_report = ecc_pending_q;
+    end else begin
+      ecc_report.layer_parity = ~ecc_hit[0];
+      ecc_report.location = ecc_hit[0] ? ecc_hit_location[0] : ecc_hit_location[1];
+    end
+    ecc_defer_parity = ~ecc_report.layer_parity;
+    ecc_defer_valid  = ecc_hit[ecc_defer_parity];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_pending_valid_q <= 1'b0;
+      post_cmd_ecc_valid  <= 1'b0;
+    end else begin
+      ecc_pending_valid_q <= ecc_defer_valid;
+      post_cmd_ecc_valid  <= ecc_report_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_pending_q <= '0;
+    end else if (ecc_defer_valid) begin
+      ecc_pending_q.layer_parity <= ecc_defer_parity;
+      ecc_pending_q.location <= ecc_hit_location[ecc_defer_parity];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_cmd_ecc <= '0;
+    end else if (ecc_report_valid) begin
+      post_cmd_ecc <= ecc_report;
+    end
+  end
 
 endmodule

@@ -6,28 +6,33 @@ module hn_post_group
 #(
     parameter int MESH_DIM = 4
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic                                        flush,
-    input  hn_post_layer_t [         1:0]               layer,
-    input  logic           [         1:0]               layer_valid,
-    input  logic           [         1:0][MESH_DIM-1:0] layer_member,
-    input  logic           [         1:0]               layer_release,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          flush,
+    input  hn_post_layer_t   [         1:0]               layer,
+    input  logic             [         1:0]               layer_valid,
+    input  logic             [         1:0][MESH_DIM-1:0] layer_member,
+    input  logic             [         1:0]               layer_release,
     // clusters of the row
-    input  logic           [MESH_DIM-1:0]               cluster_valid,
-    output logic           [MESH_DIM-1:0]               cluster_ready,
-    input  hn_psum_pair_t  [MESH_DIM-1:0]               cluster_psum,
+    input  logic             [MESH_DIM-1:0]               cluster_valid,
+    output logic             [MESH_DIM-1:0]               cluster_ready,
+    input  hn_psum_pair_t    [MESH_DIM-1:0]               cluster_psum,
     // buffer ports
-    output logic                                        write_valid,
-    input  logic                                        write_ready,
-    output hn_gb_req_t                                  write_req,
-    output logic                                        read_valid,
-    input  logic                                        read_ready,
-    output hn_gb_req_t                                  read_req,
-    input  logic                                        rsp_valid,
-    input  logic           [  WORD_W-1:0]               rsp_data,
+    output logic                                          write_valid,
+    input  logic                                          write_ready,
+    output hn_gb_req_t                                    write_req,
+    output logic                                          read_valid,
+    input  logic                                          read_ready,
+    output hn_gb_req_t                                    read_req,
+    input  logic                                          rsp_valid,
+    input  logic             [  WORD_W-1:0]               rsp_data,
+    input  logic                                          rsp_error,
+    input  hn_gb_location_t                               rsp_location,
+    // uncorrectable words that a live layer uses
+    output logic                                          ecc_valid,
+    output hn_gb_ecc_fault_t                              ecc_fault,
     // layer progress per cluster
-    output logic           [         1:0][MESH_DIM-1:0] layer_done
+    output logic             [         1:0][MESH_DIM-1:0] layer_done
 );
 
   localparam int READERS = 2 * MESH_DIM;
@@ -36,6 +41,7 @@ module hn_post_group
 
   typedef struct packed {
     logic [READER_W-1:0] reader;
+    logic parity;
     hn_gb_req_t req;
   } read_slot_t;
 
@@ -48,6 +54,7 @@ module hn_post_group
   typedef struct packed {
     logic valid;
     logic live;
+    logic parity;
     logic [READER_W-1:0] reader;
   } read_tag_t;
 
@@ -55,10 +62,14 @@ module hn_post_group
   logic [MESH_DIM-1:0] param_read_valid;
   logic [MESH_DIM-1:0] param_read_ready;
   hn_gb_req_t [MESH_DIM-1:0] param_read_req;
+  logic [MESH_DIM-1:0] param_read_parity;
   logic [MESH_DIM-1:0] param_rsp_valid;
+  logic [MESH_DIM-1:0] param_ecc_valid;
+  hn_gb_ecc_fault_t [MESH_DIM-1:0] param_ecc_fault;
   logic [MESH_DIM-1:0] residual_read_valid;
   logic [MESH_DIM-1:0] residual_read_ready;
   hn_gb_req_t [MESH_DIM-1:0] residual_read_req;
+  logic [MESH_DIM-1:0] residual_read_parity;
   logic [MESH_DIM-1:0] residual_rsp_valid;
   logic [MESH_DIM-1:0] word_valid;
   logic [MESH_DIM-1:0] word_ready;
@@ -82,12 +93,18 @@ module hn_post_group
         .param_read_valid    (param_read_valid[pair]),
         .param_read_ready    (param_read_ready[pair]),
         .param_read_req      (param_read_req[pair]),
+        .param_read_parity   (param_read_parity[pair]),
         .param_rsp_valid     (param_rsp_valid[pair]),
+        .param_ecc_valid     (param_ecc_valid[pair]),
+        .param_ecc_fault     (param_ecc_fault[pair]),
         .residual_read_valid (residual_read_valid[pair]),
         .residual_read_ready (residual_read_ready[pair]),
         .residual_read_req   (residual_read_req[pair]),
+        .residual_read_parity(residual_read_parity[pair]),
         .residual_rsp_valid  (residual_rsp_valid[pair]),
         .rsp_data            (rsp_data),
+        .rsp_error           (rsp_error),
+        .rsp_location        (rsp_location),
         .word_valid          (word_valid[pair]),
         .word_ready          (word_ready[pair]),
         .word                (word[pair]),
@@ -133,10 +150,12 @@ module hn_post_group
     for (int pair = 0; pair < MESH_DIM; pair++) begin
       if (reader_grant[2*pair]) begin
         read_slot_in.reader = READER_W'(2 * pair);
+        read_slot_in.parity = param_read_parity[pair];
         read_slot_in.req = param_read_req[pair];
       end
       if (reader_grant[2*pair+1]) begin
         read_slot_in.reader = READER_W'(2 * pair + 1);
+        read_slot_in.parity = residual_read_parity[pair];
         read_slot_in.req = residual_read_req[pair];
       end
     end
@@ -167,6 +186,7 @@ module hn_post_group
 
   assign read_tag_in.valid = read_valid & read_ready;
   assign read_tag_in.live = 1'b1;
+  assign read_tag_in.parity = read_slot_out.parity;
   assign read_tag_in.reader = read_slot_out.reader;
   assign read_tag_out = read_tag_q[GB_READ_LATENCY-1];
   assign read_tag_valid_unused = read_tag_out.valid;
@@ -190,6 +210,23 @@ module hn_post_group
         & (read_tag_out.reader == READER_W'(2 * pair));
     assign residual_rsp_valid[pair] = rsp_valid & read_tag_out.live & ~flush
         & (read_tag_out.reader == READER_W'(2 * pair + 1));
+  end
+
+  // Report a flagged residual word as it arrives, or a parameter fill that ends with one. Both
+  // answer the group's single read of the cycle, so at most one of them reports.
+  logic residual_ecc;
+
+  assign residual_ecc = rsp_valid & rsp_error & read_tag_out.live & ~flush & read_tag_out.reader[0];
+
+  always_comb begin
+    ecc_valid = residual_ecc | (param_ecc_valid != '0);
+    ecc_fault.layer_parity = read_tag_out.parity;
+    ecc_fault.location = rsp_location;
+    for (int pair = 0; pair < MESH_DIM; pair++) begin
+      if (param_ecc_valid[pair]) begin
+        ecc_fault = param_ecc_fault[pair];
+      end
+    end
   end
 
   // Arbitrate the write port between the packers

@@ -4,42 +4,56 @@ module hn_post_pair
   import hn_pkg::*;
   import hn_post_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        flush,
-    input  hn_post_layer_t [       1:0] layer,
-    input  logic           [       1:0] layer_valid,
-    input  logic           [       1:0] layer_member,
-    input  logic           [       1:0] layer_release,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          flush,
+    input  hn_post_layer_t   [       1:0] layer,
+    input  logic             [       1:0] layer_valid,
+    input  logic             [       1:0] layer_member,
+    input  logic             [       1:0] layer_release,
     // cluster input
-    input  logic                        cluster_valid,
-    output logic                        cluster_ready,
-    input  hn_psum_pair_t               cluster_psum,
+    input  logic                          cluster_valid,
+    output logic                          cluster_ready,
+    input  hn_psum_pair_t                 cluster_psum,
     // parameter reads
-    output logic                        param_read_valid,
-    input  logic                        param_read_ready,
-    output hn_gb_req_t                  param_read_req,
-    input  logic                        param_rsp_valid,
+    output logic                          param_read_valid,
+    input  logic                          param_read_ready,
+    output hn_gb_req_t                    param_read_req,
+    output logic                          param_read_parity,
+    input  logic                          param_rsp_valid,
+    output logic                          param_ecc_valid,
+    output hn_gb_ecc_fault_t              param_ecc_fault,
     // residual reads
-    output logic                        residual_read_valid,
-    input  logic                        residual_read_ready,
-    output hn_gb_req_t                  residual_read_req,
-    input  logic                        residual_rsp_valid,
-    input  logic           [WORD_W-1:0] rsp_data,
+    output logic                          residual_read_valid,
+    input  logic                          residual_read_ready,
+    output hn_gb_req_t                    residual_read_req,
+    output logic                          residual_read_parity,
+    input  logic                          residual_rsp_valid,
+    input  logic             [WORD_W-1:0] rsp_data,
+    input  logic                          rsp_error,
+    input  hn_gb_location_t               rsp_location,
     // output words
-    output logic                        word_valid,
-    input  logic                        word_ready,
-    output hn_post_word_t               word,
-    input  logic                        word_accepted,
-    input  logic                        word_accepted_parity,
+    output logic                          word_valid,
+    input  logic                          word_ready,
+    output hn_post_word_t                 word,
+    input  logic                          word_accepted,
+    input  logic                          word_accepted_parity,
     // layer progress
-    output logic           [       1:0] layer_done
+    output logic             [       1:0] layer_done
 );
 
   localparam int RESULT_CREDIT_W = $clog2(RESULT_DEPTH + 1);
   localparam int RESIDUAL_CREDIT_W = $clog2(RESIDUAL_DEPTH + 1);
   localparam logic [RESULT_CREDIT_W-1:0] ResultCredits = RESULT_CREDIT_W'(RESULT_DEPTH);
   localparam logic [RESIDUAL_CREDIT_W-1:0] ResidualCredits = RESIDUAL_CREDIT_W'(RESIDUAL_DEPTH);
+  localparam int ResidualStages = 3;
+
+  // A residual read passes the request queue, the group's read slot, the buffer and the residual
+  // word queue. It must be back by the time the pair's result leaves the lanes, so that the
+  // residual credits turn over at the rate of the lanes and not of the buffer.
+  if (GB_READ_LATENCY + ResidualStages > LANE_LATENCY + 1) begin : gen_latency_check
+    $error("hn_post_pair: a residual read takes longer than the lanes");
+  end
 
   typedef struct packed {
     logic parity;
@@ -98,8 +112,13 @@ module hn_post_pair
       .read_valid    (param_read_valid),
       .read_ready    (param_read_ready),
       .read_req      (param_read_req),
+      .read_parity   (param_read_parity),
       .rsp_valid     (param_rsp_valid),
-      .rsp_data      (rsp_data)
+      .rsp_data      (rsp_data),
+      .rsp_error     (rsp_error),
+      .rsp_location  (rsp_location),
+      .ecc_valid     (param_ecc_valid),
+      .ecc_fault     (param_ecc_fault)
   );
 
   // Decide residual reuse for the head
@@ -199,6 +218,8 @@ module hn_post_pair
     residual_read_req.region = layer[request_out.parity].residual_region;
     residual_read_req.index = request_out.index;
   end
+
+  assign residual_read_parity = request_out.parity;
 
   // Residual words, with room reserved at admission
   logic residual_valid;

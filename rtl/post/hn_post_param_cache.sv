@@ -4,27 +4,33 @@ module hn_post_param_cache
   import hn_pkg::*;
   import hn_post_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              flush,
-    input  hn_post_layer_t [        1:0]      layer,
-    input  logic           [        1:0]      layer_valid,
-    input  logic           [        1:0]      layer_ended,
-    input  logic           [        1:0]      layer_release,
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                flush,
+    input  hn_post_layer_t   [        1:0]      layer,
+    input  logic             [        1:0]      layer_valid,
+    input  logic             [        1:0]      layer_ended,
+    input  logic             [        1:0]      layer_release,
     // lookup by the admission head
-    input  logic                              lookup_valid,
-    input  logic                              lookup_parity,
-    input  logic           [BLOCK_W-1:0]      lookup_block,
-    input  logic           [        1:0][3:0] lookup_channel,
-    input  logic                              lookup_take,
-    output logic                              lookup_hit,
-    output hn_post_param_t [        1:0]      lookup_param,
+    input  logic                                lookup_valid,
+    input  logic                                lookup_parity,
+    input  logic             [BLOCK_W-1:0]      lookup_block,
+    input  logic             [        1:0][3:0] lookup_channel,
+    input  logic                                lookup_take,
+    output logic                                lookup_hit,
+    output hn_post_param_t   [        1:0]      lookup_param,
     // buffer reads
-    output logic                              read_valid,
-    input  logic                              read_ready,
-    output hn_gb_req_t                        read_req,
-    input  logic                              rsp_valid,
-    input  logic           [ WORD_W-1:0]      rsp_data
+    output logic                                read_valid,
+    input  logic                                read_ready,
+    output hn_gb_req_t                          read_req,
+    output logic                                read_parity,
+    input  logic                                rsp_valid,
+    input  logic             [ WORD_W-1:0]      rsp_data,
+    input  logic                                rsp_error,
+    input  hn_gb_location_t                     rsp_location,
+    // uncorrectable words of fills for live layers
+    output logic                                ecc_valid,
+    output hn_gb_ecc_fault_t                    ecc_fault
 );
 
   localparam int ENTRIES = 2;
@@ -181,6 +187,8 @@ module hn_post_param_cache
     read_req.index = GB_INDEX_W'({fill_block_q, issue_half_q, 4'(issue_word_q)});
   end
 
+  assign read_parity = fill_parity_q;
+
   // Receive the words in request order
   logic receive_last;
 
@@ -313,5 +321,37 @@ module hn_post_param_cache
       assign entry_shift[entry][channel] = shift_q;
     end
   end
+
+  // Hold the first flagged word of the fill until the fill ends
+  logic fill_error_q;
+  hn_gb_location_t fill_error_location_q;
+  logic fill_error_take;
+  logic fill_live_end;
+
+  assign fill_error_take = (fill_state_q == FILL_ACTIVE) & rsp_valid & rsp_error & ~fill_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_error_q <= 1'b0;
+    end else if (flush || fill_start || fill_error_take) begin
+      fill_error_q <= ~flush & ~fill_start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_error_location_q <= '0;
+    end else if (fill_error_take) begin
+      fill_error_location_q <= rsp_location;
+    end
+  end
+
+  // Report a flagged fill once, as its last word fills the entry. A fill cancelled by the release
+  // of its layer, or whose last word meets that release, is discarded and reports nothing.
+  assign fill_live_end = (fill_state_q == FILL_ACTIVE) & rsp_valid & receive_last & ~fill_cancel_q
+      & ~layer_release[fill_parity_q] & ~flush;
+  assign ecc_valid = fill_live_end & (fill_error_q | rsp_error);
+  assign ecc_fault.layer_parity = fill_parity_q;
+  assign ecc_fault.location = fill_error_q ? fill_error_location_q : rsp_location;
 
 endmodule

@@ -10,6 +10,7 @@ module tb_hn_post;
   localparam int MEM_WORDS = GB_BANKS * GB_ROWS;
   localparam int WATCHDOG_CYCLES = 800000;
   localparam int GATHER_LIMIT = 9;
+  localparam int PARAM_GROUP_WORDS = 9;
 
   logic clk;
   logic rst_n;
@@ -35,30 +36,38 @@ module tb_hn_post;
   hn_gb_req_t [GROUPS-1:0] post_gbuf_read_req;
   logic [GROUPS-1:0] gbuf_post_rsp_valid;
   logic [GROUPS-1:0][WORD_W-1:0] gbuf_post_rsp_data;
+  logic [GROUPS-1:0] gbuf_post_rsp_error;
+  hn_gb_location_t [GROUPS-1:0] gbuf_post_rsp_location;
   logic post_cmd_done;
+  logic post_cmd_ecc_valid;
+  hn_gb_ecc_fault_t post_cmd_ecc;
   logic cmd_flush;
 
   hn_post #(
       .MESH_DIM(MESH_DIM)
   ) u_post (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .cmd_post_cfg_valid   (cmd_post_cfg_valid),
-      .post_cmd_cfg_ready   (post_cmd_cfg_ready),
-      .cmd_post_cfg         (cmd_post_cfg),
-      .cluster_post_valid   (cluster_post_valid),
-      .post_cluster_ready   (post_cluster_ready),
-      .cluster_post_psum    (cluster_post_psum),
-      .post_gbuf_write_valid(post_gbuf_write_valid),
-      .gbuf_post_write_ready(gbuf_post_write_ready),
-      .post_gbuf_write_req  (post_gbuf_write_req),
-      .post_gbuf_read_valid (post_gbuf_read_valid),
-      .gbuf_post_read_ready (gbuf_post_read_ready),
-      .post_gbuf_read_req   (post_gbuf_read_req),
-      .gbuf_post_rsp_valid  (gbuf_post_rsp_valid),
-      .gbuf_post_rsp_data   (gbuf_post_rsp_data),
-      .post_cmd_done        (post_cmd_done),
-      .cmd_flush            (cmd_flush)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cmd_post_cfg_valid    (cmd_post_cfg_valid),
+      .post_cmd_cfg_ready    (post_cmd_cfg_ready),
+      .cmd_post_cfg          (cmd_post_cfg),
+      .cluster_post_valid    (cluster_post_valid),
+      .post_cluster_ready    (post_cluster_ready),
+      .cluster_post_psum     (cluster_post_psum),
+      .post_gbuf_write_valid (post_gbuf_write_valid),
+      .gbuf_post_write_ready (gbuf_post_write_ready),
+      .post_gbuf_write_req   (post_gbuf_write_req),
+      .post_gbuf_read_valid  (post_gbuf_read_valid),
+      .gbuf_post_read_ready  (gbuf_post_read_ready),
+      .post_gbuf_read_req    (post_gbuf_read_req),
+      .gbuf_post_rsp_valid   (gbuf_post_rsp_valid),
+      .gbuf_post_rsp_data    (gbuf_post_rsp_data),
+      .gbuf_post_rsp_error   (gbuf_post_rsp_error),
+      .gbuf_post_rsp_location(gbuf_post_rsp_location),
+      .post_cmd_done         (post_cmd_done),
+      .post_cmd_ecc_valid    (post_cmd_ecc_valid),
+      .post_cmd_ecc          (post_cmd_ecc),
+      .cmd_flush             (cmd_flush)
   );
 
   // ---------------------------------------------------------------------------
@@ -93,6 +102,66 @@ module tb_hn_post;
   // Knobs
   int valid_percent;
   int ready_percent;
+  int group_ready_percent[GROUPS];
+
+  // Buffer errors. Each read carries its layer, its kind, its bank and row, whether it is still
+  // live and whether the buffer flags it. A read stops being live at a flush, and a read whose
+  // layer post-processing has released is not live either.
+  typedef enum int {
+    READ_OTHER,
+    READ_PARAM,
+    READ_RESIDUAL
+  } read_kind_e;
+
+  typedef struct packed {
+    int layer;
+    bit parity;
+    read_kind_e kind;
+    int group;
+    int block;
+    hn_gb_location_t location;
+    bit live;
+    bit error;
+  } read_info_t;
+
+  typedef struct {
+    int layer;
+    bit parity;
+    read_kind_e kind;
+  } region_owner_t;
+
+  typedef struct {
+    int cycle;
+    read_info_t read;
+  } flagged_t;
+
+  typedef struct {
+    int cycle;
+    hn_gb_ecc_fault_t fault;
+  } report_t;
+
+  region_owner_t region_owner[logic [$bits(hn_region_t)-1:0]];
+  int layer_parity_of[int];
+  int layer_blocks[int];
+  hn_region_t layer_param_region[int];
+  bit prefetch_cancelled_seen;
+  bit prefetch_completed_seen;
+  int release_cycle[int];
+  int ecc_order[$];
+  int residual_error_percent;
+  int param_error_percent;
+  bit flush_flags_all;
+  int flag_layer;
+  int flag_group;
+  int flag_block;
+  int flag_returns;
+  int flag_last_return;
+  flagged_t flagged_reads[$];
+  report_t reports[$];
+  int ecc_discarded;
+  bit [1:0] residual_parity_q1;
+  bit [1:0] residual_parity_q2;
+  bit [1:0] reported_parity_q1;
 
   function automatic void fail(string message);
     failed++;
@@ -259,6 +328,16 @@ module tb_hn_post;
     return item;
   endfunction
 
+  // Pick an active cluster for a task. With a last-block cluster the last block goes to that
+  // cluster alone and every other block to the other active clusters.
+  function automatic int pick_cluster(logic [NC-1:0] active, bit last_block,
+                                      int last_block_cluster);
+    int pick;
+    if (last_block_cluster >= 0 && last_block) return last_block_cluster;
+    do pick = $urandom_range(0, NC - 1); while (!active[pick] || pick == last_block_cluster);
+    return pick;
+  endfunction
+
   function automatic task_t pixel_task(int pixel, int first, int last);
     task_t item;
     item.pixel = '{pixel, 0, 0, 0};
@@ -272,7 +351,7 @@ module tb_hn_post;
   task automatic make_layer(int max_pixels, int max_channels, int cluster_percent,
                             int fixed_channels = 0, logic [NC-1:0] fixed_clusters = '0,
                             int pool = 0, int fixed_height = 0, int fixed_width = 0,
-                            bit open_all = 1'b0);
+                            bit open_all = 1'b0, int last_block_cluster = -1);
     hn_post_cfg_t cfg;
     hn_pool_mode_e pool_mode;
     int out_height;
@@ -397,7 +476,7 @@ module tb_hn_post;
       if (pool_mode != POOL_NONE) begin
         for (int top = 0; top < out_height; top += 2) begin
           for (int left = 0; left < out_width; left += 2) begin
-            do pick = $urandom_range(0, NC - 1); while (!active[pick]);
+            pick = pick_cluster(active, block == blocks - 1, last_block_cluster);
             if (top + 1 < out_height && left + 1 < out_width) begin
               work[pick].push_back(window_task(top, left, out_width, block * 16, last));
             end else begin
@@ -414,7 +493,7 @@ module tb_hn_post;
         end
       end else begin
         for (int pixel = 0; pixel < pixels; pixel++) begin
-          do pick = $urandom_range(0, NC - 1); while (!active[pick]);
+          pick = pick_cluster(active, block == blocks - 1, last_block_cluster);
           work[pick].push_back(pixel_task(pixel, block * 16, last));
         end
       end
@@ -433,12 +512,12 @@ module tb_hn_post;
         end
         while (rest.size() > 0) pairs.push_back(rest.pop_front());
       end
-      if ($urandom_range(0, 2) == 0) work[cluster].shuffle();
+      if (last_block_cluster < 0 && $urandom_range(0, 2) == 0) work[cluster].shuffle();
       while (work[cluster].size() > 0) begin
         hn_psum_pair_t first_pairs [$];
         hn_psum_pair_t second_pairs[$];
         task_pairs(work[cluster].pop_front(), out_width, long_row, next_parity, acc, first_pairs);
-        if (work[cluster].size() > 0 && $urandom_range(0, 1) == 1) begin
+        if (work[cluster].size() > 0 && last_block_cluster < 0 && $urandom_range(0, 1) == 1) begin
           task_pairs(work[cluster].pop_front(), out_width, long_row, next_parity, acc,
                      second_pairs);
         end
@@ -466,6 +545,12 @@ module tb_hn_post;
     expect_layer(layer_id, cfg, pooled_height, pooled_width, acc, bias, scale, shift);
     layer_words_left[layer_id] = words;
     layer_order.push_back(layer_id);
+    ecc_order.push_back(layer_id);
+    region_owner[cfg.layer.param_region] = '{layer_id, next_parity, READ_PARAM};
+    region_owner[cfg.layer.residual_region] = '{layer_id, next_parity, READ_RESIDUAL};
+    layer_parity_of[layer_id] = int'(next_parity);
+    layer_blocks[layer_id] = blocks;
+    layer_param_region[layer_id] = cfg.layer.param_region;
     cfg_queue.push_back(cfg);
     next_parity = ~next_parity;
     $display(
@@ -589,6 +674,36 @@ module tb_hn_post;
   // Buffer ports with random readiness and a fixed read latency
   logic [GROUPS-1:0][GB_READ_LATENCY-1:0] read_pipe_valid;
   logic [GROUPS-1:0][GB_READ_LATENCY-1:0][WORD_W-1:0] read_pipe_data;
+  read_info_t read_pipe_info[GROUPS][GB_READ_LATENCY];
+
+  // Describe a read as it is accepted, and decide whether the buffer flags it
+  function automatic read_info_t describe_read(int group, hn_gb_req_t request);
+    read_info_t info;
+    int address;
+    address = locate(request.region, int'(request.index));
+    info.layer = -1;
+    info.parity = 1'b0;
+    info.kind = READ_OTHER;
+    if (region_owner.exists(request.region)) begin
+      info.layer  = region_owner[request.region].layer;
+      info.parity = region_owner[request.region].parity;
+      info.kind   = region_owner[request.region].kind;
+    end
+    info.group = group;
+    info.block = int'(request.index) >> 5;
+    info.location.bank = GB_BANK_W'(address / GB_ROWS);
+    info.location.row = GB_ROW_W'(address % GB_ROWS);
+    info.live = 1'b1;
+    if (flag_layer >= 0) begin
+      info.error = (info.layer == flag_layer) && (info.kind == READ_PARAM) && (group == flag_group)
+          && (info.block == flag_block);
+    end else if (info.kind == READ_RESIDUAL) begin
+      info.error = ($urandom_range(0, 99) < residual_error_percent);
+    end else begin
+      info.error = ($urandom_range(0, 99) < param_error_percent);
+    end
+    return info;
+  endfunction
 
   always @(posedge clk) begin
     for (int group = 0; group < GROUPS; group++) begin
@@ -598,14 +713,24 @@ module tb_hn_post;
         read_pipe_valid[group] <= '0;
       end else begin
         gbuf_post_write_ready[group] <= ($urandom_range(0, 99) < ready_percent);
-        gbuf_post_read_ready[group] <= ($urandom_range(0, 99) < ready_percent);
+        gbuf_post_read_ready[group] <= ($urandom_range(
+            0, 99
+        ) < ((group_ready_percent[group] >= 0) ? group_ready_percent[group] : ready_percent));
         read_pipe_valid[group] <= {
           read_pipe_valid[group][GB_READ_LATENCY-2:0],
           post_gbuf_read_valid[group] & gbuf_post_read_ready[group]
         };
         for (int stage = GB_READ_LATENCY - 1; stage > 0; stage--) begin
+          read_info_t info;
+          info = read_pipe_info[group][stage-1];
+          if (cmd_flush) begin
+            info.live = 1'b0;
+            if (flush_flags_all) info.error = 1'b1;
+          end
           read_pipe_data[group][stage] <= read_pipe_data[group][stage-1];
+          read_pipe_info[group][stage] <= info;
         end
+        read_pipe_info[group][0] <= describe_read(group, post_gbuf_read_req[group]);
         read_pipe_data[group][0] <= memory[locate(
             post_gbuf_read_req[group].region, int'(post_gbuf_read_req[group].index)
         )];
@@ -618,6 +743,9 @@ module tb_hn_post;
       gbuf_post_rsp_valid[group] = read_pipe_valid[group][GB_READ_LATENCY-1];
       gbuf_post_rsp_data[group] = read_pipe_valid[group][GB_READ_LATENCY-1]
           ? read_pipe_data[group][GB_READ_LATENCY-1] : {$urandom, $urandom};
+      gbuf_post_rsp_error[group] = read_pipe_valid[group][GB_READ_LATENCY-1]
+          && read_pipe_info[group][GB_READ_LATENCY-1].error;
+      gbuf_post_rsp_location[group] = read_pipe_info[group][GB_READ_LATENCY-1].location;
     end
   end
 
@@ -687,6 +815,117 @@ module tb_hn_post;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Error reports. Each report names a word flagged on a live read of its parity: a residual word
+  // one or two cycles before, a parameter word any time before. A flagged live residual word is
+  // reported in the next cycle or, when that cycle reports the other parity, in the one after.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      residual_parity_q1 = '0;
+      residual_parity_q2 = '0;
+      reported_parity_q1 = '0;
+    end else begin
+      bit [1:0] residual_parity;
+      residual_parity = '0;
+      if (post_cmd_done && ecc_order.size() > 0) release_cycle[ecc_order.pop_front()] = cycle;
+      for (int group = 0; group < GROUPS; group++) begin
+        read_info_t info;
+        info = read_pipe_info[group][GB_READ_LATENCY-1];
+        if (gbuf_post_rsp_valid[group] && info.kind == READ_PARAM && info.layer == flag_layer
+            && info.group == flag_group && info.block == flag_block) begin
+          flag_returns++;
+          flag_last_return = cycle;
+        end
+        if (gbuf_post_rsp_valid[group] && gbuf_post_rsp_error[group]) begin
+          if (info.live && !cmd_flush && info.kind != READ_OTHER && !release_cycle.exists(
+                  info.layer
+              )) begin
+            flagged_reads.push_back('{cycle, info});
+            if (info.kind == READ_RESIDUAL) residual_parity[info.parity] = 1'b1;
+          end else begin
+            ecc_discarded++;
+          end
+        end
+      end
+
+      if (post_cmd_ecc_valid) begin
+        bit named;
+        named = 1'b0;
+        foreach (flagged_reads[item]) begin
+          if (flagged_reads[item].read.parity == post_cmd_ecc.layer_parity
+              && flagged_reads[item].read.location == post_cmd_ecc.location
+              && flagged_reads[item].cycle < cycle
+              && (flagged_reads[item].read.kind == READ_PARAM
+                  || flagged_reads[item].cycle >= cycle - 2)) begin
+            named = 1'b1;
+          end
+        end
+        if (!named) begin
+          fail($sformatf(
+               "error report of parity %0d, bank %0d, row %0d names no flagged live read",
+               post_cmd_ecc.layer_parity,
+               post_cmd_ecc.location.bank,
+               post_cmd_ecc.location.row
+               ));
+        end else begin
+          passed++;
+        end
+        reports.push_back('{cycle, post_cmd_ecc});
+      end
+      for (int parity = 0; parity < 2; parity++) begin
+        if (residual_parity_q2[parity] && !reported_parity_q1[parity]) begin
+          if (!post_cmd_ecc_valid || post_cmd_ecc.layer_parity != 1'(parity)) begin
+            fail($sformatf("flagged live residual word of parity %0d not reported", parity));
+          end else begin
+            passed++;
+          end
+        end
+      end
+      residual_parity_q2 = residual_parity_q1;
+      residual_parity_q1 = residual_parity;
+      reported_parity_q1 = {
+        post_cmd_ecc_valid && post_cmd_ecc.layer_parity,
+        post_cmd_ecc_valid && !post_cmd_ecc.layer_parity
+      };
+    end
+  end
+
+  // Whether a report of the layer's parity names one of the given words within a window
+  function automatic bit reported_in(int layer_id, hn_gb_location_t locations[$], int first,
+                                     int last);
+    foreach (reports[item]) begin
+      if (reports[item].cycle > first && reports[item].cycle <= last
+          && int'(reports[item].fault.layer_parity) == layer_parity_of[layer_id]) begin
+        foreach (locations[place]) begin
+          if (reports[item].fault.location == locations[place]) return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Check that a layer of one channel block reports a flagged live parameter word before its
+  // release ends. Such a layer never prefetches, so every fill of it is used and completes.
+  task automatic check_param_reports(int first_layer, int last_layer);
+    for (int layer_id = first_layer; layer_id < last_layer; layer_id++) begin
+      hn_gb_location_t locations[$];
+      int first;
+      first = -1;
+      foreach (flagged_reads[item]) begin
+        if (flagged_reads[item].read.layer == layer_id
+            && flagged_reads[item].read.kind == READ_PARAM) begin
+          if (first < 0) first = flagged_reads[item].cycle;
+          locations.push_back(flagged_reads[item].read.location);
+        end
+      end
+      if (first < 0 || layer_blocks[layer_id] != 1 || !release_cycle.exists(layer_id)) continue;
+      if (!reported_in(layer_id, locations, first, release_cycle[layer_id] + 2)) begin
+        fail($sformatf("layer %0d: flagged parameter words never reported", layer_id));
+      end else begin
+        passed++;
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Sequences
@@ -806,11 +1045,115 @@ module tb_hn_post;
     @(posedge clk);
   endtask
 
+  // Flag words on live residual and parameter reads, in layers of one channel block at full rate
+  // and in mixed layers under backpressure
+  task automatic buffer_errors(string name);
+    int first_layer;
+    first_layer = next_layer_id;
+    residual_error_percent = 5;
+    param_error_percent = 5;
+    run_layers({name, " full rate"}, 6, 24, 16, 100, 100, 100);
+    run_layers({name, " backpressure"}, 8, 20, 40, 60, 70, 50, -1);
+    residual_error_percent = 0;
+    param_error_percent = 0;
+    repeat (4) @(posedge clk);
+    check_param_reports(first_layer, next_layer_id);
+  endtask
+
+  // Flush while flagged words are in flight. Every read the flush catches is flagged and must
+  // stay silent.
+  task automatic flush_with_errors(string name);
+    int discarded_before;
+    $display("[%0d] %s: traffic with flagged words, then flush", cycle, name);
+    discarded_before = ecc_discarded;
+    valid_percent = 80;
+    ready_percent = 70;
+    residual_error_percent = 5;
+    param_error_percent = 5;
+    flush_flags_all = 1'b1;
+    for (int layer = 0; layer < 4; layer++) make_layer(20, 40, 50, 0, '0, -1);
+    repeat ($urandom_range(20, 150)) @(posedge clk);
+    for (int waited = 0; waited < 2000 && layer_order.size() > 0; waited++) begin
+      if ((post_gbuf_read_valid & gbuf_post_read_ready) != '0) break;
+      @(posedge clk);
+    end
+    cmd_flush <= 1'b1;
+    @(posedge clk);
+    model_clear();
+    repeat (FLUSH_CYCLES - 1) @(posedge clk);
+    cmd_flush <= 1'b0;
+    flush_flags_all = 1'b0;
+    residual_error_percent = 0;
+    param_error_percent = 0;
+    @(posedge clk);
+    $display("[%0d] %s: %0d flagged words dropped", cycle, name, ecc_discarded - discarded_before);
+  endtask
+
+  // One layer of three channel blocks: cluster 0 takes blocks 0 and 1 and cluster 15 block 2,
+  // so cluster 0's pair prefetches block 2 and never uses it. Every word of that prefetch is
+  // flagged. With a slow read port in group 0 the release cancels the prefetch, which must stay
+  // silent, and with a fast one the prefetch completes first and must be reported.
+  task automatic prefetch_errors(string name, int group_ready);
+    int layer_id;
+    int release_at;
+    bit complete;
+    hn_gb_location_t locations[$];
+    $display("[%0d] %s: group 0 reads at %0d%%", cycle, name, group_ready);
+    valid_percent = 90;
+    ready_percent = 90;
+    group_ready_percent[0] = group_ready;
+    layer_id = next_layer_id;
+    flag_layer = layer_id;
+    flag_group = 0;
+    flag_block = 2;
+    flag_returns = 0;
+    flag_last_return = 0;
+    make_layer(0, 48, 100, 48, NC'(1) | (NC'(1) << (NC - 1)), 0, 1, 4, 1'b0, NC - 1);
+    wait_idle(40000, name);
+    repeat (10) @(posedge clk);
+    group_ready_percent[0] = -1;
+    flag_layer = -1;
+    for (int half = 0; half < 2; half++) begin
+      for (int word = 0; word < PARAM_GROUP_WORDS; word++) begin
+        int address;
+        hn_gb_location_t location;
+        address = locate(layer_param_region[layer_id], 2 * 32 + half * 16 + word);
+        location.bank = GB_BANK_W'(address / GB_ROWS);
+        location.row = GB_ROW_W'(address % GB_ROWS);
+        locations.push_back(location);
+      end
+    end
+    if (!release_cycle.exists(layer_id) || flag_returns == 0) begin
+      fail($sformatf("%s: layer %0d made no prefetch of block 2 in group 0", name, layer_id));
+      return;
+    end
+    release_at = release_cycle[layer_id];
+    complete   = (flag_returns == 2 * PARAM_GROUP_WORDS) && (flag_last_return < release_at);
+    $display("[%0d] %s: %0d prefetched words returned, the last at %0d, release at %0d", cycle,
+             name, flag_returns, flag_last_return, release_at);
+    if (complete) begin
+      prefetch_completed_seen = 1'b1;
+      if (!reported_in(layer_id, locations, 0, release_at + 2)) begin
+        fail($sformatf("%s: completed prefetch with flagged words not reported", name));
+      end else begin
+        passed++;
+      end
+    end else begin
+      prefetch_cancelled_seen = 1'b1;
+      if (reported_in(layer_id, locations, 0, cycle)) begin
+        fail($sformatf("%s: cancelled prefetch reported a flagged word", name));
+      end else begin
+        passed++;
+      end
+    end
+  endtask
+
   // Drop everything the model holds, as the design does on a flush
   task automatic model_clear();
     for (int cluster = 0; cluster < NC; cluster++) cluster_queue[cluster].delete();
     cfg_queue.delete();
     layer_order.delete();
+    ecc_order.delete();
     expected_word.delete();
     expected_layer.delete();
     expected_detail.delete();
@@ -866,6 +1209,18 @@ module tb_hn_post;
     cmd_flush = 1'b0;
     rst_n = 1'b0;
     foreach (group_reads[group]) group_reads[group] = 0;
+    foreach (group_ready_percent[group]) group_ready_percent[group] = -1;
+    residual_error_percent = 0;
+    param_error_percent = 0;
+    flush_flags_all = 1'b0;
+    flag_layer = -1;
+    flag_group = -1;
+    flag_block = -1;
+    flag_returns = 0;
+    flag_last_return = 0;
+    ecc_discarded = 0;
+    prefetch_cancelled_seen = 1'b0;
+    prefetch_completed_seen = 1'b0;
     for (int word = 0; word < MEM_WORDS; word++) memory[word] = {$urandom, $urandom};
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -894,6 +1249,27 @@ module tb_hn_post;
     gather_past_limit("gather past the limit");
     quiet_groups("quiet groups after the stalled layer");
     run_layers("mixed after the stall", 12, 24, 40, 50, 70, 70, -1);
+    buffer_errors("buffer errors");
+    flush_with_errors("flush with errors");
+    quiet_groups("quiet groups after the flush with errors");
+    for (int group_ready = 10; group_ready <= 100; group_ready += 3) begin
+      prefetch_errors("prefetch", group_ready);
+    end
+    run_layers("after the errors", 4, 20, 40, 60, 80, 60, -1);
+
+    // Every kind of error must have been seen
+    $display("post: %0d error reports, %0d flagged words on live reads, %0d dropped",
+             reports.size(), flagged_reads.size(), ecc_discarded);
+    if (reports.size() == 0 || ecc_discarded == 0) begin
+      fail("expected error reports and flagged words dropped by a flush");
+    end
+    if (!prefetch_cancelled_seen || !prefetch_completed_seen) begin
+      fail($sformatf(
+           "expected a cancelled and a completed prefetch, saw %0d and %0d",
+           prefetch_cancelled_seen,
+           prefetch_completed_seen
+           ));
+    end
 
     // Every expected word must have been written
     foreach (expected_word[address]) begin

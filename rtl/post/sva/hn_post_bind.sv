@@ -22,11 +22,51 @@ bind hn_post hn_post_checker #(
     .post_cmd_done        (post_cmd_done)
 );
 
-bind hn_post_group hn_post_group_checker u_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .rsp_valid     (rsp_valid),
-    .read_tag_valid(read_tag_valid_unused)
+bind hn_post hn_post_ecc_checker #(
+    .ROWS(MESH_DIM)
+) u_ecc_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .row_ecc_valid      (group_ecc_valid),
+    .row_ecc_fault      (group_ecc_fault),
+    .ecc_pending_valid_q(ecc_pending_valid_q),
+    .report_valid       (post_cmd_ecc_valid),
+    .report             (post_cmd_ecc)
+);
+
+bind hn_post_group hn_post_group_checker #(
+    .MESH_DIM(MESH_DIM)
+) u_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .flush            (flush),
+    .rsp_valid        (rsp_valid),
+    .rsp_error        (rsp_error),
+    .rsp_location     (rsp_location),
+    .read_tag_valid   (read_tag_valid_unused),
+    .read_tag_live    (read_tag_out.live),
+    .read_tag_parity  (read_tag_out.parity),
+    .read_tag_residual(read_tag_out.reader[0]),
+    .param_ecc_valid  (param_ecc_valid),
+    .ecc_valid        (ecc_valid),
+    .ecc_fault        (ecc_fault)
+);
+
+bind hn_post_param_cache hn_post_param_cache_checker u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .fill_start   (fill_start),
+    .fill_active  (fill_state_q == FILL_ACTIVE),
+    .fill_cancel_q(fill_cancel_q),
+    .fill_parity_q(fill_parity_q),
+    .receive_last (receive_last),
+    .layer_release(layer_release),
+    .rsp_valid    (rsp_valid),
+    .rsp_error    (rsp_error),
+    .rsp_location (rsp_location),
+    .ecc_valid    (ecc_valid),
+    .ecc_fault    (ecc_fault)
 );
 
 bind hn_post_pair hn_post_pair_checker u_checker (
