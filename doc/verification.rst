@@ -126,8 +126,10 @@ Tests
        read that the flush catches in flight. Each error report must name
        a word flagged on a live read one or two cycles before, with its
        layer parity, bank and row, each flagged live word must be reported,
-       and flushed reads must stay silent. The buffer of this revision has
-       no error flags, so the testbench returns them itself.
+       and flushed reads must stay silent. The buffer of this revision
+       returns data in three cycles, so the testbench adds the decode stage
+       and the error flags itself and leaves out the buffer's checker, which
+       expects ``GB_READ_LATENCY``.
      - passes
    * - ``test-noc``
      - Routers and meshes with random legal multicast trees, back-to-back

@@ -51,7 +51,7 @@ package hn_pkg;
   localparam int GB_ROW_W = $clog2(GB_ROWS);
   localparam int GB_WORDS = GB_BANKS * GB_ROWS;
   localparam int GB_INDEX_W = $clog2(GB_WORDS);
-  localparam int GB_READ_LATENCY = 3;
+  localparam int GB_READ_LATENCY = 4;
 
   // Buffer ECC: a (72,64) SECDED code, check bits stored above the data bits
   localparam int GB_CHECK_W = 8;
