@@ -160,7 +160,15 @@ Tests
        waits for its report as the scoreboard makes it, and the cluster
        models run ahead to a layer whose
        configuration waits at the full port. The clusters are models, not
-       the output stage.
+       the output stage. The buffer flags reload words at random, more
+       often in the two layers that reload side by side, and flags every
+       read that the flush catches in flight. Each error report must name
+       a word flagged on a live read one or two cycles before, with its
+       layer parity, bank and row, each flagged live word must be reported,
+       and flushed reads must stay silent. The buffer of this revision
+       returns data in three cycles, so the testbench adds the decode stage
+       and the error flags itself and leaves out the buffer's checker, which
+       expects ``GB_READ_LATENCY``.
      - passes
    * - ``test-noc``
      - Routers and meshes with random legal multicast trees, back-to-back
@@ -175,6 +183,11 @@ Tests
        traffic, with their configuration ports (and the weight path's reserve
        port) checked closed while the reset is held, and then run fresh
        layers.
+       Every feeder must read a 256-word program at one word a cycle. The
+       buffer model flags feeder words at random and every read that a
+       flush catches in flight. Each flagged live word must be reported in
+       the next cycle by a report that names one such word, with its layer
+       parity, bank and row, and no other cycle may carry a report.
      - passes
    * - ``test-pe``
      - PE products and psum order against an independent 1-D convolution
@@ -204,6 +217,16 @@ Tests
        even shapes with ReLU, ReLU6 and residual, the gather table at its
        limit and one word past it, end-of-layer report, flush and reset
        under traffic with the configuration port checked closed in reset.
+       The buffer model flags residual and parameter words.
+       A report must name a word flagged on a live read of its parity, a
+       flagged residual word must be reported within two cycles, and a
+       layer of one channel block with a flagged parameter word must be
+       reported before its release. A flush with flagged reads in flight
+       must stay silent. A layer whose cluster 0 prefetches a block that it
+       never uses, with every word of that prefetch flagged, runs with a
+       slow and a fast read port in group 0: the prefetch that the release
+       cancels must stay silent, and the one that completes first must be
+       reported.
      - passes
    * - ``test-power``
      - Cluster clock hold, idle hysteresis, wake on doorbell into a fully

@@ -163,6 +163,22 @@ module hn_top
   logic              [    GB_BANKS-1:0]                  gbuf_power_awake;
   logic              [    GB_BANKS-1:0]                  gbuf_power_bank_demand;
   logic              [     GB_BANK_W:0]                  gbuf_regs_access_count;
+  logic              [          NP-1:0]                  gbuf_port_rsp_error;
+  hn_gb_location_t   [          NP-1:0]                  gbuf_port_rsp_location;
+
+  // Buffer ECC
+  logic                                                  regs_gbuf_ecc_enable;
+  logic                                                  regs_gbuf_inject_valid;
+  hn_gb_inject_t                                         regs_gbuf_inject;
+  logic                                                  gbuf_regs_inject_taken;
+  hn_gb_ecc_event_t                                      gbuf_regs_ecc_event;
+  logic                                                  gbuf_regs_clearing;
+  logic                                                  feeder_cmd_ecc_valid;
+  hn_gb_ecc_fault_t                                      feeder_cmd_ecc;
+  logic                                                  psum_cmd_ecc_valid;
+  hn_gb_ecc_fault_t                                      psum_cmd_ecc;
+  logic                                                  post_cmd_ecc_valid;
+  hn_gb_ecc_fault_t                                      post_cmd_ecc;
 
   // DMA buffer and weight ring ports
   logic              [             1:0]                  dma_gbuf_write_valid;
@@ -173,6 +189,8 @@ module hn_top
   hn_gb_req_t        [             1:0]                  dma_gbuf_read_req;
   logic              [             1:0]                  gbuf_dma_read_data_valid;
   logic              [             1:0][     WORD_W-1:0] gbuf_dma_read_data;
+  logic              [             1:0]                  gbuf_dma_read_data_error;
+  hn_gb_location_t   [             1:0]                  gbuf_dma_read_data_location;
   logic                                                  dma_wpath_reserve_valid;
   logic                                                  wpath_dma_reserve_ready;
   logic              [             4:0]                  dma_wpath_reserve_beats;
@@ -187,6 +205,8 @@ module hn_top
   hn_gb_req_t        [          NF-1:0]                  feeder_gbuf_req;
   logic              [          NF-1:0]                  gbuf_feeder_rsp_valid;
   logic              [          NF-1:0][     WORD_W-1:0] gbuf_feeder_rsp_data;
+  logic              [          NF-1:0]                  gbuf_feeder_rsp_error;
+  hn_gb_location_t   [          NF-1:0]                  gbuf_feeder_rsp_location;
   logic              [          NF-1:0]                  feeder_mesh_valid;
   logic              [          NF-1:0]                  mesh_feeder_ready;
   hn_flit_t          [          NF-1:0]                  feeder_mesh_flit;
@@ -251,6 +271,8 @@ module hn_top
   hn_gb_req_t        [    MESH_DIM-1:0]                  reload_gbuf_req;
   logic              [    MESH_DIM-1:0]                  gbuf_reload_rsp_valid;
   logic              [    MESH_DIM-1:0][     WORD_W-1:0] gbuf_reload_rsp_data;
+  logic              [    MESH_DIM-1:0]                  gbuf_reload_rsp_error;
+  hn_gb_location_t   [    MESH_DIM-1:0]                  gbuf_reload_rsp_location;
 
   // Post-processing buffer ports
   logic              [    MESH_DIM-1:0]                  post_gbuf_write_valid;
@@ -261,6 +283,8 @@ module hn_top
   hn_gb_req_t        [    MESH_DIM-1:0]                  post_gbuf_read_req;
   logic              [    MESH_DIM-1:0]                  gbuf_post_rsp_valid;
   logic              [    MESH_DIM-1:0][     WORD_W-1:0] gbuf_post_rsp_data;
+  logic              [    MESH_DIM-1:0]                  gbuf_post_rsp_error;
+  hn_gb_location_t   [    MESH_DIM-1:0]                  gbuf_post_rsp_location;
 
   // Registers
   hn_regs #(
@@ -299,6 +323,12 @@ module hn_top
       .cmd_regs_flush             (cmd_flush),
       .cluster_regs_mac_lanes     (cluster_regs_mac_lanes),
       .gbuf_regs_access_count     (gbuf_regs_access_count),
+      .gbuf_regs_ecc_event        (gbuf_regs_ecc_event),
+      .gbuf_regs_clearing         (gbuf_regs_clearing),
+      .gbuf_regs_inject_taken     (gbuf_regs_inject_taken),
+      .regs_gbuf_ecc_enable       (regs_gbuf_ecc_enable),
+      .regs_gbuf_inject_valid     (regs_gbuf_inject_valid),
+      .regs_gbuf_inject           (regs_gbuf_inject),
       .power_regs_cluster_on      (power_regs_cluster_on),
       .power_regs_bank_awake      (power_regs_bank_awake),
       .irq                        (irq)
@@ -361,6 +391,12 @@ module hn_top
       .wpath_cmd_done             (wpath_cmd_done),
       .post_cmd_done              (post_cmd_done),
       .psum_cmd_done              (psum_cmd_done),
+      .feeder_cmd_ecc_valid       (feeder_cmd_ecc_valid),
+      .feeder_cmd_ecc             (feeder_cmd_ecc),
+      .psum_cmd_ecc_valid         (psum_cmd_ecc_valid),
+      .psum_cmd_ecc               (psum_cmd_ecc),
+      .post_cmd_ecc_valid         (post_cmd_ecc_valid),
+      .post_cmd_ecc               (post_cmd_ecc),
       .cmd_sources_stop           (cmd_sources_stop),
       .cmd_flush                  (cmd_flush),
       .cmd_power_cluster_hold     (cmd_power_cluster_hold),
@@ -370,77 +406,79 @@ module hn_top
 
   // DMA
   hn_dma u_dma (
-      .clk                     (clk),
-      .rst_n                   (rst_n_sync),
-      .m_axi_awvalid           (m_axi_awvalid),
-      .m_axi_awready           (m_axi_awready),
-      .m_axi_awid              (m_axi_awid),
-      .m_axi_awaddr            (m_axi_awaddr),
-      .m_axi_awlen             (m_axi_awlen),
-      .m_axi_awsize            (m_axi_awsize),
-      .m_axi_awburst           (m_axi_awburst),
-      .m_axi_awlock            (m_axi_awlock),
-      .m_axi_awcache           (m_axi_awcache),
-      .m_axi_awprot            (m_axi_awprot),
-      .m_axi_awqos             (m_axi_awqos),
-      .m_axi_wvalid            (m_axi_wvalid),
-      .m_axi_wready            (m_axi_wready),
-      .m_axi_wdata             (m_axi_wdata),
-      .m_axi_wstrb             (m_axi_wstrb),
-      .m_axi_wlast             (m_axi_wlast),
-      .m_axi_bvalid            (m_axi_bvalid),
-      .m_axi_bready            (m_axi_bready),
-      .m_axi_bid               (m_axi_bid),
-      .m_axi_bresp             (m_axi_bresp),
-      .m_axi_arvalid           (m_axi_arvalid),
-      .m_axi_arready           (m_axi_arready),
-      .m_axi_arid              (m_axi_arid),
-      .m_axi_araddr            (m_axi_araddr),
-      .m_axi_arlen             (m_axi_arlen),
-      .m_axi_arsize            (m_axi_arsize),
-      .m_axi_arburst           (m_axi_arburst),
-      .m_axi_arlock            (m_axi_arlock),
-      .m_axi_arcache           (m_axi_arcache),
-      .m_axi_arprot            (m_axi_arprot),
-      .m_axi_arqos             (m_axi_arqos),
-      .m_axi_rvalid            (m_axi_rvalid),
-      .m_axi_rready            (m_axi_rready),
-      .m_axi_rid               (m_axi_rid),
-      .m_axi_rdata             (m_axi_rdata),
-      .m_axi_rresp             (m_axi_rresp),
-      .m_axi_rlast             (m_axi_rlast),
-      .cmd_dma_read_valid      (cmd_dma_read_valid),
-      .dma_cmd_read_ready      (dma_cmd_read_ready),
-      .cmd_dma_read_cmd        (cmd_dma_read_cmd),
-      .cmd_dma_write_valid     (cmd_dma_write_valid),
-      .dma_cmd_write_ready     (dma_cmd_write_ready),
-      .cmd_dma_write_cmd       (cmd_dma_write_cmd),
-      .dma_cmd_read_done_valid (dma_cmd_read_done_valid),
-      .dma_cmd_read_done       (dma_cmd_read_done),
-      .dma_cmd_write_done_valid(dma_cmd_write_done_valid),
-      .dma_cmd_write_done      (dma_cmd_write_done),
-      .dma_cmd_desc_valid      (dma_cmd_desc_valid),
-      .dma_cmd_desc_beat       (dma_cmd_desc_beat),
-      .dma_cmd_sem_valid       (dma_cmd_sem_valid),
-      .dma_cmd_sem_value       (dma_cmd_sem_value),
-      .cmd_dma_cancel_valid    (cmd_dma_cancel_valid),
-      .cmd_dma_cancel_seq      (cmd_dma_cancel_seq),
-      .dma_cmd_idle            (dma_cmd_idle),
-      .dma_gbuf_write_valid    (dma_gbuf_write_valid),
-      .gbuf_dma_write_ready    (gbuf_dma_write_ready),
-      .dma_gbuf_write_req      (dma_gbuf_write_req),
-      .dma_gbuf_read_valid     (dma_gbuf_read_valid),
-      .gbuf_dma_read_ready     (gbuf_dma_read_ready),
-      .dma_gbuf_read_req       (dma_gbuf_read_req),
-      .gbuf_dma_read_data_valid(gbuf_dma_read_data_valid),
-      .gbuf_dma_read_data      (gbuf_dma_read_data),
-      .dma_wpath_reserve_valid (dma_wpath_reserve_valid),
-      .wpath_dma_reserve_ready (wpath_dma_reserve_ready),
-      .dma_wpath_reserve_beats (dma_wpath_reserve_beats),
-      .wpath_dma_reserve_slot  (wpath_dma_reserve_slot),
-      .dma_wpath_write_valid   (dma_wpath_write_valid),
-      .dma_wpath_write_slot    (dma_wpath_write_slot),
-      .dma_wpath_write_data    (dma_wpath_write_data)
+      .clk                        (clk),
+      .rst_n                      (rst_n_sync),
+      .m_axi_awvalid              (m_axi_awvalid),
+      .m_axi_awready              (m_axi_awready),
+      .m_axi_awid                 (m_axi_awid),
+      .m_axi_awaddr               (m_axi_awaddr),
+      .m_axi_awlen                (m_axi_awlen),
+      .m_axi_awsize               (m_axi_awsize),
+      .m_axi_awburst              (m_axi_awburst),
+      .m_axi_awlock               (m_axi_awlock),
+      .m_axi_awcache              (m_axi_awcache),
+      .m_axi_awprot               (m_axi_awprot),
+      .m_axi_awqos                (m_axi_awqos),
+      .m_axi_wvalid               (m_axi_wvalid),
+      .m_axi_wready               (m_axi_wready),
+      .m_axi_wdata                (m_axi_wdata),
+      .m_axi_wstrb                (m_axi_wstrb),
+      .m_axi_wlast                (m_axi_wlast),
+      .m_axi_bvalid               (m_axi_bvalid),
+      .m_axi_bready               (m_axi_bready),
+      .m_axi_bid                  (m_axi_bid),
+      .m_axi_bresp                (m_axi_bresp),
+      .m_axi_arvalid              (m_axi_arvalid),
+      .m_axi_arready              (m_axi_arready),
+      .m_axi_arid                 (m_axi_arid),
+      .m_axi_araddr               (m_axi_araddr),
+      .m_axi_arlen                (m_axi_arlen),
+      .m_axi_arsize               (m_axi_arsize),
+      .m_axi_arburst              (m_axi_arburst),
+      .m_axi_arlock               (m_axi_arlock),
+      .m_axi_arcache              (m_axi_arcache),
+      .m_axi_arprot               (m_axi_arprot),
+      .m_axi_arqos                (m_axi_arqos),
+      .m_axi_rvalid               (m_axi_rvalid),
+      .m_axi_rready               (m_axi_rready),
+      .m_axi_rid                  (m_axi_rid),
+      .m_axi_rdata                (m_axi_rdata),
+      .m_axi_rresp                (m_axi_rresp),
+      .m_axi_rlast                (m_axi_rlast),
+      .cmd_dma_read_valid         (cmd_dma_read_valid),
+      .dma_cmd_read_ready         (dma_cmd_read_ready),
+      .cmd_dma_read_cmd           (cmd_dma_read_cmd),
+      .cmd_dma_write_valid        (cmd_dma_write_valid),
+      .dma_cmd_write_ready        (dma_cmd_write_ready),
+      .cmd_dma_write_cmd          (cmd_dma_write_cmd),
+      .dma_cmd_read_done_valid    (dma_cmd_read_done_valid),
+      .dma_cmd_read_done          (dma_cmd_read_done),
+      .dma_cmd_write_done_valid   (dma_cmd_write_done_valid),
+      .dma_cmd_write_done         (dma_cmd_write_done),
+      .dma_cmd_desc_valid         (dma_cmd_desc_valid),
+      .dma_cmd_desc_beat          (dma_cmd_desc_beat),
+      .dma_cmd_sem_valid          (dma_cmd_sem_valid),
+      .dma_cmd_sem_value          (dma_cmd_sem_value),
+      .cmd_dma_cancel_valid       (cmd_dma_cancel_valid),
+      .cmd_dma_cancel_seq         (cmd_dma_cancel_seq),
+      .dma_cmd_idle               (dma_cmd_idle),
+      .dma_gbuf_write_valid       (dma_gbuf_write_valid),
+      .gbuf_dma_write_ready       (gbuf_dma_write_ready),
+      .dma_gbuf_write_req         (dma_gbuf_write_req),
+      .dma_gbuf_read_valid        (dma_gbuf_read_valid),
+      .gbuf_dma_read_ready        (gbuf_dma_read_ready),
+      .dma_gbuf_read_req          (dma_gbuf_read_req),
+      .gbuf_dma_read_data_valid   (gbuf_dma_read_data_valid),
+      .gbuf_dma_read_data         (gbuf_dma_read_data),
+      .gbuf_dma_read_data_error   (gbuf_dma_read_data_error),
+      .gbuf_dma_read_data_location(gbuf_dma_read_data_location),
+      .dma_wpath_reserve_valid    (dma_wpath_reserve_valid),
+      .wpath_dma_reserve_ready    (wpath_dma_reserve_ready),
+      .dma_wpath_reserve_beats    (dma_wpath_reserve_beats),
+      .wpath_dma_reserve_slot     (wpath_dma_reserve_slot),
+      .dma_wpath_write_valid      (dma_wpath_write_valid),
+      .dma_wpath_write_slot       (dma_wpath_write_slot),
+      .dma_wpath_write_data       (dma_wpath_write_data)
   );
 
   // Buffer port map
@@ -481,27 +519,35 @@ module hn_top
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      gbuf_dma_write_ready[lane]     = gbuf_port_req_ready[GB_PORT_DMA_WRITE0+lane];
-      gbuf_dma_read_ready[lane]      = gbuf_port_req_ready[GB_PORT_DMA_READ0+lane];
-      gbuf_dma_read_data_valid[lane] = gbuf_port_rsp_valid[GB_PORT_DMA_READ0+lane];
-      gbuf_dma_read_data[lane]       = gbuf_port_rsp_data[GB_PORT_DMA_READ0+lane];
+      gbuf_dma_write_ready[lane]        = gbuf_port_req_ready[GB_PORT_DMA_WRITE0+lane];
+      gbuf_dma_read_ready[lane]         = gbuf_port_req_ready[GB_PORT_DMA_READ0+lane];
+      gbuf_dma_read_data_valid[lane]    = gbuf_port_rsp_valid[GB_PORT_DMA_READ0+lane];
+      gbuf_dma_read_data[lane]          = gbuf_port_rsp_data[GB_PORT_DMA_READ0+lane];
+      gbuf_dma_read_data_error[lane]    = gbuf_port_rsp_error[GB_PORT_DMA_READ0+lane];
+      gbuf_dma_read_data_location[lane] = gbuf_port_rsp_location[GB_PORT_DMA_READ0+lane];
     end
     for (int feeder = 0; feeder < NF; feeder++) begin
-      gbuf_feeder_ready[feeder]     = gbuf_port_req_ready[gb_port_feeder(MESH_DIM, feeder)];
-      gbuf_feeder_rsp_valid[feeder] = gbuf_port_rsp_valid[gb_port_feeder(MESH_DIM, feeder)];
-      gbuf_feeder_rsp_data[feeder]  = gbuf_port_rsp_data[gb_port_feeder(MESH_DIM, feeder)];
+      gbuf_feeder_ready[feeder]        = gbuf_port_req_ready[gb_port_feeder(MESH_DIM, feeder)];
+      gbuf_feeder_rsp_valid[feeder]    = gbuf_port_rsp_valid[gb_port_feeder(MESH_DIM, feeder)];
+      gbuf_feeder_rsp_data[feeder]     = gbuf_port_rsp_data[gb_port_feeder(MESH_DIM, feeder)];
+      gbuf_feeder_rsp_error[feeder]    = gbuf_port_rsp_error[gb_port_feeder(MESH_DIM, feeder)];
+      gbuf_feeder_rsp_location[feeder] = gbuf_port_rsp_location[gb_port_feeder(MESH_DIM, feeder)];
     end
     for (int row = 0; row < MESH_DIM; row++) begin
-      gbuf_spill_ready[row]      = gbuf_port_req_ready[gb_port_spill(row)];
-      gbuf_reload_ready[row]     = gbuf_port_req_ready[gb_port_reload(MESH_DIM, row)];
-      gbuf_reload_rsp_valid[row] = gbuf_port_rsp_valid[gb_port_reload(MESH_DIM, row)];
-      gbuf_reload_rsp_data[row]  = gbuf_port_rsp_data[gb_port_reload(MESH_DIM, row)];
+      gbuf_spill_ready[row]         = gbuf_port_req_ready[gb_port_spill(row)];
+      gbuf_reload_ready[row]        = gbuf_port_req_ready[gb_port_reload(MESH_DIM, row)];
+      gbuf_reload_rsp_valid[row]    = gbuf_port_rsp_valid[gb_port_reload(MESH_DIM, row)];
+      gbuf_reload_rsp_data[row]     = gbuf_port_rsp_data[gb_port_reload(MESH_DIM, row)];
+      gbuf_reload_rsp_error[row]    = gbuf_port_rsp_error[gb_port_reload(MESH_DIM, row)];
+      gbuf_reload_rsp_location[row] = gbuf_port_rsp_location[gb_port_reload(MESH_DIM, row)];
     end
     for (int group = 0; group < MESH_DIM; group++) begin
       gbuf_post_write_ready[group] = gbuf_port_req_ready[gb_port_post_write(MESH_DIM, group)];
       gbuf_post_read_ready[group]  = gbuf_port_req_ready[gb_port_post_read(MESH_DIM, group)];
       gbuf_post_rsp_valid[group]   = gbuf_port_rsp_valid[gb_port_post_read(MESH_DIM, group)];
       gbuf_post_rsp_data[group]    = gbuf_port_rsp_data[gb_port_post_read(MESH_DIM, group)];
+      gbuf_post_rsp_error[group]   = gbuf_port_rsp_error[gb_port_post_read(MESH_DIM, group)];
+      gbuf_post_rsp_location[group] = gbuf_port_rsp_location[gb_port_post_read(MESH_DIM, group)];
     end
   end
 
@@ -516,6 +562,14 @@ module hn_top
       .port_req              (gbuf_port_req),
       .port_rsp_valid        (gbuf_port_rsp_valid),
       .port_rsp_data         (gbuf_port_rsp_data),
+      .port_rsp_error        (gbuf_port_rsp_error),
+      .port_rsp_location     (gbuf_port_rsp_location),
+      .regs_gbuf_ecc_enable  (regs_gbuf_ecc_enable),
+      .regs_gbuf_inject_valid(regs_gbuf_inject_valid),
+      .regs_gbuf_inject      (regs_gbuf_inject),
+      .gbuf_regs_inject_taken(gbuf_regs_inject_taken),
+      .gbuf_regs_ecc_event   (gbuf_regs_ecc_event),
+      .gbuf_regs_clearing    (gbuf_regs_clearing),
       .power_gbuf_sleep_req  (power_gbuf_sleep_req),
       .gbuf_power_awake      (gbuf_power_awake),
       .gbuf_power_bank_demand(gbuf_power_bank_demand),
@@ -548,22 +602,26 @@ module hn_top
   hn_feeders #(
       .MESH_DIM(MESH_DIM)
   ) u_feeders (
-      .clk                  (clk),
-      .rst_n                (rst_n_sync),
-      .cmd_feeder_cfg_valid (cmd_feeder_cfg_valid),
-      .feeder_cmd_cfg_ready (feeder_cmd_cfg_ready),
-      .cmd_feeder_cfg       (cmd_feeder_cfg),
-      .feeder_cmd_done      (feeder_cmd_done),
-      .feeder_gbuf_valid    (feeder_gbuf_valid),
-      .gbuf_feeder_ready    (gbuf_feeder_ready),
-      .feeder_gbuf_req      (feeder_gbuf_req),
-      .gbuf_feeder_rsp_valid(gbuf_feeder_rsp_valid),
-      .gbuf_feeder_rsp_data (gbuf_feeder_rsp_data),
-      .feeder_mesh_valid    (feeder_mesh_valid),
-      .mesh_feeder_ready    (mesh_feeder_ready),
-      .feeder_mesh_flit     (feeder_mesh_flit),
-      .cmd_sources_stop     (cmd_sources_stop),
-      .cmd_flush            (cmd_flush)
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .cmd_feeder_cfg_valid    (cmd_feeder_cfg_valid),
+      .feeder_cmd_cfg_ready    (feeder_cmd_cfg_ready),
+      .cmd_feeder_cfg          (cmd_feeder_cfg),
+      .feeder_cmd_done         (feeder_cmd_done),
+      .feeder_gbuf_valid       (feeder_gbuf_valid),
+      .gbuf_feeder_ready       (gbuf_feeder_ready),
+      .feeder_gbuf_req         (feeder_gbuf_req),
+      .gbuf_feeder_rsp_valid   (gbuf_feeder_rsp_valid),
+      .gbuf_feeder_rsp_error   (gbuf_feeder_rsp_error),
+      .gbuf_feeder_rsp_location(gbuf_feeder_rsp_location),
+      .feeder_cmd_ecc_valid    (feeder_cmd_ecc_valid),
+      .feeder_cmd_ecc          (feeder_cmd_ecc),
+      .gbuf_feeder_rsp_data    (gbuf_feeder_rsp_data),
+      .feeder_mesh_valid       (feeder_mesh_valid),
+      .mesh_feeder_ready       (mesh_feeder_ready),
+      .feeder_mesh_flit        (feeder_mesh_flit),
+      .cmd_sources_stop        (cmd_sources_stop),
+      .cmd_flush               (cmd_flush)
   );
 
   // Feeders at the mesh edges
@@ -742,24 +800,28 @@ module hn_top
   hn_post #(
       .MESH_DIM(MESH_DIM)
   ) u_post (
-      .clk                  (clk),
-      .rst_n                (rst_n_sync),
-      .cmd_post_cfg_valid   (cmd_post_cfg_valid),
-      .post_cmd_cfg_ready   (post_cmd_cfg_ready),
-      .cmd_post_cfg         (cmd_post_cfg),
-      .cluster_post_valid   (cluster_post_valid),
-      .post_cluster_ready   (post_cluster_ready),
-      .cluster_post_psum    (cluster_post_psum),
-      .post_gbuf_write_valid(post_gbuf_write_valid),
-      .gbuf_post_write_ready(gbuf_post_write_ready),
-      .post_gbuf_write_req  (post_gbuf_write_req),
-      .post_gbuf_read_valid (post_gbuf_read_valid),
-      .gbuf_post_read_ready (gbuf_post_read_ready),
-      .post_gbuf_read_req   (post_gbuf_read_req),
-      .gbuf_post_rsp_valid  (gbuf_post_rsp_valid),
-      .gbuf_post_rsp_data   (gbuf_post_rsp_data),
-      .post_cmd_done        (post_cmd_done),
-      .cmd_flush            (cmd_flush)
+      .clk                   (clk),
+      .rst_n                 (rst_n_sync),
+      .cmd_post_cfg_valid    (cmd_post_cfg_valid),
+      .post_cmd_cfg_ready    (post_cmd_cfg_ready),
+      .cmd_post_cfg          (cmd_post_cfg),
+      .cluster_post_valid    (cluster_post_valid),
+      .post_cluster_ready    (post_cluster_ready),
+      .cluster_post_psum     (cluster_post_psum),
+      .post_gbuf_write_valid (post_gbuf_write_valid),
+      .gbuf_post_write_ready (gbuf_post_write_ready),
+      .post_gbuf_write_req   (post_gbuf_write_req),
+      .post_gbuf_read_valid  (post_gbuf_read_valid),
+      .gbuf_post_read_ready  (gbuf_post_read_ready),
+      .post_gbuf_read_req    (post_gbuf_read_req),
+      .gbuf_post_rsp_valid   (gbuf_post_rsp_valid),
+      .gbuf_post_rsp_data    (gbuf_post_rsp_data),
+      .gbuf_post_rsp_error   (gbuf_post_rsp_error),
+      .gbuf_post_rsp_location(gbuf_post_rsp_location),
+      .post_cmd_ecc_valid    (post_cmd_ecc_valid),
+      .post_cmd_ecc          (post_cmd_ecc),
+      .post_cmd_done         (post_cmd_done),
+      .cmd_flush             (cmd_flush)
   );
 
   // Psum spill and reload
@@ -786,7 +848,11 @@ module hn_top
       .gbuf_reload_ready        (gbuf_reload_ready),
       .reload_gbuf_req          (reload_gbuf_req),
       .gbuf_reload_rsp_valid    (gbuf_reload_rsp_valid),
-      .gbuf_reload_rsp_data     (gbuf_reload_rsp_data)
+      .gbuf_reload_rsp_data     (gbuf_reload_rsp_data),
+      .gbuf_reload_rsp_error    (gbuf_reload_rsp_error),
+      .gbuf_reload_rsp_location (gbuf_reload_rsp_location),
+      .psum_cmd_ecc_valid       (psum_cmd_ecc_valid),
+      .psum_cmd_ecc             (psum_cmd_ecc)
   );
 
   // Power manager

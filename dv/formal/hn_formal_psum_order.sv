@@ -136,7 +136,11 @@ module hn_formal_psum_order
       .gbuf_reload_ready        (reload_gbuf_ready),
       .reload_gbuf_req          (reload_gbuf_req),
       .gbuf_reload_rsp_valid    (reload_rsp_valid),
-      .gbuf_reload_rsp_data     (reload_data)
+      .gbuf_reload_rsp_data     (reload_data),
+      .gbuf_reload_rsp_error    ('0),
+      .gbuf_reload_rsp_location ('0),
+      .psum_cmd_ecc_valid       (),
+      .psum_cmd_ecc             ()
   );
 
   // Find the accepted writes and reads of the watched word
