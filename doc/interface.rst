@@ -302,8 +302,8 @@ and bits not listed read as 0 and ignore writes.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
-     - Release, major in bits 31:16 and minor in bits 15:0 (1.0)
+     - 0x00010001
+     - Release, major in bits 31:16 and minor in bits 15:0 (1.1)
    * - 0x008
      - ``CTRL``
      - RW

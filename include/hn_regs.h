@@ -8,7 +8,7 @@
 
 /* Identification */
 #define HN_ID_VALUE 0x484E5055u
-#define HN_VERSION_VALUE 0x00010000u
+#define HN_VERSION_VALUE 0x00010001u
 
 /* Register offsets on the AXI4-Lite port */
 #define HN_REG_ID 0x000u

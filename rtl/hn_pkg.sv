@@ -641,7 +641,7 @@ package hn_pkg;
   // ---------------------------------------------------------------------------
 
   localparam logic [31:0] HN_ID_VALUE = 32'h484E_5055;
-  localparam logic [31:0] HN_VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] HN_VERSION_VALUE = 32'h0001_0001;
 
   localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
   localparam logic [AXIL_ADDR_W-1:0] REG_VERSION = 12'h004;

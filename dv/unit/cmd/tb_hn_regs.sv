@@ -481,7 +481,7 @@ module tb_hn_regs;
     rst_n = 1'b1;
     wait_cycles(2);
     expect_read(REG_ID, 32'h484E_5055, "ID");
-    expect_read(REG_VERSION, 32'h0001_0000, "VERSION");
+    expect_read(REG_VERSION, 32'h0001_0001, "VERSION");
     expect_read(REG_CTRL, 32'h0, "CTRL");
     expect_read(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
     expect_read(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
