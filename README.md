@@ -28,7 +28,7 @@ Hutton-NPU is a row-stationary neural-network inference engine for signed INT8 a
                                         +-------------+   (through the buffer)
 ```
 
-This is release 1.0 of the block, and its `VERSION` register reads `0x00010000` (major 1, minor 0). The specification is in `doc/spec.rst`, the ports, registers and memory formats in `doc/interface.rst`, the design review in `doc/design_review.rst` and the test plan in `doc/verification.rst`. Software includes `include/hn_regs.h`.
+This is release 1.1 of the block, and its `VERSION` register reads `0x00010001` (major 1, minor 1). Release 1.1 adds error correction on the global buffer. The specification is in `doc/spec.rst`, the ports, registers and memory formats in `doc/interface.rst`, the design review in `doc/design_review.rst` and the test plan in `doc/verification.rst`. Software includes `include/hn_regs.h`.
 
 ## Features
 
@@ -40,6 +40,7 @@ These work today and are exercised by `make test`:
 - Precise faults for AXI read and write errors (SLVERR and DECERR), illegal descriptors and abort, with a drain and no reset.
 - AXI4 manager with 32 read and 16 write tags sharing one slot-table design, read data landing by tag in any order, 4-D strided tile loads with edge padding and tile stores. Weight reads queue in a lane of their own, so a weight read that waits for space in the weight ring holds back no tile load, descriptor fetch or semaphore read.
 - Global buffer of 8 banks with the region bank swizzle, per-bank round-robin arbitration and per-bank sleep.
+- Error correction on every buffer word: a (72,64) SECDED code in spare bits of the bank macros, encoded in the cycle of the macro write and decoded in a stage of its own, so that every buffer read takes 4 cycles. After every reset the buffer writes zero to all its rows in 2,048 cycles, with every bank held awake, and grants no request until then. A corrected error updates a saturating count, a capture of the first error and an interrupt cause. An uncorrectable word faults the descriptor that owns the layer that reads it (`FAULT_GB_ECC`, with bank and row) with the usual precise drain, but only where a feeder, reload, residual, parameter or store read uses it for a live layer, and a store sends the bad word and the rest of its burst with strobes low. An injection register flips one or two chosen bits of the next write to a chosen bank.
 - Weight staging ring with early weight reads and the weight packet parser.
 - Activation and weight meshes with multicast route tables, active and shadow tables, and layer switching on the last-of-layer flag. Eight activation feeders with zero padding, each with a row buffer that keeps the window rows the next pass reads again, so a depthwise layer reads each input row from the buffer once. The four delivery modes are specified as route tables and identifier formulas.
 - Row-stationary PEs with INT8 and INT4 weights, one, two or four fmaps per PE, channel interleaving and zero-activation operand gating. A PE takes the next layer's first-pass weights into the free half of its weight scratchpad while it finishes its layer.
@@ -48,7 +49,7 @@ These work today and are exercised by `make test`:
 - Cluster clock gating with idle hysteresis, bank sleep, and buffer contents kept through sleep. A layer's configuration is offered only to the clusters it uses, so clusters that a mapping leaves out stay gated for the whole layer.
 - Register file with the 64-bit cycle, MAC-active, stall and buffer-access counters. No stall cycle is counted while an aborted layer drains.
 
-The top-level tests run 1x1, strided and padded depthwise, three-channel first layers, fully connected layers folded over two channel passes, a 3x3 convolution folded over four channel passes with chains, spill and reload, chains down a mesh column followed at once by a layer on other routes, max and average pooled layers, and the pooled layer at the gather-table limit, each bit-exact to the reference model and recomputed by ConvInteger and NumPy. The constrained-random generator solves each layer and its mapping in one `randomize()` call on the tensor that the previous layer left in the buffer, and runs three jobs of three to six chained layers on both builds, with and without channel folds, under AXI backpressure, interleaved read data and up to 300 cycles of read latency. The delivery-mode job changes mode on both networks between seven back-to-back layers and finishes bit-exact on both builds. Two tests show the next layer's weights reaching the PEs before the layer switch, over three pointwise row tiles followed at once by a folded 3x3 convolution, and while a layer waits for its input or its store. The counters are checked exactly against the testbench's own counts around the jobs of the system tests. The 1x1 test also runs on both builds with every variable starting at zero and at all ones, and the gate test runs a depthwise and a 3x3 layer on the 2x2 build with every control output checked to be known from the end of reset on, both in RTL and on the synthesized netlist (`make gate-sim`).
+The top-level tests run 1x1, strided and padded depthwise, three-channel first layers, fully connected layers folded over two channel passes, a 3x3 convolution folded over four channel passes with chains, spill and reload, chains down a mesh column followed at once by a layer on other routes, max and average pooled layers, and the pooled layer at the gather-table limit, each bit-exact to the reference model and recomputed by ConvInteger and NumPy. The constrained-random generator solves each layer and its mapping in one `randomize()` call on the tensor that the previous layer left in the buffer, and runs three jobs of three to six chained layers on both builds, with and without channel folds, under AXI backpressure, interleaved read data and up to 300 cycles of read latency. The delivery-mode job changes mode on both networks between seven back-to-back layers and finishes bit-exact on both builds. Two tests show the next layer's weights reaching the PEs before the layer switch, over three pointwise row tiles followed at once by a folded 3x3 convolution, and while a layer waits for its input or its store. The counters are checked exactly against the testbench's own counts around the jobs of the system tests. The 1x1 test also runs on both builds with every variable starting at zero and at all ones. The buffer ECC tests flip each of the 72 stored bits through the SRAM model's backdoor in a running layer's input, residual, parameter and spill regions and check every output, the count and the capture, break words with two flipped bits on a feeder, residual, reload and store read and check the fault record, the drain, the store strobes and the next job, and run a one-bank job right after reset, a read of every row after the clear, the injection armed during the clear, a reset in the middle of the clear, a doorbell during it, bank sleep with stored check bits, and the enable bit. Every configuration and request port between units is checked closed while its unit is in reset. The gate test runs a depthwise and a 3x3 layer on the 2x2 build with every control output checked to be known from the end of reset on, both in RTL and on the synthesized netlist (`make gate-sim`).
 
 ## Running
 
@@ -82,10 +83,10 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 | Doorbell to first MAC, after sleep, input resident, 64-cycle read latency | at most 200 cycles | 213 cycles | `make test-top-wake` |
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
 | Clusters that a mapping leaves out | gated for the whole layer | gated within 20 cycles of the doorbell and held low until the interrupt, in a one-layer and a two-layer job | `make test-top-idle-unused` |
-| Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack -100.9 ps, 258 failing endpoints (3,621,250 cells, 750,204 flops, 584,642 um2) on the revision before this one, whose post-processing paths have changed since; not run on this revision | `make synth` |
-| Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold | all twelve units route clean and meet setup and hold at both corners; the least setup slack is +63.2 ps (global buffer) and the least hold slack +2.6 ps (power manager, fast corner; see the layout table) | `make pnr-units` |
-| Routed unit netlists equal to their RTL | every routed netlist | all twelve units proved equivalent, the feeders with the reference's unknown values free | `make equiv` (in `make pnr-units`) |
-| Gate-level test of the synthesized 2x2 netlist from unknown values | passes, control outputs known after reset | passes (17 checks, both layers bit-exact) | `make gate-sim` |
+| Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack -100.9 ps, 258 failing endpoints (3,621,250 cells, 750,204 flops, 584,642 um2) two revisions before this one, whose post-processing paths have changed since; not run on this revision or the one before it | `make synth` |
+| Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold | all twelve units route clean and meet setup and hold at both corners, the global buffer on this revision's RTL (+94.4 ps setup at the slow corner) and the other eleven on the RTL of the previous release; the least hold slack is +2.6 ps (power manager, fast corner; see the layout table) | `make pnr-units` |
+| Routed unit netlists equal to their RTL | every routed netlist | all twelve units proved equivalent, the global buffer on this revision's RTL and the other eleven on the previous release's, the feeders with the reference's unknown values free | `make equiv` (in `make pnr-units`) |
+| Gate-level test of the synthesized 2x2 netlist from unknown values | passes, control outputs known after reset | passes (17 checks, both layers bit-exact) on the previous release's netlist; not run on this revision | `make gate-sim` |
 
 The synthesis figures are the synthesis tool's own estimate before placement. The cells of each unit, counted by `tools/unit_cells.sh` from a full synthesis (`make synth SYNTH_KEEP_MODULES=1`) of an earlier revision, before this revision's timing changes, are:
 
@@ -108,7 +109,7 @@ The synthesis figures are the synthesis tool's own estimate before placement. Th
 
 ### Layout
 
-The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). Every row was measured with this revision's constraints. The command processor and post-processing rows were measured on this revision's RTL, and the other rows on the RTL before this revision's changes, which touch only those two units, the psum checkers and a parameter check of the top level. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros.
+The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The global buffer row was measured on this revision's RTL, with the error correction, and with this revision's constraints, which give the buffer's bank sleep request inputs the same quarter of the period as its request inputs (`syn/hn_top.sdc` gives the reason). Every other row was measured on the RTL of the previous release. This revision changed the RTL of the command processor, registers, DMA, feeders, psum unit, post-processing, both meshes and the weight path (error reports, the registers of the error correction, and configuration readies held low in reset), and those units have not been laid out again. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros.
 
 | Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Setup / hold, fast | Equivalent | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -119,7 +120,7 @@ The 2x2 build is far past 40,000 cells, so its units are laid out one at a time 
 | Activation mesh | 11,041 | 1,480.6 | 11,447 of 11,447 | 0 | +720.7 / +32.7 | +1,054.5 / +19.7 | yes | pass |
 | Feeders (4 register-file macros) | 31,889 | 5,719.0 | 34,259 of 34,259 | 0 | +281.4 / +25.8 | +371.6 / +18.0 | yes, unknowns as any value | pass |
 | DMA | 47,568 | 6,803.1 | 49,265 of 49,265 | 0 | +539.1 / +24.6 | +982.5 / +16.7 | yes | pass |
-| Global buffer (16 SRAM macros) | 26,666 | 57,558.6 | 28,784 of 28,784 | 0 | +63.2 / +22.6 | +269.0 / +14.4 | yes | pass |
+| Global buffer (16 SRAM macros) | 35,594 | 58,812.7 | 37,800 of 37,800 | 0 | +94.4 / +30.4 | +473.7 / +20.1 | yes | pass |
 | Psum unit | 21,781 | 3,028.9 | 22,513 of 22,513 | 0 | +332.6 / +31.1 | +404.1 / +22.3 | yes | pass |
 | Command processor (4 register-file macros) | 223,550 | 30,659.0 | 236,700 of 236,700 | 0 | +281.4 / +26.5 | +885.7 / +18.5 | yes | pass |
 | Cluster | 173,320 | 24,581.4 | 179,461 of 179,461 | 0 | +392.6 / +30.5 | +962.4 / +21.1 | yes | pass |
@@ -158,16 +159,18 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 
 - A trial that made the lane-result FIFO a parameter of the common FIFO (and bound its body checks to every FIFO) passed lint, but `test-common` then failed on its fixed seed 1 in the SRAM wrapper's sleep check ("sleep acknowledged after 0 cycles, expected 3", "awake after 7 cycles, expected 5"), which does not use a FIFO. Seeds 2 to 8 passed with that trial, and this revision passes seeds 1 to 13. The extra checker instances change the simulator's random sequence, so the sleep and wake latency check, or the wrapper, depends on the random history in a way not yet found. The trial was not kept, and the lane-result FIFO remains a near copy of the common FIFO.
 - Runs of the random top-level tests on seeds other than the fixed ones (2 to 146 on the 2x2 random test, 2 to 39 on the others) found no design fault. Every failure was a testbench fault: the reset checks fired at the first clock edge on about a third of the seeds, where the simulator gives `$past` a random value, and the mutate test's rule model did not accept the feeder edge and link rules that validation may name; both are fixed. The row-stationary generator can still miss a required layer kind on an unlucky seed (seed 22 of `test-top-rs-random` made no fully connected layer and failed its kind check with every layer bit-exact), and the rule model of the testbench still lacks the feeder edge and link rules, which only the mapping model checks.
-- The full 4x4 build missed the 425 MHz clock in synthesis (`make synth`) by 100.9 ps with 258 failing endpoints on the revision before this one: 256 of them were the residual word register of one post-processing pair (group 3, pair 3) reached from its pooling register, and the other two a transfer check and the feeder range check of the command processor's decoder. The full synthesis has not been run on this revision, so the clock is not shown to be met. In this revision each pair's residual words sit in a FIFO whose entries are written by the write pointer alone, the residual hold register loads while a new word waits at the head, each lane picks its residual byte before the choice between the new and the held word, and the lane results queue in a FIFO whose body is written on every accepted word, so the pop that follows the gather's ready reaches only head registers and pointers. In a synthesis of post-processing alone (`make synth-units SYNTH_UNITS=post`) the residual word registers are no longer reachable from the pooling register, and the unit meets the clock by 90.8 ps (it missed by 23.2 ps before, from the flush port into the front's input skid). The pooling register still reaches the result head register and the pointers through the gather's compare of its open entries. The two decoder paths were not changed. That lane-result FIFO is the common FIFO with one enable changed (proved equal at its ports at depths 4 and 10 by a check that is not part of the repository); the common FIFO keeps its enable, because writing the body on every push would add writes to the many FIFOs that pass words straight to their head. A synthesis of the feeders alone, with 40% of the period on each port, misses by 199.2 ps from the flush and configuration ports into the shadow window registers; in the full build these paths meet the clock. A full synthesis uses about 23 GB of memory at its peak.
+- The full 4x4 build missed the 425 MHz clock in synthesis (`make synth`) by 100.9 ps with 258 failing endpoints two revisions before this one: 256 of them were the residual word register of one post-processing pair (group 3, pair 3) reached from its pooling register, and the other two a transfer check and the feeder range check of the command processor's decoder. The full synthesis has not been run on this revision or the one before it, so the clock is not shown to be met. In this revision each pair's residual words sit in a FIFO whose entries are written by the write pointer alone, the residual hold register loads while a new word waits at the head, each lane picks its residual byte before the choice between the new and the held word, and the lane results queue in a FIFO whose body is written on every accepted word, so the pop that follows the gather's ready reaches only head registers and pointers. In a synthesis of post-processing alone (`make synth-units SYNTH_UNITS=post`) the residual word registers are no longer reachable from the pooling register, and the unit meets the clock by 90.8 ps (it missed by 23.2 ps before, from the flush port into the front's input skid). The pooling register still reaches the result head register and the pointers through the gather's compare of its open entries. The two decoder paths were not changed. That lane-result FIFO is the common FIFO with one enable changed (proved equal at its ports at depths 4 and 10 by a check that is not part of the repository); the common FIFO keeps its enable, because writing the body on every push would add writes to the many FIFOs that pass words straight to their head. A synthesis of the feeders alone, with 40% of the period on each port, misses by 199.2 ps from the flush and configuration ports into the shadow window registers; in the full build these paths meet the clock. A full synthesis uses about 23 GB of memory at its peak.
 - The depthwise MAC-active figure is 29.3% (3,013 cycles, 26 more than on the previous revision), short of the 40% target (`test-top-depthwise-perf`). The feeders keep the rows that consecutive passes share in a row buffer, the input sits on banks 0 to 3 and the output on banks 4 to 7, and the test prints each bank's busy and conflict cycles, the feeder stalls and the output stages' occupancy. The specification's performance section gives the floors of each unit (1,740 cycles for the input banks, 1,568 for the output stages and write ports); the post-processing parameter reads, which refill every pass, are not yet placed or counted in that budget.
 - Doorbell to first MAC takes 213 cycles against the 200-cycle target (`test-top-wake`). A decoder that reads the descriptor's beats in four streams as they land, with an early wake of the descriptor's clusters and banks, reached 197 cycles on an earlier revision, but it let the route check see a route table before the feeder programs it is checked against, and its early wake raised the clock enables of clusters that the running layer leaves out, so it is not part of the block.
 - `test-top-modes` (4x4) runs all seven layers bit-exact, but layer 4 starts feeding at cycle 2,054, 82 cycles after layer 3 has written its last output word at 1,972, where the test requires each next layer to start while the previous one drains; every other switch overlaps. The fifth descriptor is fetched only when the first retires after its store, because four descriptors are in flight. Six slots would cost about 2,200 flops and 2 KiB of descriptor memory (counted from the declarations, not synthesized); that change has not been planned or reviewed. The feeders' part of a committed layer now waits in a two-entry queue and post-processing's part in a one-entry hold, and compute starts are counted, so the next descriptor is validated and loaded while a layer waits for its compute start; with it `test-top-2x2-modes` passes.
 - The command processor refuses feeder programs that can break the look-ahead rule between PEs (`FIELD_LOOK_AHEAD`) by a sufficient condition. The condition counts every PE that a program serves, although only the PEs of one cluster or chain wait for each other, so it refuses some legal programs (the specification names them). No route rule ties the weight path to the west input of router (0, 0), so a weight table with no listener at all is refused only if another rule refuses it.
 - The shared-word part of `FIELD_OUTPUT_GROUP` is evaluated for the first output pass and does not drop words outside the tile, so it can refuse an unusual legal mapping. The pooling check takes up to 256 cycles for a pooled layer with four fmaps. The feeder bound treats columns, rows and passes as independent, so it can refuse an unusual program that moves its tile window between passes without moving its address.
 - At most five weight reads can wait for ring space; a sixth waits at the DMA's command port and holds back every read behind it.
+- The reset rule is checked only at the configuration and request ports between units. The readies of the data streams between units (the network edges, post-processing's psum inputs and the psum unit's spill inputs) show free queue space and are high while their unit is in reset; that was found by reading the RTL, and no assertion covers those ports.
+- A synthesis of the global buffer alone (`make synth-units SYNTH_UNITS=gbuf`), run before its bank sleep requests got the quarter-period input budget, estimated -6.2 ps at 2 endpoints on the path from a request or a sleep request to the port's ready, which is the arbitration path and not the error correction (the encoder and decoder paths had +384 ps or more). The buffer's layout on this revision's RTL and constraints meets setup by 94.4 ps.
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
 - Layout has been run unit by unit (`make pnr-units`); see the layout table above. The whole 2x2 build has not been laid out as one, and one cluster stands for the four. The unit ports' minimum budget uses the fast corner's clock-to-output delay at both corners, so the slow corner's hold checks are pessimistic, and its 10 ps skew allowance comes from the command processor's clock tree; without a layout of the whole 2x2 build the skew between units is not confirmed. The layout scripts turn off the recovery and removal checks of the asynchronous reset at every stage, so the timing of the reset release is not checked in any layout. The power manager's feed-through from the buffer's awake bits to the registers meets hold at the fast corner by 2.6 ps, because both of its ends have the same 21 ps budget. The feeders' equivalence check lets the reference's unknown values take any value: held, the check ends without an answer.
-- `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 15 s of simulation, on the netlist of this revision) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed. Its synthesis of the 2x2 build (1,087,397 cells) misses the clock by 21.5 ps at 4 endpoints, all in the command processor's decoder: the transfer check's word product (-21.5 ps), the fold check's pixel pairs from its chain ends (-12.7 and -5.9 ps) and the feeder check's lowest pass row (-2.4 ps). These are the synthesis tool's estimates before placement; the layout of the command processor alone meets setup by 281.4 ps at the slow corner.
+- `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 15 s of simulation, on the netlist of the previous release; it has not been run on this revision) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed. That synthesis of the 2x2 build (1,087,397 cells) missed the clock by 21.5 ps at 4 endpoints, all in the command processor's decoder: the transfer check's word product (-21.5 ps), the fold check's pixel pairs from its chain ends (-12.7 and -5.9 ps) and the feeder check's lowest pass row (-2.4 ps). These are the synthesis tool's estimates before placement; the layout of the command processor alone meets setup by 281.4 ps at the slow corner.
 - The lines and branches that an earlier coverage run left uncovered are sorted in the test plan's coverage section: those that a stimulus can reach now have tests (`test-cmd-units`, `test-cmd-timestamp`, `test-cluster-seq`), default arms of state machines whose states fill their register have been removed, and constant functions that run only at elaboration, a default arm that makes a three-state case full and two `return` arms that the simulator cannot count are excluded with their reasons. The 8 lines and 9 branches of the command processor that the previous revision's run left uncovered, and the cover property of a compute start in the cycle of a copy into the feeder queue, now have tests (`test-cmd-units`, `test-cmd-rules`, `test-cmd-flow`). The flush input of the skid buffer is tied low at every instance, so its flush arms are reached only by the unit test of the common blocks.
 - `make formal` proves delivery through each router of the 2x2 mesh by k-induction (the whole-mesh property follows by a composition argument in the test plan, which rests on the two route rules that validation enforces), that a head free to pass leaves each router within 2 cycles when every output is ready at least once in 2 cycles (`router_progress`), the hazard scoreboard's ordering rule, the ownership rules of the DMA slot table, that a PE takes no weight flit and runs no layer before its first configuration (`pe_fill`), and spill before reload on the 2x2 psum unit (`psum_order`, unbounded, k-induction at depth 1 with invariants). The spill-before-reload proof limits a layer to 3 spill words, 4 passes and 4 channel passes to stay within the CI limit, and lets each cluster reload only its own spill, so the reload of the chain end below is not covered. The progress proof on the whole 2x2 mesh (`mesh_progress`) shows that a flit reaches every port of its set within 30 cycles of entering the mesh, with every local port ready at least once every 2 cycles, layers of at most 2 flits per feeder, and feeders and configuration in the layer order of the specification (unbounded, k-induction in two tasks). Its harness follows only two route tables, one per layer parity, and the 30-cycle figure is derived by hand for those parameters. It takes about 200 s on one core, so each proof's limit is 600 s. The scoreboard proof assumes the phase engine's insert, query and retire behaviour, and the DMA proof leaves out the AXI tag table of the read engine.
 - The synthesis linter in `make elab` warns that the gated cluster clocks drive flops that read registers of the ungated clock on the same edge. The warning does not fail the step and is left for a layout of the cluster to confirm with real clock skew.
