@@ -1130,6 +1130,7 @@ module tb_hn_top;
       "ecc_single": cycle_limit = 600000;
       "ecc_double": cycle_limit = 1000000;
       "ecc_review": cycle_limit = 1000000;
+      "ecc_prefetch": cycle_limit = 200000;
       default: cycle_limit = 100000;
     endcase
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
@@ -1191,6 +1192,7 @@ module tb_hn_top;
       "ecc_single": test_ecc_single();
       "ecc_double": test_ecc_double();
       "ecc_review": test_ecc_review();
+      "ecc_prefetch": test_ecc_prefetch();
 `endif
       default: env.check(1'b0, $sformatf("unknown test %s", test_name));
     endcase

@@ -1648,7 +1648,8 @@ task automatic ecc_review_store_cancel();
   sys_close_unpredicted("E2 store");
   env.knobs.set_quiet();
   $display("E2 store: %0d reads of broken words after the abort", ecc_flip_reads.size());
-  env.check(ecc_flip_reads.size() > 0, "E2 store: a cancelled store slot read a broken word");
+  env.check(ecc_flip_reads.size() == 0,
+            "E2 store: a cancelled store slot reads no buffer word after the cancel");
   ecc_check_registers(ecc_expected_capture(), 0, "E2 store");
   ecc_monitor_on = 1'b0;
   sys_clean_job("ecc_review_store_cancel_clean");
@@ -1688,8 +1689,7 @@ task automatic test_ecc_review();
   // Bank sleep, ECC_CTRL.enable, ECC_CLEAR and its meet with errors
   ecc_review_resident();
 
-  // E2
-  ecc_review_prefetch();
+  // E2 on a store cancelled by an abort; the prefetch case runs as a test of its own
   ecc_review_store_cancel();
 
   // E3 and the injection register
@@ -1702,3 +1702,12 @@ endtask
 `undef HN_TB_ECC_MACRO
 
 `endif
+
+// Test: E2 on a parameter prefetch that post-processing cancels when it releases its layer
+task automatic test_ecc_prefetch();
+  env.knobs.set_quiet();
+  env.configure(8, 16);
+  ecc_model_check("ecc prefetch");
+  ecc_review_prefetch();
+  check_axil("ecc prefetch");
+endtask

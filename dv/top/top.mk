@@ -17,7 +17,7 @@ TOP_TESTS := model mapping fold-mapping tiny tiny-pair 1x1 random jobs reset fau
 TOP_TESTS_2X2 := 1x1 random modes rs-random faults-fields gate
 
 # Buffer ECC tests, on the 2x2 build because none needs the full array
-TOP_TESTS_2X2 += ecc-single ecc-double ecc-review
+TOP_TESTS_2X2 += ecc-single ecc-double ecc-review ecc-prefetch
 
 # Lint owns warnings, so a warning does not stop the simulation build
 $(TOP_DIR)/sim_top $(SIM_DIR)/top2x2/sim_top2x2: VSIM_WARN = -Wno-fatal

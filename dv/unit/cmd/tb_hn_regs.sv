@@ -542,7 +542,7 @@ module tb_hn_regs;
       expect_write_okay(ReadOnly[index], 32'hFFFF_FFFF, "read-only register");
     end
     expect_read(REG_ID, 32'h484E_5055, "ID after a write");
-    expect_read(REG_VERSION, 32'h0001_0000, "VERSION after a write");
+    expect_read(REG_VERSION, 32'h0001_0001, "VERSION after a write");
     expect_read(REG_RING_HEAD, 32'(status.ring_head), "RING_HEAD after a write");
     expect_read(REG_ECC_CAPTURE, 32'h0, "ECC_CAPTURE after a write");
     expect_read(REG_ECC_COUNT, 32'h0, "ECC_COUNT after a write");
