@@ -33,7 +33,11 @@ Tests
    * - ``test-common``
      - FIFO, skid buffer, round-robin arbiter, clock gate and the memory
        wrappers with their sleep handshake and retention, under random
-       valid and ready patterns.
+       valid and ready patterns. The single-port wrapper's awake and
+       sleep_ack are compared in every cycle with a model of the
+       handshake, under sleep requests that also change level during an
+       entry or a wake, and each directed sleep and wake must take exactly
+       3 and 5 cycles.
      - passes
    * - ``test-header``
      - The offsets, sizes, field positions and enumeration values of the C

@@ -20,6 +20,13 @@ module tb_hn_sram_sp_unit #(
   localparam int SleepLatency = 3;
   localparam int WakeLatency = 5;
 
+  typedef enum {
+    ModelAwake,
+    ModelEntering,
+    ModelAsleep,
+    ModelWaking
+  } power_model_e;
+
   typedef struct {
     longint due;
     logic [AddrWidth-1:0] addr;
@@ -65,6 +72,8 @@ module tb_hn_sram_sp_unit #(
   int req_percent;
   int write_percent;
   bit random_sleep;
+  int sleep_percent;
+  int sleep_hold_limit;
   logic sleep_command;
   bit hot_rows;
   bit directed;
@@ -79,6 +88,12 @@ module tb_hn_sram_sp_unit #(
   int reads_checked;
   int sleep_latency;
   int wake_latency;
+  int sleep_count;
+  int wake_count;
+  power_model_e power_model;
+  int power_model_left;
+  int entries_overridden;
+  int wakes_overridden;
   logic sleep_ack_seen;
   logic awake_seen;
   bit blocked_probe;
@@ -119,6 +134,8 @@ module tb_hn_sram_sp_unit #(
       wake_wait <= 0;
       sleep_ack_seen <= 1'b0;
       awake_seen <= 1'b1;
+      power_model <= ModelAwake;
+      power_model_left <= 0;
       cycle <= 0;
     end else begin
       bit may_access;
@@ -146,17 +163,54 @@ module tb_hn_sram_sp_unit #(
         end
       end
 
-      // Check the handshake outputs
+      // Check the handshake outputs against the model
       check(!(sleep_ack && awake), "sleep_ack and awake together");
+      check(awake == (power_model == ModelAwake) && sleep_ack == (power_model == ModelAsleep),
+            $sformatf(
+            "awake %b and sleep_ack %b in model state %s", awake, sleep_ack, power_model.name()));
+
+      // Advance the model, which finishes every started entry or wake
+      unique case (power_model)
+        ModelAwake: begin
+          if (sleep_req) begin
+            power_model <= ModelEntering;
+            power_model_left <= SleepLatency - 1;
+          end
+        end
+        ModelEntering: begin
+          entries_overridden <= entries_overridden + int'(!sleep_req && power_model_left == 1);
+          power_model_left   <= power_model_left - 1;
+          if (power_model_left == 1) begin
+            power_model <= ModelAsleep;
+          end
+        end
+        ModelAsleep: begin
+          if (!sleep_req) begin
+            power_model <= ModelWaking;
+            power_model_left <= WakeLatency - 1;
+          end
+        end
+        ModelWaking: begin
+          wakes_overridden <= wakes_overridden + int'(sleep_req && power_model_left == 1);
+          power_model_left <= power_model_left - 1;
+          if (power_model_left == 1) begin
+            power_model <= ModelAwake;
+          end
+        end
+      endcase
+
+      // Measure each handshake from the request level it follows
       sleep_wait <= (sleep_req && !sleep_ack) ? sleep_wait + 1 : 0;
       wake_wait <= (!sleep_req && !awake) ? wake_wait + 1 : 0;
       sleep_ack_seen <= sleep_ack;
       awake_seen <= awake;
       if (sleep_ack && !sleep_ack_seen) begin
         sleep_latency <= sleep_wait;
+        sleep_count   <= sleep_count + 1;
       end
       if (awake && !awake_seen) begin
         wake_latency <= wake_wait;
+        wake_count   <= wake_count + 1;
       end
       if (sleep_wait > HandshakeLimit) begin
         check(1'b0, "sleep not acknowledged in time");
@@ -196,9 +250,9 @@ module tb_hn_sram_sp_unit #(
         sleep_req <= sleep_command;
       end else if (sleep_hold > 0) begin
         sleep_hold <= sleep_hold - 1;
-      end else if ($urandom_range(99, 0) < 2) begin
+      end else if ($urandom_range(99, 0) < sleep_percent) begin
         sleep_req  <= !sleep_req;
-        sleep_hold <= $urandom_range(40, 1);
+        sleep_hold <= $urandom_range(sleep_hold_limit, 0);
       end
       cycle <= cycle + 1;
     end
@@ -221,11 +275,18 @@ module tb_hn_sram_sp_unit #(
   initial begin
     logic [Width-1:0] pattern[RetentionRows];
     int wait_cycles;
+    int handshakes;
 
     done = 1'b0;
     passed = 0;
     failed = 0;
     reads_checked = 0;
+    sleep_count = 0;
+    wake_count = 0;
+    entries_overridden = 0;
+    wakes_overridden = 0;
+    sleep_percent = 0;
+    sleep_hold_limit = 0;
     req_percent = 0;
     write_percent = 0;
     random_sleep = 1'b0;
@@ -240,7 +301,11 @@ module tb_hn_sram_sp_unit #(
     for (int row = 0; row < Rows; row++) begin
       model_written[row] = 1'b0;
     end
-    rst_n = 1'b0;
+
+    // Assert reset on a falling edge, which the wrapper's flops need before the first clock edge
+    // when reset starts low
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
@@ -270,6 +335,15 @@ module tb_hn_sram_sp_unit #(
       req_percent = $urandom_range(100, 20);
       write_percent = $urandom_range(70, 20);
       hot_rows = ($urandom_range(3, 0) != 0);
+
+      // Alternate long sleep periods with pulses that change level during an entry or a wake
+      if (block % 2 == 0) begin
+        sleep_percent = 2;
+        sleep_hold_limit = 40;
+      end else begin
+        sleep_percent = $urandom_range(60, 10);
+        sleep_hold_limit = $urandom_range(WakeLatency + 1, 0);
+      end
       repeat (100) @(posedge clk);
     end
     random_sleep  = 1'b0;
@@ -288,13 +362,16 @@ module tb_hn_sram_sp_unit #(
       pattern[row] = {$urandom, $urandom};
       directed_access(1'b1, AddrWidth'(row * 29 + 3), pattern[row]);
     end
+    handshakes = sleep_count;
     sleep_command = 1'b1;
-    wait_cycles   = 0;
-    while (!sleep_ack && wait_cycles < 4 * HandshakeLimit) begin
+    wait_cycles = 0;
+
+    // Wait for this handshake's own latency, which is recorded one edge after sleep_ack rises
+    while (sleep_count == handshakes && wait_cycles < 4 * HandshakeLimit) begin
       @(posedge clk);
       wait_cycles++;
     end
-    check(sleep_ack && !awake, "sleep not acknowledged");
+    check(sleep_ack && !awake && sleep_count == handshakes + 1, "sleep not acknowledged");
     check(sleep_latency == SleepLatency, $sformatf(
           "sleep acknowledged after %0d cycles, expected %0d", sleep_latency, SleepLatency));
     repeat (10) @(posedge clk);
@@ -314,13 +391,14 @@ module tb_hn_sram_sp_unit #(
     $asserton;
     repeat (40) @(posedge clk);
     check(sleep_ack && !awake && !rdata_valid, "left sleep while requested");
+    handshakes = wake_count;
     sleep_command = 1'b0;
-    wait_cycles   = 0;
-    while (!awake && wait_cycles < 4 * HandshakeLimit) begin
+    wait_cycles = 0;
+    while (wake_count == handshakes && wait_cycles < 4 * HandshakeLimit) begin
       @(posedge clk);
       wait_cycles++;
     end
-    check(awake && !sleep_ack, "did not wake");
+    check(awake && !sleep_ack && wake_count == handshakes + 1, "did not wake");
     check(wake_latency == WakeLatency, $sformatf(
           "awake after %0d cycles, expected %0d", wake_latency, WakeLatency));
     for (int row = 0; row < RetentionRows; row++) begin
@@ -346,8 +424,14 @@ module tb_hn_sram_sp_unit #(
     repeat (ReadLatency + 4) @(posedge clk);
 
     check(reads_checked > 1000, $sformatf("only %0d reads compared", reads_checked));
-    $display("[%s] done: %0d passed, %0d failed, %0d reads compared", NAME, passed, failed,
-             reads_checked);
+    check(entries_overridden >= 10 && wakes_overridden >= 10, $sformatf(
+          "only %0d entries and %0d wakes finished against a changed request",
+          entries_overridden,
+          wakes_overridden
+          ));
+    $display(
+        "[%s] done: %0d passed, %0d failed, %0d reads compared, %0d sleeps, %0d entries and %0d wakes against a changed request",
+        NAME, passed, failed, reads_checked, sleep_count, entries_overridden, wakes_overridden);
     done = 1'b1;
   end
 
