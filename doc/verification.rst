@@ -274,9 +274,8 @@ Tests
        case breaks ``FIELD_LOOK_AHEAD`` with a program whose PE rows take
        their channel groups of every column before the next PE row takes
        any. A final case lets router (0, 0) drive its south output into a
-       router that does not read it, which must be refused with
-       ``FIELD_ROUTE``. The testbench's rule model does not check links, so
-       that case is not run through it. A last case reloads a two-cluster
+       router that does not read it, and the rule model must find exactly
+       ``FIELD_ROUTE`` broken. A last case reloads a two-cluster
        spilling chain at both clusters, and the record must name
        ``FIELD_ROUTE``. The mapping model must refuse the route and link
        cases with ``FIELD_ROUTE`` and accept every other case.
@@ -325,9 +324,7 @@ Tests
      - Thirty descriptors with one field changed at random. Each must be
        refused with a field that the testbench's rule model finds broken,
        and a bit-exact job follows, or its legal change must be followed by
-       the model and the layer completes bit-exact. The allowed fields
-       include the feeder edge and link rules, which the mapping model
-       checks and the rule model does not.
+       the model and the layer completes bit-exact.
      - passes
    * - ``test-top-pointwise-perf``
      - MAC-active on the 28x28, 64 to 128 pointwise layer with the input
@@ -438,9 +435,13 @@ The testbench's rule model (``hn_tb_legality`` in
 specification and returns every field whose rule a descriptor breaks. Each
 directed layer is run through it when it is submitted. A layer that a test
 runs to completion must break no rule, and a layer that a test expects to
-be refused must break exactly the rule it names. Of the listener rule it checks
-that a local port is routed exactly when a PE listens on it, and not that
-the route reaches that port from a feeder. When a job hangs, the flit scoreboard prints one
+be refused must break exactly the rule it names. The rule model takes the
+rules of ``FIELD_ROUTE`` from the mapping model (``route_rules`` in
+``dv/model/hn_mapping_model_pkg.sv``), which checks them with the same
+functions when it runs a layer, so the testbench has one set of route,
+link, feeder edge, listener, chain, spill and reload rules. That set also
+refuses an entry for a router outside the build, as validation does. When a
+job hangs, the flit scoreboard prints one
 line for each cluster and network port that still waits for flits, with the
 count for each PE.
 

@@ -287,6 +287,15 @@ package hn_mapping_model_pkg;
     function void check_route_rules(bit weights, int mesh_dim);
       string network;
       network = weights ? "weight" : "activation";
+
+      // Check that the routers outside the build have empty entries
+      for (int r = 0; r < MAX_MESH_DIM; r++) begin
+        for (int c = 0; c < MAX_MESH_DIM; c++) begin
+          if ((r >= mesh_dim || c >= mesh_dim) && route_entry(weights, r, c) != '0)
+            refuse(FIELD_ROUTE, $sformatf(
+                   "%s router (%0d, %0d) lies outside the build and has an entry", network, r, c));
+        end
+      end
       for (int r = 0; r < mesh_dim; r++) begin
         for (int c = 0; c < mesh_dim; c++) begin
           hn_route_t entry;
@@ -383,13 +392,37 @@ package hn_mapping_model_pkg;
       return feeder.enable;
     endfunction
 
-    // Route rules of a descriptor alone, without a layer run; returns the fields refused
+    function void parse_descriptor();
+      layer   = hn_layer_t'(field(DESC_OFF_LAYER, 64));
+      mapping = hn_mapping_t'(field(DESC_OFF_MAPPING, 128));
+      foreach (placements[i]) begin
+        placements[i] = hn_placement_t
+            '(field(DESC_OFF_PLACEMENT + i * DESC_PLACEMENT_BYTES, DESC_PLACEMENT_BYTES));
+      end
+    endfunction
+
+    // Every rule of FIELD_ROUTE: both route tables, the listeners, the placements and the passes
+    function void check_route_field(int mesh_dim);
+      int channel_passes;
+      route(1'b0, mesh_dim);
+      route(1'b1, mesh_dim);
+      check_listeners(mesh_dim);
+      check_route_rules(1'b0, mesh_dim);
+      check_route_rules(1'b1, mesh_dim);
+      channel_passes = mapping.channel_passes > 1 ? int'(mapping.channel_passes) : 1;
+      if (int'(mapping.passes) % channel_passes != 0)
+        refuse(FIELD_ROUTE, $sformatf(
+               "passes %0d not a multiple of channel passes %0d", mapping.passes, channel_passes));
+      check_placements(channel_passes, mesh_dim);
+    endfunction
+
+    // Rules of FIELD_ROUTE for a descriptor alone, without a layer run; returns the fields refused
     function bit [31:0] route_rules(ref bit [7:0] desc[], input int mesh_dim);
       descriptor = desc;
       errors = 0;
       refused = '0;
-      check_route_rules(1'b0, mesh_dim);
-      check_route_rules(1'b1, mesh_dim);
+      parse_descriptor();
+      check_route_field(mesh_dim);
       return refused;
     endfunction
 
@@ -452,6 +485,28 @@ package hn_mapping_model_pkg;
       return -1;
     endfunction
 
+    // Output identifiers of every chain-end PE of a chained cluster and of the PE at its position in
+    // the cluster below
+    function bit chain_outputs_match(int upper, int lower);
+      hn_formula_t output_id[3];
+      output_id = '{mapping.out_ch, mapping.out_row, mapping.out_col};
+      for (int pr = 0; pr < PE_DIM; pr++) begin
+        for (int pc = 0; pc < PE_DIM; pc++) begin
+          if (!mapping.pe_row_enable[pr] || !mapping.pe_col_enable[pc]) continue;
+          if (!mapping.chain_end_rows[pr]) continue;
+          foreach (output_id[i]) begin
+            if (formula_eval(
+                    output_id[i], placements[upper].lrow + 8'(pr), placements[upper].lcol + 8'(pc)
+                ) != formula_eval(
+                    output_id[i], placements[lower].lrow + 8'(pr), placements[lower].lcol + 8'(pc)
+                ))
+              return 1'b0;
+          end
+        end
+      end
+      return 1'b1;
+    endfunction
+
     // Chain, spill and reload rules of the placements
     function void check_placements(int channel_passes, int mesh_dim);
       for (int r = 0; r < mesh_dim; r++) begin
@@ -470,6 +525,11 @@ package hn_mapping_model_pkg;
           if (placement.dest == PSUM_DEST_CHAIN && !below_takes)
             refuse(FIELD_ROUTE, $sformatf(
                    "cluster %0d chains to a cluster that does not take it", index));
+          if (placement.dest == PSUM_DEST_CHAIN && below_takes && !chain_outputs_match(
+                  index, index + 4
+              ))
+            refuse(FIELD_ROUTE, $sformatf(
+                   "cluster %0d chains other outputs than the cluster below", index));
           if (placement.chain_in && !above_chains)
             refuse(FIELD_ROUTE, $sformatf(
                    "cluster %0d has chain_in without a chaining cluster above", index));
@@ -539,21 +599,12 @@ package hn_mapping_model_pkg;
       pe_weights.delete();
       cluster_out.delete();
       spill_memory.delete();
-      chain_links = 0;
-      spill_pairs = 0;
+      chain_links  = 0;
+      spill_pairs  = 0;
       reload_pairs = 0;
-      layer = hn_layer_t'(field(DESC_OFF_LAYER, 64));
-      mapping = hn_mapping_t'(field(DESC_OFF_MAPPING, 128));
-      foreach (placements[i]) begin
-        placements[i] = hn_placement_t
-            '(field(DESC_OFF_PLACEMENT + i * DESC_PLACEMENT_BYTES, DESC_PLACEMENT_BYTES));
-      end
+      parse_descriptor();
       run_feeders(input_words);
-      route(1'b0, mesh_dim);
-      route(1'b1, mesh_dim);
-      check_listeners(mesh_dim);
-      check_route_rules(1'b0, mesh_dim);
-      check_route_rules(1'b1, mesh_dim);
+      check_route_field(mesh_dim);
       parse_weights(stream);
 
       // Loop sizes of the PE
@@ -566,10 +617,6 @@ package hn_mapping_model_pkg;
       passes = int'(mapping.passes);
       channel_passes = mapping.channel_passes > 1 ? int'(mapping.channel_passes) : 1;
       outer_passes = passes / channel_passes;
-      if (outer_passes * channel_passes != passes)
-        refuse(FIELD_ROUTE, $sformatf(
-               "passes %0d not a multiple of channel passes %0d", passes, channel_passes));
-      check_placements(channel_passes, mesh_dim);
 
       // Stop at a refused descriptor, because validation keeps it from the array
       if (refused != 0) return;

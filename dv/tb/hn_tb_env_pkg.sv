@@ -24,7 +24,8 @@ package hn_tb_env_pkg;
   } hn_tb_record_expect_t;
 
 
-  // Legality of a descriptor, written from the validation table of the block specification
+  // Legality of a descriptor, written from the validation table of the block specification. The
+  // rules of FIELD_ROUTE are the mapping model's own, so the testbench holds one set of them.
   class hn_tb_legality;
     int mesh_dim = 4;
     hn_desc_flags_t flags;
@@ -32,8 +33,6 @@ package hn_tb_env_pkg;
     hn_mapping_t mapping;
     hn_placement_t placement[MAX_CLUSTERS];
     hn_feeder_prog_t feeder[MAX_FEEDERS];
-    hn_route_t act_route[MAX_CLUSTERS];
-    hn_route_t weight_route[MAX_CLUSTERS];
     longint unsigned weight_address;
     longint unsigned weight_bytes;
     longint unsigned wait_address;
@@ -61,8 +60,6 @@ package hn_tb_env_pkg;
       xfer[3] = hn_xfer_t'(get(d, DESC_OFF_XFER_STORE, DESC_XFER_BYTES));
       for (int i = 0; i < MAX_CLUSTERS; i++) begin
         placement[i] = hn_placement_t'(get(d, DESC_OFF_PLACEMENT + i * DESC_PLACEMENT_BYTES, 4));
-        act_route[i] = hn_route_t'(get(d, DESC_OFF_ACT_ROUTES + i * DESC_ROUTE_BYTES, 4));
-        weight_route[i] = hn_route_t'(get(d, DESC_OFF_WEIGHT_ROUTES + i * DESC_ROUTE_BYTES, 4));
       end
       for (int i = 0; i < MAX_FEEDERS; i++)
       feeder[i] =
@@ -227,158 +224,6 @@ package hn_tb_env_pkg;
       end
       if (layer.int4 == 1) weight_bytes_per_pass = (weight_bytes_per_pass + 1) / 2;
       return weight_bytes_per_pass <= PE_WEIGHT_BYTES && n * psums <= PE_PSUM_ENTRIES;
-    endfunction
-
-    // Whether an input of router (r, c) has a source in the activation or weight network
-    function bit has_source(bit weights, int r, int c, int selector);
-      case (selector)
-        ROUTE_FROM_WEST: return weights ? (c > 0 || r == 0) : 1'b1;
-        ROUTE_FROM_EAST: return weights ? c < mesh_dim - 1 : 1'b1;
-        ROUTE_FROM_NORTH: return r > 0;
-        ROUTE_FROM_SOUTH: return r < mesh_dim - 1;
-        default: return 1'b1;
-      endcase
-    endfunction
-
-    function bit route_entry_legal(bit weights, int r, int c, hn_route_t route);
-      int selector[ROUTER_OUTPUTS];
-      selector[ROUTER_OUT_NORTH]  = int'(route.north);
-      selector[ROUTER_OUT_SOUTH]  = int'(route.south);
-      selector[ROUTER_OUT_EAST]   = int'(route.east);
-      selector[ROUTER_OUT_WEST]   = int'(route.west);
-      selector[ROUTER_OUT_LOCAL0] = int'(route.local0);
-      selector[ROUTER_OUT_LOCAL1] = int'(route.local1);
-      foreach (selector[o]) begin
-        int value;
-        value = selector[o];
-        if (value > 4) return 1'b0;
-        if (value == ROUTE_NONE) continue;
-        if (!has_source(weights, r, c, value)) return 1'b0;
-        case (o)
-          ROUTER_OUT_EAST: if (value != ROUTE_FROM_WEST || c == mesh_dim - 1) return 1'b0;
-          ROUTER_OUT_WEST: if (value != ROUTE_FROM_EAST || c == 0) return 1'b0;
-          ROUTER_OUT_NORTH: if (value == ROUTE_FROM_NORTH || r == 0) return 1'b0;
-          ROUTER_OUT_SOUTH: if (value == ROUTE_FROM_SOUTH || r == mesh_dim - 1) return 1'b0;
-          ROUTER_OUT_LOCAL1: if (weights) return 1'b0;
-          default: ;
-        endcase
-      end
-      return 1'b1;
-    endfunction
-
-    function bit routes_legal();
-      for (int r = 0; r < MAX_MESH_DIM; r++) begin
-        for (int c = 0; c < MAX_MESH_DIM; c++) begin
-          if (r >= mesh_dim || c >= mesh_dim) begin
-            if (act_route[r*4+c] != 0 || weight_route[r*4+c] != 0) return 1'b0;
-          end else begin
-            if (!route_entry_legal(1'b0, r, c, act_route[r*4+c])) return 1'b0;
-            if (!route_entry_legal(1'b1, r, c, weight_route[r*4+c])) return 1'b0;
-          end
-        end
-      end
-      if (int'(mapping.passes) % channel_passes() != 0) return 1'b0;
-      return listeners_legal() && placements_legal();
-    endfunction
-
-    // A local port is routed exactly when an enabled PE of its enabled cluster listens on it
-    function bit listeners_legal();
-      for (int r = 0; r < mesh_dim; r++) begin
-        for (int c = 0; c < mesh_dim; c++) begin
-          bit act_listens[2];
-          bit weight_listens;
-          act_listens = '{1'b0, 1'b0};
-          weight_listens = 1'b0;
-          if (mapping.cluster_enable[r*4+c]) begin
-            for (int pr = 0; pr < PE_DIM; pr++) begin
-              for (int pc = 0; pc < PE_DIM; pc++) begin
-                logic [15:0] port;
-                if (!mapping.pe_row_enable[pr] || !mapping.pe_col_enable[pc]) continue;
-                port = formula_eval(mapping.act_port, 8'(placement[r*4+c].lrow + pr),
-                                    8'(placement[r*4+c].lcol + pc));
-                act_listens[port[0]] = 1'b1;
-                weight_listens = 1'b1;
-              end
-            end
-          end
-          if ((act_route[r*4+c].local0 != ROUTE_NONE) != act_listens[0]) return 1'b0;
-          if ((act_route[r*4+c].local1 != ROUTE_NONE) != act_listens[1]) return 1'b0;
-          if ((weight_route[r*4+c].local0 != ROUTE_NONE) != weight_listens) return 1'b0;
-        end
-      end
-      return 1'b1;
-    endfunction
-
-    function bit enabled(int r, int c);
-      return r >= 0 && r < MAX_MESH_DIM && c >= 0 && c < MAX_MESH_DIM &&
-          mapping.cluster_enable[r*4+c];
-    endfunction
-
-    // First cluster at or below (r, c) whose destination is not the chain, or -1
-    function int chain_end(int r, int c);
-      for (int row = r; row < MAX_MESH_DIM; row++) begin
-        if (!enabled(row, c)) return -1;
-        if (placement[row*4+c].dest != PSUM_DEST_CHAIN) return row * 4 + c;
-      end
-      return -1;
-    endfunction
-
-    // Chain, spill and reload rules of the placement
-    function bit placements_legal();
-      for (int r = 0; r < MAX_MESH_DIM; r++) begin
-        for (int c = 0; c < MAX_MESH_DIM; c++) begin
-          hn_placement_t p;
-          if (!enabled(r, c)) continue;
-          p = placement[r*4+c];
-
-          // Check the link to the cluster below and above
-          if (p.dest == PSUM_DEST_CHAIN) begin
-            if (!enabled(r + 1, c) || !placement[(r+1)*4+c].chain_in) return 1'b0;
-            if (!chain_outputs_match(r * 4 + c, (r + 1) * 4 + c)) return 1'b0;
-          end
-          if (p.chain_in && (!enabled(r - 1, c) || placement[(r-1)*4+c].dest != PSUM_DEST_CHAIN))
-            return 1'b0;
-
-          // Check the source of a reload and the reload of a spill
-          if ((p.dest == PSUM_DEST_SPILL || p.reload_in) && channel_passes() < 2) return 1'b0;
-          if (p.reload_in) begin
-            int source;
-            source = chain_end(r, c);
-            if (source < 0 || placement[source].dest != PSUM_DEST_SPILL) return 1'b0;
-          end
-          if (p.dest == PSUM_DEST_SPILL) begin
-            int reloaders;
-            reloaders = int'(p.reload_in);
-            for (int above = r - 1; above >= 0; above--) begin
-              if (!enabled(above, c) || placement[above*4+c].dest != PSUM_DEST_CHAIN) break;
-              if (placement[above*4+c].reload_in) reloaders++;
-            end
-            if (reloaders != 1) return 1'b0;
-          end
-        end
-      end
-      return 1'b1;
-    endfunction
-
-    // Chain-end PEs of a chained cluster share their output identifiers with the cluster below
-    function bit chain_outputs_match(int upper, int lower);
-      hn_formula_t output_id[3];
-      output_id = '{mapping.out_ch, mapping.out_row, mapping.out_col};
-      for (int pr = 0; pr < PE_DIM; pr++) begin
-        for (int pc = 0; pc < PE_DIM; pc++) begin
-          if (!mapping.pe_row_enable[pr] || !mapping.pe_col_enable[pc]) continue;
-          if (!mapping.chain_end_rows[pr]) continue;
-          foreach (output_id[i]) begin
-            if (formula_eval(
-                    output_id[i], 8'(placement[upper].lrow + pr), 8'(placement[upper].lcol + pc)
-                ) != formula_eval(
-                    output_id[i], 8'(placement[lower].lrow + pr), 8'(placement[lower].lcol + pc)
-                ))
-              return 1'b0;
-          end
-        end
-      end
-      return 1'b1;
     endfunction
 
     // Channels of one output pass at the chain ends of a cluster
@@ -677,12 +522,14 @@ package hn_tb_env_pkg;
 
     // Set of field identifiers whose rule the descriptor breaks; bit n stands for field n
     function bit [31:0] broken(ref bit [7:0] d[]);
+      hn_mapping_model routes;
       bit [31:0] fields;
       bit block_ok;
       bit group_ok;
       bit window_ok;
       bit gather_ok;
       parse(d);
+      routes = new();
       fields = '0;
       if (flags.magic != DESC_MAGIC) fields[FIELD_MAGIC] = 1'b1;
       if (flags.weights && (weight_address % 16 != 0 || weight_bytes == 0 ||
@@ -699,7 +546,7 @@ package hn_tb_env_pkg;
         if (!shape_legal()) fields[FIELD_LAYER_SHAPE] = 1'b1;
         if (!regions_legal()) fields[FIELD_REGION] = 1'b1;
         if (!scratchpad_legal()) fields[FIELD_SCRATCHPAD] = 1'b1;
-        if (!routes_legal()) fields[FIELD_ROUTE] = 1'b1;
+        fields |= routes.route_rules(d, mesh_dim);
         block_and_group(block_ok, group_ok);
         if (!block_ok) fields[FIELD_CHANNEL_BLOCK] = 1'b1;
         if (!group_ok) fields[FIELD_OUTPUT_GROUP] = 1'b1;

@@ -794,13 +794,12 @@ task automatic sys_illegal_reloaders();
 endtask
 
 // Route table whose router (0, 0) also drives its south output, which router (1, 0) does not
-// read. The testbench's rule model does not check links, so only the mapping model's route rules
-// check the case.
+// read
 task automatic sys_illegal_link();
   hn_tb_conv_case layer_case;
   hn_tb_record_expect_t expected[$];
-  hn_mapping_model_pkg::hn_mapping_model network;
-  bit [31:0] route_fields;
+  hn_tb_legality legality;
+  bit [31:0] fields;
   bit [7:0] d[];
   hn_route_t route;
   string what;
@@ -820,10 +819,11 @@ task automatic sys_illegal_link();
       route.north == ROUTE_NONE && route.south != ROUTE_FROM_NORTH &&
                 route.local0 != ROUTE_FROM_NORTH && route.local1 != ROUTE_FROM_NORTH,
       $sformatf("%s: router (1, 0) reads no north input", what));
-  network = new();
-  route_fields = network.route_rules(d, MESH_DIM);
-  env.check(route_fields == 32'h1 << FIELD_ROUTE, $sformatf(
-            "%s: the mapping model's route rules refuse fields %b", what, route_fields));
+  legality = new();
+  legality.mesh_dim = MESH_DIM;
+  fields = legality.broken(d);
+  env.check(fields == 32'h1 << FIELD_ROUTE, $sformatf(
+            "%s: the rule model finds fields %b", what, fields));
   index = env.ring_tail;
   env.put_descriptor(d);
   env.flits.enabled = 1'b0;
@@ -1343,8 +1343,6 @@ endfunction
 // Test: descriptors with one field changed, refused with a named field or bit-exact
 task automatic test_mutate(int count);
   hn_tb_legality legality;
-  hn_mapping_model_pkg::hn_mapping_model network;
-  hn_desc_flags_t flags;
   longint unsigned sem_area;
   int refused;
   int completed;
@@ -1379,13 +1377,8 @@ task automatic test_mutate(int count);
       layer_case.fill(env.rng);
       env.prepare_place(layer_case, 0, 1'b0);
       layer_case.build_descriptor(d);
-      text = sys_mutate(layer_case, d, sem_area, modeled);
+      text   = sys_mutate(layer_case, d, sem_area, modeled);
       fields = legality.broken(d);
-
-      // Add the link and feeder edge rules, which only the mapping model checks
-      flags = hn_desc_flags_t'(sys_get(d, DESC_OFF_FLAGS, 4));
-      network = new();
-      if (flags.compute) fields |= network.route_rules(d, MESH_DIM);
       tries++;
     end while (fields == 0 && !modeled && tries < 50);
     if (fields == 0 && !modeled) begin
