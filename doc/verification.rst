@@ -33,7 +33,11 @@ Tests
    * - ``test-common``
      - FIFO, skid buffer, round-robin arbiter, clock gate and the memory
        wrappers with their sleep handshake and retention, under random
-       valid and ready patterns.
+       valid and ready patterns. The single-port wrapper's awake and
+       sleep_ack are compared in every cycle with a model of the
+       handshake, under sleep requests that also change level during an
+       entry or a wake, and each directed sleep and wake must take exactly
+       3 and 5 cycles.
      - passes
    * - ``test-header``
      - The offsets, sizes, field positions and enumeration values of the C
@@ -337,9 +341,8 @@ Tests
        case breaks ``FIELD_LOOK_AHEAD`` with a program whose PE rows take
        their channel groups of every column before the next PE row takes
        any. A final case lets router (0, 0) drive its south output into a
-       router that does not read it, which must be refused with
-       ``FIELD_ROUTE``. The testbench's rule model does not check links, so
-       that case is not run through it. A last case reloads a two-cluster
+       router that does not read it, and the rule model must find exactly
+       ``FIELD_ROUTE`` broken. A last case reloads a two-cluster
        spilling chain at both clusters, and the record must name
        ``FIELD_ROUTE``. The mapping model must refuse the route and link
        cases with ``FIELD_ROUTE`` and accept every other case.
@@ -388,9 +391,7 @@ Tests
      - Thirty descriptors with one field changed at random. Each must be
        refused with a field that the testbench's rule model finds broken,
        and a bit-exact job follows, or its legal change must be followed by
-       the model and the layer completes bit-exact. The allowed fields
-       include the feeder edge and link rules, which the mapping model
-       checks and the rule model does not.
+       the model and the layer completes bit-exact.
      - passes
    * - ``test-top-pointwise-perf``
      - MAC-active on the 28x28, 64 to 128 pointwise layer with the input
@@ -566,9 +567,13 @@ The testbench's rule model (``hn_tb_legality`` in
 specification and returns every field whose rule a descriptor breaks. Each
 directed layer is run through it when it is submitted. A layer that a test
 runs to completion must break no rule, and a layer that a test expects to
-be refused must break exactly the rule it names. Of the listener rule it checks
-that a local port is routed exactly when a PE listens on it, and not that
-the route reaches that port from a feeder. When a job hangs, the flit scoreboard prints one
+be refused must break exactly the rule it names. The rule model takes the
+rules of ``FIELD_ROUTE`` from the mapping model (``route_rules`` in
+``dv/model/hn_mapping_model_pkg.sv``), which checks them with the same
+functions when it runs a layer, so the testbench has one set of route,
+link, feeder edge, listener, chain, spill and reload rules. That set also
+refuses an entry for a router outside the build, as validation does. When a
+job hangs, the flit scoreboard prints one
 line for each cluster and network port that still waits for flits, with the
 count for each PE.
 
@@ -629,9 +634,24 @@ it runs. Every declared bin is meant to be hit by ``make test``.
      - Every reset of the top-level testbench. ``test-top-reset`` resets
        the block after the first products of a layer.
 
-The random targets steer their layers toward what their own run has not
-had yet. Each layer asks for a kind that no layer has had, and once every
-kind has appeared, for a kind and weight width that no layer has had. It
+The random targets place one layer of every required kind in every run. The
+3x3 convolutions at stride 1 and 2 and the fully connected layer need a free
+input (a 3x3 convolution takes at most four input channels without folds, and
+a fully connected layer a 1x1 input), so they open the first three jobs in a
+shuffled order. The 1x1 layer and the two depthwise kinds take any input and
+are the second layers of those jobs in a shuffled order. The three first
+layers also take planned pairs of activation and weight modes (interleaved
+multicast with high reuse, high reuse with high bandwidth, and grouped
+multicast with interleaved multicast, where the fully connected layer never
+takes interleaved activations), and the pointwise second layer takes high
+bandwidth with grouped multicast, so every mode of both networks is planned
+as well. A planned kind is a hard constraint that the generator keeps
+through its retries, and only the fallback of a chained layer can replace
+it, in which case the kind check fails. Planned modes are dropped only when
+no layer of the planned kind takes them, which the run prints. The other
+layers steer toward what their own run has not had yet.
+Each asks for a kind that no layer has had, and once every kind has
+appeared, for a kind and weight width that no layer has had. It
 asks, on each network, for a mode whose change from the previous layer has
 not occurred, preferring modes from which changes remain open. The three
 targets start this choice at different points, so their runs differ, and
@@ -639,9 +659,9 @@ each favours its own third of the 16 changes of a network (the change from
 mode a to mode b when ``(4a + b) mod 3`` equals 0 for
 ``test-top-rs-random``, 1 for ``test-top-folds-random`` and 2 for
 ``test-top-2x2-rs-random``). ``test-top-folds-random`` also asks for a fold
-kind that no layer has had, channel passes first. The
-generator's requests are soft, so a layer whose input rules out the request
-takes another choice.
+kind that no layer has had, channel passes first. These
+requests are soft, so a layer whose input rules out the request takes
+another choice.
 
 These cover points are planned and not yet written:
 
