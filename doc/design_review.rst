@@ -637,9 +637,7 @@ The plan for the global buffer's SECDED code, its clear after reset and its
 injection register was reviewed in the same way before the RTL was
 written. The fixes are part of the block specification (Error correction,
 Clear after reset, Injection and Power). The ECC tests were written from
-the specification alone and were built against the RTL before the buffer's
-ECC was merged into it. They fail there, as listed in
-``dv/known_failing.txt``, so no row below has a result yet.
+the specification alone, without reading the RTL.
 
 .. list-table:: Review findings on the buffer ECC plan
    :header-rows: 1
@@ -656,10 +654,10 @@ ECC was merged into it. They fail there, as listed in
      - high (false errors, faults)
      - Each bank is held awake until its clear has finished, and its 16
        idle cycles count from then.
-     - ``test-top-2x2-ecc-review`` (not run on the merged RTL) rings a
-       one-bank job during the clear, checks that every bank stays awake
-       through the clear, and stores every row of every bank, which must
-       read zero or the last word written, with no error.
+     - ``test-top-2x2-ecc-review`` (passes) rings a one-bank job during
+       the clear, checks that every bank stays awake through the clear,
+       and stores every row of every bank, which must read zero or the
+       last word written, with no error.
    * - E2. A double-bit word is read by a parameter prefetch that is
        cancelled when post-processing releases its layer, or for a store
        slot that a fault cancelled. The error is charged by layer parity,
@@ -671,18 +669,23 @@ ECC was merged into it. They fail there, as listed in
        post-processing has not released, and a store read of a slot that
        was not cancelled. Other reads update the capture and the interrupt
        cause only.
-     - ``test-top-2x2-ecc-review`` (not run on the merged RTL) breaks the
-       parameter words of a layer once it has written its last output
-       word, and the unread output words of a store after an abort. The
-       jobs must complete or end with the abort's record alone, and the
-       capture must hold the first broken word read.
+     - ``test-top-2x2-ecc-review`` (passes) breaks the unread output
+       words of a store after an abort. The job must end with the abort's
+       record alone, and no cancelled store slot may read the buffer.
+       ``test-top-2x2-ecc-prefetch`` (fails, listed as a known issue)
+       breaks the parameter words of a layer once it has written its last
+       output word, but post-processing read none of them after that, so
+       the cancelled prefetch is not reached at the top level.
+       ``test-post`` flags every word of a prefetch that the release
+       cancels, which must stay silent, and ``test-dma`` flags a word read
+       for a store that is then cancelled (both pass).
    * - E3. The injection register is armed in the first cycle after reset.
        The clear's first write to that bank takes the injection, and the
        error never reaches the word that software meant to break.
      - medium (test feature lost)
      - Clear writes never take an armed injection. It waits for the first
        port write to its bank.
-     - ``test-top-2x2-ecc-review`` (not run on the merged RTL) arms the
+     - ``test-top-2x2-ecc-review`` (passes) arms the
        injection in the first cycle after reset, checks that it is still
        armed after the clear, and that the first word loaded into the bank
        holds the flipped bit and is corrected when it is read.
@@ -691,7 +694,7 @@ ECC was merged into it. They fail there, as listed in
      - high (silent corruption in memory)
      - The flagged word's beat is sent with its strobes low, and so is
        every later beat of the same burst.
-     - ``test-top-2x2-ecc-double`` (not run on the merged RTL) breaks an
+     - ``test-top-2x2-ecc-double`` (passes) breaks an
        output word in the middle of a store burst and checks that no
        strobe is set from that word to the end of its burst and that
        memory keeps its poison there.
@@ -702,8 +705,10 @@ ECC was merged into it. They fail there, as listed in
      - The check bits are encoded after arbitration in the write cycle, or
        once per requester port from its registered request. The write is
        never delayed.
-     - No simulation test. The buffer's unit layout and the full
-       synthesis cover it, and neither has been run on the merged RTL.
+     - No simulation test. The encoder sits after arbitration, and the
+       buffer's unit layout (``make pnr-unit-gbuf``) meets setup by 94.4 ps
+       at the slow corner. The full synthesis has not been run on this
+       RTL.
 
 Protocol models
 ===============

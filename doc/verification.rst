@@ -481,7 +481,7 @@ Tests
        ``ECC_CAPTURE`` the first of them with the model's syndrome,
        ``IRQ_STATUS`` bit 4 set and bit 5 clear, and ``GB_ACCESS`` equal to
        the same job's count without errors.
-     - fails, listed as a known issue
+     - passes
    * - ``test-top-2x2-ecc-double``
      - A double-bit error on a feeder read, a residual read, a reload read
        and a store read of the same folded layer. Each must write one
@@ -490,7 +490,7 @@ Tests
        a bit-exact job follows. In the store case, no strobe may be set from
        the bad word to the end of its burst, and memory must keep its
        poison there.
-     - fails, listed as a known issue
+     - passes
    * - ``test-top-2x2-ecc-review``
      - The cases of the ECC design review and the clear after reset:
        ``STATUS.gb_clear`` set from reset and clear 2,048 to 2,058 cycles
@@ -505,16 +505,20 @@ Tests
        With ``ECC_CTRL.enable`` clear, check bits are still written and a
        flipped bit reaches the output uncorrected and uncounted.
        ``ECC_CLEAR`` is written while a job corrects 24 words, and then
-       bit by bit. Double-bit words read only after post-processing released
-       the layer, and only by store slots that an abort cancelled, must not
-       fault a job. ``ECC_INJECT`` is armed in the first cycle after reset
-       and must survive the clear, and single, double, equal and out of
-       range positions and a disarm are injected through the register.
-       The prefetch case runs only if post-processing reads a parameter
-       word 16 or more cycles after the layer's last output word is
-       written, and it fails when no such read is seen, because the
-       testbench cannot reach a cancelled prefetch in any other way. On
-       this revision's RTL no such read was seen.
+       bit by bit. Double-bit words in the unread part of a store that an
+       abort cancels must not fault the job, and no cancelled store slot
+       may read the buffer. ``ECC_INJECT`` is armed in the first cycle
+       after reset and must survive the clear, and single, double, equal
+       and out of range positions and a disarm are injected through the
+       register.
+     - passes
+   * - ``test-top-2x2-ecc-prefetch``
+     - Double-bit words in the parameter region of a layer that
+       post-processing has released must not fault a job. The case runs
+       only if post-processing reads a parameter word 16 or more cycles
+       after the layer's last output word is written, and it fails when no
+       such read is seen, because the testbench cannot reach a cancelled
+       prefetch in any other way. No such read was seen.
      - fails, listed as a known issue
 
 The ECC tests need no change to the design to inject errors. They invert
