@@ -6,7 +6,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang --top hn_formal_psum_order hn_pkg.sv hn_psum_pkg.sv hn_rr_arb.sv hn_pointer_skid.sv hn_psum_walk.sv hn_psum_stream.sv hn_psum_outstanding.sv hn_psum_spill.sv hn_psum_reload.sv hn_psum.sv hn_formal_psum_order.sv
+read_slang --top hn_formal_psum_order hn_pkg.sv hn_psum_pkg.sv hn_rr_arb.sv hn_pointer_skid.sv hn_psum_walk.sv hn_psum_stream.sv hn_psum_outstanding.sv hn_psum_spill.sv hn_psum_reload.sv hn_gbuf_ecc_report.sv hn_psum.sv hn_formal_psum_order.sv
 prep -top hn_formal_psum_order
 flatten
 memory_map
@@ -22,5 +22,6 @@ opt -full
 ../../rtl/psum/hn_psum_outstanding.sv
 ../../rtl/psum/hn_psum_spill.sv
 ../../rtl/psum/hn_psum_reload.sv
+../../rtl/gbuf/hn_gbuf_ecc_report.sv
 ../../rtl/psum/hn_psum.sv
 hn_formal_psum_order.sv

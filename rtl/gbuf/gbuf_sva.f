@@ -1,2 +1,3 @@
 rtl/gbuf/sva/hn_gbuf_checker.sv
+rtl/gbuf/sva/hn_gbuf_ecc_report_checker.sv
 rtl/gbuf/sva/hn_gbuf_bind.sv

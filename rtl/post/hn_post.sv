@@ -169,67 +169,16 @@ module hn_post
 
   assign post_cmd_done = done_q;
 
-  // Find the flagged words of each layer parity, lowest group first
-  logic [1:0] ecc_hit;
-  hn_gb_location_t [1:0] ecc_hit_location;
-  logic ecc_report_valid;
-  hn_gb_ecc_fault_t ecc_report;
-  logic ecc_defer_parity;
-  logic ecc_defer_valid;
-  logic ecc_pending_valid_q;
-  hn_gb_ecc_fault_t ecc_pending_q;
-
-  always_comb begin
-    ecc_hit = '0;
-    ecc_hit_location = '0;
-    for (int group = MESH_DIM - 1; group >= 0; group--) begin
-      if (group_ecc_valid[group]) begin
-        ecc_hit[group_ecc_fault[group].layer_parity] = 1'b1;
-        ecc_hit_location[group_ecc_fault[group].layer_parity] = group_ecc_fault[group].location;
-      end
-    end
-  end
-
-  // Report one word a cycle. Groups may work on both layers at once, so a word of the other
-  // parity waits a cycle rather than being dropped, while further words of the reported parity
-  // are merged into its report because that layer faults either way.
-  always_comb begin
-    ecc_report_valid = ecc_pending_valid_q | (ecc_hit != '0);
-    if (ecc_pending_valid_q) begin
-      ecc_report = ecc_pending_q;
-    end else begin
-      ecc_report.layer_parity = ~ecc_hit[0];
-      ecc_report.location = ecc_hit[0] ? ecc_hit_location[0] : ecc_hit_location[1];
-    end
-    ecc_defer_parity = ~ecc_report.layer_parity;
-    ecc_defer_valid  = ecc_hit[ecc_defer_parity];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_pending_valid_q <= 1'b0;
-      post_cmd_ecc_valid  <= 1'b0;
-    end else begin
-      ecc_pending_valid_q <= ecc_defer_valid;
-      post_cmd_ecc_valid  <= ecc_report_valid;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_pending_q <= '0;
-    end else if (ecc_defer_valid) begin
-      ecc_pending_q.layer_parity <= ecc_defer_parity;
-      ecc_pending_q.location <= ecc_hit_location[ecc_defer_parity];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      post_cmd_ecc <= '0;
-    end else if (ecc_report_valid) begin
-      post_cmd_ecc <= ecc_report;
-    end
-  end
+  // Merge the flagged words of every group into one report a cycle
+  hn_gbuf_ecc_report #(
+      .SOURCES(MESH_DIM)
+  ) u_ecc_report (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .source_valid(group_ecc_valid),
+      .source_fault(group_ecc_fault),
+      .report_valid(post_cmd_ecc_valid),
+      .report      (post_cmd_ecc)
+  );
 
 endmodule

@@ -68,14 +68,6 @@ module hn_psum
   // Uncorrectable reload words
   logic [MESH_DIM-1:0] row_ecc_valid;
   hn_gb_ecc_fault_t [MESH_DIM-1:0] row_ecc_fault;
-  logic [1:0] ecc_hit;
-  hn_gb_location_t [1:0] ecc_hit_location;
-  logic ecc_report_valid;
-  hn_gb_ecc_fault_t ecc_report;
-  logic ecc_defer_parity;
-  logic ecc_defer_valid;
-  logic ecc_pending_valid_q;
-  hn_gb_ecc_fault_t ecc_pending_q;
 
   // Mark the clusters of this build in the 4x4 indexing
   always_comb begin
@@ -293,58 +285,16 @@ module hn_psum
     end
   end
 
-  // Find the flagged reload words of each layer parity, lowest row first
-  always_comb begin
-    ecc_hit = '0;
-    ecc_hit_location = '0;
-    for (int row = MESH_DIM - 1; row >= 0; row--) begin
-      if (row_ecc_valid[row]) begin
-        ecc_hit[row_ecc_fault[row].layer_parity] = 1'b1;
-        ecc_hit_location[row_ecc_fault[row].layer_parity] = row_ecc_fault[row].location;
-      end
-    end
-  end
-
-  // Report one word a cycle. Rows may reload two layers at once, so a word of the other parity
-  // waits a cycle rather than being dropped, while further words of the reported parity are
-  // merged into its report because that layer faults either way.
-  always_comb begin
-    ecc_report_valid = ecc_pending_valid_q | (ecc_hit != '0);
-    if (ecc_pending_valid_q) begin
-      ecc_report = ecc_pending_q;
-    end else begin
-      ecc_report.layer_parity = ~ecc_hit[0];
-      ecc_report.location = ecc_hit[0] ? ecc_hit_location[0] : ecc_hit_location[1];
-    end
-    ecc_defer_parity = ~ecc_report.layer_parity;
-    ecc_defer_valid  = ecc_hit[ecc_defer_parity];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_pending_valid_q <= 1'b0;
-      psum_cmd_ecc_valid  <= 1'b0;
-    end else begin
-      ecc_pending_valid_q <= ecc_defer_valid;
-      psum_cmd_ecc_valid  <= ecc_report_valid;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_pending_q <= '0;
-    end else if (ecc_defer_valid) begin
-      ecc_pending_q.layer_parity <= ecc_defer_parity;
-      ecc_pending_q.location <= ecc_hit_location[ecc_defer_parity];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      psum_cmd_ecc <= '0;
-    end else if (ecc_report_valid) begin
-      psum_cmd_ecc <= ecc_report;
-    end
-  end
+  // Merge the flagged words of every reload row into one report a cycle
+  hn_gbuf_ecc_report #(
+      .SOURCES(MESH_DIM)
+  ) u_ecc_report (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .source_valid(row_ecc_valid),
+      .source_fault(row_ecc_fault),
+      .report_valid(psum_cmd_ecc_valid),
+      .report      (psum_cmd_ecc)
+  );
 
 endmodule

@@ -40,3 +40,15 @@ bind hn_gbuf hn_gbuf_checker #(
     .gbuf_regs_ecc_event   (gbuf_regs_ecc_event),
     .gbuf_regs_clearing    (gbuf_regs_clearing)
 );
+
+bind hn_gbuf_ecc_report hn_gbuf_ecc_report_checker #(
+    .SOURCES(SOURCES)
+) u_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .source_valid   (source_valid),
+    .source_fault   (source_fault),
+    .pending_valid_q(pending_valid_q),
+    .report_valid   (report_valid),
+    .report         (report)
+);

@@ -22,18 +22,6 @@ bind hn_post hn_post_checker #(
     .post_cmd_done        (post_cmd_done)
 );
 
-bind hn_post hn_post_ecc_checker #(
-    .ROWS(MESH_DIM)
-) u_ecc_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .row_ecc_valid      (group_ecc_valid),
-    .row_ecc_fault      (group_ecc_fault),
-    .ecc_pending_valid_q(ecc_pending_valid_q),
-    .report_valid       (post_cmd_ecc_valid),
-    .report             (post_cmd_ecc)
-);
-
 bind hn_post_group hn_post_group_checker #(
     .MESH_DIM(MESH_DIM)
 ) u_checker (

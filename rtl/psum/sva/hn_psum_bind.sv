@@ -69,18 +69,6 @@ bind hn_psum_reload hn_psum_reload_checker #(
     .ecc_fault        (ecc_fault)
 );
 
-bind hn_psum hn_psum_ecc_checker #(
-    .ROWS(MESH_DIM)
-) u_ecc_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .row_ecc_valid      (row_ecc_valid),
-    .row_ecc_fault      (row_ecc_fault),
-    .ecc_pending_valid_q(ecc_pending_valid_q),
-    .report_valid       (psum_cmd_ecc_valid),
-    .report             (psum_cmd_ecc)
-);
-
 // Count the requests of each entry against the skid. A queued write keeps its entry bit just
 // above its buffer request, and a queued read above its parity and end marker.
 bind hn_psum_spill hn_psum_outstanding_checker #(

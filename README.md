@@ -137,21 +137,21 @@ Line and branch coverage of the RTL under `rtl/` (without the bound checkers and
 | Unit | Lines | Branches |
 |---|---|---|
 | Clusters | 754 of 754 (100%) | 359 of 359 (100%) |
-| Command processor | 2,453 of 2,454 (99.96%) | 964 of 965 (99.9%) |
+| Command processor | 2,502 of 2,502 (100%) | 977 of 977 (100%) |
 | Common blocks | 97 of 97 (100%) | 60 of 60 (100%) |
-| DMA | 412 of 412 (100%) | 183 of 183 (100%) |
-| Global buffer | 70 of 70 (100%) | 16 of 16 (100%) |
+| DMA | 432 of 432 (100%) | 195 of 195 (100%) |
+| Global buffer | 148 of 148 (100%) | 41 of 41 (100%) |
 | Memory wrappers | 56 of 56 (100%) | 27 of 27 (100%) |
-| Meshes and feeders | 293 of 293 (100%) | 152 of 152 (100%) |
-| Post-processing | 593 of 593 (100%) | 264 of 264 (100%) |
+| Meshes and feeders | 318 of 318 (100%) | 163 of 163 (100%) |
+| Post-processing | 652 of 652 (100%) | 290 of 290 (100%) |
 | Power manager | 31 of 31 (100%) | 12 of 12 (100%) |
-| Psum spill and reload | 281 of 281 (100%) | 94 of 94 (100%) |
-| Registers | 276 of 276 (100%) | 128 of 128 (100%) |
-| Top level | 62 of 62 (100%) | 2 of 2 (100%) |
-| Weight path | 113 of 113 (100%) | 65 of 65 (100%) |
-| Block | 5,491 of 5,492 (99.98%) | 2,326 of 2,327 (99.96%) |
+| Psum spill and reload | 320 of 320 (100%) | 110 of 110 (100%) |
+| Registers | 348 of 348 (100%) | 155 of 155 (100%) |
+| Top level | 70 of 70 (100%) | 2 of 2 (100%) |
+| Weight path | 118 of 118 (100%) | 67 of 67 (100%) |
+| Block | 5,846 of 5,846 (100%) | 2,458 of 2,458 (100%) |
 
-All 130 covergroup bins of the test plan and 76 of the 77 cover properties are hit. The line and branch left are the default arm of the record writer's state case, whose exclusion named the line where it stood before this revision and now names its new line; the cover property left is a full residual word FIFO of post-processing that is popped. The test plan's coverage section lists them.
+All 130 covergroup bins of the test plan and 120 of the 121 cover properties are hit, from a `make test` of this revision's RTL taken before the last testbench changes (the split of the ECC prefetch case and the generator, rule model and SRAM check changes). The cover property left is the wrap of post-processing's residual ring FIFO (`c_wrap`).
 
 The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two revisions ago, before the PE started a pixel once the first window group it reads has landed and before the weight preload; the specification's performance section breaks those cycles down by cause.
 
