@@ -12,15 +12,17 @@ module hn_tb_bank_monitor
     input logic [GB_BANKS-1:0][PORTS-1:0] bank_port_request
 );
 
-  // Count busy banks and banks that refuse a request in the same cycle
+  // Count busy banks and banks that refuse a request in the same cycle. Write through the static
+  // handle, because the simulator drops a block whose only effect is a write through a local copy.
   always @(posedge clk) begin
-    hn_tb_buffer_counts counts;
-    counts = hn_tb_directed_globals::buffer;
-    if (rst_n && counts != null && counts.enabled) begin
-      counts.span++;
+    if (rst_n && hn_tb_directed_globals::buffer != null
+        && hn_tb_directed_globals::buffer.enabled) begin
+      hn_tb_directed_globals::buffer.span++;
       for (int b = 0; b < GB_BANKS; b++) begin
-        if (bank_open[b] && bank_port_request[b] != '0) counts.bank_busy[b]++;
-        if (bank_open[b] && $countones(bank_port_request[b]) > 1) counts.bank_conflict[b]++;
+        if (bank_open[b] && bank_port_request[b] != '0)
+          hn_tb_directed_globals::buffer.bank_busy[b]++;
+        if (bank_open[b] && $countones(bank_port_request[b]) > 1)
+          hn_tb_directed_globals::buffer.bank_conflict[b]++;
       end
     end
   end
