@@ -106,6 +106,10 @@ endfunction
 task automatic test_depthwise_perf();
   hn_tb_directed_pkg::hn_tb_plan plan;
   hn_tb_directed_pkg::hn_tb_buffer_counts buffer;
+  hn_tb_perf_pkg::hn_tb_pass_counts passes;
+  int pass_pairs;
+  int clusters;
+  int errors;
   int cursor;
   int output_cursor;
   int first_index;
@@ -143,6 +147,13 @@ task automatic test_depthwise_perf();
   $display("depthwise perf: %0d products, %0d passes, %0d weight bytes", products,
            plan.mapping.passes, plan.weight_stream.size());
 
+  // Pairs that each cluster sends in one pass
+  clusters = $countones(plan.mapping.cluster_enable);
+  pass_pairs = plan.model.out_height * plan.model.out_width * plan.model.out_channels / 2
+      / (clusters * int'(plan.mapping.passes));
+  passes = new();
+  hn_tb_perf_pkg::hn_tb_perf_globals::counts = passes;
+
   // Job 0: input with its zero border, and parameters
   first_index = env.ring_tail;
   submit_plan(plan, 1'b1, 1'b0, 1'b0);
@@ -157,8 +168,10 @@ task automatic test_depthwise_perf();
   env.axil.write_ok(REG_COUNTER_CTRL, 32'h1);
   buffer.clear();
   buffer.enabled = 1'b1;
+  passes.enabled = 1'b1;
   finish_job(first_index, 1, 60000, "depthwise perf layer", seen);
   buffer.enabled = 1'b0;
+  passes.enabled = 1'b0;
   env.axil.write_ok(REG_COUNTER_CTRL, 32'h2);
   if (!seen) return;
   read_counter(REG_CYCLES_LO, cycles);
@@ -190,6 +203,14 @@ task automatic test_depthwise_perf();
   $display("depthwise perf: output stages sent %0.1f psums a cycle over the %0d-cycle window",
            window > 0 ? 2.0 * real'(buffer.total_of(buffer.out_pairs)) / real'(window) : 0.0,
            window);
+  $display("depthwise perf: %0d clusters, %0d pairs each in each pass", clusters, pass_pairs);
+  errors = passes.report("depthwise perf", int'(plan.mapping.passes), pass_pairs);
+  env.check(errors == 0 && passes.last_write - passes.first_feed + 1 == window, $sformatf(
+            "depthwise perf: pass-change counts cover the %0d-cycle window (%0d cycles from edge %0d)",
+            window,
+            passes.last_write - passes.first_feed + 1,
+            passes.first_feed
+            ));
   env.check(macs == products && lanes == products, $sformatf(
             "depthwise perf: MAC_ACTIVE %0d and the PE lanes %0d equal the %0d products",
             macs,
