@@ -1899,5 +1899,133 @@ MAC-active), so the banks served their 16,016 feeder and packer accesses at
 placement keeps feeder reads and packer writes on separate banks, so the
 feeders contend only with each other. The eight feeders share the four
 input banks in pairs, so the 1,740-cycle floor needs every input bank busy
-in every cycle. It is a floor, not an estimate. The layer has not yet been
-measured with the row buffer.
+in every cycle. It is a floor, not an estimate.
+
+With the row buffer the layer takes 3,013 cycles from the first feeder read
+to the last output word (29.3% MAC-active), measured on seed 1 by ``make
+test-top-depthwise-perf``. The test sorts every cycle of that window at
+each cluster's port into post-processing. In a cycle the cluster hands a
+pair to its lane pair, has no pair, or has a pair that is held back. A held
+pair is put on the write ports when the lane pair's packer has a word
+waiting for its row's write port, and on the lanes otherwise. The test also
+marks the last pair of each pass and the first pair of the next, and it
+records the products, flits and weights of every PE by pass.
+
+.. list-table:: Measured depthwise cycles of one cluster
+   :header-rows: 1
+   :widths: 28 12 14 46
+
+   * - Share
+     - Mean
+     - Range
+     - Cycles counted
+   * - Pairs handed to the lanes
+     - 1,568
+     - 1,568
+     - 224 pairs in each of the 7 passes, one a cycle.
+   * - Fill
+     - 165
+     - 137 to 185
+     - From the first feeder read to the cluster's first pair.
+   * - Pass changes
+     - 0
+     - 0
+     - Cycles without a pair between the last pair of a pass and the
+       first pair of the next.
+   * - Gaps inside a pass
+     - 5
+     - 0 to 37
+     - Other cycles without a pair.
+   * - Held by the write ports
+     - 1,046
+     - 998 to 1,067
+     - A pair held while the packer has a word waiting.
+   * - Held by the lanes
+     - 105
+     - 49 to 138
+     - A pair held while the packer has no word waiting. All of them fall
+       in pass 0.
+   * - Drain
+     - 125
+     - 65 to 260
+     - From the cluster's last pair to the last output word of the layer.
+
+Each cluster's shares add up to the 3,013 cycles, so of the 1,445 cycles
+above the 1,568-cycle floor of the output stages, on average 1,046 go to
+write-port stalls, 105 to lane stalls, 165 to the fill, 125 to the drain and
+5 to gaps inside passes. The pass changes take none. The lane pairs take a
+pair in 52% of the window, against the 71% that the target needs.
+
+The write ports set the rate. Each port writes its row's 1,568 words and is
+refused by a bank in another 1,137 to 1,208 cycles. In nearly every
+refused cycle another row's write port asks for the same bank, as the table
+shows. The output words lie on banks 4 to 7, and at the floor every port
+writes a word a cycle, so the four ports need all four banks in every
+cycle. Each port offers its words in the order in which the packers finish
+them, and two or three ports often ask for one bank while another bank
+idles. The port that loses keeps its word, and the lane pairs behind it
+stop.
+
+.. list-table:: Measured write ports of the depthwise layer
+   :header-rows: 1
+   :widths: 16 14 14 42 14
+
+   * - Cluster row
+     - Words
+     - Refused
+     - Refused cycles in which another row's port asked for the same bank
+     - Refused by another requester
+   * - 0
+     - 1,568
+     - 1,148
+     - row 1 779, row 2 586, row 3 632
+     - 22
+   * - 1
+     - 1,568
+     - 1,208
+     - row 0 948, row 2 620, row 3 619
+     - 34
+   * - 2
+     - 1,568
+     - 1,151
+     - row 0 586, row 1 749, row 3 780
+     - 7
+   * - 3
+     - 1,568
+     - 1,137
+     - row 0 478, row 1 619, row 2 933
+     - 9
+
+A refused cycle counts once for each other port on the same bank, so a row
+can add up to more than its refused cycles. The banks 4 to 7 were busy in
+1,680 to 1,736 cycles each, with more than one request in 607 to 1,055 of
+them.
+
+At every pass change the PEs are ahead of the output stage. In the means of
+each pass change over the clusters, a cluster makes its last product of a
+pass 34 to 45 cycles before it hands the pass's last pair to the lanes, and
+its first product of the next pass 46 to 60 cycles before the next pass's
+first pair. A PE is idle for 6 to 8 cycles between the two passes, of which
+about 2 are spent waiting for its first flit of the new pass. The weights of
+the next pass are in the free weight half before the last product of the
+current one. The output stage therefore always has a pair at a pass change.
+
+The fill is the load of the first pass's weights. A cluster's first product
+comes 12 cycles after the first feeder read, but its first pass-0 weight
+flit arrives 16 cycles before that read and its last 155 cycles after it.
+The 48 weight packets of a pass are 144 words with their headers, and the
+weight parser takes one word a cycle. The cluster's first pair follows 152
+cycles after its first product.
+
+The lane stalls are the parameter fills at the start of the layer. A lane
+pair reads its 16-channel block (18 words) only when its first pair
+arrives, and no parameter read happens before the first pair. The four lane
+pairs of a cluster row read their 72 words, and the predicted blocks,
+through the row's one read port at one word a cycle. The parameters are
+read once per layer, not once per pass. Of the 504 parameter reads, 288 are the blocks that the
+layer uses, and 216 are the next block, which the lane pairs of cluster
+rows 0 to 2 predict and the layer never uses.
+
+The drain holds the lane latency and the words still queued for the write
+ports. The cluster that hands over the layer's last pair (cluster 5) does so
+65 cycles before the last word is written.
