@@ -1919,9 +1919,12 @@ feeders contend only with each other. The eight feeders share the four
 input banks in pairs, so the 1,740-cycle floor needs every input bank busy
 in every cycle. It is a floor, not an estimate.
 
-With the row buffer the layer takes 3,013 cycles from the first feeder read
+With the row buffer the layer took 3,013 cycles from the first feeder read
 to the last output word (29.3% MAC-active), measured on seed 1 by ``make
-test-top-depthwise-perf``. The test sorts every cycle of that window at
+test-top-depthwise-perf`` on the RTL before the buffer's decode stage added
+a cycle to every buffer read. The tables below were measured on that RTL.
+With the decode stage the same test measures 3,351 cycles (26.3%) and
+prints the same tables for the current RTL. The test sorts every cycle of that window at
 each cluster's port into post-processing. In a cycle the cluster hands a
 pair to its lane pair, has no pair, or has a pair that is held back. A held
 pair is put on the write ports when the lane pair's packer has a word
