@@ -29,6 +29,10 @@ Every top-level test is a make target that runs one simulator binary with `+test
 | `test-top-rs-random` | Six jobs of random row-stationary layers (1x1, 2x2 and 3x3 convolution at stride 1 and 2, depthwise, fully connected, padded by the feeders or the DMA, pooled, residual, each delivery mode on both networks), every second job a chain of three to six layers in which each layer reads the previous output in the buffer, under no stress, backpressure, or up to 300 cycles of read latency with interleaved read data |
 | `test-top-folds-random` | The same generator with every layer folded over a chain of cluster rows, channel passes with spill and reload, or both |
 | `test-top-2x2-1x1`, `test-top-2x2-random`, `test-top-2x2-modes`, `test-top-2x2-rs-random` | The same tests on a 2x2-cluster build |
+| `test-top-2x2-ecc-single` | A single-bit error at each of the 72 stored bits of buffer words that a folded layer with a residual reads, each corrected, with `ECC_COUNT`, `ECC_CAPTURE` and the interrupt exact |
+| `test-top-2x2-ecc-double` | A double-bit error on a feeder, residual, reload and store read, each ending in a `FAULT_GB_ECC` record and a drain, with no strobed store beat from the bad word on, and a bit-exact job after it |
+| `test-top-2x2-ecc-review` | The clear after reset, a reset in the middle of it, a doorbell during it, a read of every buffer row, bank sleep, the enable bit, `ECC_CLEAR`, the injection register and a store cancelled by an abort |
+| `test-top-2x2-ecc-prefetch` | Double-bit words in a released layer's parameters, which must fault nothing; a known issue, because the stimulus does not reach a cancelled prefetch |
 
 You can run one test with `make test-top-random`, and change its seed with `TOP_SEED=<n>`. Each run writes its log and its layer dumps to `build/sim/top/<test>/`, and `dv/scripts/check_accumulators.py` then recomputes every dumped layer's 32-bit accumulators with onnxruntime's ConvInteger and with NumPy. A test passes only when its summary line reports no failure and every dump agrees. The script needs the Python packages `onnxruntime`, `onnx` and `numpy`, and fails when it cannot import them.
 
