@@ -638,24 +638,9 @@ it runs. Every declared bin is meant to be hit by ``make test``.
      - Every reset of the top-level testbench. ``test-top-reset`` resets
        the block after the first products of a layer.
 
-The random targets place one layer of every required kind in every run. The
-3x3 convolutions at stride 1 and 2 and the fully connected layer need a free
-input (a 3x3 convolution takes at most four input channels without folds, and
-a fully connected layer a 1x1 input), so they open the first three jobs in a
-shuffled order. The 1x1 layer and the two depthwise kinds take any input and
-are the second layers of those jobs in a shuffled order. The three first
-layers also take planned pairs of activation and weight modes (interleaved
-multicast with high reuse, high reuse with high bandwidth, and grouped
-multicast with interleaved multicast, where the fully connected layer never
-takes interleaved activations), and the pointwise second layer takes high
-bandwidth with grouped multicast, so every mode of both networks is planned
-as well. A planned kind is a hard constraint that the generator keeps
-through its retries, and only the fallback of a chained layer can replace
-it, in which case the kind check fails. Planned modes are dropped only when
-no layer of the planned kind takes them, which the run prints. The other
-layers steer toward what their own run has not had yet.
-Each asks for a kind that no layer has had, and once every kind has
-appeared, for a kind and weight width that no layer has had. It
+The random targets steer their layers toward what their own run has not
+had yet. Each layer asks for a kind that no layer has had, and once every
+kind has appeared, for a kind and weight width that no layer has had. It
 asks, on each network, for a mode whose change from the previous layer has
 not occurred, preferring modes from which changes remain open. The three
 targets start this choice at different points, so their runs differ, and
@@ -663,9 +648,9 @@ each favours its own third of the 16 changes of a network (the change from
 mode a to mode b when ``(4a + b) mod 3`` equals 0 for
 ``test-top-rs-random``, 1 for ``test-top-folds-random`` and 2 for
 ``test-top-2x2-rs-random``). ``test-top-folds-random`` also asks for a fold
-kind that no layer has had, channel passes first. These
-requests are soft, so a layer whose input rules out the request takes
-another choice.
+kind that no layer has had, channel passes first. The
+generator's requests are soft, so a layer whose input rules out the request
+takes another choice.
 
 These cover points are planned and not yet written:
 

@@ -68,8 +68,6 @@ package hn_tb_layer_pkg;
     int int4_wanted = -1;
     bit dma_wanted;
     int kind_wanted = -1;
-    bit kind_required;
-    bit modes_required;
     int act_wanted = -1;
     int weight_wanted = -1;
     int pool_wanted = -1;
@@ -188,25 +186,6 @@ package hn_tb_layer_pkg;
       soft (kind_wanted != KIND_DEPTHWISE3_STRIDE2 ||
             (shape == SHAPE_DEPTHWISE && filter_size == 3 && stride == 2));
       soft (kind_wanted != KIND_FULLY_CONNECTED || shape == SHAPE_FULLY_CONNECTED);
-    }
-
-    // Hold a planned kind, which no other wanted choice may drop
-    constraint c_required_kind {
-      kind_required && kind_wanted == KIND_POINTWISE -> shape == SHAPE_POINTWISE;
-      kind_required && kind_wanted == KIND_CONV3_STRIDE1 ->
-          shape == SHAPE_CONV && filter_size == 3 && stride == 1;
-      kind_required && kind_wanted == KIND_CONV3_STRIDE2 ->
-          shape == SHAPE_CONV && filter_size == 3 && stride == 2;
-      kind_required && kind_wanted == KIND_DEPTHWISE3_STRIDE1 ->
-          shape == SHAPE_DEPTHWISE && filter_size == 3 && stride == 1;
-      kind_required && kind_wanted == KIND_DEPTHWISE3_STRIDE2 ->
-          shape == SHAPE_DEPTHWISE && filter_size == 3 && stride == 2;
-      kind_required && kind_wanted == KIND_FULLY_CONNECTED -> shape == SHAPE_FULLY_CONNECTED;
-    }
-
-    // Hold planned delivery modes
-    constraint c_required_modes {
-      modes_required -> act_net == act_wanted && weight_net == weight_wanted;
     }
 
     // A depthwise 3x3 layer at stride 1 and padding 1 keeps the incoming shape, and the output
@@ -1606,12 +1585,6 @@ package hn_tb_layer_pkg;
     int widest[RS_KINDS];
     int tallest[RS_KINDS];
 
-    // Planned kinds of the first and second layer of each job, and modes of the first, by job
-    int first_kinds[$];
-    int second_kinds[$];
-    int first_act[$];
-    int first_weight[$];
-
     // Required layer kinds by weight width
     covergroup cg_rs_kind;
       coverpoint kind {
@@ -1750,79 +1723,6 @@ package hn_tb_layer_pkg;
       if (layer_case.shape == SHAPE_CONV)
         return layer_case.stride == 1 ? KIND_CONV3_STRIDE1 : KIND_CONV3_STRIDE2;
       return layer_case.stride == 1 ? KIND_DEPTHWISE3_STRIDE1 : KIND_DEPTHWISE3_STRIDE2;
-    endfunction
-
-    // Plan one layer of every required kind. A 3x3 convolution takes at most four input channels
-    // without folds and a fully connected layer a 1x1 input, so these open jobs, where the input is
-    // free. The kinds that take any input are second layers, and no job is shorter than three
-    // layers, so no planned layer is the pooled last one. Each list is shuffled across the jobs.
-    function void plan_layers(hn_tb_rng rng);
-      int act_modes[3] = '{MODE_INTERLEAVED_MULTICAST, MODE_HIGH_REUSE, MODE_GROUPED_MULTICAST};
-      int weight_modes[3] = '{MODE_HIGH_REUSE, MODE_HIGH_BANDWIDTH, MODE_INTERLEAVED_MULTICAST};
-      int pairs[$];
-      first_kinds = '{KIND_CONV3_STRIDE1, KIND_CONV3_STRIDE2, KIND_FULLY_CONNECTED};
-      second_kinds = '{KIND_DEPTHWISE3_STRIDE1, KIND_DEPTHWISE3_STRIDE2, KIND_POINTWISE};
-      shuffle(rng, first_kinds);
-      shuffle(rng, second_kinds);
-
-      // Pair the modes of the first layers so that each pair is legal together. High-reuse or
-      // grouped activations need two filter groups, which high-reuse weights rule out, and a fully
-      // connected layer has one row group, which interleaved activations rule out. The second
-      // pointwise layer takes the remaining pair, which any input allows.
-      pairs = '{0, 1, 2};
-      shuffle(rng, pairs);
-      foreach (pairs[job]) begin
-        if (first_kinds[job] == KIND_FULLY_CONNECTED && pairs[job] == 0) begin
-          pairs[job] = pairs[(job+1)%3];
-          pairs[(job+1)%3] = 0;
-        end
-      end
-      first_act.delete();
-      first_weight.delete();
-      foreach (pairs[job]) begin
-        first_act.push_back(act_modes[pairs[job]]);
-        first_weight.push_back(weight_modes[pairs[job]]);
-      end
-    endfunction
-
-    static function void shuffle(hn_tb_rng rng, ref int values[$]);
-      for (int i = values.size() - 1; i > 0; i--) begin
-        int j;
-        int value;
-        j = rng.range(0, i);
-        value = values[i];
-        values[i] = values[j];
-        values[j] = value;
-      end
-    endfunction
-
-    // Kind of layer i of job j: the planned kind, which the layer must have, or else a kind chosen
-    // for coverage. Returns whether the kind is planned.
-    function bit choose_planned_kind(int job, int i, output int kind_wanted,
-                                     output int int4_wanted);
-      if (i == 0 && job < first_kinds.size()) kind_wanted = first_kinds[job];
-      else if (i == 1 && job < second_kinds.size()) kind_wanted = second_kinds[job];
-      else begin
-        choose_kind(i == 0, kind_wanted, int4_wanted);
-        return 1'b0;
-      end
-      int4_wanted = (offset + job) % 2;
-      return 1'b1;
-    endfunction
-
-    // Replace the modes chosen for layer i of job j with its planned modes, if it has any
-    function bit choose_planned_modes(int job, int i, inout int act_wanted, inout int weight_wanted);
-      if (i == 0 && job < first_act.size()) begin
-        act_wanted = first_act[job];
-        weight_wanted = first_weight[job];
-        return 1'b1;
-      end
-      if (i == 1 && job < second_kinds.size() && second_kinds[job] == KIND_POINTWISE) begin
-        act_wanted = MODE_HIGH_BANDWIDTH;
-        weight_wanted = MODE_GROUPED_MULTICAST;
-        return 1'b1;
-      end
-      return 1'b0;
     endfunction
 
     // Kind that no layer has had yet, else a kind and weight width that no layer has had yet. The
@@ -1990,18 +1890,15 @@ package hn_tb_layer_pkg;
   localparam int FALLBACK_ATTEMPTS = 3;
 
   // Solve one layer for the tensor the source layer left and plan its mesh. A solve whose mesh plan
-  // fails is retried without the wanted choices, except a required kind and required modes, and the
-  // last attempts solve the shape-keeping fallback, so a chained position always gets a layer.
-  // Required modes are dropped only when no layer of the required kind takes them.
+  // fails is retried without the wanted choices, and the last attempts solve the shape-keeping
+  // fallback, so a chained position always gets a layer.
   function automatic hn_tb_rs_case hn_tb_rs_new_layer(
       string name, hn_tb_rng rng, int mesh_dim, bit allow_folds, bit require_folds,
       hn_tb_rs_case source, int act_wanted = -1, int weight_wanted = -1, int pool_wanted = -1,
-      int kind_wanted = -1, int int4_wanted = -1, int fold_wanted = -1, bit kind_required = 1'b0,
-      bit modes_required = 1'b0);
+      int kind_wanted = -1, int int4_wanted = -1, int fold_wanted = -1);
     hn_tb_rs_choice choice;
     hn_tb_rs_case   layer_case;
     bit             relaxed;
-    bit             modes_kept;
     choice = new(mesh_dim);
     choice.allow_folds = allow_folds;
     choice.require_folds = require_folds;
@@ -2015,20 +1912,17 @@ package hn_tb_layer_pkg;
       choice.fixed_channels = source.out_channels;
     end
     relaxed = 1'b0;
-    modes_kept = modes_required;
     for (int attempt = 0; attempt < SOLVE_ATTEMPTS + FALLBACK_ATTEMPTS; attempt++) begin
       bit solved;
 
       // Set the wanted choices, or drop them
       choice.allow_pool = !relaxed && pool_wanted >= 0;
       choice.pool_wanted = relaxed ? -1 : pool_wanted;
-      choice.act_wanted = relaxed && !modes_kept ? -1 : act_wanted;
-      choice.weight_wanted = relaxed && !modes_kept ? -1 : weight_wanted;
-      choice.kind_wanted = relaxed && !kind_required ? -1 : kind_wanted;
+      choice.act_wanted = relaxed ? -1 : act_wanted;
+      choice.weight_wanted = relaxed ? -1 : weight_wanted;
+      choice.kind_wanted = relaxed ? -1 : kind_wanted;
       choice.fold_wanted = relaxed ? -1 : fold_wanted;
       choice.fallback = attempt >= SOLVE_ATTEMPTS && source != null;
-      choice.kind_required = kind_required && !choice.fallback;
-      choice.modes_required = modes_kept && !choice.fallback;
       choice.height_wanted = rng.chance(80) ? rng.range(14, choice.max_rows) :
           rng.range(1, choice.max_rows);
       choice.width_wanted = choice.height_wanted;
@@ -2042,8 +1936,6 @@ package hn_tb_layer_pkg;
       if (!solved) begin
         hn_tb_rs_choice::unsolved_calls++;
         $display("%s: no solution%s", name, relaxed ? "" : " with the wanted kind and modes");
-        if (choice.modes_required) $display("%s: planned modes dropped", name);
-        modes_kept = 1'b0;
         relaxed = 1'b1;
         continue;
       end

@@ -986,7 +986,6 @@ module tb_hn_top;
     env.configure(8, 16);
     layers = 0;
     void'($value$plusargs("rs_jobs=%d", jobs));
-    coverage.plan_layers(env.rng);
     for (int j = 0; j < jobs; j++) begin
       hn_tb_conv_case cases[$];
       hn_tb_rs_case source;
@@ -999,16 +998,13 @@ module tb_hn_top;
         int act_wanted;
         int weight_wanted;
         int kind_wanted;
-        bit kind_required;
-        bit modes_required;
         int int4_wanted;
         int fold_wanted;
 
-        // Take the planned kind, or ask for a kind, weight width, fold and mode changes that no
-        // layer has had yet, and pool only the last layer of a job
-        kind_required = coverage.choose_planned_kind(j, i, kind_wanted, int4_wanted);
+        // Ask for a kind, weight width, fold and mode changes that no layer has had yet, and pool
+        // only the last layer of a job
+        coverage.choose_kind(i == 0, kind_wanted, int4_wanted);
         coverage.choose_modes(source, act_wanted, weight_wanted);
-        modes_required = coverage.choose_planned_modes(j, i, act_wanted, weight_wanted);
         fold_wanted = coverage.choose_fold(folds);
         layer_case = hn_tb_rs_new_layer(
             $sformatf(
@@ -1024,9 +1020,7 @@ module tb_hn_top;
             i == count - 1 ? 1 + j % 2 : -1,
             kind_wanted,
             int4_wanted,
-            fold_wanted,
-            kind_required,
-            modes_required
+            fold_wanted
         );
         env.check(layer_case != null, $sformatf("rs job %0d: layer %0d generated", j, i));
         if (layer_case == null) break;

@@ -34,7 +34,6 @@ module tb_hn_gen;
     wide = 0;
     arena = 64'h1000_0000;
     prefix = $sformatf("mesh %0dx%0d%s:", mesh_dim, mesh_dim, folds ? " folded" : "");
-    coverage.plan_layers(rng);
     for (int j = 0; j < jobs; j++) begin
       hn_tb_rs_case source;
       int count;
@@ -47,16 +46,12 @@ module tb_hn_gen;
         int act_wanted;
         int weight_wanted;
         int kind_wanted;
-        bit kind_required;
-        bit modes_required;
         int int4_wanted;
         int errors;
 
-        // Solve the layer on the previous result, with its planned kind or asking for what no
-        // layer has had yet
-        kind_required = coverage.choose_planned_kind(j, i, kind_wanted, int4_wanted);
+        // Solve the layer on the previous result, asking for what no layer has had yet
+        coverage.choose_kind(i == 0, kind_wanted, int4_wanted);
         coverage.choose_modes(source, act_wanted, weight_wanted);
-        modes_required = coverage.choose_planned_modes(j, i, act_wanted, weight_wanted);
         layer_case = hn_tb_rs_new_layer(
             $sformatf(
                 "gen_%0d_%0d_j%0d_d%0d", mesh_dim, folds, j, i
@@ -70,10 +65,7 @@ module tb_hn_gen;
             weight_wanted,
             i == count - 1 ? 1 + j % 2 : -1,
             kind_wanted,
-            int4_wanted,
-            -1,
-            kind_required,
-            modes_required
+            int4_wanted
         );
         check(layer_case != null, $sformatf("%s job %0d layer %0d generated", prefix, j, i));
         if (layer_case == null) break;
