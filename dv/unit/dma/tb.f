@@ -1,4 +1,5 @@
 rtl/hn_pkg.sv
+dv/model/hn_ecc_model_pkg.sv
 -f rtl/common/common.f
 -f rtl/common/common_sva.f
 -f rtl/mem/mem.f

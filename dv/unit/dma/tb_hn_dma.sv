@@ -274,23 +274,6 @@ module tb_hn_dma;
   // Buffer backdoor, written from the region formula
   // ---------------------------------------------------------------------------
 
-  // Encode a word with the (72,64) SECDED code of the specification
-  function automatic logic [GB_CODE_W-1:0] ecc_encode(logic [WORD_W-1:0] data);
-    logic [GB_CHECK_W-1:0] check_bits;
-    int position;
-    check_bits = '0;
-    position   = 1;
-    for (int d = 0; d < WORD_W; d++) begin
-      position++;
-      while ((position & (position - 1)) == 0) position++;
-      for (int j = 0; j < GB_CHECK_W - 1; j++) begin
-        if (((position >> j) & 1) == 1) check_bits[j] ^= data[d];
-      end
-    end
-    check_bits[GB_CHECK_W-1] = ^{data, check_bits[GB_CHECK_W-2:0]};
-    return {check_bits, data};
-  endfunction
-
   // Stored bit k of a row lives in bit k % 39 of column k / 39
   for (genvar bank = 0; bank < GB_BANKS; bank++) begin : g_backdoor
     function automatic logic [63:0] peek(int row);
@@ -301,7 +284,7 @@ module tb_hn_dma;
     endfunction
     function automatic void poke(int row, logic [63:0] value);
       logic [GB_CODE_W-1:0] code;
-      code = ecc_encode(value);
+      code = hn_ecc_model_pkg::encode(value);
       u_gbuf.g_bank[bank].u_sram.gen_column[0].u_macro.mem[row] = code[38:0];
       u_gbuf.g_bank[bank].u_sram.gen_column[1].u_macro.mem[row] = {6'b0, code[71:39]};
     endfunction

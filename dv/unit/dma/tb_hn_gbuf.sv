@@ -114,29 +114,6 @@ module tb_hn_gbuf;
     end
   endfunction
 
-  // SECDED code word: data bit d at the (d+1)-th integer from 3 up that is no power of two
-  function automatic logic [GB_CODE_W-1:0] encode(logic [63:0] data);
-    logic [7:0] check_bits;
-    int position;
-    check_bits = '0;
-    position   = 2;
-    for (int index = 0; index < 64; index++) begin
-      position++;
-      while ((position & (position - 1)) == 0) position++;
-      for (int bit_index = 0; bit_index < 7; bit_index++) begin
-        if (position[bit_index]) check_bits[bit_index] ^= data[index];
-      end
-    end
-    check_bits[7] = (^data) ^ (^check_bits[6:0]);
-    return {check_bits, data};
-  endfunction
-
-  function automatic logic [7:0] syndrome_of(logic [GB_CODE_W-1:0] code);
-    logic [GB_CODE_W-1:0] fresh;
-    fresh = encode(code[63:0]);
-    return {^code, fresh[70:64] ^ code[70:64]};
-  endfunction
-
   function automatic logic [GB_CODE_W-1:0] flip_mask(hn_gb_inject_t inject);
     logic [GB_CODE_W-1:0] mask;
     mask = '0;
@@ -433,7 +410,7 @@ module tb_hn_gbuf;
             check(0, $sformatf("bank %0d granted while not awake", bank));
           if (port_req[port].write) begin
             shadow[bank][row] = port_req[port].wdata;
-            stored[bank][row] = encode(port_req[port].wdata);
+            stored[bank][row] = hn_ecc_model_pkg::encode(port_req[port].wdata);
             if (regs_gbuf_inject_valid && !inject_spent && int'(regs_gbuf_inject.bank) == bank) begin
               stored[bank][row] ^= flip_mask(regs_gbuf_inject);
               inject_spent = 1'b1;
@@ -445,7 +422,7 @@ module tb_hn_gbuf;
             logic [GB_CODE_W-1:0] code;
             int differ;
             code = stored[bank][row];
-            differ = $countones(code ^ encode(shadow[bank][row]));
+            differ = $countones(code ^ hn_ecc_model_pkg::encode(shadow[bank][row]));
             entry.due = cycle + longint'(GB_READ_LATENCY);
             entry.location.bank = GB_BANK_W'(bank);
             entry.location.row = GB_ROW_W'(row);
@@ -456,11 +433,11 @@ module tb_hn_gbuf;
             end else begin
               entry.data = shadow[bank][row];
               if (differ == 1) begin
-                expect_event(entry.due + 1, bank, row, 1'b0, syndrome_of(code));
+                expect_event(entry.due + 1, bank, row, 1'b0, hn_ecc_model_pkg::syndrome(code));
               end else if (differ == 2) begin
                 entry.check_data = 1'b0;
                 entry.error = 1'b1;
-                expect_event(entry.due + 1, bank, row, 1'b1, syndrome_of(code));
+                expect_event(entry.due + 1, bank, row, 1'b1, hn_ecc_model_pkg::syndrome(code));
               end else if (differ != 0) begin
                 check(0, $sformatf("bank %0d row %0d holds %0d flipped bits", bank, row, differ));
               end
@@ -584,9 +561,9 @@ module tb_hn_gbuf;
     for (int bank = 0; bank < GB_BANKS; bank++) begin
       for (int row = 0; row < GB_ROWS; row++) begin
         automatic logic [63:0] value = {$urandom(), $urandom()};
-        buffer_poke(bank, row, encode(value));
+        buffer_poke(bank, row, hn_ecc_model_pkg::encode(value));
         shadow[bank][row] = value;
-        stored[bank][row] = encode(value);
+        stored[bank][row] = hn_ecc_model_pkg::encode(value);
       end
     end
   endtask
@@ -761,10 +738,10 @@ module tb_hn_gbuf;
     write_word(1, 3, 101, 64'h3333);
     write_word(1, 3, 102, 64'h4444);
     drain();
-    check(buffer_peek(3, 100) === (encode(64'h2222) ^ (GB_CODE_W'(1) << 17)),
+    check(buffer_peek(3, 100) === (hn_ecc_model_pkg::encode(64'h2222) ^ (GB_CODE_W'(1) << 17)),
           "single injection not stored");
-    check(buffer_peek(3, 101) === encode(64'h3333) && buffer_peek(3, 102) === encode(64'h4444),
-          "injection applied twice");
+    check(buffer_peek(3, 101) === hn_ecc_model_pkg::encode(64'h3333) && buffer_peek(3, 102
+          ) === hn_ecc_model_pkg::encode(64'h4444), "injection applied twice");
     check(!regs_gbuf_inject_valid, "injection still armed after it was taken");
     read_word(2, 3, 100);
     read_word(3, 3, 101);
@@ -772,8 +749,8 @@ module tb_hn_gbuf;
     arm(5, 64, 1'b1, 3);
     write_word(4, 5, 200, 64'h5555);
     drain();
-    check(buffer_peek(5, 200) === (encode(64'h5555) ^ (GB_CODE_W'(1) << 64) ^ (GB_CODE_W'(1) << 3)),
-          "double injection not stored");
+    check(buffer_peek(5, 200) === (hn_ecc_model_pkg::encode(64'h5555
+          ) ^ (GB_CODE_W'(1) << 64) ^ (GB_CODE_W'(1) << 3)), "double injection not stored");
     read_word(4, 5, 200);
     drain();
     // Positions above the last stored bit flip nothing, and equal positions cancel
@@ -783,7 +760,8 @@ module tb_hn_gbuf;
     arm(6, 9, 1'b1, 9);
     write_word(5, 6, 301, 64'h7777);
     drain();
-    check(buffer_peek(6, 300) === encode(64'h6666) && buffer_peek(6, 301) === encode(64'h7777),
+    check(buffer_peek(6, 300) === hn_ecc_model_pkg::encode(64'h6666) && buffer_peek(6, 301
+          ) === hn_ecc_model_pkg::encode(64'h7777),
           "out-of-range or equal injected positions flipped a bit");
     // Back-to-back writes to the armed bank while the arm is still high
     arm(7, 70, 1'b0, 0);
@@ -791,7 +769,8 @@ module tb_hn_gbuf;
     drain();
     for (int row = 400; row < 406; row++) begin
       logic [GB_CODE_W-1:0] word = buffer_peek(7, row);
-      check((word ^ encode(64'(row))) === ((row == 400) ? (GB_CODE_W'(1) << 70) : '0), $sformatf(
+      check((word ^ hn_ecc_model_pkg::encode(64'(row)
+            )) === ((row == 400) ? (GB_CODE_W'(1) << 70) : '0), $sformatf(
             "back-to-back write to row %0d stored %h", row, word));
     end
     check(taken_seen - taken_before == 5, $sformatf(
@@ -810,7 +789,7 @@ module tb_hn_gbuf;
     check(regs_gbuf_inject_valid, "injection taken by the clear");
     write_word(0, 4, 0, 64'hfeed);
     drain();
-    check(buffer_peek(4, 0) === (encode(64'hfeed) ^ (GB_CODE_W'(1) << 30)),
+    check(buffer_peek(4, 0) === (hn_ecc_model_pkg::encode(64'hfeed) ^ (GB_CODE_W'(1) << 30)),
           "injection armed during the clear not applied to the first write");
     read_word(0, 4, 0);
     drain();
@@ -826,7 +805,7 @@ module tb_hn_gbuf;
       write_word(word, word, 500 + word, {$urandom(), $urandom()});
     drain();
     for (int word = 0; word < 6; word++) begin
-      check(buffer_peek(word, 500 + word) === encode(shadow[word][500+word]),
+      check(buffer_peek(word, 500 + word) === hn_ecc_model_pkg::encode(shadow[word][500+word]),
             "check bits not written with ECC disabled");
     end
     buffer_flip(1, 501, 7);
