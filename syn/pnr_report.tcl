@@ -4,6 +4,10 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 5_route.odb 5_route.sdc
 set_propagated_clock [all_clocks]
 
+# Time the reset release. The written constraints carry the checks' setting of the last stage that
+# wrote them, so sign-off sets it itself.
+set ::sta_recovery_removal_checks_enabled 1
+
 set results_dir $::env(RESULTS_DIR)
 set reports_dir $::env(REPORTS_DIR)
 set summary_file $reports_dir/hn_signoff.txt
@@ -111,8 +115,36 @@ if {$drc_count > 0} {
   lappend failures "$drc_count routing violations"
 }
 
-# Time setup and hold at the slow and fast corners; a layout that could not be extracted gets
-# no corner lines, which fails its row
+# Find the asynchronous set and reset pins that a signal drives, without those tied to a constant
+set async_pins {}
+foreach pin [all_registers -async_pins] {
+  if {[sta::pin_sim_logic_value $pin] ni {0 1}} {
+    lappend async_pins $pin
+  }
+}
+if {[llength $async_pins] == 0} {
+  puts "pnr: no register has a driven asynchronous set or reset pin"
+  exit 1
+}
+
+# Worst slack of the paths of one kind that end at the asynchronous pins, in ps
+proc hn_async_worst_slack {pins delay corner} {
+  set path_ends [find_timing_paths -path_delay $delay -corner $corner -to $pins -group_path_count 1]
+  if {[llength $path_ends] == 0} {
+    return ""
+  }
+  set worst ""
+  foreach path_end $path_ends {
+    set slack [sta::time_sta_ui [$path_end slack]]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  return $worst
+}
+
+# Time setup, hold, recovery and removal at the slow and fast corners; a layout that could not be
+# extracted gets no corner lines, which fails its row
 set corner_lines {}
 set corner_names {}
 if {!$extracted} {
@@ -138,17 +170,51 @@ foreach name $corner_names_checked {
       exit 1
     }
   }
-  lappend corner_lines [format "corner %s setup_ws %.1f hold_ws %.1f" $name $setup $hold]
+  set recovery [hn_async_worst_slack $async_pins max $name]
+  set removal [hn_async_worst_slack $async_pins min $name]
+  foreach {check slack} [list recovery $recovery removal $removal] {
+    if {![string is double -strict $slack] || abs($slack) > 1e20} {
+      puts "pnr: no timed $check path at corner $name (slack '$slack')"
+      exit 1
+    }
+  }
+  lappend corner_lines [format "corner %s setup_ws %.1f hold_ws %.1f recovery_ws %.1f removal_ws %.1f" \
+    $name $setup $hold $recovery $removal]
   if {$setup < 0} {
     lappend failures "setup slack $setup at corner $name"
   }
   if {$hold < 0} {
     lappend failures "hold slack $hold at corner $name"
   }
+  if {$recovery < 0} {
+    lappend failures "recovery slack $recovery at corner $name"
+  }
+  if {$removal < 0} {
+    lappend failures "removal slack $removal at corner $name"
+  }
   report_checks -path_delay max -corner $name -group_path_count 10 -format full_clock_expanded \
     -fields {slew cap fanout} > $reports_dir/hn_setup_$name.rpt
   report_checks -path_delay min -corner $name -group_path_count 10 -format full_clock_expanded \
     -fields {slew cap fanout} > $reports_dir/hn_hold_$name.rpt
+  report_checks -path_delay max -corner $name -to $async_pins -group_path_count 10 \
+    -format full_clock_expanded -fields {slew cap fanout} > $reports_dir/hn_recovery_$name.rpt
+  report_checks -path_delay min -corner $name -to $async_pins -group_path_count 10 \
+    -format full_clock_expanded -fields {slew cap fanout} > $reports_dir/hn_removal_$name.rpt
+}
+
+# Count the driven asynchronous pins that no check reaches
+set untimed_async_pins {}
+if {$extracted} {
+  foreach pin $async_pins {
+    set slack [get_property $pin slack_max]
+    if {![string is double -strict $slack] || abs($slack) > 1e20} {
+      lappend untimed_async_pins [get_full_name $pin]
+    }
+  }
+}
+if {[llength $untimed_async_pins] > 0} {
+  lappend failures "[llength $untimed_async_pins] untimed asynchronous pins, first\
+    [lindex $untimed_async_pins 0]"
 }
 
 # Write the summary
@@ -161,6 +227,8 @@ puts $channel [format "area_um2 %.1f" $cell_area]
 puts $channel "signal_nets $signal_nets"
 puts $channel "routed_nets $routed_nets"
 puts $channel "drc_violations $drc_count"
+puts $channel "async_pins [llength $async_pins]"
+puts $channel "async_pins_untimed [llength $untimed_async_pins]"
 foreach line $corner_lines {
   puts $channel $line
 }
