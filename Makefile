@@ -457,14 +457,17 @@ equiv:
 	@echo "equivalent" > $(PNR_DIR)/equiv.txt
 
 # One row of the unit table from a sign-off summary; a missing line leaves a dash and fails the row
-PNR_ROW_FORMAT := %-12s %-10s %8s %10s %13s %5s %8s %8s %8s %8s %10s %6s\n
+PNR_ROW_FORMAT := %-12s %-10s %8s %10s %13s %5s %8s %8s %8s %8s %8s %8s %8s %8s %10s %6s\n
 PNR_ROW_AWK := $$1 == "cells" { cells = $$2 } $$1 == "area_um2" { area = $$2 } \
 	$$1 == "signal_nets" { nets = $$2 } $$1 == "routed_nets" { routed = $$2 } $$1 == "drc_violations" { drc = $$2 } \
-	$$1 == "corner" { setup[$$2] = $$4; hold[$$2] = $$6 } $$1 == "result" { result = $$2 } \
+	$$1 == "corner" { setup[$$2] = $$4; hold[$$2] = $$6; recovery[$$2] = $$8; removal[$$2] = $$10 } \
+	$$1 == "result" { result = $$2 } \
 	END { row = (result == "pass" && status == 0 && proof == "equivalent") ? "pass" : "fail"; \
-	if (cells == "" || area == "" || routed == "" || drc == "" || !("WC" in setup) || !("BC" in setup)) row = "fail"; \
+	if (cells == "" || area == "" || routed == "" || drc == "") row = "fail"; \
+	if (recovery["WC"] == "" || removal["WC"] == "" || recovery["BC"] == "" || removal["BC"] == "") row = "fail"; \
 	printf "$(PNR_ROW_FORMAT)", unit, top, d(cells), d(area), d(routed) "/" d(nets), d(drc), d(setup["WC"]), \
-	d(hold["WC"]), d(setup["BC"]), d(hold["BC"]), proof, row } \
+	d(hold["WC"]), d(recovery["WC"]), d(removal["WC"]), d(setup["BC"]), d(hold["BC"]), d(recovery["BC"]), \
+	d(removal["BC"]), proof, row } \
 	function d(value) { return value == "" ? "-" : value }
 
 # Layout and equivalence of one unit: make pnr-unit-LABEL, with LABEL from PNR_UNITS. The unit's
@@ -499,7 +502,8 @@ pnr-units:
 
 # Table of the rows written so far
 pnr-table:
-	@{ printf '$(PNR_ROW_FORMAT)' unit top cells area_um2 routed drc setup_wc hold_wc setup_bc hold_bc equiv result; \
+	@{ printf '$(PNR_ROW_FORMAT)' unit top cells area_um2 routed drc setup_wc hold_wc recov_wc remov_wc \
+		setup_bc hold_bc recov_bc remov_bc equiv result; \
 		for unit in $(PNR_UNITS); do \
 			cat $(BUILD_DIR)/pnr/$$unit/row.txt 2>/dev/null || printf '%-12s no layout\n' $$unit; \
 		done; } | tee $(PNR_UNITS_TABLE)
