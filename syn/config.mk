@@ -43,6 +43,8 @@ ifeq ($(PNR_TOP),hn_cmd)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
-# Leave reset recovery and removal untimed until placement buffers the reset tree
+# Leave reset recovery and removal untimed in the floorplan and macro placement only, and time
+# them from placement on, so that repair after placement, the clock tree and routing sees them
 export PRE_FLOORPLAN_TCL = $(HN_SYN_DIR)/pre_place.tcl
+export POST_FLOORPLAN_TCL = $(HN_SYN_DIR)/post_floorplan.tcl
 export PRE_MACRO_PLACE_TCL = $(HN_SYN_DIR)/pre_place.tcl
