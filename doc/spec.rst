@@ -1802,7 +1802,10 @@ memory. The ``MAC_ACTIVE`` counter gives the sum.
        layout, with separate minimum and maximum delays on every port. A
        unit layout counts the minimum delays of its ports from the clock at
        one of its own registers, because a register of a neighbouring unit
-       on the same clock tree drives or reads every unit port.
+       on the same clock tree drives or reads every unit port. The layout
+       also times the release of the asynchronous reset (recovery and
+       removal) at both corners from placement on, and every driven reset
+       pin must be reached by a check.
      - ``make synth`` (full array, slow corner; the README gives the
        result) and ``make pnr-units`` (the units of the 2x2 build, laid
        out one at a time; the README gives the table)
