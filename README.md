@@ -84,8 +84,8 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
 | Clusters that a mapping leaves out | gated for the whole layer | gated within 20 cycles of the doorbell and held low until the interrupt, in a one-layer and a two-layer job | `make test-top-idle-unused` |
 | Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack -100.9 ps, 258 failing endpoints (3,621,250 cells, 750,204 flops, 584,642 um2) two revisions before this one, whose post-processing paths have changed since; not run on this revision or the one before it | `make synth` |
-| Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold | all twelve units route clean and meet setup and hold at both corners, the global buffer on this revision's RTL (+94.4 ps setup at the slow corner) and the other eleven on the RTL of the previous release; the least hold slack is +2.6 ps (power manager, fast corner; see the layout table) | `make pnr-units` |
-| Routed unit netlists equal to their RTL | every routed netlist | all twelve units proved equivalent, the global buffer on this revision's RTL and the other eleven on the previous release's, the feeders with the reference's unknown values free | `make equiv` (in `make pnr-units`) |
+| Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold, reset recovery and removal | all twelve units route clean and meet setup and hold at both corners. The registers, weight path, feeders, global buffer and cluster, laid out on this revision's RTL, also meet recovery and removal at both corners (least removal slack +24.3 ps, weight path, fast corner) and have a least setup slack of +81.8 ps (global buffer, slow corner). The other seven were laid out on the RTL of the previous release with recovery and removal not timed. The least hold slack is +2.6 ps (power manager, fast corner; see the layout table) | `make pnr-unit-<label>`, `make pnr-table` |
+| Routed unit netlists equal to their RTL | every routed netlist | all twelve units proved equivalent, the registers, weight path, feeders, global buffer and cluster on this revision's RTL and the other seven on the previous release's, the feeders with the reference's unknown values free | `make equiv` (in `make pnr-units`) |
 | Gate-level test of the synthesized 2x2 netlist from unknown values | passes, control outputs known after reset | passes (17 checks, both layers bit-exact) on the previous release's netlist; not run on this revision | `make gate-sim` |
 
 The synthesis figures are the synthesis tool's own estimate before placement. The cells of each unit, counted by `tools/unit_cells.sh` from a full synthesis (`make synth SYNTH_KEEP_MODULES=1`) of an earlier revision, before this revision's timing changes, are:
@@ -109,26 +109,28 @@ The synthesis figures are the synthesis tool's own estimate before placement. Th
 
 ### Layout
 
-The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The global buffer row was measured on this revision's RTL, with the error correction, and with this revision's constraints, which give the buffer's bank sleep request inputs the same quarter of the period as its request inputs (`syn/hn_top.sdc` gives the reason). Every other row was measured on the RTL of the previous release. This revision changed the RTL of the command processor, registers, DMA, feeders, psum unit, post-processing, both meshes and the weight path (error reports, the registers of the error correction, and configuration readies held low in reset), and those units have not been laid out again. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros.
+The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The rows of the registers, weight path, feeders, global buffer and cluster were measured on this revision's RTL with `make pnr-unit-<label>` for each, and in those layouts the recovery and removal checks of the asynchronous reset are on from placement to the sign-off. The other rows were measured on the RTL of the previous release, with the recovery and removal checks off at every stage, so their reset release is not timed. This revision changed the RTL of the command processor, DMA, psum unit, post-processing and both meshes (error reports, the registers of the error correction, and configuration readies held low in reset), and those units have not been laid out again. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros. The setup and hold figures are the worst of all maximum-delay and minimum-delay checks, so they include recovery and removal where those are timed.
 
-| Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Setup / hold, fast | Equivalent | Result |
-|---|---|---|---|---|---|---|---|---|
-| Power manager | 353 | 46.9 | 401 of 401 | 0 | +100.5 / +4.3 | +168.5 / +2.6 | yes | pass |
-| Registers | 3,142 | 460.3 | 3,351 of 3,351 | 0 | +302.7 / +13.0 | +389.4 / +14.9 | yes | pass |
-| Weight path (8 register-file macros) | 8,891 | 3,554.5 | 9,606 of 9,606 | 0 | +183.4 / +32.0 | +326.9 / +19.8 | yes | pass |
-| Weight mesh | 10,121 | 1,365.4 | 10,510 of 10,510 | 0 | +717.1 / +28.7 | +1,064.2 / +17.0 | yes | pass |
-| Activation mesh | 11,041 | 1,480.6 | 11,447 of 11,447 | 0 | +720.7 / +32.7 | +1,054.5 / +19.7 | yes | pass |
-| Feeders (4 register-file macros) | 31,889 | 5,719.0 | 34,259 of 34,259 | 0 | +281.4 / +25.8 | +371.6 / +18.0 | yes, unknowns as any value | pass |
-| DMA | 47,568 | 6,803.1 | 49,265 of 49,265 | 0 | +539.1 / +24.6 | +982.5 / +16.7 | yes | pass |
-| Global buffer (16 SRAM macros) | 35,594 | 58,812.7 | 37,800 of 37,800 | 0 | +94.4 / +30.4 | +473.7 / +20.1 | yes | pass |
-| Psum unit | 21,781 | 3,028.9 | 22,513 of 22,513 | 0 | +332.6 / +31.1 | +404.1 / +22.3 | yes | pass |
-| Command processor (4 register-file macros) | 223,550 | 30,659.0 | 236,700 of 236,700 | 0 | +281.4 / +26.5 | +885.7 / +18.5 | yes | pass |
-| Cluster | 173,320 | 24,581.4 | 179,461 of 179,461 | 0 | +392.6 / +30.5 | +962.4 / +21.1 | yes | pass |
-| Post-processing (2x2 build, 8 lanes) | 157,382 | 22,148.7 | 171,347 of 171,347 | 0 | +238.3 / +31.4 | +347.8 / +20.2 | yes | pass |
+| Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Recovery / removal, slow | Setup / hold, fast | Recovery / removal, fast | Equivalent | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| Power manager | 353 | 46.9 | 401 of 401 | 0 | +100.5 / +4.3 | not timed | +168.5 / +2.6 | not timed | yes | pass |
+| Registers | 3,556 | 514.1 | 3,799 of 3,799 | 0 | +298.8 / +12.7 | +1,320.7 / +61.2 | +386.5 / +13.6 | +1,373.0 / +41.5 | yes | pass |
+| Weight path (8 register-file macros) | 8,836 | 3,554.3 | 9,551 of 9,551 | 0 | +143.5 / +26.7 | +1,267.0 / +26.7 | +309.6 / +16.5 | +1,343.8 / +24.3 | yes | pass |
+| Weight mesh | 10,121 | 1,365.4 | 10,510 of 10,510 | 0 | +717.1 / +28.7 | not timed | +1,064.2 / +17.0 | not timed | yes | pass |
+| Activation mesh | 11,041 | 1,480.6 | 11,447 of 11,447 | 0 | +720.7 / +32.7 | not timed | +1,054.5 / +19.7 | not timed | yes | pass |
+| Feeders (4 register-file macros) | 32,119 | 5,783.0 | 34,553 of 34,553 | 0 | +294.2 / +26.3 | +1,132.3 / +136.7 | +380.2 / +19.0 | +1,292.5 / +85.1 | yes, unknowns as any value | pass |
+| DMA | 47,568 | 6,803.1 | 49,265 of 49,265 | 0 | +539.1 / +24.6 | not timed | +982.5 / +16.7 | not timed | yes | pass |
+| Global buffer (16 SRAM macros) | 35,339 | 58,777.9 | 37,545 of 37,545 | 0 | +81.8 / +29.2 | +1,235.9 / +210.5 | +466.4 / +23.5 | +1,362.5 / +114.7 | yes | pass |
+| Psum unit | 21,781 | 3,028.9 | 22,513 of 22,513 | 0 | +332.6 / +31.1 | not timed | +404.1 / +22.3 | not timed | yes | pass |
+| Command processor (4 register-file macros) | 223,550 | 30,659.0 | 236,700 of 236,700 | 0 | +281.4 / +26.5 | not timed | +885.7 / +18.5 | not timed | yes | pass |
+| Cluster | 173,096 | 24,558.3 | 179,237 of 179,237 | 0 | +392.0 / +24.9 | +1,000.4 / +179.0 | +954.6 / +18.3 | +1,253.0 / +95.1 | yes | pass |
+| Post-processing (2x2 build, 8 lanes) | 157,382 | 22,148.7 | 171,347 of 171,347 | 0 | +238.3 / +31.4 | not timed | +347.8 / +20.2 | not timed | yes | pass |
 
 A unit layout counts the minimum delays of its inputs and outputs from the clock at one of its own registers on the ungated clock: an input changes no earlier than 21 ps after it, and an output must not change earlier. The figure is the fast corner's least register clock-to-output delay less 10 ps for skew, because a register of a neighbouring unit on the same clock tree drives or reads every unit port. Maximum delays still count from the clock edge, the block's own ports keep 2% and 40% of the period, and a full build has no unit ports. Counted from the clock edge, the minimum budget lay below the command processor's insertion delay of 361 to 375 ps, and hold repair added 7,656 buffers, 6,883 of them on input paths. Now it adds 362, none on an input path.
 
-The global buffer's request inputs have a quarter of the period in its unit layout, because registers of the requesting units drive them through a mux or a few gates; the reason and the driving registers are written in `syn/hn_top.sdc`. Each macro is moved by at most 72 nm after placement so that its metal-4 pins lie between the metal-3 and metal-5 tracks, which removed the spacing violations of the feeders and the weight path.
+The recovery and removal checks of the asynchronous reset are off in the floorplan and macro placement only, where the reset is still one unbuffered net to every register (`syn/pre_place.tcl`), and on from placement on (`syn/post_floorplan.tcl`). The reset tree that placement's repair builds is then timed, and the repair steps after the clock tree and global routing see its checks. The sign-off report times the recovery and removal of every register's asynchronous pin that a signal drives, and it fails a layout with negative recovery or removal slack at either corner, with no timed recovery or removal path, or with a driven pin that no check reaches. The reset input has the budgets of a data input, so removal is checked against a reset that is released 21 ps after the clock reaches the reference register. A layout of the registers on this revision's RTL with the checks off at every stage (`make pnr` on the scripts before this change, timed by this revision's sign-off report) also met them at sign-off (+1,225.1 / +90.4 ps at the slow corner, +1,331.7 / +52.0 ps at the fast one), and its setup slack at the slow corner was +330.2 ps, against +298.8 ps with the checks on from placement.
+
+The global buffer's request and bank sleep request inputs have a quarter of the period in its unit layout, because registers of the requesting units drive them through a mux or a few gates; the reason and the driving registers are written in `syn/hn_top.sdc`. Each macro is moved by at most 72 nm after placement so that its metal-4 pins lie between the metal-3 and metal-5 tracks, which removed the spacing violations of the feeders and the weight path.
 
 ### Coverage
 
@@ -167,9 +169,9 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - The shared-word part of `FIELD_OUTPUT_GROUP` is evaluated for the first output pass and does not drop words outside the tile, so it can refuse an unusual legal mapping. The pooling check takes up to 256 cycles for a pooled layer with four fmaps. The feeder bound treats columns, rows and passes as independent, so it can refuse an unusual program that moves its tile window between passes without moving its address.
 - At most five weight reads can wait for ring space; a sixth waits at the DMA's command port and holds back every read behind it.
 - The reset rule is checked only at the configuration and request ports between units. The readies of the data streams between units (the network edges, post-processing's psum inputs and the psum unit's spill inputs) show free queue space and are high while their unit is in reset; that was found by reading the RTL, and no assertion covers those ports.
-- A synthesis of the global buffer alone (`make synth-units SYNTH_UNITS=gbuf`), run before its bank sleep requests got the quarter-period input budget, estimated -6.2 ps at 2 endpoints on the path from a request or a sleep request to the port's ready, which is the arbitration path and not the error correction (the encoder and decoder paths had +384 ps or more). The buffer's layout on this revision's RTL and constraints meets setup by 94.4 ps.
+- A synthesis of the global buffer alone (`make synth-units SYNTH_UNITS=gbuf`), run before its bank sleep requests got the quarter-period input budget, estimated -6.2 ps at 2 endpoints on the path from a request or a sleep request to the port's ready, which is the arbitration path and not the error correction (the encoder and decoder paths had +384 ps or more). The buffer's layout on this revision's RTL and constraints meets setup by 81.8 ps.
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
-- Layout has been run unit by unit (`make pnr-units`); see the layout table above. The whole 2x2 build has not been laid out as one, and one cluster stands for the four. The unit ports' minimum budget uses the fast corner's clock-to-output delay at both corners, so the slow corner's hold checks are pessimistic, and its 10 ps skew allowance comes from the command processor's clock tree; without a layout of the whole 2x2 build the skew between units is not confirmed. The layout scripts turn off the recovery and removal checks of the asynchronous reset at every stage, so the timing of the reset release is not checked in any layout. The power manager's feed-through from the buffer's awake bits to the registers meets hold at the fast corner by 2.6 ps, because both of its ends have the same 21 ps budget. The feeders' equivalence check lets the reference's unknown values take any value: held, the check ends without an answer.
+- Layout has been run unit by unit (`make pnr-units`); see the layout table above. The whole 2x2 build has not been laid out as one, and one cluster stands for the four. The unit ports' minimum budget uses the fast corner's clock-to-output delay at both corners, so the slow corner's hold checks are pessimistic, and its 10 ps skew allowance comes from the command processor's clock tree; without a layout of the whole 2x2 build the skew between units is not confirmed. Recovery and removal of the asynchronous reset are timed only in the layouts of the registers, weight path, feeders, global buffer and cluster. The other seven unit layouts were run when the checks were off at every stage and have not been run again, so their reset release is not timed. A unit layout gives its reset input 40% of the period, which assumes that the block's reset tree from the synchronizer to each unit takes no longer; without a layout of the whole 2x2 build that tree is not timed. The power manager's feed-through from the buffer's awake bits to the registers meets hold at the fast corner by 2.6 ps, because both of its ends have the same 21 ps budget. The feeders' equivalence check lets the reference's unknown values take any value: held, the check ends without an answer.
 - `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 15 s of simulation, on the netlist of the previous release; it has not been run on this revision) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed. That synthesis of the 2x2 build (1,087,397 cells) missed the clock by 21.5 ps at 4 endpoints, all in the command processor's decoder: the transfer check's word product (-21.5 ps), the fold check's pixel pairs from its chain ends (-12.7 and -5.9 ps) and the feeder check's lowest pass row (-2.4 ps). These are the synthesis tool's estimates before placement; the layout of the command processor alone meets setup by 281.4 ps at the slow corner.
 - The lines and branches that an earlier coverage run left uncovered are sorted in the test plan's coverage section: those that a stimulus can reach now have tests (`test-cmd-units`, `test-cmd-timestamp`, `test-cluster-seq`), default arms of state machines whose states fill their register have been removed, and constant functions that run only at elaboration, a default arm that makes a three-state case full and two `return` arms that the simulator cannot count are excluded with their reasons. The 8 lines and 9 branches of the command processor that the previous revision's run left uncovered, and the cover property of a compute start in the cycle of a copy into the feeder queue, now have tests (`test-cmd-units`, `test-cmd-rules`, `test-cmd-flow`). The flush input of the skid buffer is tied low at every instance, so its flush arms are reached only by the unit test of the common blocks.
 - `make formal` proves delivery through each router of the 2x2 mesh by k-induction (the whole-mesh property follows by a composition argument in the test plan, which rests on the two route rules that validation enforces), that a head free to pass leaves each router within 2 cycles when every output is ready at least once in 2 cycles (`router_progress`), the hazard scoreboard's ordering rule, the ownership rules of the DMA slot table, that a PE takes no weight flit and runs no layer before its first configuration (`pe_fill`), and spill before reload on the 2x2 psum unit (`psum_order`, unbounded, k-induction at depth 1 with invariants). The spill-before-reload proof limits a layer to 3 spill words, 4 passes and 4 channel passes to stay within the CI limit, and lets each cluster reload only its own spill, so the reload of the chain end below is not covered. The progress proof on the whole 2x2 mesh (`mesh_progress`) shows that a flit reaches every port of its set within 30 cycles of entering the mesh, with every local port ready at least once every 2 cycles, layers of at most 2 flits per feeder, and feeders and configuration in the layer order of the specification (unbounded, k-induction in two tasks). Its harness follows only two route tables, one per layer parity, and the 30-cycle figure is derived by hand for those parameters. It takes about 200 s on one core, so each proof's limit is 600 s. The scoreboard proof assumes the phase engine's insert, query and retire behaviour, and the DMA proof leaves out the AXI tag table of the read engine.
