@@ -43,7 +43,7 @@ set_input_delay -min $input_delay_min -clock $clock_name $data_inputs
 set_driving_cell -lib_cell $port_driving_cell -pin $port_driving_pin $data_inputs
 
 # Constrain the reset input. Its recovery and removal checks count from placement on, when the
-# reset tree exists (syn/pre_place.tcl).
+# reset tree exists (syn/pre_place.tcl, syn/post_floorplan.tcl).
 set_input_delay -max $reset_delay_max -clock $clock_name $reset_port
 set_input_delay -min $reset_delay_min -clock $clock_name $reset_port
 set_driving_cell -lib_cell $port_driving_cell -pin $port_driving_pin $reset_port
