@@ -34,6 +34,7 @@ module hn_psum
 );
 
   localparam int SOURCE_W = $clog2(MAX_CLUSTERS);
+  localparam int NC = MESH_DIM * MESH_DIM;
 
   // Two configuration entries, each holding one layer in flight
   logic [ENTRIES-1:0] entry_valid_q;
@@ -49,6 +50,10 @@ module hn_psum
   logic old_ptr_q;
   logic done_q;
   logic active_q;
+
+  // Spill inputs behind the reset gate
+  logic [NC-1:0] spill_stream_valid;
+  logic [NC-1:0] spill_stream_ready;
 
   logic cfg_take;
   logic [ENTRIES-1:0] entry_load;
@@ -79,7 +84,7 @@ module hn_psum
     end
   end
 
-  // Keep the configuration port closed through reset and the cycle after it
+  // Keep the configuration port and the spill inputs closed through reset and the cycle after it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
@@ -87,6 +92,10 @@ module hn_psum
       active_q <= 1'b1;
     end
   end
+
+  // Gate each spill valid with its ready, so no writer queue takes a pair its cluster saw refused
+  assign spill_stream_valid = cluster_psum_spill_valid & {NC{active_q}};
+  assign psum_cluster_spill_ready = spill_stream_ready & {NC{active_q}};
 
   // Take a configuration into the free entry at the load pointer
   assign psum_cmd_cfg_ready = active_q & ~entry_valid_q[load_ptr_q] & ~cmd_flush;
@@ -238,8 +247,8 @@ module hn_psum
         .entry_load   (entry_load),
         .layer        (layer_q),
         .stream_enable(spill_enable),
-        .stream_valid (cluster_psum_spill_valid[row*MESH_DIM+:MESH_DIM]),
-        .stream_ready (psum_cluster_spill_ready[row*MESH_DIM+:MESH_DIM]),
+        .stream_valid (spill_stream_valid[row*MESH_DIM+:MESH_DIM]),
+        .stream_ready (spill_stream_ready[row*MESH_DIM+:MESH_DIM]),
         .stream_pair  (cluster_psum_spill[row*MESH_DIM+:MESH_DIM]),
         .gbuf_valid   (spill_gbuf_valid[row]),
         .gbuf_ready   (gbuf_spill_ready[row]),

@@ -1006,10 +1006,11 @@ module tb_hn_psum
         noise_valid = '0;
         flush_models(ResetLayer + 1);
 
-        // Check the port stays closed in reset, where both entries have just been freed
+        // Check the ports stay closed in reset, where both entries have just been freed
         repeat (3) begin
           @(negedge clk);
           check(!psum_cmd_cfg_ready, "configuration ready in reset");
+          check(spill_ready == '0, $sformatf("spill inputs ready in reset (%b)", spill_ready));
         end
         rst_n = 1'b1;
         cmd_psum_cfg_valid = 1'b1;

@@ -9,6 +9,7 @@ bind hn_psum hn_psum_checker #(
     .cmd_psum_cfg_valid       (cmd_psum_cfg_valid),
     .psum_cmd_cfg_ready       (psum_cmd_cfg_ready),
     .psum_cmd_done            (psum_cmd_done),
+    .psum_cluster_spill_ready (psum_cluster_spill_ready),
     .psum_cluster_reload_valid(psum_cluster_reload_valid),
     .cluster_psum_reload_ready(cluster_psum_reload_ready),
     .psum_cluster_reload      (psum_cluster_reload),

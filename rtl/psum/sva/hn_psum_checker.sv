@@ -11,6 +11,7 @@ module hn_psum_checker
     input logic                                       cmd_psum_cfg_valid,
     input logic                                       psum_cmd_cfg_ready,
     input logic                                       psum_cmd_done,
+    input logic          [MESH_DIM*MESH_DIM-1:0]      psum_cluster_spill_ready,
     input logic          [MESH_DIM*MESH_DIM-1:0]      psum_cluster_reload_valid,
     input logic          [MESH_DIM*MESH_DIM-1:0]      cluster_psum_reload_ready,
     input hn_psum_pair_t [MESH_DIM*MESH_DIM-1:0]      psum_cluster_reload,
@@ -214,5 +215,19 @@ module hn_psum_checker
     )))
     else $error("hn_psum: cluster %0d reload pair dropped or changed while stalled", cluster);
   end
+
+  // Check no input port is ready while the unit is in reset
+  // Start at the second edge of a reset: the simulator clears a flop on an edge of the reset net, so
+  // a flop that starts from a random value with the reset already low is cleared by its first clock.
+  a_reset_closed :
+  assert property (disable iff (1'b0) !rst_n && $past(
+      !rst_n
+  ) |-> !psum_cmd_cfg_ready && psum_cluster_spill_ready == '0)
+  else
+    $error(
+        "hn_psum: port ready during reset (cfg %b, spill %b)",
+        psum_cmd_cfg_ready,
+        psum_cluster_spill_ready
+    );
 
 endmodule
