@@ -79,12 +79,46 @@ module hn_cluster
   logic [PeCount-1:0] out_pe_valid;
   logic [PeCount-1:0] out_pe_ready;
 
+  // Input ports behind the reset gate
+  logic open_q;
+  logic port_seq_cfg_valid;
+  logic seq_port_cfg_ready;
+  logic [1:0] port_switch_act_valid;
+  logic [1:0] switch_port_act_ready;
+  logic port_switch_weight_valid;
+  logic switch_port_weight_ready;
+  logic port_out_chain_valid;
+  logic out_port_chain_ready;
+  logic port_out_reload_valid;
+  logic out_port_reload_ready;
+
+  // Keep every input port closed through reset and up to the first cluster clock after it. Each
+  // valid is gated with its ready, so no stage takes an item that its source saw refused.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
+  assign port_seq_cfg_valid = cfg_valid & open_q;
+  assign cfg_ready = seq_port_cfg_ready & open_q;
+  assign port_switch_act_valid = act_valid & {2{open_q}};
+  assign act_ready = switch_port_act_ready & {2{open_q}};
+  assign port_switch_weight_valid = weight_valid & open_q;
+  assign weight_ready = switch_port_weight_ready & open_q;
+  assign port_out_chain_valid = chain_in_valid & open_q;
+  assign chain_in_ready = out_port_chain_ready & open_q;
+  assign port_out_reload_valid = reload_valid & open_q;
+  assign reload_ready = out_port_reload_ready & open_q;
+
   hn_cluster_seq u_seq (
       .clk           (clk),
       .rst_n         (rst_n),
       .flush         (flush),
-      .cfg_valid     (cfg_valid),
-      .cfg_ready     (cfg_ready),
+      .cfg_valid     (port_seq_cfg_valid),
+      .cfg_ready     (seq_port_cfg_ready),
       .cfg           (cfg),
       .consumer_take (consumer_take),
       .consumer_done (consumer_done),
@@ -102,11 +136,11 @@ module hn_cluster
       .clk                   (clk),
       .rst_n                 (rst_n),
       .flush                 (flush),
-      .act_valid             (act_valid),
-      .act_ready             (act_ready),
+      .act_valid             (port_switch_act_valid),
+      .act_ready             (switch_port_act_ready),
       .act_flit              (act_flit),
-      .weight_valid          (weight_valid),
-      .weight_ready          (weight_ready),
+      .weight_valid          (port_switch_weight_valid),
+      .weight_ready          (switch_port_weight_ready),
       .weight_flit           (weight_flit),
       .slot_common           (slot_common),
       .slot_ids              (slot_ids),
@@ -201,11 +235,11 @@ module hn_cluster
       .pe_valid       (out_pe_valid),
       .pe_ready       (out_pe_ready),
       .pe_psum        (pe_psum_out),
-      .chain_in_valid (chain_in_valid),
-      .chain_in_ready (chain_in_ready),
+      .chain_in_valid (port_out_chain_valid),
+      .chain_in_ready (out_port_chain_ready),
       .chain_in       (chain_in),
-      .reload_valid   (reload_valid),
-      .reload_ready   (reload_ready),
+      .reload_valid   (port_out_reload_valid),
+      .reload_ready   (out_port_reload_ready),
       .reload         (reload),
       .post_valid     (post_valid),
       .post_ready     (post_ready),

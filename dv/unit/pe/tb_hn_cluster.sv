@@ -53,7 +53,9 @@ module tb_hn_cluster;
   logic clk;
   logic clk_on;
   logic cluster_clk;
-  logic rst_n;
+  // Start the reset high, so that asserting it at time zero is a falling edge that clears
+  // every flop at once
+  logic rst_n = 1'b1;
   logic flush;
   logic cfg_valid;
   logic cfg_ready;
@@ -751,6 +753,16 @@ module tb_hn_cluster;
     @(negedge clk);
     rst_n = 1'b0;
     repeat (7) @(negedge clk);
+
+    // Check every input port is closed in reset
+    if (cfg_ready || act_ready != '0 || weight_ready || chain_in_ready || reload_ready) begin
+      $display("ERROR: reset step: ready in reset (cfg %b, act %b, weight %b, chain %b, reload %b)",
+               cfg_ready, act_ready, weight_ready, chain_in_ready, reload_ready);
+      failed++;
+    end else begin
+      $display("reset step: pass, every input port closed in reset");
+      passed++;
+    end
     rst_n = 1'b1;
     @(negedge clk);
     clk_on = 1'b1;

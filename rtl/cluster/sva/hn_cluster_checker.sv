@@ -11,6 +11,10 @@ module hn_cluster_checker
     input logic                                  cfg_valid,
     input logic                                  cfg_ready,
     input hn_cluster_cfg_t                       cfg,
+    input logic            [                1:0] act_ready,
+    input logic                                  weight_ready,
+    input logic                                  chain_in_ready,
+    input logic                                  reload_ready,
     input logic            [PES_PER_CLUSTER-1:0] pe_psum_in_valid,
     input logic            [PES_PER_CLUSTER-1:0] pe_psum_in_ready,
     input logic            [PES_PER_CLUSTER-1:0] pe_psum_out_valid,
@@ -49,6 +53,25 @@ module hn_cluster_checker
   a_cfg_hold :
   assert property (cfg_wait_q |-> cfg_valid && cfg == cfg_wait_cfg_q)
   else $error("hn_cluster: configuration changed while waiting");
+
+  // Check no input port is ready while the cluster is in reset. The check samples on the cluster
+  // clock, which is stopped through a reset of the whole block, so the top-level binds check the
+  // cluster boundary on the ungated clock.
+  // Start at the second edge of a reset: the simulator clears a flop on an edge of the reset net, so
+  // a flop that starts from a random value with the reset already low is cleared by its first clock.
+  a_reset_closed :
+  assert property (disable iff (1'b0) !rst_n && $past(
+      !rst_n
+  ) |-> !cfg_ready && act_ready == '0 && !weight_ready && !chain_in_ready && !reload_ready)
+  else
+    $error(
+        "hn_cluster: port ready during reset (cfg %b, act %b, weight %b, chain %b, reload %b)",
+        cfg_ready,
+        act_ready,
+        weight_ready,
+        chain_in_ready,
+        reload_ready
+    );
 
   a_mac_lanes_range :
   assert property (mac_lanes <= MAC_COUNT_W'(LANES_PER_PE * PES_PER_CLUSTER))
