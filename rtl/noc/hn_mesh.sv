@@ -36,7 +36,7 @@ module hn_mesh
   logic cfg_load;
   logic active_q;
 
-  // Keep the configuration port closed through reset and the cycle after it
+  // Keep the configuration port and the edge inputs closed through reset and the cycle after it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
@@ -75,11 +75,12 @@ module hn_mesh
           .out_flit    (link_out_flit[Node])
       );
 
-      // West input from the row feeder or the router to the west
+      // West input from the row feeder or the router to the west. The edge valid is gated with
+      // the ready, so the input stage never takes a flit that its source saw refused.
       if (col == 0) begin : g_west_edge
-        assign link_in_valid[Node][ROUTER_IN_WEST] = west_valid[row];
+        assign link_in_valid[Node][ROUTER_IN_WEST] = west_valid[row] & active_q;
         assign link_in_flit[Node][ROUTER_IN_WEST]  = west_flit[row];
-        assign west_ready[row]                     = link_in_ready[Node][ROUTER_IN_WEST];
+        assign west_ready[row]                     = link_in_ready[Node][ROUTER_IN_WEST] & active_q;
       end else begin : g_west_link
         assign link_in_valid[Node][ROUTER_IN_WEST] = link_out_valid[Node-1][ROUTER_OUT_EAST];
         assign link_in_flit[Node][ROUTER_IN_WEST]  = link_out_flit[Node-1][ROUTER_OUT_EAST];
@@ -87,9 +88,9 @@ module hn_mesh
 
       // East input from the row feeder or the router to the east
       if (col == MESH_DIM - 1) begin : g_east_edge
-        assign link_in_valid[Node][ROUTER_IN_EAST] = east_valid[row];
+        assign link_in_valid[Node][ROUTER_IN_EAST] = east_valid[row] & active_q;
         assign link_in_flit[Node][ROUTER_IN_EAST]  = east_flit[row];
-        assign east_ready[row]                     = link_in_ready[Node][ROUTER_IN_EAST];
+        assign east_ready[row]                     = link_in_ready[Node][ROUTER_IN_EAST] & active_q;
       end else begin : g_east_link
         assign link_in_valid[Node][ROUTER_IN_EAST] = link_out_valid[Node+1][ROUTER_OUT_WEST];
         assign link_in_flit[Node][ROUTER_IN_EAST]  = link_out_flit[Node+1][ROUTER_OUT_WEST];

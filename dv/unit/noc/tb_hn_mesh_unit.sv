@@ -25,7 +25,11 @@ module tb_hn_mesh_unit
   localparam int FromNorth = 3;
   localparam int FromSouth = 4;
 
-  logic rst_n;
+  // Start the reset high, so that asserting it at time zero is a falling edge that clears
+
+  // every flop at once
+
+  logic rst_n = 1'b1;
   logic flush;
   logic cfg_valid;
   logic cfg_ready;
@@ -490,7 +494,8 @@ module tb_hn_mesh_unit
     end
     finish_phase("flush", errors_before);
 
-    // Reset under traffic, then fresh layers, with the configuration port closed in reset
+    // Reset under traffic, then fresh layers, with the configuration port and the edges closed in
+    // reset
     errors_before = errors;
     $display("%s: reset under traffic", NAME);
     pick_rates();
@@ -502,6 +507,11 @@ module tb_hn_mesh_unit
       @(negedge clk);
       if (cfg_ready) begin
         $display("%s: ERROR configuration ready in reset", NAME);
+        errors++;
+      end
+      if (west_ready != '0 || east_ready != '0) begin
+        $display("%s: ERROR edge inputs ready in reset (west %b, east %b)", NAME, west_ready,
+                 east_ready);
         errors++;
       end
     end
