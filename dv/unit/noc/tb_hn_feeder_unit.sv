@@ -25,7 +25,11 @@ module tb_hn_feeder_unit
     hn_region_t region;
   } read_t;
 
-  logic rst_n;
+  // Start the reset high, so that asserting it at time zero is a falling edge that clears
+
+  // every flop at once
+
+  logic rst_n = 1'b1;
   logic cfg_valid;
   logic cfg_ready;
   hn_feeder_cfg_t cfg;

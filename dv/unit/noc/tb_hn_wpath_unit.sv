@@ -21,7 +21,11 @@ module tb_hn_wpath_unit
     logic [AXI_DATA_W-1:0] data[$];
   } burst_t;
 
-  logic rst_n;
+  // Start the reset high, so that asserting it at time zero is a falling edge that clears
+
+  // every flop at once
+
+  logic rst_n = 1'b1;
   logic cfg_valid;
   logic cfg_ready;
   hn_wpath_cfg_t cfg;

@@ -97,6 +97,15 @@ module hn_feeders_checker
       |-> feeder_cmd_ecc_valid)
   else $error("hn_feeders: flagged live word not reported");
 
+  // Check the configuration port is closed while the feeders are in reset
+  // Start at the second edge of a reset: the simulator clears a flop on an edge of the reset net, so
+  // a flop that starts from a random value with the reset already low is cleared by its first clock.
+  a_reset_closed :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n && $past(
+      !rst_n
+  ) |-> !feeder_cmd_cfg_ready)
+  else $error("hn_feeders: configuration ready during reset");
+
   c_ecc_merged :
   cover property (@(posedge clk) disable iff (!rst_n) !$onehot0(flagged_live));
 

@@ -107,6 +107,20 @@ module hn_wpath_checker
   assert property (ram_rd_valid && (flush_recent_q == '0) |-> pipe_out_valid)
   else $error("hn_wpath: RAM data without a tracked read");
 
+  // Check no input port is ready while the unit is in reset
+  // Start at the second edge of a reset: the simulator clears a flop on an edge of the reset net, so
+  // a flop that starts from a random value with the reset already low is cleared by its first clock.
+  a_reset_closed :
+  assert property (disable iff (1'b0) !rst_n && $past(
+      !rst_n
+  ) |-> !wpath_cmd_cfg_ready && !wpath_dma_reserve_ready)
+  else
+    $error(
+        "hn_wpath: port ready during reset (cfg %b, reserve %b)",
+        wpath_cmd_cfg_ready,
+        wpath_dma_reserve_ready
+    );
+
   c_ring_full :
   cover property (dma_wpath_reserve_valid && !wpath_dma_reserve_ready);
 
