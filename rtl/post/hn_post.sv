@@ -41,6 +41,10 @@ module hn_post
   logic done_q;
   logic active_q;
 
+  // Psum inputs behind the reset gate
+  logic [NC-1:0] group_cluster_valid;
+  logic [NC-1:0] group_cluster_ready;
+
   // Trim the configuration to what the lanes and packer use
   hn_post_layer_t cfg_layer;
   logic [NC-1:0] cfg_clusters;
@@ -71,7 +75,7 @@ module hn_post
   // The command processor packs the cluster mask densely, row * MESH_DIM + col
   assign cfg_clusters = cmd_post_cfg.cluster_to_post[NC-1:0];
 
-  // Keep the configuration port closed through reset and the cycle after it
+  // Keep the configuration port and the psum inputs closed through reset and the cycle after it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
@@ -79,6 +83,10 @@ module hn_post
       active_q <= 1'b1;
     end
   end
+
+  // Gate each psum valid with its ready, so no group takes a pair its cluster saw refused
+  assign group_cluster_valid = cluster_post_valid & {NC{active_q}};
+  assign post_cluster_ready = group_cluster_ready & {NC{active_q}};
 
   assign post_cmd_cfg_ready = active_q & ~(slot_valid_q[0] & slot_valid_q[1]) & ~cmd_flush;
   assign cfg_take = cmd_post_cfg_valid & post_cmd_cfg_ready;
@@ -102,8 +110,8 @@ module hn_post
           slot_clusters_q[1][group*MESH_DIM+:MESH_DIM], slot_clusters_q[0][group*MESH_DIM+:MESH_DIM]
         }),
         .layer_release(release_q),
-        .cluster_valid(cluster_post_valid[group*MESH_DIM+:MESH_DIM]),
-        .cluster_ready(post_cluster_ready[group*MESH_DIM+:MESH_DIM]),
+        .cluster_valid(group_cluster_valid[group*MESH_DIM+:MESH_DIM]),
+        .cluster_ready(group_cluster_ready[group*MESH_DIM+:MESH_DIM]),
         .cluster_psum(cluster_post_psum[group*MESH_DIM+:MESH_DIM]),
         .write_valid(post_gbuf_write_valid[group]),
         .write_ready(gbuf_post_write_ready[group]),

@@ -13,7 +13,9 @@ module tb_hn_post;
   localparam int PARAM_GROUP_WORDS = 9;
 
   logic clk;
-  logic rst_n;
+  // Start the reset high, so that asserting it at time zero is a falling edge that clears
+  // every flop at once
+  logic rst_n = 1'b1;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -1188,6 +1190,9 @@ module tb_hn_post;
     model_clear();
     repeat (4) @(posedge clk);
     if (post_cmd_cfg_ready !== 1'b0) fail("reset: configuration ready in reset");
+    else passed++;
+    if (post_cluster_ready !== '0)
+      fail($sformatf("reset: psum inputs ready in reset (%b)", post_cluster_ready));
     else passed++;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);

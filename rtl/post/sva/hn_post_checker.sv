@@ -90,6 +90,18 @@ module hn_post_checker
     cover property (post_gbuf_write_valid[group] && !gbuf_post_write_ready[group]);
   end
 
+  // Check no input port is ready while the unit is in reset
+  // Start at the second edge of a reset: the simulator clears a flop on an edge of the reset net, so
+  // a flop that starts from a random value with the reset already low is cleared by its first clock.
+  a_reset_closed :
+  assert property (disable iff (1'b0) !rst_n && $past(
+      !rst_n
+  ) |-> !post_cmd_cfg_ready && post_cluster_ready == '0)
+  else
+    $error(
+        "hn_post: port ready during reset (cfg %b, psum %b)", post_cmd_cfg_ready, post_cluster_ready
+    );
+
   c_two_layers :
   cover property (slot_valid_q == 2'b11);
 
