@@ -104,3 +104,79 @@ bind hn_top hn_reset_ready_checker #(
     .valid(gbuf_port_req_valid),
     .ready(gbuf_port_req_ready)
 );
+
+// Data streams into the networks at their edges
+bind hn_top hn_reset_ready_checker #(
+    .WIDTH(NF)
+) u_reset_ready_act_mesh_edge (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(feeder_mesh_valid),
+    .ready(mesh_feeder_ready)
+);
+
+bind hn_top hn_reset_ready_checker #(
+    .WIDTH(1)
+) u_reset_ready_weight_mesh_edge (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(wpath_mesh_valid),
+    .ready(mesh_wpath_ready)
+);
+
+// Cluster inputs, seen from the ungated clock, because the cluster clock is stopped in reset.
+// The readies carry the clock enable, which rises only for a waiting valid.
+bind hn_top hn_reset_ready_checker #(
+    .WIDTH(2 * NC)
+) u_reset_ready_cluster_act (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(act_mesh_local_valid),
+    .ready(act_mesh_local_ready)
+);
+
+bind hn_top hn_reset_ready_checker #(
+    .WIDTH(NC)
+) u_reset_ready_cluster_weight (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(weight_mesh_local_valid),
+    .ready(weight_mesh_local_ready)
+);
+
+bind hn_top hn_reset_ready_checker #(
+    .WIDTH(NC)
+) u_reset_ready_cluster_chain (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(chain_in_valid),
+    .ready(chain_in_ready)
+);
+
+bind hn_top hn_reset_ready_checker #(
+    .WIDTH(NC)
+) u_reset_ready_cluster_reload (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(psum_cluster_reload_valid),
+    .ready(cluster_psum_reload_ready)
+);
+
+// Psum inputs of post-processing and spill inputs of the psum unit
+bind hn_top hn_reset_ready_checker #(
+    .WIDTH(NC)
+) u_reset_ready_post_psum (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(cluster_post_valid),
+    .ready(post_cluster_ready)
+);
+
+bind hn_top hn_reset_ready_checker #(
+    .WIDTH(NC)
+) u_reset_ready_psum_spill (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .valid(cluster_psum_spill_valid),
+    .ready(psum_cluster_spill_ready)
+);
