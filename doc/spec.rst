@@ -1730,11 +1730,18 @@ are low and the AXI4 manager drives no valid. Because in-flight AXI
 transfers are abandoned, the memory interconnect must be reset with the
 block.
 
-Inside the block, no configuration or request port between units accepts a
-transfer while the synchronized reset of the unit behind it is asserted. A
-port may refuse the first cycle after the release but must then take an
-access offered in that cycle, and a bound assertion checks both rules at
-every such port.
+Inside the block, no port between units accepts a transfer while the
+synchronized reset of the unit behind it is asserted. This holds for the
+configuration and request ports and for the data streams: the edge inputs
+of both networks, the flit, chain and reload inputs of each cluster, the
+psum inputs of post-processing and the spill inputs of the psum unit. Each
+data-stream ready, and the valid beside it, is qualified by a register that
+the reset clears and the first clock edge after the release sets, so no
+path runs from the reset to a ready. A port may refuse the first cycle
+after the release but must then take an access offered in that cycle. A
+cluster's register runs on the cluster's gated clock, which is stopped
+after a reset, so its inputs open one cycle after the power manager first
+starts that clock. Bound assertions check both rules at every such port.
 
 A reset returns the registers to their reset values, empties the job queue,
 clears the sticky errors, the interrupt status and the counters, restarts

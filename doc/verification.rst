@@ -158,7 +158,8 @@ Tests
        offered in the first cycle after each, a layer with no reload, and a
        timed layer at one word a cycle. The configuration must be taken in
        that cycle after the flush and by the next after the reset, and the
-       configuration port must stay closed while the reset is held.
+       configuration port and the spill inputs must stay closed while the
+       reset is held.
        Back-to-back spilling layers overlap (the second writes before the
        first is reported), a layer on the spill region of the one before
        waits for its report as the scoreboard makes it, and the cluster
@@ -185,8 +186,8 @@ Tests
        with a stride-2 window over an odd width and a plane of 256 columns.
        The meshes, the feeders and the weight path are each reset under
        traffic, with their configuration ports (and the weight path's reserve
-       port) checked closed while the reset is held, and then run fresh
-       layers.
+       port and the mesh edge inputs) checked closed while the reset is
+       held, and then run fresh layers.
        Every feeder must read a 256-word program at one word a cycle. The
        buffer model flags feeder words at random and every read that a
        flush catches in flight. Each flagged live word must be reported in
@@ -203,7 +204,8 @@ Tests
      - passes
    * - ``test-cluster``, ``test-cluster-folds``
      - Whole clusters with the switch, sequencer, PEs and output stage, with
-       flush and reset while flits wait. The cases ``preload``, ``fallback``
+       flush and reset while flits wait and every input port checked closed
+       while the reset is held. The cases ``preload``, ``fallback``
        and ``disable`` cover the next-layer weight preload: full and partial
        preloads, layers starting in both halves after odd pass counts, the
        fallback into and out of layers over 48 bytes per pass (INT8 after
@@ -220,7 +222,8 @@ Tests
        cache, packing of whole words, 2x2 max and average pooling on odd and
        even shapes with ReLU, ReLU6 and residual, the gather table at its
        limit and one word past it, end-of-layer report, flush and reset
-       under traffic with the configuration port checked closed in reset.
+       under traffic with the configuration port and the psum inputs checked
+       closed in reset.
        The buffer model flags residual and parameter words.
        A report must name a word flagged on a live read of its parity, a
        flagged residual word must be reported within two cycles, and a
@@ -965,14 +968,28 @@ Other checks
 ============
 
 The rule of the specification's Reset section is asserted inside the
-block by ``hn_reset_ready_checker``, bound into the top level from
-``rtl/common/sva/hn_reset_ready_bind.sv``. It covers the configuration
-ports of the clusters, both networks, the feeders, the weight path,
-post-processing and the psum unit, the weight path's reserve port, the
-DMA's two command ports and every request port of the buffer. Each port is
-sampled on the ungated clock against the synchronized reset, and the
-cluster readies include the clock enable. ``a_closed_in_reset`` requires
-the ready to be low at every edge while the reset is asserted.
+block in two places. Each unit's bound checker holds ``a_reset_closed``,
+which requires every input ready of the unit to be low at each edge of a
+reset after its first. It covers the configuration ports of both networks,
+the feeders, the weight path, post-processing, the psum unit and the
+clusters, the weight path's reserve port, the edge inputs of both networks,
+each cluster's flit, chain and reload inputs, the psum inputs of
+post-processing and the spill inputs of the psum unit. The checkers of the
+DMA, the buffer and the registers hold the same check for their own ports.
+The first edge is left out because the simulator clears a flop only on an
+edge of the reset net, so a flop that starts from a random value with the
+reset already low holds that value until the first clock. These assertions
+run in the unit tests and in every top-level test. The cluster's checker
+samples on the cluster's gated clock, which is stopped through a reset of
+the whole block, so at the top level it sees no reset edge and the top-level
+binds below check the cluster boundary instead.
+
+``hn_reset_ready_checker`` is bound into the top level from
+``rtl/common/sva/hn_reset_ready_bind.sv``. It covers the same ports between
+units, the DMA's two command ports and every request port of the buffer.
+Each port is sampled on the ungated clock against the synchronized reset,
+and the cluster readies include the clock enable. ``a_closed_in_reset``
+requires the ready to be low at every edge while the reset is asserted.
 ``a_first_access`` requires an access offered in the first cycle after the
 release to be taken within 4 cycles, unless its source withdraws it or the
 reset returns. The buffer ports have 2,048 cycles plus twice their port
@@ -980,13 +997,18 @@ count instead, for the clear after reset and a round of arbitration.
 
 Ports whose ready does not wait for a valid are bound with the valid tied
 high, so ``a_first_access`` runs at every reset of the top-level tests. The
-cluster and buffer readies follow their offers, and no top-level test
-offers them anything in that first cycle, so for them the second assertion
-is not exercised. The unit tests of the psum unit, the networks, the
-feeders, the weight path and post-processing check the closed port
-directly, and ``test-psum`` also offers a configuration in the first cycle.
-The flit and psum streams between units (network edges and local ports,
-chains, spill, reload and the post-processing inputs) are not covered.
+readies of the clusters, the buffer and the data streams follow their
+offers, and no top-level test offers them anything in that first cycle, so
+for them the second assertion is not exercised. The unit tests of the psum
+unit, the networks, the feeders, the weight path, post-processing and the
+cluster also check the closed ports directly while the reset is held, and
+``test-psum`` offers a configuration in the first cycle after it.
+
+Each new ``a_reset_closed`` was seen to fail on a copy of the RTL with one
+data-stream ready left without its reset gate: the west edge of the mesh
+(``test-noc``), the spill inputs of the psum unit (``test-psum``), the psum
+inputs of post-processing (``test-post``) and the activation inputs of the
+cluster (``test-cluster``). Each failed at the testbench's first reset.
 
 ``make lint`` runs Verilator with ``-Wall`` and slang on both builds, and
 ``make elab`` runs the synthesis linter on the whole design. Both run their

@@ -49,7 +49,7 @@ These work today and are exercised by `make test`:
 - Cluster clock gating with idle hysteresis, bank sleep, and buffer contents kept through sleep. A layer's configuration is offered only to the clusters it uses, so clusters that a mapping leaves out stay gated for the whole layer.
 - Register file with the 64-bit cycle, MAC-active, stall and buffer-access counters. No stall cycle is counted while an aborted layer drains.
 
-The top-level tests run 1x1, strided and padded depthwise, three-channel first layers, fully connected layers folded over two channel passes, a 3x3 convolution folded over four channel passes with chains, spill and reload, chains down a mesh column followed at once by a layer on other routes, max and average pooled layers, and the pooled layer at the gather-table limit, each bit-exact to the reference model and recomputed by ConvInteger and NumPy. The constrained-random generator solves each layer and its mapping in one `randomize()` call on the tensor that the previous layer left in the buffer, and runs three jobs of three to six chained layers on both builds, with and without channel folds, under AXI backpressure, interleaved read data and up to 300 cycles of read latency. The delivery-mode job changes mode on both networks between seven back-to-back layers and finishes bit-exact on both builds. Two tests show the next layer's weights reaching the PEs before the layer switch, over three pointwise row tiles followed at once by a folded 3x3 convolution, and while a layer waits for its input or its store. The counters are checked exactly against the testbench's own counts around the jobs of the system tests. The 1x1 test also runs on both builds with every variable starting at zero and at all ones. The buffer ECC tests flip each of the 72 stored bits through the SRAM model's backdoor in a running layer's input, residual, parameter and spill regions and check every output, the count and the capture, break words with two flipped bits on a feeder, residual, reload and store read and check the fault record, the drain, the store strobes and the next job, and run a one-bank job right after reset, a read of every row after the clear, the injection armed during the clear, a reset in the middle of the clear, a doorbell during it, bank sleep with stored check bits, and the enable bit. Every configuration and request port between units is checked closed while its unit is in reset. The gate test runs a depthwise and a 3x3 layer on the 2x2 build with every control output checked to be known from the end of reset on, both in RTL and on the synthesized netlist (`make gate-sim`).
+The top-level tests run 1x1, strided and padded depthwise, three-channel first layers, fully connected layers folded over two channel passes, a 3x3 convolution folded over four channel passes with chains, spill and reload, chains down a mesh column followed at once by a layer on other routes, max and average pooled layers, and the pooled layer at the gather-table limit, each bit-exact to the reference model and recomputed by ConvInteger and NumPy. The constrained-random generator solves each layer and its mapping in one `randomize()` call on the tensor that the previous layer left in the buffer, and runs three jobs of three to six chained layers on both builds, with and without channel folds, under AXI backpressure, interleaved read data and up to 300 cycles of read latency. The delivery-mode job changes mode on both networks between seven back-to-back layers and finishes bit-exact on both builds. Two tests show the next layer's weights reaching the PEs before the layer switch, over three pointwise row tiles followed at once by a folded 3x3 convolution, and while a layer waits for its input or its store. The counters are checked exactly against the testbench's own counts around the jobs of the system tests. The 1x1 test also runs on both builds with every variable starting at zero and at all ones. The buffer ECC tests flip each of the 72 stored bits through the SRAM model's backdoor in a running layer's input, residual, parameter and spill regions and check every output, the count and the capture, break words with two flipped bits on a feeder, residual, reload and store read and check the fault record, the drain, the store strobes and the next job, and run a one-bank job right after reset, a read of every row after the clear, the injection armed during the clear, a reset in the middle of the clear, a doorbell during it, bank sleep with stored check bits, and the enable bit. Every port between units, configuration, request and data stream alike, is checked closed while its unit is in reset. The gate test runs a depthwise and a 3x3 layer on the 2x2 build with every control output checked to be known from the end of reset on, both in RTL and on the synthesized netlist (`make gate-sim`).
 
 ## Running
 
@@ -109,7 +109,7 @@ The synthesis figures are the synthesis tool's own estimate before placement. Th
 
 ### Layout
 
-The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The global buffer row was measured on this revision's RTL, with the error correction, and with this revision's constraints, which give the buffer's bank sleep request inputs the same quarter of the period as its request inputs (`syn/hn_top.sdc` gives the reason). Every other row was measured on the RTL of the previous release. This revision changed the RTL of the command processor, registers, DMA, feeders, psum unit, post-processing, both meshes and the weight path (error reports, the registers of the error correction, and configuration readies held low in reset), and those units have not been laid out again. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros.
+The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The global buffer row was measured on this revision's RTL, with the error correction, and with this revision's constraints, which give the buffer's bank sleep request inputs the same quarter of the period as its request inputs (`syn/hn_top.sdc` gives the reason). Every other row was measured on the RTL of the previous release. This revision changed the RTL of the command processor, registers, DMA, feeders, psum unit, post-processing, both meshes, the weight path and the cluster (error reports, the registers of the error correction, and configuration and data-stream readies held low in reset), and those units have not been laid out again. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros.
 
 | Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Setup / hold, fast | Equivalent | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -166,7 +166,7 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - The command processor refuses feeder programs that can break the look-ahead rule between PEs (`FIELD_LOOK_AHEAD`) by a sufficient condition. The condition counts every PE that a program serves, although only the PEs of one cluster or chain wait for each other, so it refuses some legal programs (the specification names them). No route rule ties the weight path to the west input of router (0, 0), so a weight table with no listener at all is refused only if another rule refuses it.
 - The shared-word part of `FIELD_OUTPUT_GROUP` is evaluated for the first output pass and does not drop words outside the tile, so it can refuse an unusual legal mapping. The pooling check takes up to 256 cycles for a pooled layer with four fmaps. The feeder bound treats columns, rows and passes as independent, so it can refuse an unusual program that moves its tile window between passes without moving its address.
 - At most five weight reads can wait for ring space; a sixth waits at the DMA's command port and holds back every read behind it.
-- The reset rule is checked only at the configuration and request ports between units. The readies of the data streams between units (the network edges, post-processing's psum inputs and the psum unit's spill inputs) show free queue space and are high while their unit is in reset; that was found by reading the RTL, and no assertion covers those ports.
+- Every port between units is asserted closed in reset and made to take an access offered in the first cycle after it, but no top-level test offers a cluster, buffer or data-stream port anything in that first cycle, so the second rule is exercised only at the ports whose ready does not wait for a valid and by `test-psum`'s configuration offer.
 - A synthesis of the global buffer alone (`make synth-units SYNTH_UNITS=gbuf`), run before its bank sleep requests got the quarter-period input budget, estimated -6.2 ps at 2 endpoints on the path from a request or a sleep request to the port's ready, which is the arbitration path and not the error correction (the encoder and decoder paths had +384 ps or more). The buffer's layout on this revision's RTL and constraints meets setup by 94.4 ps.
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
 - Layout has been run unit by unit (`make pnr-units`); see the layout table above. The whole 2x2 build has not been laid out as one, and one cluster stands for the four. The unit ports' minimum budget uses the fast corner's clock-to-output delay at both corners, so the slow corner's hold checks are pessimistic, and its 10 ps skew allowance comes from the command processor's clock tree; without a layout of the whole 2x2 build the skew between units is not confirmed. The layout scripts turn off the recovery and removal checks of the asynchronous reset at every stage, so the timing of the reset release is not checked in any layout. The power manager's feed-through from the buffer's awake bits to the registers meets hold at the fast corner by 2.6 ps, because both of its ends have the same 21 ps budget. The feeders' equivalence check lets the reference's unknown values take any value: held, the check ends without an answer.
