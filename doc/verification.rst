@@ -1009,6 +1009,10 @@ data-stream ready left without its reset gate: the west edge of the mesh
 (``test-noc``), the spill inputs of the psum unit (``test-psum``), the psum
 inputs of post-processing (``test-post``) and the activation inputs of the
 cluster (``test-cluster``). Each failed at the testbench's first reset.
+The four faults together in one copy, with the cluster clock enable also
+taken off the activation readies at the top level, made every new top-level
+bind and every new unit check fail in the reset at the start of
+``test-top-2x2-1x1``.
 
 ``make lint`` runs Verilator with ``-Wall`` and slang on both builds, and
 ``make elab`` runs the synthesis linter on the whole design. Both run their
