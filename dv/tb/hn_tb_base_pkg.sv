@@ -582,6 +582,20 @@ package hn_tb_base_pkg;
     static longint lane_cycles;
     static longint first_lane_edge = -1;
 
+    // Steps of a timed wake, each at its first edge after arming or at its latest when asked
+    static bit steps_armed;
+    static longint step_edge[string];
+
+    static function void arm_steps();
+      step_edge.delete();
+      steps_armed = 1'b1;
+    endfunction
+
+    static function void note_step(string name, longint now, bit latest);
+      if (!steps_armed) return;
+      if (latest || !step_edge.exists(name)) step_edge[name] = now;
+    endfunction
+
     // Cluster clock enables and bank awake bits at the power manager boundary
     static bit [MAX_CLUSTERS-1:0] clock_on;
     static longint clock_rise[MAX_CLUSTERS][$];

@@ -201,4 +201,98 @@ bind hn_regs hn_tb_stall_probe u_tb_stall_probe (
     .flush       (cmd_regs_flush)
 );
 
+// Steps from the doorbell to the first active lane, for the wake timing
+bind hn_top hn_tb_step_probe #(
+    .NAME("descriptor read issued")
+) u_tb_step_desc_read (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .seen (cmd_dma_read_valid && dma_cmd_read_ready && (cmd_dma_read_cmd.kind == DMA_READ_DESC))
+);
+bind hn_top hn_tb_step_probe #(
+    .NAME("first read address accepted")
+) u_tb_step_desc_address (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .seen (m_axi_arvalid && m_axi_arready)
+);
+bind hn_top hn_tb_step_probe #(
+    .NAME("first descriptor beat")
+) u_tb_step_desc_first (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .seen (dma_cmd_desc_valid)
+);
+bind hn_top hn_tb_step_probe #(
+    .NAME  ("last descriptor beat"),
+    .LATEST(1'b1)
+) u_tb_step_desc_last (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .seen (dma_cmd_desc_valid)
+);
+bind hn_top hn_tb_step_probe #(
+    .NAME("weight read issued")
+) u_tb_step_weight_read (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .seen (cmd_dma_read_valid && dma_cmd_read_ready && (cmd_dma_read_cmd.kind == DMA_READ_WEIGHTS))
+);
+bind hn_top hn_tb_step_probe #(
+    .NAME("first weight beat")
+) u_tb_step_weight_first (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .seen (dma_wpath_write_valid)
+);
+bind hn_cmd hn_tb_step_probe #(
+    .NAME("validation done")
+) u_tb_step_verdict (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .seen (verdict_valid)
+);
+bind hn_cmd hn_tb_step_probe #(
+    .NAME("configuration committed")
+) u_tb_step_commit (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .seen (config_commit)
+);
+bind hn_top hn_tb_step_probe #(
+    .NAME("cluster clock enables")
+) u_tb_step_clocks (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .seen (|(cmd_power_cluster_hold & power_cluster_clk_on))
+);
+bind hn_top hn_tb_step_probe #(
+    .NAME("banks awake")
+) u_tb_step_banks (
+    .clk(clk),
+    .rst_n(rst_n_sync),
+    .seen ((cmd_power_bank_hold != '0) && ((power_regs_bank_awake & cmd_power_bank_hold) == cmd_power_bank_hold))
+);
+bind hn_top hn_tb_step_probe #(
+    .NAME("cluster configuration taken")
+) u_tb_step_cluster_cfg (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .seen (|(cmd_cluster_cfg_valid & cluster_cmd_cfg_ready))
+);
+bind hn_top hn_tb_step_probe #(
+    .NAME("feeder configuration taken")
+) u_tb_step_feeder_cfg (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .seen (cmd_feeder_cfg_valid && feeder_cmd_cfg_ready)
+);
+bind hn_top hn_tb_step_probe #(
+    .NAME("first feeder read")
+) u_tb_step_feeder_read (
+    .clk  (clk),
+    .rst_n(rst_n_sync),
+    .seen (|(feeder_gbuf_valid & gbuf_feeder_ready))
+);
+
 `endif

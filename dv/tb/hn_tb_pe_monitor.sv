@@ -29,6 +29,8 @@ module hn_tb_pe_monitor
     if (rst_n && hn_tb_globals::flits != null) begin
       if (act_take) hn_tb_globals::flits.take(1'b0, cluster, pe, act_flit);
       if (weight_take) hn_tb_globals::flits.take(1'b1, cluster, pe, weight_flit);
+      if (act_take || weight_take)
+        hn_tb_globals::note_step("first flit at a PE", hn_tb_edge(), 1'b0);
       hn_tb_globals::flits.mac_lanes_total += longint'(mac_lanes);
       if (mac_lanes != 0) begin
         longint now;

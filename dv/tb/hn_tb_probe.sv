@@ -139,3 +139,21 @@ module hn_tb_stall_probe
   end
 
 endmodule
+
+// Edge of one step of a timed wake
+module hn_tb_step_probe
+  import hn_tb_base_pkg::*;
+#(
+    parameter string NAME = "step",
+    parameter bit LATEST = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic seen
+);
+
+  always @(posedge clk) begin
+    if (rst_n && seen === 1'b1) hn_tb_globals::note_step(NAME, hn_tb_edge(), LATEST);
+  end
+
+endmodule

@@ -323,6 +323,38 @@ task automatic test_idle_unused();
   check_axil("idle unused");
 endtask
 
+// Print the cycle of every wake step after the accepted doorbell; a step that never came fails
+function automatic void sys_wake_steps(longint doorbell_edge);
+  string steps[$];
+  steps = '{
+      "descriptor read issued",
+      "first read address accepted",
+      "first descriptor beat",
+      "last descriptor beat",
+      "weight read issued",
+      "first weight beat",
+      "validation done",
+      "configuration committed",
+      "cluster clock enables",
+      "banks awake",
+      "cluster configuration taken",
+      "feeder configuration taken",
+      "first feeder read",
+      "first flit at a PE"
+  };
+  foreach (steps[i]) begin
+    bit seen;
+    seen = hn_tb_globals::step_edge.exists(steps[i]);
+    env.check(seen, $sformatf("wake: step '%s' seen", steps[i]));
+    if (seen) begin
+      $display("wake step: %-28s at cycle %0d", steps[i],
+               hn_tb_globals::step_edge[steps[i]] - doorbell_edge);
+    end
+  end
+  $display("wake step: %-28s at cycle %0d", "first active lane",
+           hn_tb_globals::first_lane_edge - doorbell_edge);
+endfunction
+
 // Test: doorbell to first MAC after sleep, doorbell into a gated block, a long memory stall
 task automatic test_wake();
   hn_tb_conv_case layer_case;
@@ -370,13 +402,16 @@ task automatic test_wake();
   env.knobs.fixed_read_latency = 64;
   env.mark_counters();
   hn_tb_globals::first_lane_edge = -1;
+  hn_tb_globals::arm_steps();
   env.doorbell();
   doorbell_edge = env.axil.write_accept_edge;
   expected.push_back(env.completion(env.next_job, env.ring_tail - 1, 1));
   env.next_job++;
   sys_finish(expected, 60000, "wake first MAC");
+  hn_tb_globals::steps_armed = 1'b0;
   expected.delete();
   latency = hn_tb_globals::first_lane_edge - doorbell_edge;
+  sys_wake_steps(doorbell_edge);
   $display("wake: doorbell to first MAC %0d cycles against the 200-cycle target", latency);
   env.check(hn_tb_globals::first_lane_edge >= 0 && latency <= 200, $sformatf(
             "wake: doorbell to first MAC within 200 cycles (%0d)", latency));
