@@ -2050,3 +2050,51 @@ rows 0 to 2 predict and the layer never uses.
 The drain holds the lane latency and the words still queued for the write
 ports. The cluster that hands over the layer's last pair (cluster 5) does so
 65 cycles before the last word is written.
+
+Where the doorbell-to-first-MAC cycles go
+-----------------------------------------
+
+``make test-top-wake`` prints the cycle of each step of the wake path,
+counted from the edge at which the doorbell write is accepted. The run
+below is seed 1, with every cluster gated and every bank asleep before the
+doorbell and a memory of 64-cycle read latency that interleaves the beats
+of concurrent bursts.
+
+.. list-table:: Doorbell to first MAC, decoder reading in beat order
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Step
+   * - 3
+     - The ring read is handed to the DMA.
+   * - 8
+     - The first of the four 256-byte descriptor bursts is accepted on AXI.
+   * - 74
+     - Beat 0 reaches the command processor. The last of the 64 beats
+       arrives at 137.
+   * - 77
+     - The weight read, started from beat 0, is handed to the DMA.
+   * - 149
+     - The first weight beat reaches the weight path.
+   * - 172
+     - Verdict and commit.
+   * - 174
+     - The layer's cluster clock enables are high, and the clusters take
+       their configuration.
+   * - 178
+     - The feeders take their configuration, after the scoreboard's
+       compute query.
+   * - 180
+     - Every bank of the layer's regions is awake.
+   * - 181
+     - The first feeder read is granted.
+   * - 188
+     - The first flit reaches a PE.
+   * - 205
+     - The first lane is active.
+
+The verdict comes 35 cycles after the last beat, because the decoder read
+the beats in beat order and the interleaved bursts delivered beats 16 to 55
+late. With the bursts returned one after another (``+axi_no_interleave``)
+the same run gives the verdict at 141 and the first lane at 177.
