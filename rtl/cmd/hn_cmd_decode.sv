@@ -42,7 +42,11 @@ module hn_cmd_decode
     output hn_fault_field_e                  verdict_field,
     output hn_cmd_summary_t                  verdict_summary,
     output logic            [SB_REGIONS-1:0] verdict_used,
-    output logic                             busy
+    output logic                             busy,
+
+    // Sections parsed so far, for the early wake
+    output logic                  early_clusters,
+    output logic [SB_REGIONS-1:0] early_regions
 );
 
   localparam int LastBeat = (DESC_OFF_WEIGHT_ROUTES + MAX_CLUSTERS * DESC_ROUTE_BYTES) /
@@ -84,7 +88,6 @@ module hn_cmd_decode
 
   decode_state_e state_q;
   logic [SLOT_W-1:0] slot_q;
-  logic [DESC_BEAT_W-1:0] request_beat_q;
   logic capture_enable_q;
 
   // Read pipeline, matching the store's two-cycle read, then one register for the beat
@@ -102,10 +105,120 @@ module hn_cmd_decode
   assign start_decode = (state_q == DECODE_IDLE) && slot_fetching[slot_q] && head_arrived[slot_q] &&
       !slot_blocked[slot_q] &&
       (!(head_flags[slot_q].compute || head_flags[slot_q].weights) || config_free) && !clear;
-  assign read_valid = (state_q == DECODE_READ) && beat_arrived[slot_q][request_beat_q] && !clear;
-  assign read_addr = {slot_q, request_beat_q};
+
+  // Read four streams, each in beat order, taking every beat once it has landed: the front
+  // (flags, weight stream, semaphores, transfers), the layer sections, the feeder programs and the
+  // route tables. A stream opens only when every beat in its prerequisite mask has been read, so a
+  // check never sees a beat before the beats it is compared with, whatever order the bursts land in.
+  localparam int Streams = 4;
+  localparam int StreamW = $clog2(Streams);
+  localparam int StreamFront = 0;
+  localparam int StreamLayer = 1;
+  localparam int StreamPrograms = 2;
+  localparam int StreamRoutes = 3;
+  localparam int FrontLastBeat = XferLastBeat;
+  localparam int MappingLastBeat = DESC_OFF_PLACEMENT / AXI_BEAT_BYTES - 1;
+  localparam int ProgramLastBeat = DESC_OFF_ACT_ROUTES / AXI_BEAT_BYTES - 1;
+  localparam int RouteWait = 3;
+
+  function automatic logic [DESC_BEATS-1:0] beat_span(int first, int last);
+    logic [DESC_BEATS-1:0] span;
+    span = '0;
+    for (int beat = first; beat <= last; beat++) begin
+      span[beat] = 1'b1;
+    end
+    return span;
+  endfunction
+
+  localparam logic [Streams-1:0][DESC_BEAT_W-1:0] StreamFirst = {
+    DESC_BEAT_W'(ProgramLastBeat + 1),
+    DESC_BEAT_W'(PlacementLastBeat + 1),
+    DESC_BEAT_W'(LayerFirstBeat),
+    DESC_BEAT_W'(0)
+  };
+  localparam logic [Streams-1:0][DESC_BEAT_W-1:0] StreamLast = {
+    DESC_BEAT_W'(LastBeat),
+    DESC_BEAT_W'(ProgramLastBeat),
+    DESC_BEAT_W'(PlacementLastBeat),
+    DESC_BEAT_W'(FrontLastBeat)
+  };
+
+  // The feeder and look-ahead checks read the layer and mapping sections; the route check reads
+  // the placements, for its listeners, and the enable of every feeder program
+  localparam logic [Streams-1:0][DESC_BEATS-1:0] StreamNeeds = {
+    beat_span(LayerFirstBeat, ProgramLastBeat),
+    beat_span(LayerFirstBeat, MappingLastBeat),
+    {DESC_BEATS{1'b0}},
+    {DESC_BEATS{1'b0}}
+  };
+
+  logic [Streams-1:0][DESC_BEAT_W-1:0] stream_beat_q;
+  logic [Streams-1:0] stream_done_q;
+  logic [DESC_BEATS-1:0] parsed_q;
+  logic [RouteWait-1:0] route_wait_q;
+  logic [Streams-1:0] stream_open;
+  logic [Streams-1:0] stream_ready;
+  logic [Streams-1:0] stream_last;
+  logic [StreamW-1:0] pick;
+  logic [DESC_BEAT_W-1:0] request_beat;
+
+  always_comb begin
+    for (int stream = 0; stream < Streams; stream++) begin
+      stream_open[stream] = ((parsed_q & StreamNeeds[stream]) == StreamNeeds[stream]);
+    end
+    stream_open[StreamRoutes] = stream_open[StreamRoutes] && route_wait_q[RouteWait-1];
+  end
+
+  // Take the layer sections first, which the late checks wait for, then the programs
+  localparam int PickOrder[Streams] = '{StreamRoutes, StreamFront, StreamPrograms, StreamLayer};
+
+  always_comb begin
+    for (int stream = 0; stream < Streams; stream++) begin
+      stream_ready[stream] = stream_open[stream] && !stream_done_q[stream] &&
+          beat_arrived[slot_q][stream_beat_q[stream]];
+    end
+    pick = StreamW'(StreamLayer);
+    for (int rank = 0; rank < Streams; rank++) begin
+      if (stream_ready[PickOrder[rank]]) begin
+        pick = StreamW'(PickOrder[rank]);
+      end
+    end
+  end
+
+  assign request_beat = stream_beat_q[pick];
+  assign read_valid = (state_q == DECODE_READ) && (stream_ready != '0) && !clear;
+  assign read_addr = {slot_q, request_beat};
   assign read_fire = read_valid && read_grant;
-  assign all_read = read_fire && (request_beat_q == DESC_BEAT_W'(LastBeat));
+
+  always_comb begin
+    for (int stream = 0; stream < Streams; stream++) begin
+      stream_last[stream] = read_fire && (pick == StreamW'(stream)) &&
+          (stream_beat_q[stream] == StreamLast[stream]);
+    end
+  end
+
+  assign all_read = ((stream_done_q | stream_last) == '1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_beat_q <= StreamFirst;
+      stream_done_q <= '0;
+      parsed_q <= '0;
+      route_wait_q <= '0;
+    end else if (clear || start_decode) begin
+      stream_beat_q <= StreamFirst;
+      stream_done_q <= '0;
+      parsed_q <= '0;
+      route_wait_q <= '0;
+    end else begin
+      route_wait_q <= {route_wait_q[RouteWait-2:0], route_wait_q[0] || stream_last[StreamLayer]};
+      if (read_fire) begin
+        stream_beat_q[pick] <= stream_beat_q[pick] + 1'b1;
+        stream_done_q[pick] <= stream_last[pick];
+        parsed_q[request_beat] <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,7 +231,7 @@ module hn_cmd_decode
   end
 
   always_ff @(posedge clk) begin
-    pipe_beat_q <= {pipe_beat_q[1:0], request_beat_q};
+    pipe_beat_q <= {pipe_beat_q[1:0], request_beat};
   end
 
   // Register the store's read data before any rule looks at it
@@ -138,26 +251,20 @@ module hn_cmd_decode
     if (!rst_n) begin
       state_q <= DECODE_IDLE;
       slot_q <= '0;
-      request_beat_q <= '0;
       capture_enable_q <= 1'b0;
     end else if (clear) begin
       state_q <= DECODE_IDLE;
       slot_q <= restart_slot;
-      request_beat_q <= '0;
       capture_enable_q <= 1'b0;
     end else begin
       case (state_q)
         DECODE_IDLE: begin
           if (start_decode) begin
             state_q <= DECODE_READ;
-            request_beat_q <= '0;
             capture_enable_q <= head_flags[slot_q].compute;
           end
         end
         DECODE_READ: begin
-          if (read_fire) begin
-            request_beat_q <= request_beat_q + 1'b1;
-          end
           if (all_read) begin
             state_q <= DECODE_WAIT;
           end
@@ -661,6 +768,50 @@ module hn_cmd_decode
     verdict_used[SB_COMPUTE_OUTPUT] = compute;
     verdict_used[SB_COMPUTE_SPILL] = compute && spill_used;
     verdict_used[SB_STORE] = flags_q.store;
+  end
+
+  // Sections parsed for the early wake: the flags, the transfers and the layer sections
+  logic head_seen_q;
+  logic front_seen_q;
+  logic layer_seen_q;
+  logic early_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_seen_q  <= 1'b0;
+      front_seen_q <= 1'b0;
+      layer_seen_q <= 1'b0;
+    end else if (clear || start_decode) begin
+      head_seen_q  <= 1'b0;
+      front_seen_q <= 1'b0;
+      layer_seen_q <= 1'b0;
+    end else begin
+      if (data_valid && (data_beat == DESC_BEAT_W'(0))) begin
+        head_seen_q <= 1'b1;
+      end
+      if (data_valid && (data_beat == DESC_BEAT_W'(FrontLastBeat))) begin
+        front_seen_q <= 1'b1;
+      end
+      if (late_start_q) begin
+        layer_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  assign early_active   = (state_q != DECODE_IDLE) && !slot_blocked[slot_q] && head_seen_q;
+  assign early_clusters = early_active && layer_seen_q && compute;
+
+  always_comb begin
+    early_regions = '0;
+    if (early_active) begin
+      for (int region = 0; region < SB_REGIONS; region++) begin
+        if (sb_region_phase(region) == PHASE_COMPUTE) begin
+          early_regions[region] = verdict_used[region] && layer_seen_q;
+        end else begin
+          early_regions[region] = verdict_used[region] && front_seen_q;
+        end
+      end
+    end
   end
 
   assign verdict_valid = verdict_fire;

@@ -29,6 +29,8 @@ module tb_hn_cmd_rules;
   logic [SLOTS-1:0] slot_fetching;
   hn_desc_flags_t [SLOTS-1:0] head_flags;
   logic [SLOTS-1:0][DESC_BEATS-1:0] beat_arrived;
+  logic early_clusters;
+  logic [SB_REGIONS-1:0] early_regions;
   logic config_free;
   logic read_valid;
   logic [DESC_RAM_ADDR_W-1:0] read_addr;
@@ -95,7 +97,9 @@ module tb_hn_cmd_rules;
       .verdict_field     (verdict_field),
       .verdict_summary   (verdict_summary),
       .verdict_used      (verdict_used),
-      .busy              (decode_busy)
+      .busy              (decode_busy),
+      .early_clusters    (early_clusters),
+      .early_regions     (early_regions)
   );
 
   hn_cmd_config #(
@@ -154,7 +158,64 @@ module tb_hn_cmd_rules;
   end
 
   assign ram_data = store[read_addr_q2];
-  assign beat_arrived = '1;
+
+  // Landing of the four bursts of a descriptor, one beat a cycle from the offer: all at once, in
+  // burst order, routes and programs ahead of the layer, reversed, or interleaved at random
+  localparam int Landings = 5;
+  localparam int BurstBeats = DESC_BEATS / 4;
+
+  int landing;
+  int land_cycle  [DESC_BEATS];
+  int offer_cycle;
+  int cycle;
+  int landings_run[  Landings];
+
+  task automatic plan_landing(int kind);
+    int order[4];
+    int next[4];
+    int slot_cycle;
+    landing = kind;
+    case (kind)
+      1: order = '{0, 1, 2, 3};
+      2: order = '{0, 3, 2, 1};
+      3: order = '{3, 2, 1, 0};
+      default: order = '{0, 1, 2, 3};
+    endcase
+    for (int burst = 0; burst < 4; burst++) begin
+      for (int beat = 0; beat < BurstBeats; beat++) begin
+        land_cycle[order[burst]*BurstBeats+beat] = (kind == 0) ? 0 : burst * BurstBeats + beat + 1;
+      end
+    end
+
+    // Interleave beat by beat, keeping the beat order inside each burst
+    if (kind == 4) begin
+      next = '{0, 0, 0, 0};
+      slot_cycle = 1;
+      while (slot_cycle <= DESC_BEATS) begin
+        int burst;
+        burst = $urandom_range(0, 3);
+        if (next[burst] < BurstBeats) begin
+          land_cycle[burst*BurstBeats+next[burst]] = slot_cycle;
+          next[burst]++;
+          slot_cycle++;
+        end
+      end
+    end
+    landings_run[kind]++;
+  endtask
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  always_comb begin
+    beat_arrived = '1;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int beat = 0; beat < DESC_BEATS; beat++) begin
+        beat_arrived[slot][beat] = (cycle - offer_cycle) >= land_cycle[beat];
+      end
+    end
+  end
 
   initial begin
     clk = 1'b0;
@@ -1105,6 +1166,8 @@ module tb_hn_cmd_rules;
       store[slot*DESC_BEATS+beat] = bits[beat*AXI_DATA_W+:AXI_DATA_W];
     end
     @(negedge clk);
+    plan_landing(case_number % Landings);
+    offer_cycle = cycle;
     head_flags[slot] = desc.flags;
     slot_fetching[slot] = 1'b1;
     waited = 0;
@@ -2125,6 +2188,10 @@ module tb_hn_cmd_rules;
     check(field_counts.exists(0) && field_counts.exists(int'(FIELD_ROUTE)) && field_counts.exists(
           int'(FIELD_CHANNEL_BLOCK)) && field_counts.exists(int'(FIELD_OUTPUT_GROUP)),
           "random mappings reach legal, route, block and group verdicts");
+    for (int kind = 0; kind < Landings; kind++) begin
+      check(landings_run[kind] > 0, $sformatf(
+            "descriptors decoded with burst landing %0d (%0d)", kind, landings_run[kind]));
+    end
     $display("tb_hn_cmd_rules: longest verdict %0d cycles after the slot was offered",
              longest_verdict);
     $display("tb_hn_cmd_rules: %0d passed, %0d failed", passed, failed);
