@@ -13,6 +13,7 @@ rtl/cmd/hn_cmd_lookahead_check.sv
 rtl/cmd/hn_cmd_chain_check.sv
 rtl/cmd/hn_cmd_route_check.sv
 rtl/cmd/hn_cmd_decode.sv
+rtl/cmd/hn_cmd_wake.sv
 rtl/cmd/hn_cmd_config.sv
 rtl/cmd/hn_cmd_ecc.sv
 rtl/cmd/hn_cmd_scoreboard.sv

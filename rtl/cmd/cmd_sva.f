@@ -5,4 +5,5 @@ rtl/cmd/sva/hn_cmd_port_checker.sv
 rtl/cmd/sva/hn_cmd_config_checker.sv
 rtl/cmd/sva/hn_cmd_ecc_checker.sv
 rtl/cmd/sva/hn_cmd_decode_checker.sv
+rtl/cmd/sva/hn_cmd_wake_checker.sv
 rtl/cmd/sva/hn_cmd_bind.sv

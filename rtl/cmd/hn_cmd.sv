@@ -221,6 +221,8 @@ module hn_cmd
   hn_cmd_summary_t verdict_summary;
   logic [SB_REGIONS-1:0] verdict_used;
   logic decode_busy;
+  logic early_clusters;
+  logic [SB_REGIONS-1:0] early_regions;
 
   hn_cmd_decode #(
       .MESH_DIM(MESH_DIM)
@@ -253,10 +255,13 @@ module hn_cmd
       .verdict_field     (verdict_field),
       .verdict_summary   (verdict_summary),
       .verdict_used      (verdict_used),
-      .busy              (decode_busy)
+      .busy              (decode_busy),
+      .early_clusters    (early_clusters),
+      .early_regions     (early_regions)
   );
 
   // Phases
+  logic [MESH_DIM*MESH_DIM-1:0] phase_cluster_hold;
   logic [SLOT_W-1:0] head_slot;
   logic slot_retire;
   logic [SLOTS-1:0] ecc_fault_set;
@@ -404,12 +409,13 @@ module hn_cmd
       .record                  (phase_record),
       .fault_ready             (fault_ready),
       .fault_record            (fault_record),
-      .cluster_hold            (cmd_power_cluster_hold),
+      .cluster_hold            (phase_cluster_hold),
       .layer_active            (cmd_regs_layer_active)
   );
 
   // Hazard scoreboard
   logic sb_busy;
+  logic [GB_BANKS-1:0] sb_bank_hold;
 
   hn_cmd_scoreboard u_scoreboard (
       .clk                (clk),
@@ -436,9 +442,32 @@ module hn_cmd
       .store_query_slot   (sb_store_query_slot),
       .store_ok           (sb_store_ok),
       .store_ok_slot      (sb_store_ok_slot),
-      .bank_hold          (cmd_power_bank_hold),
+      .bank_hold          (sb_bank_hold),
       .busy               (sb_busy)
   );
+
+  // Early wake of the descriptor in decode, while no older descriptor is in flight
+  logic [MESH_DIM*MESH_DIM-1:0] wake_cluster_hold;
+  logic [GB_BANKS-1:0] wake_bank_hold;
+
+  hn_cmd_wake #(
+      .MESH_DIM(MESH_DIM)
+  ) u_wake (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (fault_clear),
+      .fault_active  (fault_active),
+      .oldest        (verdict_slot == head_slot),
+      .early_clusters(early_clusters),
+      .early_regions (early_regions),
+      .cluster_enable(verdict_summary.cluster_enable),
+      .regions       (verdict_summary.regions),
+      .cluster_hold  (wake_cluster_hold),
+      .bank_hold     (wake_bank_hold)
+  );
+
+  assign cmd_power_cluster_hold = phase_cluster_hold | wake_cluster_hold;
+  assign cmd_power_bank_hold = sb_bank_hold | wake_bank_hold;
 
   // Unit configurations
   hn_cmd_take_t [ECC_SOURCES-1:0] layer_take;

@@ -8,6 +8,8 @@ bind hn_cmd_phase hn_cmd_phase_checker u_checker (.*);
 
 bind hn_cmd_decode hn_cmd_decode_checker u_checker (.*);
 
+bind hn_cmd_wake hn_cmd_wake_checker #(.MESH_DIM(MESH_DIM)) u_checker (.*);
+
 bind hn_cmd hn_cmd_port_checker #(.MESH_DIM(MESH_DIM)) u_checker (.*);
 
 // Bind the configuration queue checker above the queue, because the slot of each compute start
