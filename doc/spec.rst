@@ -1402,6 +1402,43 @@ that have effects. A descriptor that breaks a rule is faulted with
 ``FAULT_ILLEGAL_DESC`` and the field identifier below in the record's detail
 word. When a descriptor breaks several rules, the record names one of them.
 
+The decoder starts on a descriptor once its beat 0 has landed and, for a
+compute or weights descriptor, once the configuration capture is free. It
+then reads the beats from the descriptor store, one a cycle, in four
+streams that each keep beat order: the front (beats 0 to 14), the layer
+sections (16 to 31), the feeder programs (32 to 47) and the route tables
+(48 to 55). A beat is read once it has landed, so the bursts of the ring
+read can land in any order or interleaved. A stream opens only when every
+beat it is compared with has been read:
+
+.. list-table:: Decoder streams
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Stream
+     - Beats
+     - Opens when these beats have been read
+   * - Front
+     - 0 to 14
+     - at once
+   * - Layer sections
+     - 16 to 31
+     - at once
+   * - Feeder programs
+     - 32 to 47
+     - 16 to 27 (layer and mapping)
+   * - Route tables
+     - 48 to 55
+     - 16 to 47 (placements and every program's enable), and 3 cycles
+       after beat 31 for the listener stages
+
+The layer, mapping, fold, pool and chain checks start when beat 31 has been
+read. When two streams are ready in one cycle, the layer sections go first,
+then the feeder programs, the front and the route tables. The verdict comes
+once every stream is read and every check is done. A slot still leaves its
+fetch phase only once the ring read has been answered, so a read error on
+any beat of the descriptor faults it before any phase with effects.
+
 .. list-table:: Legality rules
    :header-rows: 1
    :widths: 24 8 68
@@ -1671,6 +1708,8 @@ the last of them:
 
 * An unretired, validated layer includes the cluster and has not drained
   there.
+* The compute descriptor in decode includes the cluster and is the oldest
+  descriptor in flight (the early wake below).
 * The cluster reports itself busy.
 * A valid is waiting at one of its activation, weight, chain or reload
   inputs, or a configuration is offered to it.
@@ -1692,8 +1731,9 @@ completes the handshake itself, without waking the cluster. A cluster that
 the mapping leaves out is never held by its layer, is never busy, is sent no
 flit and is offered no configuration. Once its clock enable is low, it
 stays low from the offer of the layer's configuration until the offer of a
-later layer that includes the cluster, unless a doorbell wake or a flush
-comes first. The cluster then takes exactly that later layer's
+later layer that includes the cluster, unless a doorbell wake, a flush or
+the early wake of a later descriptor that is the oldest in flight comes
+first. The cluster then takes exactly that later layer's
 configuration. Its switch ports follow the layers in the order the
 sequencer publishes them, so the skipped layer does not disturb the layer
 order, although the cluster may see two layers of the same parity in a row.
@@ -1719,6 +1759,26 @@ macro, and a request to a bank that is not awake waits. Buffer contents
 survive sleep. When the block is idle all clusters are gated and all banks
 sleep. ``POWER_STATUS`` shows the clock-on bit of each cluster and the
 awake bit of each bank.
+
+The descriptor in decode wakes what it names before its verdict, but only
+while it is the oldest descriptor in flight, so that no validated layer is
+unretired. Its clusters (``cluster_enable`` of a compute descriptor) are
+held from the cycle after its beat 0 and its layer sections have been read.
+Each region it uses holds its banks from the cycle after its section has
+been read: the transfer regions once the front has been read, each only if
+its load or store flag is set, and the layer's regions once beat 0 and the
+layer sections have been read, the residual region only with
+``residual_enable`` and the spill region only when a cluster spills or
+reloads. A region with a row count of 0 holds no bank. The early holds end
+in the second cycle after the verdict, and a legal descriptor's own layer
+and regions hold the same clusters and banks from that cycle. After a
+refused descriptor the clusters and banks fall to the idle rule, which
+counts from the end of the fault sequence's flush. The early holds are low
+while the fault sequence runs and while the slot in decode is blocked by a
+fault, so a flush or a fetch fault ends them. While an older descriptor is
+in flight, even one whose layer has drained, nothing is woken early, and a
+cluster that the running layer leaves out stays gated until the offer of a
+later layer.
 
 Reset
 =====
@@ -1786,7 +1846,8 @@ memory. The ``MAC_ACTIVE`` counter gives the sum.
      - at most 200 cycles
      - From the cycle the doorbell write is accepted to the first cycle with a
        lane active, after sleep, with the first input resident and a memory
-       model of 64-cycle read latency.
+       model of 64-cycle read latency that returns the beats of concurrent
+       bursts interleaved at random (seed 1).
      - ``make test-top-wake``, part of ``make test``. The README gives the
        measured figure.
    * - Cluster clock enables low after the last completion record

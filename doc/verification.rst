@@ -80,7 +80,12 @@ Tests
        the link rule and the feeder edge rule,
        output widths, every rule at its limit and one past it, 400
        random mappings, and 200 random feeder loop nests against the
-       look-ahead rule.
+       look-ahead rule. The cases take turns at five landing orders of the
+       descriptor's four bursts: all at once, in order, routes and programs
+       ahead of the layer sections, reversed, and interleaved at random.
+       The decoder's checker asserts that no feeder program is read before
+       the layer and mapping sections, and no route table before every
+       program.
      - passes
    * - ``test-cmd-units``
      - The record writer, semaphore poller, fault sequence and write issue
