@@ -710,6 +710,102 @@ the specification alone, without reading the RTL.
        at the slow corner. The full synthesis has not been run on this
        RTL.
 
+Wake latency
+============
+
+The change that reads a descriptor in four streams as its beats land and
+wakes the clusters and banks of the descriptor in decode was reviewed in
+the same way before its RTL was written. The reviewer had the requirements,
+the specification and the plan.
+
+.. list-table:: Review findings on the wake plan
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - The verdict can come before the last beats of the ring read, which
+       no stream reads, have been answered. A read error on them would then
+       arrive after phases with effects had started.
+     - high (rule broken)
+     - None needed in the decoder. A slot leaves its fetch phase only with
+       a legal verdict and the ring read's answer, so no load, compute,
+       store or semaphore write starts before a read error is known. The
+       commit only fills shadows, which the fault flush clears. The
+       specification now states the rule under Validation.
+     - ``test-top-faults`` (passes) has read errors among
+       outstanding reads. No test holds the last beats of a ring read and
+       then returns an error.
+   * - Reading the layer stream before beat 0 would load the capture while
+       a committed layer still waits there, or hold transfer-only
+       descriptors behind the capture.
+     - high (wrong data)
+     - The decoder starts a descriptor only after beat 0 has landed and,
+       for a compute or weights descriptor, only once the capture is free,
+       as before. A transfer-only descriptor never loads the capture. The
+       decoder's checker asserts that no beat is captured while the
+       capture holds a layer.
+     - ``test-cmd-rules`` (passes), ``test-top-random``
+       (passes), ``test-top-2x2-random`` (not run on this revision).
+   * - The saving depends on the landing order. With the layer burst last,
+       the programs and routes still follow it through one read port, and
+       the verdict is no earlier than with the old decoder.
+     - medium (target missed)
+     - Partly fixed. The feeder programs wait only for the layer and
+       mapping beats (16 to 27), not for the placements. The route check
+       still needs every program's enable and the listeners from the
+       placements, so the route tables follow both. Splitting the route
+       check and a second store read port were not built.
+     - ``test-cmd-rules`` (passes) lands the bursts in order,
+       reversed, routes and programs first and interleaved.
+       ``test-top-wake`` (passes, 199 cycles) measures seed 1 only.
+   * - The wake target's result depends on a return order that the
+       specification did not state. With burst 0 last the weight read
+       starts late and no decoder meets 200 cycles.
+     - medium (target fragile)
+     - The target's row now states the memory model's interleaving and the
+       seed. The target is unchanged.
+     - ``test-top-wake`` (passes, 199 cycles). The burst-0-last order is not
+       measured.
+   * - The early wake saves about 2 cycles, which the plan did not count,
+       and it breaks the unused-cluster rule as the specification worded
+       it when two jobs are queued.
+     - low (cost and clarity)
+     - Counted. In the measured run the banks are awake 30 cycles before
+       the first feeder read and the clusters take their configuration one
+       cycle after the verdict instead of two, and the first lane follows
+       the verdict by 32 cycles instead of 33. The Power section now lists the early wake among the
+       conditions and among the exceptions to the unused-cluster rule.
+     - ``test-top-wake`` (passes, 199 cycles), ``test-top-idle-unused``
+       (passes).
+   * - Taking the head fields from the DMA's beat register adds a path
+       with a 41-bit add across a unit boundary.
+     - low (timing)
+     - That step was dropped, so the weight read leaves as before.
+     - None needed.
+   * - Under the descriptor slot rework, a slot can be the head while older
+       drained descriptors still store, so "oldest in flight" no longer
+       means that no validated layer is unretired.
+     - low (clarity)
+     - With the slot tracker of this revision the head slot is the oldest
+       unretired descriptor. The early wake is armed by the decode slot
+       being the head slot, and the rework must extend that to its older
+       descriptors.
+     - Not tested on the rework.
+   * - A late fetch error can arrive after the descriptor has handed its
+       slot on under the slot rework.
+     - high (wrong charge)
+     - As the first row, the slot leaves its fetch phase only with the
+       ring read's answer, so it cannot hand on before it.
+     - As the first row.
+   * - The slot rework brings more descriptors to decode while the capture
+       holds a layer.
+     - medium (wrong data)
+     - As the second row, the decoder's start rule is unchanged.
+     - As the second row.
+
 Protocol models
 ===============
 
