@@ -2155,7 +2155,43 @@ of concurrent bursts.
    * - 205
      - The first lane is active.
 
-The verdict comes 35 cycles after the last beat, because the decoder read
+The verdict came 35 cycles after the last beat, because that decoder read
 the beats in beat order and the interleaved bursts delivered beats 16 to 55
 late. With the bursts returned one after another (``+axi_no_interleave``)
-the same run gives the verdict at 141 and the first lane at 177.
+the same run gave the verdict at 141 and the first lane at 177.
+
+The decoder now reads its four streams as the beats land (see
+`Validation`_), and the descriptor in decode wakes its clusters and banks
+early (see `Power`_). The same run then gives:
+
+.. list-table:: Doorbell to first MAC, streams and early wake
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Step
+   * - 3 to 149
+     - As above, up to the first weight beat. The layer sections' last
+       beat (31) lands at 137.
+   * - 141
+     - The early wake raises the layer's cluster clock enables, once the
+       layer sections have been read.
+   * - 146
+     - Every bank of the layer's regions is awake.
+   * - 167
+     - Verdict and commit.
+   * - 168
+     - The clusters take their configuration.
+   * - 173
+     - The feeders take their configuration.
+   * - 176
+     - The first feeder read is granted.
+   * - 182
+     - The first flit reaches a PE.
+   * - 199
+     - The first lane is active.
+
+The target is met by one cycle. In this run beat 31 lands last, so the
+route tables and the late checks still wait for it, and the verdict follows
+30 cycles later, most of it in the pool and mapping walks that start when
+beat 31 has been read.

@@ -380,9 +380,9 @@ Tests
        gated and banks all asleep must raise every cluster clock enable
        by the third cycle after the accepted doorbell write. A memory stall
        of 400 cycles in the middle of a two-pass layer must not gate a used
-       cluster. No case may hang.
-     - fails, listed as a known issue
-       200-cycle target.
+       cluster. No case may hang. The test prints the cycle of every step
+       from the doorbell to the first lane.
+     - passes (199 cycles)
    * - ``test-top-host``
      - Three jobs into a completion queue of two entries, where the third
        record must wait until software advances ``CQ_HEAD``. A store and a
