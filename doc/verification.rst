@@ -80,7 +80,12 @@ Tests
        the link rule and the feeder edge rule,
        output widths, every rule at its limit and one past it, 400
        random mappings, and 200 random feeder loop nests against the
-       look-ahead rule.
+       look-ahead rule. The cases take turns at five landing orders of the
+       descriptor's four bursts: all at once, in order, routes and programs
+       ahead of the layer sections, reversed, and interleaved at random.
+       The decoder's checker asserts that no feeder program is read before
+       the layer and mapping sections, and no route table before every
+       program.
      - passes
    * - ``test-cmd-units``
      - The record writer, semaphore poller, fault sequence and write issue
@@ -378,9 +383,9 @@ Tests
        gated and banks all asleep must raise every cluster clock enable
        by the third cycle after the accepted doorbell write. A memory stall
        of 400 cycles in the middle of a two-pass layer must not gate a used
-       cluster. No case may hang.
-     - fails, listed as a known issue
-       200-cycle target.
+       cluster. No case may hang. The test prints the cycle of every step
+       from the doorbell to the first lane.
+     - passes (199 cycles)
    * - ``test-top-host``
      - Three jobs into a completion queue of two entries, where the third
        record must wait until software advances ``CQ_HEAD``. A store and a
