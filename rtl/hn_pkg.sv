@@ -92,7 +92,9 @@ package hn_pkg;
   localparam int JOB_QUEUE_DEPTH = 4;
   localparam int FLUSH_CYCLES = 32;
   localparam int SEM_POLL_INTERVAL = 64;
-  localparam int DESC_IN_FLIGHT = 4;
+  // A descriptor holds a slot from fetch to drain and a tail entry from drain to retire
+  localparam int DESC_SLOTS = 4;
+  localparam int DESC_IN_FLIGHT = 2 * DESC_SLOTS;
   localparam int JOB_SEQ_W = 16;
   localparam int DESC_SEQ_W = 8;
   localparam int RING_INDEX_W = 16;

@@ -18,6 +18,7 @@ rtl/cmd/hn_cmd_ecc.sv
 rtl/cmd/hn_cmd_scoreboard.sv
 rtl/cmd/hn_cmd_sem.sv
 rtl/cmd/hn_cmd_slots.sv
+rtl/cmd/hn_cmd_tails.sv
 rtl/cmd/hn_cmd_responses.sv
 rtl/cmd/hn_cmd_phase.sv
 rtl/cmd/hn_cmd_issue.sv

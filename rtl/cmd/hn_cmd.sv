@@ -154,6 +154,7 @@ module hn_cmd
   logic [SLOTS-1:0] head_weight_ok;
   logic issue_ram_valid;
   logic [DESC_RAM_ADDR_W-1:0] issue_ram_addr;
+  logic issue_ram_parity;
   logic issue_ram_grant;
   logic decode_ram_valid;
   logic [DESC_RAM_ADDR_W-1:0] decode_ram_addr;
@@ -197,6 +198,7 @@ module hn_cmd
       .head_weight_ok     (head_weight_ok),
       .issue_read_valid   (issue_ram_valid),
       .issue_read_addr    (issue_ram_addr),
+      .issue_read_parity  (issue_ram_parity),
       .issue_read_grant   (issue_ram_grant),
       .decode_read_valid  (decode_ram_valid),
       .decode_read_addr   (decode_ram_addr),
@@ -258,9 +260,14 @@ module hn_cmd
 
   // Phases
   logic [SLOT_W-1:0] head_slot;
+  logic slot_handoff;
+  logic [SLOTS-1:0] tail_used;
+  logic [SLOT_W-1:0] tail_head;
   logic slot_retire;
   logic [SLOTS-1:0] ecc_fault_set;
   hn_cmd_fault_t [SLOTS-1:0] ecc_fault;
+  logic [SLOTS-1:0] ecc_tail_fault_set;
+  hn_cmd_fault_t [SLOTS-1:0] ecc_tail_fault;
   logic phase_busy;
   logic weights_request;
   logic weights_grant;
@@ -288,6 +295,7 @@ module hn_cmd
   logic sb_insert_valid;
   logic [SLOT_W-1:0] sb_insert_slot;
   logic [SLOTS-1:0][SB_REGIONS-1:0] sb_release;
+  logic [SLOTS-1:0] sb_release_tails;
   logic sb_load_query_valid;
   logic [SLOT_W-1:0] sb_load_query_slot;
   logic [LoadW-1:0] sb_load_query_xfer;
@@ -298,10 +306,6 @@ module hn_cmd
   logic [SLOT_W-1:0] sb_compute_query_slot;
   logic sb_compute_ok;
   logic [SLOT_W-1:0] sb_compute_ok_slot;
-  logic sb_store_query_valid;
-  logic [SLOT_W-1:0] sb_store_query_slot;
-  logic sb_store_ok;
-  logic [SLOT_W-1:0] sb_store_ok_slot;
   logic config_commit;
   logic [31:0] config_commit_bytes;
   logic config_discard;
@@ -336,6 +340,9 @@ module hn_cmd
       .slot_fetching           (slot_fetching),
       .slot_blocked            (slot_blocked),
       .head_slot               (head_slot),
+      .slot_handoff            (slot_handoff),
+      .tail_used               (tail_used),
+      .tail_head               (tail_head),
       .slot_retire             (slot_retire),
       .busy                    (phase_busy),
       .verdict_valid           (verdict_valid),
@@ -375,6 +382,7 @@ module hn_cmd
       .sb_insert_valid         (sb_insert_valid),
       .sb_insert_slot          (sb_insert_slot),
       .sb_release              (sb_release),
+      .sb_release_tails        (sb_release_tails),
       .sb_load_query_valid     (sb_load_query_valid),
       .sb_load_query_slot      (sb_load_query_slot),
       .sb_load_query_xfer      (sb_load_query_xfer),
@@ -385,10 +393,6 @@ module hn_cmd
       .sb_compute_query_slot   (sb_compute_query_slot),
       .sb_compute_ok           (sb_compute_ok),
       .sb_compute_ok_slot      (sb_compute_ok_slot),
-      .sb_store_query_valid    (sb_store_query_valid),
-      .sb_store_query_slot     (sb_store_query_slot),
-      .sb_store_ok             (sb_store_ok),
-      .sb_store_ok_slot        (sb_store_ok_slot),
       .config_commit           (config_commit),
       .config_commit_bytes     (config_commit_bytes),
       .config_discard          (config_discard),
@@ -399,6 +403,8 @@ module hn_cmd
       .psum_cmd_done           (psum_cmd_done),
       .ecc_fault_set           (ecc_fault_set),
       .ecc_fault               (ecc_fault),
+      .ecc_tail_fault_set      (ecc_tail_fault_set),
+      .ecc_tail_fault          (ecc_tail_fault),
       .record_valid            (phase_record_valid),
       .record_ready            (phase_record_ready),
       .record                  (phase_record),
@@ -422,6 +428,8 @@ module hn_cmd
       .insert_used        (verdict_used),
       .insert_ranges      (verdict_summary.ranges),
       .release_regions    (sb_release),
+      .handoff            (slot_handoff),
+      .release_tails      (sb_release_tails),
       .load_query_valid   (sb_load_query_valid),
       .load_query_slot    (sb_load_query_slot),
       .load_query_xfer    (sb_load_query_xfer),
@@ -432,10 +440,6 @@ module hn_cmd
       .compute_query_slot (sb_compute_query_slot),
       .compute_ok         (sb_compute_ok),
       .compute_ok_slot    (sb_compute_ok_slot),
-      .store_query_valid  (sb_store_query_valid),
-      .store_query_slot   (sb_store_query_slot),
-      .store_ok           (sb_store_ok),
-      .store_ok_slot      (sb_store_ok_slot),
       .bank_hold          (cmd_power_bank_hold),
       .busy               (sb_busy)
   );
@@ -504,18 +508,23 @@ module hn_cmd
   end
 
   hn_cmd_ecc u_ecc (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (fault_clear),
-      .fault_active(fault_active),
-      .slot_used   (~slot_free),
-      .head_slot   (head_slot),
-      .retire      (slot_retire),
-      .layer_take  (layer_take),
-      .report_valid(ecc_report_valid),
-      .report      (ecc_report),
-      .fault_set   (ecc_fault_set),
-      .fault       (ecc_fault)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (fault_clear),
+      .fault_active  (fault_active),
+      .slot_used     (~slot_free),
+      .head_slot     (head_slot),
+      .handoff       (slot_handoff),
+      .tail_used     (tail_used),
+      .tail_head     (tail_head),
+      .retire        (slot_retire),
+      .layer_take    (layer_take),
+      .report_valid  (ecc_report_valid),
+      .report        (ecc_report),
+      .fault_set     (ecc_fault_set),
+      .fault         (ecc_fault),
+      .tail_fault_set(ecc_tail_fault_set),
+      .tail_fault    (ecc_tail_fault)
   );
 
   // Records
@@ -608,6 +617,7 @@ module hn_cmd
       .record_payload     (record_write_payload),
       .ram_read_valid     (issue_ram_valid),
       .ram_read_addr      (issue_ram_addr),
+      .ram_read_parity    (issue_ram_parity),
       .ram_data_valid     (ram_data_valid),
       .ram_data_for_issue (ram_data_for_issue),
       .ram_data           (ram_data),

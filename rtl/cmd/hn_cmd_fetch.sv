@@ -50,6 +50,7 @@ module hn_cmd_fetch
     // Descriptor store reads: the issue unit first, then the decoder
     input  logic                       issue_read_valid,
     input  logic [DESC_RAM_ADDR_W-1:0] issue_read_addr,
+    input  logic                       issue_read_parity,
     output logic                       issue_read_grant,
     input  logic                       decode_read_valid,
     input  logic [DESC_RAM_ADDR_W-1:0] decode_read_addr,
@@ -118,6 +119,7 @@ module hn_cmd_fetch
   logic beat_valid_q;
   hn_desc_beat_t beat_q;
   logic [SLOT_W-1:0] beat_slot_q;
+  logic beat_parity_q;
   logic [DESC_NUMBER_W-1:0] incoming_number;
   logic [SLOT_W-1:0] incoming_slot;
   logic incoming_keep;
@@ -139,6 +141,7 @@ module hn_cmd_fetch
     if (incoming_keep) begin
       beat_q <= dma_cmd_desc_beat;
       beat_slot_q <= incoming_slot;
+      beat_parity_q <= incoming_number[SLOT_W];
     end
   end
 
@@ -217,9 +220,12 @@ module hn_cmd_fetch
   assign head_weight_bytes = head_bytes_q;
   assign head_weight_ok = head_ok_q;
 
-  // Descriptor store, one row per beat
+  // Descriptor store, one row per beat, with the store transfer in its parity's reserved rows
   logic ram_read_enable;
   logic [DESC_RAM_ADDR_W-1:0] ram_read_addr;
+  logic [SLOT_W-1:0] decode_read_slot;
+  logic [DESC_BEAT_W-1:0] decode_read_beat;
+  logic ram_write;
   logic issue_pipe_q;
   logic issue_data_q;
   logic ram_rd_valid;
@@ -227,7 +233,19 @@ module hn_cmd_fetch
   assign issue_read_grant = issue_read_valid;
   assign decode_read_grant = decode_read_valid & ~issue_read_valid;
   assign ram_read_enable = issue_read_valid | decode_read_valid;
-  assign ram_read_addr = issue_read_valid ? issue_read_addr : decode_read_addr;
+  assign {decode_read_slot, decode_read_beat} = decode_read_addr;
+  assign ram_read_addr = issue_read_valid ? desc_row(
+      issue_read_addr[DESC_RAM_ADDR_W-1:DESC_BEAT_W],
+      issue_read_parity,
+      issue_read_addr[DESC_BEAT_W-1:0]
+  ) : desc_row(
+      decode_read_slot, slot_number_q[decode_read_slot][SLOT_W], decode_read_beat
+  );
+  assign ram_write = beat_valid_q & (beat_q.beat < DESC_BEAT_W'(STORE_ROW_FIRST));
+
+  if (STORE_ROW_FIRST + 2 * XFER_BEATS > DESC_BEATS) begin : gen_store_rows_check
+    $error("hn_cmd_fetch: the reserved rows cannot hold two store transfers");
+  end
 
   hn_rf_1r1w #(
       .ROWS (DESC_RAM_ROWS),
@@ -235,8 +253,8 @@ module hn_cmd_fetch
   ) u_store (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_en   (beat_valid_q),
-      .wr_addr ({beat_slot_q, beat_q.beat}),
+      .wr_en   (ram_write),
+      .wr_addr (desc_row(beat_slot_q, beat_parity_q, beat_q.beat)),
       .wr_data (beat_q.data),
       .rd_en   (ram_read_enable),
       .rd_addr (ram_read_addr),

@@ -55,6 +55,7 @@ module hn_cmd_issue
     // Descriptor store reads
     output logic                       ram_read_valid,
     output logic [DESC_RAM_ADDR_W-1:0] ram_read_addr,
+    output logic                       ram_read_parity,
     input  logic                       ram_data_valid,
     input  logic                       ram_data_for_issue,
     input  logic [     AXI_DATA_W-1:0] ram_data,
@@ -166,6 +167,7 @@ module hn_cmd_issue
 
   assign ram_read_valid = (build_state_q == BUILD_READ) && !clear;
   assign ram_read_addr = {build_slot_q, first_beat + DESC_BEAT_W'(read_part_q)};
+  assign ram_read_parity = build_seq_q.desc[PURPOSE_W+SLOT_W];
   assign build_xfer = build_beats_q;
 
   // Read command register

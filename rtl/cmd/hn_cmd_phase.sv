@@ -34,6 +34,9 @@ module hn_cmd_phase
     output logic [SLOTS-1:0] slot_fetching,
     output logic [SLOTS-1:0] slot_blocked,
     output logic [SLOT_W-1:0] head_slot,
+    output logic slot_handoff,
+    output logic [SLOTS-1:0] tail_used,
+    output logic [SLOT_W-1:0] tail_head,
     output logic slot_retire,
     output logic busy,
 
@@ -84,6 +87,7 @@ module hn_cmd_phase
     output logic                                     sb_insert_valid,
     output logic [       SLOT_W-1:0]                 sb_insert_slot,
     output logic [        SLOTS-1:0][SB_REGIONS-1:0] sb_release,
+    output logic [        SLOTS-1:0]                 sb_release_tails,
     output logic                                     sb_load_query_valid,
     output logic [       SLOT_W-1:0]                 sb_load_query_slot,
     output logic [$clog2(LOADS)-1:0]                 sb_load_query_xfer,
@@ -94,10 +98,6 @@ module hn_cmd_phase
     output logic [       SLOT_W-1:0]                 sb_compute_query_slot,
     input  logic                                     sb_compute_ok,
     input  logic [       SLOT_W-1:0]                 sb_compute_ok_slot,
-    output logic                                     sb_store_query_valid,
-    output logic [       SLOT_W-1:0]                 sb_store_query_slot,
-    input  logic                                     sb_store_ok,
-    input  logic [       SLOT_W-1:0]                 sb_store_ok_slot,
 
     // Configuration
     output logic        config_commit,
@@ -114,6 +114,8 @@ module hn_cmd_phase
     // Buffer errors charged by their owners
     input logic          [SLOTS-1:0] ecc_fault_set,
     input hn_cmd_fault_t [SLOTS-1:0] ecc_fault,
+    input logic          [SLOTS-1:0] ecc_tail_fault_set,
+    input hn_cmd_fault_t [SLOTS-1:0] ecc_tail_fault,
 
     // Records and faults
     output logic               record_valid,
@@ -148,12 +150,23 @@ module hn_cmd_phase
   logic [SLOTS-1:0] feeder_done_q;
   logic [SLOTS-1:0] post_done_q;
   logic [SLOTS-1:0] psum_done_q;
-  logic [SLOTS-1:0] store_issued_q;
-  logic [SLOTS-1:0] signal_issued_q;
   logic [SLOTS-1:0] fault_q;
   hn_cmd_fault_t [SLOTS-1:0] fault_info_q;
+  logic [SLOTS-1:0] fault_set;
+  hn_cmd_fault_t [SLOTS-1:0] fault_new;
   logic [SLOT_W-1:0] head_q;
   logic [31:0] retired_q;
+
+  // Tail entries
+  logic [SLOT_W-1:0] tail_head_q;
+  hn_cmd_tail_state_e [SLOTS-1:0] tail_state_q;
+  hn_cmd_tail_t [SLOTS-1:0] tail_entry_q;
+  logic [SLOTS-1:0] tail_store_issued_q;
+  logic [SLOTS-1:0] tail_signal_issued_q;
+  logic [SLOTS-1:0] tail_fault_q;
+  hn_cmd_tail_fault_t [SLOTS-1:0] tail_fault_info_q;
+  logic tail_waiting;
+  logic tail_faulted;
 
   // Age order behind the oldest slot
   function automatic logic [SLOT_W-1:0] age_of(logic [SLOT_W-1:0] slot, logic [SLOT_W-1:0] head);
@@ -170,10 +183,16 @@ module hn_cmd_phase
     end
   end
 
-  // A fault blocks its own slot and every younger one
+  // A fault blocks its own slot and every younger one. Every tail entry is older than every slot.
+  assign tail_waiting = tail_used[tail_head_q];
+  assign tail_faulted = (tail_fault_q & tail_used) != '0;
+
   always_comb begin
     slot_blocked = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
+      if (tail_faulted && slot_used[slot]) begin
+        slot_blocked[slot] = 1'b1;
+      end
       for (int faulted = 0; faulted < SLOTS; faulted++) begin
         if (fault_q[faulted] && slot_used[faulted] && slot_used[slot] && (age_of(
                 SLOT_W'(faulted), head_q
@@ -187,7 +206,8 @@ module hn_cmd_phase
   end
 
   assign head_slot = head_q;
-  assign busy = (slot_used != '0);
+  assign tail_head = tail_head_q;
+  assign busy = (slot_used != '0) || (tail_used != '0);
 
   // Oldest slot with a property
   function automatic logic [SLOT_W:0] oldest(logic [SLOTS-1:0] match, logic [SLOT_W-1:0] head);
@@ -205,7 +225,7 @@ module hn_cmd_phase
 
   // Route DMA responses to their slots
   logic [SLOT_W-1:0] read_slot;
-  logic [SLOT_W-1:0] write_slot;
+  logic [SLOT_W-1:0] write_tail;
   logic read_error;
   logic write_error;
   logic write_ecc;
@@ -215,18 +235,27 @@ module hn_cmd_phase
   logic [LOADS-1:0] load_done_event;
   logic store_done_event;
   logic signal_done_event;
+  hn_seq_t [SLOTS-1:0] tail_seq;
+
+  always_comb begin
+    for (int tail = 0; tail < SLOTS; tail++) begin
+      tail_seq[tail] = tail_entry_q[tail].seq;
+    end
+  end
 
   hn_cmd_responses u_responses (
       .fault_active            (fault_active),
       .slot_used               (slot_used),
       .slot_state              (state_q),
       .slot_seq                (seq_q),
+      .tail_used               (tail_used),
+      .tail_seq                (tail_seq),
       .dma_cmd_read_done_valid (dma_cmd_read_done_valid),
       .dma_cmd_read_done       (dma_cmd_read_done),
       .dma_cmd_write_done_valid(dma_cmd_write_done_valid),
       .dma_cmd_write_done      (dma_cmd_write_done),
       .read_slot               (read_slot),
-      .write_slot              (write_slot),
+      .write_tail              (write_tail),
       .read_error              (read_error),
       .write_error             (write_error),
       .write_ecc               (write_ecc),
@@ -475,65 +504,26 @@ module hn_cmd_phase
   assign psum_target = oldest(spilling, head_q);
   assign psum_event  = psum_cmd_done && psum_target[SLOT_W] && !fault_active;
 
-  // Stores and semaphore writes of the oldest slot only
-  logic head_storing;
-  logic store_requested_q;
-  logic head_signalling;
+  // Move the oldest slot into its tail entry once its layer has drained and the entry is free.
+  // The slot is freed in the same cycle, and the entry carries a fault found in that cycle.
+  logic handoff;
+  hn_cmd_tail_t handoff_entry;
 
-  assign head_storing = (state_q[head_q] == SLOT_STORE) && !slot_blocked[head_q] &&
-      !store_issued_q[head_q] && !fault_active;
-  assign sb_store_query_valid = head_storing;
-  assign sb_store_query_slot = head_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      store_requested_q <= 1'b0;
-    end else if (clear || store_grant) begin
-      store_requested_q <= 1'b0;
-    end else if (head_storing && sb_store_ok && (sb_store_ok_slot == head_q)) begin
-      store_requested_q <= 1'b1;
-    end
-  end
-
-  // Keep a requested store until its grant, like a load
-  assign store_request = store_requested_q && !fault_active;
-  assign store_seq = '{
-          job: seq_q[head_q].job,
-          desc: {seq_q[head_q].desc[DESC_SEQ_W-1:PURPOSE_W], WRITE_STORE}
-      };
-  assign store_slot = head_q;
-
-  assign head_signalling = (state_q[head_q] == SLOT_SIGNAL) && !slot_blocked[head_q] &&
-      !signal_issued_q[head_q] && !fault_active;
-  assign signal_request = head_signalling;
-  assign signal_seq = '{
-          job: seq_q[head_q].job,
-          desc: {seq_q[head_q].desc[DESC_SEQ_W-1:PURPOSE_W], WRITE_SIGNAL}
-      };
-  assign signal_address = signal_address_q[head_q];
-  assign signal_value = signal_value_q[head_q];
-
-  // Retire the oldest slot with its record
-  logic retire_ready;
-  logic retire_needs_record;
-  logic retire;
-
-  assign retire_needs_record = flags_q[head_q].record || last_q[head_q];
-  assign retire_ready = (state_q[head_q] == SLOT_RETIRE) && !slot_blocked[head_q] &&
-      (load_pending_q[head_q] == '0) && !weights_pending_q[head_q] && !fault_active;
-  assign retire = retire_ready && (!retire_needs_record || record_ready);
-  assign slot_retire = retire;
-  assign record_valid = retire_ready && retire_needs_record;
-  assign job_retire = retire && last_q[head_q];
+  assign handoff = (state_q[head_q] == SLOT_TAIL) && !slot_blocked[head_q] &&
+      (load_pending_q[head_q] == '0) && !weights_pending_q[head_q] && !tail_used[head_q] &&
+      !fault_active;
+  assign slot_handoff = handoff;
 
   always_comb begin
-    record = '0;
-    record.kind = RECORD_COMPLETION;
-    record.code = FAULT_NONE;
-    record.job = seq_q[head_q].job;
-    record.ring_index = ring_index_q[head_q];
-    record.descriptors = retired_q + 1'b1;
-    record.seq = seq_q[head_q];
+    handoff_entry = '0;
+    handoff_entry.seq = seq_q[head_q];
+    handoff_entry.ring_index = ring_index_q[head_q];
+    handoff_entry.last = last_q[head_q];
+    handoff_entry.store = flags_q[head_q].store;
+    handoff_entry.sem_signal = flags_q[head_q].sem_signal;
+    handoff_entry.record = flags_q[head_q].record;
+    handoff_entry.signal_address = signal_address_q[head_q];
+    handoff_entry.signal_value = signal_value_q[head_q];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -541,9 +531,75 @@ module hn_cmd_phase
       head_q <= '0;
     end else if (clear) begin
       head_q <= restart_slot;
-    end else if (retire) begin
+    end else if (handoff) begin
       head_q <= head_q + 1'b1;
     end
+  end
+
+  // Stores and semaphore writes of the oldest tail entry only. Every older access has ended and
+  // the descriptor's own earlier phases were released before its handoff, so a store needs no
+  // scoreboard query.
+  logic head_storing;
+  logic store_requested_q;
+  logic head_signalling;
+  // The store and signal flags drive the tail entry's own sequence
+  /* verilator lint_off UNUSEDSIGNAL */
+  hn_cmd_tail_t tail_head_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tail_head_entry = tail_entry_q[tail_head_q];
+  assign head_storing = (tail_state_q[tail_head_q] == TAIL_STORE) && !tail_fault_q[tail_head_q] &&
+      !tail_store_issued_q[tail_head_q] && !fault_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_requested_q <= 1'b0;
+    end else if (clear || store_grant) begin
+      store_requested_q <= 1'b0;
+    end else if (head_storing) begin
+      store_requested_q <= 1'b1;
+    end
+  end
+
+  // Keep a requested store until its grant, like a load
+  assign store_request = store_requested_q && !fault_active;
+  assign store_seq = '{
+          job: tail_head_entry.seq.job,
+          desc: {tail_head_entry.seq.desc[DESC_SEQ_W-1:PURPOSE_W], WRITE_STORE}
+      };
+  assign store_slot = tail_head_q;
+
+  assign head_signalling = (tail_state_q[tail_head_q] == TAIL_SIGNAL) &&
+      !tail_fault_q[tail_head_q] && !tail_signal_issued_q[tail_head_q] && !fault_active;
+  assign signal_request = head_signalling;
+  assign signal_seq = '{
+          job: tail_head_entry.seq.job,
+          desc: {tail_head_entry.seq.desc[DESC_SEQ_W-1:PURPOSE_W], WRITE_SIGNAL}
+      };
+  assign signal_address = tail_head_entry.signal_address;
+  assign signal_value = tail_head_entry.signal_value;
+
+  // Retire the oldest tail entry with its record
+  logic retire_ready;
+  logic retire_needs_record;
+  logic retire;
+
+  assign retire_needs_record = tail_head_entry.record || tail_head_entry.last;
+  assign retire_ready = (tail_state_q[tail_head_q] == TAIL_RETIRE) && !tail_fault_q[tail_head_q] &&
+      !fault_active;
+  assign retire = retire_ready && (!retire_needs_record || record_ready);
+  assign slot_retire = retire;
+  assign record_valid = retire_ready && retire_needs_record;
+  assign job_retire = retire && tail_head_entry.last;
+
+  always_comb begin
+    record = '0;
+    record.kind = RECORD_COMPLETION;
+    record.code = FAULT_NONE;
+    record.job = tail_head_entry.seq.job;
+    record.ring_index = tail_head_entry.ring_index;
+    record.descriptors = retired_q + 1'b1;
+    record.seq = tail_head_entry.seq;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -556,26 +612,37 @@ module hn_cmd_phase
     end
   end
 
-  // Fault of the oldest slot starts the drain
-  assign fault_ready = fault_q[head_q] && slot_used[head_q] && !fault_active;
+  // Fault of the oldest descriptor starts the drain: the oldest tail entry, or the oldest slot
+  // when no tail entry is in use
+  assign fault_ready = !fault_active &&
+      (tail_waiting ? tail_fault_q[tail_head_q] : (fault_q[head_q] && slot_used[head_q]));
 
   always_comb begin
     fault_record = '0;
     fault_record.kind = RECORD_FAULT;
-    fault_record.code = fault_info_q[head_q].code;
-    fault_record.job = seq_q[head_q].job;
-    fault_record.ring_index = ring_index_q[head_q];
-    fault_record.detail = fault_info_q[head_q].detail;
-    fault_record.detail_hi = fault_info_q[head_q].detail_hi;
     fault_record.descriptors = retired_q;
-    fault_record.seq = seq_q[head_q];
+    if (tail_waiting) begin
+      fault_record.code = tail_fault_info_q[tail_head_q].code;
+      fault_record.job = tail_head_entry.seq.job;
+      fault_record.ring_index = tail_head_entry.ring_index;
+      fault_record.detail = tail_fault_info_q[tail_head_q].detail;
+      fault_record.detail_hi = 32'(tail_fault_info_q[tail_head_q].detail_hi);
+      fault_record.seq = tail_head_entry.seq;
+    end else begin
+      fault_record.code = fault_info_q[head_q].code;
+      fault_record.job = seq_q[head_q].job;
+      fault_record.ring_index = ring_index_q[head_q];
+      fault_record.detail = fault_info_q[head_q].detail;
+      fault_record.detail_hi = fault_info_q[head_q].detail_hi;
+      fault_record.seq = seq_q[head_q];
+    end
   end
 
   // Abort charges the oldest unretired descriptor of the active job
   logic abort_pending_q;
   logic abort_apply;
 
-  assign abort_apply = abort_pending_q && slot_used[head_q] && !fault_active;
+  assign abort_apply = abort_pending_q && (tail_waiting || slot_used[head_q]) && !fault_active;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -619,8 +686,13 @@ module hn_cmd_phase
     if (psum_event) begin
       sb_release[psum_target[SLOT_W-1:0]][SB_COMPUTE_SPILL] = 1'b1;
     end
+  end
+
+  // The store's region and memory range are released together at its last write response
+  always_comb begin
+    sb_release_tails = '0;
     if (store_done_event) begin
-      sb_release[write_slot][SB_STORE] = 1'b1;
+      sb_release_tails[write_tail] = 1'b1;
     end
   end
 
@@ -647,10 +719,7 @@ module hn_cmd_phase
       .desc_done_event   (desc_done_event),
       .weights_done_event(weights_done_event),
       .load_done_event   (load_done_event),
-      .store_done_event  (store_done_event),
-      .signal_done_event (signal_done_event),
       .read_slot         (read_slot),
-      .write_slot        (write_slot),
       .sem_passed        (sem_passed),
       .sem_slot          (sem_slot),
       .weights_issue     (weights_request && weights_grant),
@@ -666,20 +735,13 @@ module hn_cmd_phase
       .post_slot         (post_target[SLOT_W-1:0]),
       .psum_event        (psum_event),
       .psum_slot         (psum_target[SLOT_W-1:0]),
-      .store_grant       (store_grant),
-      .signal_grant      (signal_grant),
-      .retire            (retire),
-      .abort_apply       (abort_apply),
+      .handoff           (handoff),
+      .abort_apply       (abort_apply && !tail_waiting),
       .verdict_legal     (verdict_legal),
       .verdict_field     (verdict_field),
       .read_error        (read_error),
       .read_resp         (dma_cmd_read_done.resp),
       .read_address      (dma_cmd_read_done.address),
-      .write_error       (write_error),
-      .write_resp        (dma_cmd_write_done.resp),
-      .write_address     (dma_cmd_write_done.address),
-      .write_ecc         (write_ecc),
-      .write_ecc_location(dma_cmd_write_done.ecc_location),
       .ecc_fault_set     (ecc_fault_set),
       .ecc_fault         (ecc_fault),
       .state_q           (state_q),
@@ -701,12 +763,48 @@ module hn_cmd_phase
       .feeder_done_q     (feeder_done_q),
       .post_done_q       (post_done_q),
       .psum_done_q       (psum_done_q),
-      .store_issued_q    (store_issued_q),
-      .signal_issued_q   (signal_issued_q),
       .fault_q           (fault_q),
       .fault_info_q      (fault_info_q),
+      .fault_set         (fault_set),
+      .fault_new         (fault_new),
       .cluster_hold      (cluster_hold),
       .layer_active      (layer_active)
+  );
+
+  // Store, semaphore write, record and fault of every drained descriptor
+  hn_cmd_tails u_tails (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (clear),
+      .fault_active      (fault_active),
+      .restart_slot      (restart_slot),
+      .handoff           (handoff),
+      .handoff_slot      (head_q),
+      .handoff_entry     (handoff_entry),
+      .handoff_fault     (fault_set[head_q]),
+      .handoff_fault_info(fault_new[head_q]),
+      .store_grant       (store_grant),
+      .signal_grant      (signal_grant),
+      .store_done_event  (store_done_event),
+      .signal_done_event (signal_done_event),
+      .write_tail        (write_tail),
+      .retire            (retire),
+      .abort_apply       (abort_apply && tail_waiting),
+      .write_error       (write_error),
+      .write_resp        (dma_cmd_write_done.resp),
+      .write_address     (dma_cmd_write_done.address),
+      .write_ecc         (write_ecc),
+      .write_ecc_location(dma_cmd_write_done.ecc_location),
+      .ecc_fault_set     (ecc_tail_fault_set),
+      .ecc_fault         (ecc_tail_fault),
+      .head_q            (tail_head_q),
+      .used              (tail_used),
+      .state_q           (tail_state_q),
+      .entry_q           (tail_entry_q),
+      .store_issued_q    (tail_store_issued_q),
+      .signal_issued_q   (tail_signal_issued_q),
+      .fault_q           (tail_fault_q),
+      .fault_info_q      (tail_fault_info_q)
   );
 
   logic unused_signals;

@@ -5,7 +5,7 @@ package hn_cmd_pkg;
   import hn_pkg::*;
 
   // Descriptor slots
-  localparam int SLOTS = DESC_IN_FLIGHT;
+  localparam int SLOTS = DESC_SLOTS;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int PURPOSE_W = 2;
   localparam int DESC_NUMBER_W = DESC_SEQ_W - PURPOSE_W;
@@ -34,6 +34,26 @@ package hn_cmd_pkg;
   localparam int LOADS = 3;
   localparam int XFER_BEATS = DESC_XFER_BYTES / AXI_BEAT_BYTES;
   localparam int XFER_FIRST_BEAT = DESC_OFF_XFER_INPUT / AXI_BEAT_BYTES;
+
+  // The store transfer outlives its slot, so its beats are kept in the reserved rows at the end
+  // of the slot's area, in one of two row groups chosen by the next bit of the fetch number. The
+  // descriptor fetched into the slot next uses the other group.
+  localparam int STORE_BEAT_FIRST = XFER_FIRST_BEAT + XFER_STORE * XFER_BEATS;
+  localparam int STORE_ROW_FIRST =
+      (DESC_OFF_WEIGHT_ROUTES + MAX_CLUSTERS * DESC_ROUTE_BYTES) / AXI_BEAT_BYTES;
+
+  // Row of a descriptor beat in the descriptor store
+  function automatic logic [DESC_RAM_ADDR_W-1:0] desc_row(logic [SLOT_W-1:0] slot, logic parity,
+                                                          logic [DESC_BEAT_W-1:0] beat);
+    logic [DESC_BEAT_W-1:0] row;
+    row = beat;
+    if ((beat >= DESC_BEAT_W'(STORE_BEAT_FIRST)) &&
+        (beat < DESC_BEAT_W'(STORE_BEAT_FIRST + XFER_BEATS))) begin
+      row = beat - DESC_BEAT_W'(STORE_BEAT_FIRST) + DESC_BEAT_W'(STORE_ROW_FIRST) +
+          (parity ? DESC_BEAT_W'(XFER_BEATS) : '0);
+    end
+    return {slot, row};
+  endfunction
 
   // Scoreboard regions of one descriptor
   localparam int SB_REGIONS = 9;
@@ -81,10 +101,37 @@ package hn_cmd_pkg;
     SLOT_COMPUTE,
     SLOT_FEED,
     SLOT_DRAIN,
-    SLOT_STORE,
-    SLOT_SIGNAL,
-    SLOT_RETIRE
+    SLOT_TAIL
   } hn_cmd_slot_state_e;
+
+  // Tail entry state, from the slot's handoff to the retire
+  typedef enum logic [1:0] {
+    TAIL_FREE,
+    TAIL_STORE,
+    TAIL_SIGNAL,
+    TAIL_RETIRE
+  } hn_cmd_tail_state_e;
+
+  // What a descriptor keeps when its slot is freed
+  typedef struct packed {
+    hn_seq_t seq;
+    logic [RING_INDEX_W-1:0] ring_index;
+    logic last;
+    logic store;
+    logic sem_signal;
+    logic record;
+    logic [AXI_ADDR_W-1:0] signal_address;
+    logic [31:0] signal_value;
+  } hn_cmd_tail_t;
+
+  // Fault fields a tail keeps; the high detail word holds at most address bits 39:32
+  localparam int TAIL_DETAIL_HI_W = AXI_ADDR_W - 32;
+
+  typedef struct packed {
+    hn_fault_code_e code;
+    logic [31:0] detail;
+    logic [TAIL_DETAIL_HI_W-1:0] detail_hi;
+  } hn_cmd_tail_fault_t;
 
   // Scoreboard entry, with the bank set and row end worked out on insertion
   typedef struct packed {

@@ -8,6 +8,8 @@ module hn_cmd_responses
     input logic               [SLOTS-1:0] slot_used,
     input hn_cmd_slot_state_e [SLOTS-1:0] slot_state,
     input hn_seq_t            [SLOTS-1:0] slot_seq,
+    input logic               [SLOTS-1:0] tail_used,
+    input hn_seq_t            [SLOTS-1:0] tail_seq,
 
     // The address and the response code are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -18,7 +20,7 @@ module hn_cmd_responses
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [SLOT_W-1:0] read_slot,
-    output logic [SLOT_W-1:0] write_slot,
+    output logic [SLOT_W-1:0] write_tail,
     output logic              read_error,
     output logic              write_error,
     output logic              write_ecc,
@@ -35,20 +37,21 @@ module hn_cmd_responses
   logic [PURPOSE_W-1:0] write_purpose;
   logic write_match;
 
-  // Match each response to the descriptor that still owns its slot
+  // Match each read response to the descriptor that still owns its slot, and each store or
+  // semaphore write response to the descriptor in its tail entry
   assign read_slot = dma_cmd_read_done.seq.desc[PURPOSE_W+:SLOT_W];
   assign read_purpose = dma_cmd_read_done.seq.desc[PURPOSE_W-1:0];
   assign read_match = dma_cmd_read_done_valid && !fault_active && slot_used[read_slot] &&
       (dma_cmd_read_done.seq.job == slot_seq[read_slot].job) &&
       (dma_cmd_read_done.seq.desc[DESC_SEQ_W-1:PURPOSE_W] ==
        slot_seq[read_slot].desc[DESC_SEQ_W-1:PURPOSE_W]);
-  assign write_slot = dma_cmd_write_done.seq.desc[PURPOSE_W+:SLOT_W];
+  assign write_tail = dma_cmd_write_done.seq.desc[PURPOSE_W+:SLOT_W];
   assign write_purpose = dma_cmd_write_done.seq.desc[PURPOSE_W-1:0];
-  assign write_match = dma_cmd_write_done_valid && !fault_active && slot_used[write_slot] &&
+  assign write_match = dma_cmd_write_done_valid && !fault_active && tail_used[write_tail] &&
       ((write_purpose == WRITE_STORE) || (write_purpose == WRITE_SIGNAL)) &&
-      (dma_cmd_write_done.seq.job == slot_seq[write_slot].job) &&
+      (dma_cmd_write_done.seq.job == tail_seq[write_tail].job) &&
       (dma_cmd_write_done.seq.desc[DESC_SEQ_W-1:PURPOSE_W] ==
-       slot_seq[write_slot].desc[DESC_SEQ_W-1:PURPOSE_W]);
+       tail_seq[write_tail].desc[DESC_SEQ_W-1:PURPOSE_W]);
 
   // Name the event of each response
   always_comb begin

@@ -8,7 +8,7 @@ module hn_cmd_scoreboard
     input logic rst_n,
     input logic clear,
 
-    // Oldest slot, for the age order
+    // Oldest slot, for the age order. Every tail entry is older than every slot.
     input logic [SLOT_W-1:0] head_slot,
 
     // Insert a validated descriptor
@@ -20,6 +20,10 @@ module hn_cmd_scoreboard
 
     // Release regions by their last access
     input logic [SLOTS-1:0][SB_REGIONS-1:0] release_regions,
+
+    // Move the oldest slot's store into its tail entry, and release a tail's store
+    input logic             handoff,
+    input logic [SLOTS-1:0] release_tails,
 
     // Load query: one transfer of one slot
     input  logic                     load_query_valid,
@@ -35,12 +39,6 @@ module hn_cmd_scoreboard
     output logic              compute_ok,
     output logic [SLOT_W-1:0] compute_ok_slot,
 
-    // Store query
-    input  logic              store_query_valid,
-    input  logic [SLOT_W-1:0] store_query_slot,
-    output logic              store_ok,
-    output logic [SLOT_W-1:0] store_ok_slot,
-
     // Power and status
     output logic [GB_BANKS-1:0] bank_hold,
     output logic                busy
@@ -51,12 +49,17 @@ module hn_cmd_scoreboard
   hn_cmd_sb_region_t [SLOTS-1:0][SB_REGIONS-1:0] region_q;
   logic [SLOTS-1:0][SB_REGIONS-1:0] pending_q;
   hn_cmd_mem_range_t [SLOTS-1:0][XFERS-1:0] range_q;
+  hn_cmd_sb_region_t [SLOTS-1:0] tail_region_q;
+  hn_cmd_mem_range_t [SLOTS-1:0] tail_range_q;
+  logic [SLOTS-1:0] tail_pending_q;
 
   // Store entries and clear them on their release
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
     logic slot_insert;
+    logic slot_handoff;
 
-    assign slot_insert = insert_valid && (insert_slot == SLOT_W'(slot));
+    assign slot_insert  = insert_valid && (insert_slot == SLOT_W'(slot));
+    assign slot_handoff = handoff && (head_slot == SLOT_W'(slot));
 
     always_ff @(posedge clk) begin
       if (slot_insert) begin
@@ -74,8 +77,30 @@ module hn_cmd_scoreboard
         pending_q[slot] <= '0;
       end else if (slot_insert) begin
         pending_q[slot] <= insert_used;
+      end else if (slot_handoff) begin
+        pending_q[slot] <= '0;
       end else if (release_regions[slot] != '0) begin
         pending_q[slot] <= pending_q[slot] & ~release_regions[slot];
+      end
+    end
+
+    // Tail entry of the same index, filled when the slot hands off
+    always_ff @(posedge clk) begin
+      if (slot_handoff) begin
+        tail_region_q[slot] <= region_q[slot][SB_STORE];
+        tail_range_q[slot]  <= range_q[slot][XFER_STORE];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tail_pending_q[slot] <= 1'b0;
+      end else if (clear) begin
+        tail_pending_q[slot] <= 1'b0;
+      end else if (slot_handoff) begin
+        tail_pending_q[slot] <= pending_q[slot][SB_STORE];
+      end else if (release_tails[slot]) begin
+        tail_pending_q[slot] <= 1'b0;
       end
     end
   end
@@ -97,19 +122,13 @@ module hn_cmd_scoreboard
   hn_cmd_sb_region_t [SB_COMPUTE_REGIONS-1:0] compute_region_q;
   logic [SB_COMPUTE_REGIONS-1:0] compute_used_q;
 
-  logic store_query_q;
-  logic [SLOT_W-1:0] store_slot_q;
-  hn_cmd_sb_region_t store_region_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_query_q <= 1'b0;
       compute_query_q <= 1'b0;
-      store_query_q <= 1'b0;
     end else begin
       load_query_q <= load_query_valid & ~clear;
       compute_query_q <= compute_query_valid & ~clear;
-      store_query_q <= store_query_valid & ~clear;
     end
   end
 
@@ -132,40 +151,26 @@ module hn_cmd_scoreboard
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (store_query_valid) begin
-      store_slot_q   <= store_query_slot;
-      store_region_q <= region_q[store_query_slot][SB_STORE];
-    end
-  end
-
   // Stage 2: compare against every unfinished region of an older phase
   logic load_conflict;
   logic compute_conflict;
-  logic store_conflict;
 
   always_comb begin
     load_conflict = 1'b0;
     compute_conflict = 1'b0;
-    store_conflict = 1'b0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       logic load_older;
       logic compute_older;
-      logic store_older;
       load_older = age_of(SLOT_W'(slot), head_slot) < age_of(load_slot_q, head_slot);
       compute_older = age_of(SLOT_W'(slot), head_slot) < age_of(compute_slot_q, head_slot);
-      store_older = age_of(SLOT_W'(slot), head_slot) < age_of(store_slot_q, head_slot);
       for (int region = 0; region < SB_REGIONS; region++) begin
         logic entry_writes;
         logic load_earlier;
         logic compute_earlier;
-        logic store_earlier;
         entry_writes = sb_region_writes(region);
         load_earlier = load_older;
         compute_earlier = compute_older ||
             ((SLOT_W'(slot) == compute_slot_q) && (sb_region_phase(region) < PHASE_COMPUTE));
-        store_earlier = store_older ||
-            ((SLOT_W'(slot) == store_slot_q) && (sb_region_phase(region) < PHASE_STORE));
 
         // A load writes, so any older access conflicts
         if (pending_q[slot][region] && load_earlier && sb_overlap(
@@ -188,12 +193,6 @@ module hn_cmd_scoreboard
           end
         end
 
-        // A store reads its region
-        if (pending_q[slot][region] && store_earlier && entry_writes && sb_overlap(
-                store_region_q, region_q[slot][region]
-            )) begin
-          store_conflict = 1'b1;
-        end
       end
 
       // A load waits for an older unfinished store to the same memory
@@ -202,6 +201,26 @@ module hn_cmd_scoreboard
           (range_q[slot][XFER_STORE].first < load_range_q.last)) begin
         load_conflict = 1'b1;
       end
+
+      // A tail's store is older than every slot. It reads its region and writes its memory range,
+      // so a load meets both and a compute meets the region with its writes.
+      if (tail_pending_q[slot]) begin
+        if (sb_overlap(
+                load_region_q, tail_region_q[slot]
+            ) || ((load_range_q.first < tail_range_q[slot].last) &&
+                  (tail_range_q[slot].first < load_range_q.last))) begin
+          load_conflict = 1'b1;
+        end
+        for (int own = SB_COMPUTE_FIRST; own <= SB_COMPUTE_LAST; own++) begin
+          if (compute_used_q[own-SB_COMPUTE_FIRST] && sb_region_writes(
+                  own
+              ) && sb_overlap(
+                  compute_region_q[own-SB_COMPUTE_FIRST], tail_region_q[slot]
+              )) begin
+            compute_conflict = 1'b1;
+          end
+        end
+      end
     end
   end
 
@@ -209,11 +228,9 @@ module hn_cmd_scoreboard
     if (!rst_n) begin
       load_ok <= 1'b0;
       compute_ok <= 1'b0;
-      store_ok <= 1'b0;
     end else begin
       load_ok <= load_query_q & ~load_conflict & ~clear & load_query_valid;
       compute_ok <= compute_query_q & ~compute_conflict & ~clear & compute_query_valid;
-      store_ok <= store_query_q & ~store_conflict & ~clear & store_query_valid;
     end
   end
 
@@ -221,7 +238,6 @@ module hn_cmd_scoreboard
     load_ok_slot <= load_slot_q;
     load_ok_xfer <= load_xfer_q;
     compute_ok_slot <= compute_slot_q;
-    store_ok_slot <= store_slot_q;
   end
 
   // Hold every bank an unfinished region uses
@@ -238,9 +254,12 @@ module hn_cmd_scoreboard
             banks |= region_q[slot][region].banks;
           end
         end
+        if (tail_pending_q[slot]) begin
+          banks |= tail_region_q[slot].banks;
+        end
       end
       bank_hold <= banks;
-      busy <= (pending_q != '0);
+      busy <= (pending_q != '0) || (tail_pending_q != '0);
     end
   end
 

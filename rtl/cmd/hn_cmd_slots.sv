@@ -36,10 +36,7 @@ module hn_cmd_slots
     input logic                     desc_done_event,
     input logic                     weights_done_event,
     input logic [        LOADS-1:0] load_done_event,
-    input logic                     store_done_event,
-    input logic                     signal_done_event,
     input logic [       SLOT_W-1:0] read_slot,
-    input logic [       SLOT_W-1:0] write_slot,
     input logic                     sem_passed,
     input logic [       SLOT_W-1:0] sem_slot,
     input logic                     weights_issue,
@@ -55,9 +52,7 @@ module hn_cmd_slots
     input logic [       SLOT_W-1:0] post_slot,
     input logic                     psum_event,
     input logic [       SLOT_W-1:0] psum_slot,
-    input logic                     store_grant,
-    input logic                     signal_grant,
-    input logic                     retire,
+    input logic                     handoff,
 
     // Fault sources
     input logic abort_apply,
@@ -66,11 +61,6 @@ module hn_cmd_slots
     input logic read_error,
     input axi_resp_e read_resp,
     input logic [AXI_ADDR_W-1:0] read_address,
-    input logic write_error,
-    input axi_resp_e write_resp,
-    input logic [AXI_ADDR_W-1:0] write_address,
-    input logic write_ecc,
-    input hn_gb_location_t write_ecc_location,
     input logic [SLOTS-1:0] ecc_fault_set,
     input hn_cmd_fault_t [SLOTS-1:0] ecc_fault,
 
@@ -94,10 +84,12 @@ module hn_cmd_slots
     output logic               [SLOTS-1:0]                   feeder_done_q,
     output logic               [SLOTS-1:0]                   post_done_q,
     output logic               [SLOTS-1:0]                   psum_done_q,
-    output logic               [SLOTS-1:0]                   store_issued_q,
-    output logic               [SLOTS-1:0]                   signal_issued_q,
     output logic               [SLOTS-1:0]                   fault_q,
     output hn_cmd_fault_t      [SLOTS-1:0]                   fault_info_q,
+
+    // Faults found this cycle, which a handoff carries into the tail entry
+    output logic          [SLOTS-1:0] fault_set,
+    output hn_cmd_fault_t [SLOTS-1:0] fault_new,
 
     // Power and status
     output logic [MESH_DIM*MESH_DIM-1:0] cluster_hold,
@@ -113,14 +105,7 @@ module hn_cmd_slots
     return (resp == AXI_RESP_DECERR) ? FAULT_READ_DECERR : FAULT_READ_SLVERR;
   endfunction
 
-  function automatic hn_fault_code_e write_code(axi_resp_e resp);
-    return (resp == AXI_RESP_DECERR) ? FAULT_WRITE_DECERR : FAULT_WRITE_SLVERR;
-  endfunction
-
   // Faults found this cycle, one per slot, the first one kept
-  logic [SLOTS-1:0] fault_set;
-  hn_cmd_fault_t [SLOTS-1:0] fault_new;
-
   always_comb begin
     fault_set = '0;
     fault_new = '0;
@@ -136,22 +121,6 @@ module hn_cmd_slots
       if (ecc_fault_set[slot]) begin
         fault_set[slot] = 1'b1;
         fault_new[slot] = ecc_fault[slot];
-      end
-      if (write_error && (write_slot == SLOT_W'(slot))) begin
-        fault_set[slot] = 1'b1;
-        if (write_ecc) begin
-          fault_new[slot] = '{
-              code: FAULT_GB_ECC,
-              detail: gb_ecc_detail(write_ecc_location),
-              detail_hi: '0
-          };
-        end else begin
-          fault_new[slot] = '{
-              code: write_code(write_resp),
-              detail: write_address[31:0],
-              detail_hi: 32'(write_address[AXI_ADDR_W-1:32])
-          };
-        end
       end
       if (read_error && (read_slot == SLOT_W'(slot))) begin
         fault_set[slot] = 1'b1;
@@ -172,16 +141,10 @@ module hn_cmd_slots
     logic allocate;
     logic accept;
     logic read_here;
-    logic write_here;
-    hn_cmd_slot_state_e after_compute;
-    hn_cmd_slot_state_e after_store;
 
     assign allocate = alloc_valid && (alloc_slot == Slot);
     assign accept = verdict_accept && (verdict_slot == Slot);
     assign read_here = read_slot == Slot;
-    assign write_here = write_slot == Slot;
-    assign after_store = flags_q[slot].sem_signal ? SLOT_SIGNAL : SLOT_RETIRE;
-    assign after_compute = flags_q[slot].store ? SLOT_STORE : after_store;
 
     // Phase sequence
     always_ff @(posedge clk or negedge rst_n) begin
@@ -205,7 +168,7 @@ module hn_cmd_slots
           end
           SLOT_LOAD: begin
             if (load_todo_q[slot] == '0) begin
-              state_q[slot] <= flags_q[slot].compute ? SLOT_COMPUTE : after_compute;
+              state_q[slot] <= flags_q[slot].compute ? SLOT_COMPUTE : SLOT_TAIL;
             end
           end
           SLOT_COMPUTE: begin
@@ -220,21 +183,11 @@ module hn_cmd_slots
           end
           SLOT_DRAIN: begin
             if (post_done_q[slot] && psum_done_q[slot]) begin
-              state_q[slot] <= after_compute;
+              state_q[slot] <= SLOT_TAIL;
             end
           end
-          SLOT_STORE: begin
-            if (store_done_event && write_here) begin
-              state_q[slot] <= after_store;
-            end
-          end
-          SLOT_SIGNAL: begin
-            if (signal_done_event && write_here) begin
-              state_q[slot] <= SLOT_RETIRE;
-            end
-          end
-          SLOT_RETIRE: begin
-            if (retire && (head_q == Slot)) begin
+          SLOT_TAIL: begin
+            if (handoff && (head_q == Slot)) begin
               state_q[slot] <= SLOT_FREE;
             end
           end
@@ -278,8 +231,6 @@ module hn_cmd_slots
         feeder_done_q[slot] <= 1'b0;
         post_done_q[slot] <= 1'b0;
         psum_done_q[slot] <= 1'b0;
-        store_issued_q[slot] <= 1'b0;
-        signal_issued_q[slot] <= 1'b0;
       end else if (clear || allocate) begin
         desc_done_q[slot] <= 1'b0;
         verdict_done_q[slot] <= 1'b0;
@@ -292,8 +243,6 @@ module hn_cmd_slots
         feeder_done_q[slot] <= 1'b0;
         post_done_q[slot] <= 1'b0;
         psum_done_q[slot] <= 1'b0;
-        store_issued_q[slot] <= 1'b0;
-        signal_issued_q[slot] <= 1'b0;
       end else begin
         if (desc_done_event && read_here) begin
           desc_done_q[slot] <= 1'b1;
@@ -335,12 +284,6 @@ module hn_cmd_slots
         end
         if (psum_event && (psum_slot == Slot)) begin
           psum_done_q[slot] <= 1'b1;
-        end
-        if (store_grant && (head_q == Slot)) begin
-          store_issued_q[slot] <= 1'b1;
-        end
-        if (signal_grant && (head_q == Slot)) begin
-          signal_issued_q[slot] <= 1'b1;
         end
       end
     end

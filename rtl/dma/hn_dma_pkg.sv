@@ -15,8 +15,9 @@ package hn_dma_pkg;
   localparam int DMA_WRITE_TAG_W = $clog2(DMA_WRITE_TAGS);
   localparam int DMA_PENDING_W = 8;
 
-  // Weight reads queued behind the one being split, one for each descriptor in flight
-  localparam int DMA_WEIGHT_QUEUE = DESC_IN_FLIGHT;
+  // Weight reads queued behind the one being split. Only a descriptor in a slot has a weight read
+  // open, so one place for each slot is enough.
+  localparam int DMA_WEIGHT_QUEUE = DESC_SLOTS;
 
   // Bursts end on these boundaries, which also keeps them inside 4 KB
   localparam int DMA_READ_BURST_WORDS = DMA_READ_MAX_BEATS * 2;

@@ -9,6 +9,11 @@ module hn_cmd_phase_checker
     input logic                            clear,
     input hn_cmd_slot_state_e [ SLOTS-1:0] state_q,
     input logic               [SLOT_W-1:0] head_q,
+    input logic                            handoff,
+    input logic               [ SLOTS-1:0] fault_set,
+    input hn_cmd_tail_state_e [ SLOTS-1:0] tail_state_q,
+    input logic               [SLOT_W-1:0] tail_head_q,
+    input logic               [ SLOTS-1:0] tail_fault_q,
     input logic                            retire,
     input logic                            compute_start,
     input logic                            sb_compute_ok,
@@ -35,23 +40,47 @@ module hn_cmd_phase_checker
 
   default disable iff (!rst_n);
 
-  // Retire in order: only the oldest slot retires, and the head moves by one
+  // Hand off and retire in order: only the oldest slot moves to its tail entry, only the oldest
+  // tail entry retires, and each head moves by one
+  a_handoff_head :
+  assert property (handoff |-> (state_q[head_q] == SLOT_TAIL) &&
+                   (tail_state_q[head_q] == TAIL_FREE))
+  else $error("hn_cmd_phase: handoff of slot %0d in state %0d", head_q, state_q[head_q]);
+
   a_retire_head :
-  assert property (retire |-> state_q[head_q] == SLOT_RETIRE)
-  else $error("hn_cmd_phase: retire of slot %0d in state %0d", head_q, state_q[head_q]);
+  assert property (retire |-> tail_state_q[tail_head_q] == TAIL_RETIRE)
+  else
+    $error("hn_cmd_phase: retire of tail %0d in state %0d", tail_head_q, tail_state_q[tail_head_q]);
 
   a_head_step :
-  assert property (retire && !clear |=> head_q == $past(head_q) + 1'b1)
+  assert property (handoff && !clear |=> head_q == $past(head_q) + 1'b1)
   else $error("hn_cmd_phase: head moved by more than one");
 
   a_head_still :
-  assert property (!retire && !clear |=> head_q == $past(head_q))
-  else $error("hn_cmd_phase: head moved without a retire");
+  assert property (!handoff && !clear |=> head_q == $past(head_q))
+  else $error("hn_cmd_phase: head moved without a handoff");
 
-  // Slots behind the head are never free while the head slot is busy
+  a_tail_head_step :
+  assert property (retire && !clear |=> tail_head_q == $past(tail_head_q) + 1'b1)
+  else $error("hn_cmd_phase: tail head moved by more than one");
+
+  a_tail_head_still :
+  assert property (!retire && !clear |=> tail_head_q == $past(tail_head_q))
+  else $error("hn_cmd_phase: tail head moved without a retire");
+
+  // Slots behind the head are never free while the head slot is busy, and so for tails
   a_head_oldest :
   assert property ((state_q[head_q] == SLOT_FREE) |-> (state_q == '0))
   else $error("hn_cmd_phase: busy slot behind a free head");
+
+  a_tail_head_oldest :
+  assert property ((tail_state_q[tail_head_q] == TAIL_FREE) |-> (tail_state_q == '0))
+  else $error("hn_cmd_phase: busy tail entry behind a free tail head");
+
+  // A fault found in the handoff cycle moves into the tail entry with its descriptor
+  a_handoff_fault :
+  assert property (handoff && fault_set[head_q] && !clear |=> tail_fault_q[$past(head_q)])
+  else $error("hn_cmd_phase: fault of slot %0d lost at its handoff", $past(head_q));
 
   // Phases start only with the scoreboard's consent
   a_compute_consent :
@@ -70,15 +99,15 @@ module hn_cmd_phase_checker
 
   // Only the oldest descriptor writes memory
   a_store_oldest :
-  assert property (store_request |-> state_q[head_q] == SLOT_STORE)
+  assert property (store_request |-> tail_state_q[tail_head_q] == TAIL_STORE)
   else $error("hn_cmd_phase: store from a younger descriptor");
 
   a_signal_oldest :
-  assert property (signal_request |-> state_q[head_q] == SLOT_SIGNAL)
+  assert property (signal_request |-> tail_state_q[tail_head_q] == TAIL_SIGNAL)
   else $error("hn_cmd_phase: semaphore write from a younger descriptor");
 
   a_record_oldest :
-  assert property (record_valid |-> state_q[head_q] == SLOT_RETIRE)
+  assert property (record_valid |-> tail_state_q[tail_head_q] == TAIL_RETIRE)
   else $error("hn_cmd_phase: record before retire");
 
   // Requests hold until granted. Issue stops when the fault sequence starts, which withdraws
@@ -123,5 +152,8 @@ module hn_cmd_phase_checker
   c_four_in_flight :
   cover property (state_q[0] != SLOT_FREE && state_q[1] != SLOT_FREE &&
                   state_q[2] != SLOT_FREE && state_q[3] != SLOT_FREE);
+
+  c_fetch_behind_store :
+  cover property (state_q[head_q] != SLOT_FREE && tail_state_q[head_q] == TAIL_STORE);
 
 endmodule

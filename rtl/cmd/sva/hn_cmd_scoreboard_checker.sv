@@ -11,18 +11,19 @@ module hn_cmd_scoreboard_checker
     input logic              [       SLOT_W-1:0]                 insert_slot,
     input logic              [        SLOTS-1:0][SB_REGIONS-1:0] release_regions,
     input logic              [        SLOTS-1:0][SB_REGIONS-1:0] pending_q,
+    input logic                                                  handoff,
+    input logic              [        SLOTS-1:0]                 release_tails,
+    input logic              [        SLOTS-1:0]                 tail_pending_q,
+    input hn_cmd_sb_region_t [        SLOTS-1:0]                 tail_region_q,
+    input hn_cmd_mem_range_t [        SLOTS-1:0]                 tail_range_q,
     input logic                                                  load_query_valid,
     input logic                                                  load_ok,
     input logic                                                  compute_query_valid,
     input logic                                                  compute_ok,
-    input logic                                                  store_query_valid,
-    input logic                                                  store_ok,
     input logic                                                  load_conflict,
     input logic                                                  compute_conflict,
-    input logic                                                  store_conflict,
     input logic                                                  load_query_q,
     input logic                                                  compute_query_q,
-    input logic                                                  store_query_q,
     input logic              [       SLOT_W-1:0]                 head_slot,
     input logic              [       SLOT_W-1:0]                 load_query_slot,
     input logic              [$clog2(LOADS)-1:0]                 load_query_xfer,
@@ -30,8 +31,6 @@ module hn_cmd_scoreboard_checker
     input logic              [$clog2(LOADS)-1:0]                 load_ok_xfer,
     input logic              [       SLOT_W-1:0]                 compute_query_slot,
     input logic              [       SLOT_W-1:0]                 compute_ok_slot,
-    input logic              [       SLOT_W-1:0]                 store_query_slot,
-    input logic              [       SLOT_W-1:0]                 store_ok_slot,
     input hn_cmd_sb_region_t [        SLOTS-1:0][SB_REGIONS-1:0] region_q,
     input hn_cmd_mem_range_t [        SLOTS-1:0][     XFERS-1:0] range_q
 );
@@ -77,6 +76,20 @@ module hn_cmd_scoreboard_checker
           (range_q[other][XFER_STORE].first < range_q[slot][own].last)) begin
         found = 1'b1;
       end
+
+      // Tail entries are older than every slot and hold a store, which reads its region
+      if (tail_pending_q[other] && region_writes(
+              own
+          ) && meets(
+              tail_region_q[other], region_q[slot][own]
+          )) begin
+        found = 1'b1;
+      end
+      if (tail_pending_q[other] && (own < LOADS) &&
+          (range_q[slot][own].first < tail_range_q[other].last) &&
+          (tail_range_q[other].first < range_q[slot][own].last)) begin
+        found = 1'b1;
+      end
     end
     return found;
   endfunction
@@ -84,10 +97,8 @@ module hn_cmd_scoreboard_checker
   // Phase starts that the phase engine takes, with the hazards they would meet
   logic load_start;
   logic compute_start;
-  logic store_start;
   logic load_hazard;
   logic compute_hazard;
-  logic store_hazard;
 
   // An answer is two cycles behind its query, so a slot refilled since then is not judged
   logic [SLOTS-1:0] refilled_q;
@@ -112,8 +123,6 @@ module hn_cmd_scoreboard_checker
   assign compute_start = compute_ok && compute_query_valid &&
       (compute_query_slot == compute_ok_slot) && !refilled_q[compute_ok_slot] &&
       !refilled_qq[compute_ok_slot];
-  assign store_start = store_ok && store_query_valid && (store_query_slot == store_ok_slot) &&
-      !refilled_q[store_ok_slot] && !refilled_qq[store_ok_slot];
 
   always_comb begin
     load_hazard = pending_q[load_ok_slot][SB_LOAD_INPUT+int'(load_ok_xfer)] &&
@@ -124,7 +133,6 @@ module hn_cmd_scoreboard_checker
         compute_hazard = 1'b1;
       end
     end
-    store_hazard = pending_q[store_ok_slot][SB_STORE] && hazard(store_ok_slot, SB_STORE);
   end
 
   default clocking @(posedge clk);
@@ -139,15 +147,52 @@ module hn_cmd_scoreboard_checker
 
   // A clear empties the scoreboard
   a_clear_empties :
-  assert property (clear |=> pending_q == '0)
+  assert property (clear |=> (pending_q == '0) && (tail_pending_q == '0))
   else $error("hn_cmd_scoreboard: regions left after clear");
+
+  // A slot hands off only with its other regions released and into a free tail entry, and its
+  // store moves with it
+  a_handoff_drained :
+  assert property (handoff && !clear |-> ((pending_q[head_slot] & ~(SB_REGIONS'(1) << SB_STORE)) ==
+                                          '0) && !tail_pending_q[head_slot])
+  else $error("hn_cmd_scoreboard: handoff of slot %0d with regions still held", head_slot);
+
+  logic handoff_q;
+  logic [SLOT_W-1:0] handoff_slot_q;
+  logic handoff_store_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handoff_q <= 1'b0;
+    end else begin
+      handoff_q <= handoff && !clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    handoff_slot_q  <= head_slot;
+    handoff_store_q <= pending_q[head_slot][SB_STORE];
+  end
+
+  a_handoff_moves_store :
+  assert property (handoff_q |-> (tail_pending_q[handoff_slot_q] == handoff_store_q) &&
+                   (pending_q[handoff_slot_q] == '0))
+  else $error("hn_cmd_scoreboard: store of slot %0d not moved at its handoff", handoff_slot_q);
+
+  for (genvar tail = 0; tail < SLOTS; tail++) begin : gen_tail
+    a_tail_release_only :
+    assert property (tail_pending_q[tail] && !release_tails[tail] && !clear
+                     |=> tail_pending_q[tail])
+    else $error("hn_cmd_scoreboard: store of tail %0d left without release", tail);
+  end
 
   // Pending regions leave only by their release
   for (genvar slot = 0; slot < SLOTS; slot++) begin : gen_slot
     for (genvar region = 0; region < SB_REGIONS; region++) begin : gen_region
       a_release_only :
       assert property (pending_q[slot][region] && !release_regions[slot][region] && !clear &&
-                       !(insert_valid && (insert_slot == SLOT_W'(slot)))
+                       !(insert_valid && (insert_slot == SLOT_W'(slot))) &&
+                       !(handoff && (head_slot == SLOT_W'(slot)))
                        |=> pending_q[slot][region])
       else $error("hn_cmd_scoreboard: region %0d of slot %0d left without release", region, slot);
     end
@@ -164,14 +209,8 @@ module hn_cmd_scoreboard_checker
   ))
   else $error("hn_cmd_scoreboard: compute passed over a conflict");
 
-  a_store_ok_clean :
-  assert property (store_ok |-> $past(store_query_q && !store_conflict && store_query_valid))
-  else $error("hn_cmd_scoreboard: store passed over a conflict");
-
   a_ok_needs_query :
-  assert property (load_ok || compute_ok || store_ok |-> $past(
-      load_query_valid || compute_query_valid || store_query_valid, 2
-  ))
+  assert property (load_ok || compute_ok |-> $past(load_query_valid || compute_query_valid, 2))
   else $error("hn_cmd_scoreboard: result without a query");
 
   // No phase starts while an earlier phase still holds a region it conflicts with
@@ -187,15 +226,14 @@ module hn_cmd_scoreboard_checker
         "hn_cmd_scoreboard: compute of slot %0d started over an unreleased region", compute_ok_slot
     );
 
-  a_store_after_producer :
-  assert property (store_start |-> !store_hazard)
-  else
-    $error("hn_cmd_scoreboard: store of slot %0d started over an unreleased region", store_ok_slot);
 
   c_load_waits :
   cover property (load_query_q && load_conflict);
 
   c_compute_waits :
   cover property (compute_query_q && compute_conflict);
+
+  c_load_waits_for_tail :
+  cover property (load_query_q && load_conflict && (tail_pending_q != '0));
 
 endmodule
