@@ -21,13 +21,13 @@ module tb_hn_cmd_scoreboard;
   logic [SB_REGIONS-1:0] insert_used;
   hn_cmd_mem_range_t [XFERS-1:0] insert_ranges;
   logic [SLOTS-1:0][SB_REGIONS-1:0] release_regions;
+  logic handoff;
+  logic [SLOTS-1:0] release_tails;
   logic load_query_valid;
   logic [SLOT_W-1:0] load_query_slot;
   logic [LoadW-1:0] load_query_xfer;
   logic compute_query_valid;
   logic [SLOT_W-1:0] compute_query_slot;
-  logic store_query_valid;
-  logic [SLOT_W-1:0] store_query_slot;
 
   // Design outputs
   logic load_ok;
@@ -35,8 +35,6 @@ module tb_hn_cmd_scoreboard;
   logic [LoadW-1:0] load_ok_xfer;
   logic compute_ok;
   logic [SLOT_W-1:0] compute_ok_slot;
-  logic store_ok;
-  logic [SLOT_W-1:0] store_ok_slot;
   logic [GB_BANKS-1:0] bank_hold;
   logic busy;
 
@@ -51,6 +49,8 @@ module tb_hn_cmd_scoreboard;
       .insert_used        (insert_used),
       .insert_ranges      (insert_ranges),
       .release_regions    (release_regions),
+      .handoff            (handoff),
+      .release_tails      (release_tails),
       .load_query_valid   (load_query_valid),
       .load_query_slot    (load_query_slot),
       .load_query_xfer    (load_query_xfer),
@@ -61,10 +61,6 @@ module tb_hn_cmd_scoreboard;
       .compute_query_slot (compute_query_slot),
       .compute_ok         (compute_ok),
       .compute_ok_slot    (compute_ok_slot),
-      .store_query_valid  (store_query_valid),
-      .store_query_slot   (store_query_slot),
-      .store_ok           (store_ok),
-      .store_ok_slot      (store_ok_slot),
       .bank_hold          (bank_hold),
       .busy               (busy)
   );
@@ -86,8 +82,18 @@ module tb_hn_cmd_scoreboard;
     longint range_last[XFERS];
   } model_slot_t;
 
+  // A tail entry keeps the store of a descriptor whose slot was freed. It is older than every slot.
+  typedef struct {
+    bit valid;
+    model_region_t region;
+    bit pending;
+    longint range_first;
+    longint range_last;
+  } model_tail_t;
+
   model_slot_t model[SLOTS];
   model_slot_t model_before[SLOTS];
+  model_tail_t tails[SLOTS];
   int model_head;
   int in_flight;
 
@@ -141,7 +147,24 @@ module tb_hn_cmd_scoreboard;
         end
       end
     end
+    for (int index = 0; index < own_regions.size(); index++) begin
+      if (!own_used[index] || !writes(own_regions[index])) continue;
+      for (int tail = 0; tail < SLOTS; tail++) begin
+        if (tails[tail].pending && regions_overlap(
+                model_before[own].regions[own_regions[index]], tails[tail].region
+            )) begin
+          return 0;
+        end
+      end
+    end
     if (check_memory) begin
+      for (int tail = 0; tail < SLOTS; tail++) begin
+        if (tails[tail].pending &&
+            (model_before[own].range_first[load_xfer] < tails[tail].range_last) &&
+            (tails[tail].range_first < model_before[own].range_last[load_xfer])) begin
+          return 0;
+        end
+      end
       for (int slot = 0; slot < SLOTS; slot++) begin
         int slot_age;
         int own_age;
@@ -185,18 +208,16 @@ module tb_hn_cmd_scoreboard;
     return phase_clear(slot, regions, used, 1, 0, 0);
   endfunction
 
-  function automatic bit expect_store(int slot);
-    int regions[$];
-    bit used[$];
-    regions = '{SB_STORE};
-    used = '{1'b1};
-    return phase_clear(slot, regions, used, 2, 0, 0);
-  endfunction
-
-  function automatic logic [GB_BANKS-1:0] model_banks(model_slot_t state[SLOTS]);
+  function automatic logic [GB_BANKS-1:0] model_banks(model_slot_t state[SLOTS],
+                                                      model_tail_t tail_state[SLOTS]);
     logic [GB_BANKS-1:0] banks;
     banks = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
+      if (tail_state[slot].pending) begin
+        for (int bank = 0; bank < tail_state[slot].region.bank_count; bank++) begin
+          banks[tail_state[slot].region.bank_first+bank] = 1'b1;
+        end
+      end
       for (int region = 0; region < SB_REGIONS; region++) begin
         if (state[slot].pending[region]) begin
           for (int bank = 0; bank < state[slot].regions[region].bank_count; bank++) begin
@@ -265,8 +286,6 @@ module tb_hn_cmd_scoreboard;
     int load_xfer;
     bit compute_valid;
     int compute_slot;
-    bit store_valid;
-    int store_slot;
     bit clear;
   } query_t;
 
@@ -274,13 +293,13 @@ module tb_hn_cmd_scoreboard;
   query_t query_last;
   bit expected_load;
   bit expected_compute;
-  bit expected_store;
   bit expected_valid;
   logic [GB_BANKS-1:0] expected_banks;
   int inserted_age[SLOTS];
   int load_hits;
   int compute_hits;
-  int store_hits;
+  int handoffs;
+  int tail_waits;
   int conflicts_seen;
 
   // Pick the next inputs
@@ -289,6 +308,8 @@ module tb_hn_cmd_scoreboard;
     clear = 1'b0;
     insert_valid = 1'b0;
     release_regions = '0;
+    handoff = 1'b0;
+    release_tails = '0;
 
     // Rare scoreboard clear
     if ($urandom_range(0, 2999) == 0) begin
@@ -316,9 +337,18 @@ module tb_hn_cmd_scoreboard;
       int region;
       slot   = $urandom_range(0, SLOTS - 1);
       region = $urandom_range(0, SB_REGIONS - 1);
-      if (model[slot].valid && model[slot].pending[region] &&
+      if (model[slot].valid && model[slot].pending[region] && (region != SB_STORE) &&
           !(insert_valid && (int'(insert_slot) == slot))) begin
         release_regions[slot][region] = 1'b1;
+      end
+    end
+
+    // Release the store of a random tail entry
+    if (!clear && ($urandom_range(0, 3) == 0)) begin
+      int tail;
+      tail = $urandom_range(0, SLOTS - 1);
+      if (tails[tail].pending) begin
+        release_tails[tail] = 1'b1;
       end
     end
 
@@ -338,14 +368,24 @@ module tb_hn_cmd_scoreboard;
           ($urandom_range(0, 4) != 0);
       compute_query_slot = SLOT_W'(slot);
     end
-    if ($urandom_range(0, 2) == 0) begin
-      int slot;
-      slot = $urandom_range(0, SLOTS - 1);
-      store_query_valid = model[slot].valid && (inserted_age[slot] > 0) &&
-          ($urandom_range(0, 4) != 0);
-      store_query_slot = SLOT_W'(slot);
-    end
     head_slot = SLOT_W'(model_head);
+
+    // Hand the oldest slot off once only its store is left, into a free tail entry, and never
+    // while a query of it is in flight, which the phase engine does not do either
+    if (!clear && (in_flight > 0) && !tails[model_head].valid && ($urandom_range(
+            0, 1
+        ) == 0) && !(insert_valid && (int'(insert_slot) == model_head))) begin
+      bit drained;
+      drained = 1;
+      for (int region = 0; region < SB_REGIONS; region++) begin
+        if (region != SB_STORE) drained &= !model[model_head].pending[region];
+      end
+      drained &= !(load_query_valid && (int'(load_query_slot) == model_head));
+      drained &= !(compute_query_valid && (int'(compute_query_slot) == model_head));
+      drained &= !(query_now.load_valid && (query_now.load_slot == model_head));
+      drained &= !(query_now.compute_valid && (query_now.compute_slot == model_head));
+      handoff = drained;
+    end
   endtask
 
   // Mirror the register updates of the clock edge in the model
@@ -356,7 +396,26 @@ module tb_hn_cmd_scoreboard;
         for (int region = 0; region < SB_REGIONS; region++) begin
           model[slot].pending[region] = 0;
         end
+        tails[slot].pending = 0;
+        tails[slot].valid   = 0;
       end
+    end else begin
+      for (int tail = 0; tail < SLOTS; tail++) begin
+        if (release_tails[tail]) tails[tail].pending = 0;
+      end
+    end
+    if (!clear && handoff) begin
+      tails[model_head].valid = 1;
+      tails[model_head].region = model[model_head].regions[SB_STORE];
+      tails[model_head].pending = model[model_head].pending[SB_STORE];
+      tails[model_head].range_first = model[model_head].range_first[XFER_STORE];
+      tails[model_head].range_last = model[model_head].range_last[XFER_STORE];
+      for (int region = 0; region < SB_REGIONS; region++) begin
+        model[model_head].pending[region] = 0;
+      end
+      handoffs++;
+    end
+    if (clear) begin
     end else if (insert_valid) begin
       int slot;
       slot = int'(insert_slot);
@@ -384,7 +443,8 @@ module tb_hn_cmd_scoreboard;
     end
   endtask
 
-  // Retire the oldest descriptor once it has no pending region; a clear empties every slot
+  // Free the slot that handed off, and retire tail entries whose store is released; a clear
+  // empties every slot
   task automatic retire_model();
     if (clear) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -394,17 +454,15 @@ module tb_hn_cmd_scoreboard;
       in_flight  = 0;
       return;
     end
-    if ((in_flight > 0) && ($urandom_range(0, 1) == 0)) begin
-      bit idle;
-      idle = 1;
-      for (int region = 0; region < SB_REGIONS; region++) begin
-        idle &= !model[model_head].pending[region];
+    for (int tail = 0; tail < SLOTS; tail++) begin
+      if (tails[tail].valid && !tails[tail].pending && ($urandom_range(0, 3) == 0)) begin
+        tails[tail].valid = 0;
       end
-      if (idle && !(insert_valid && int'(insert_slot) == model_head)) begin
-        model[model_head].valid = 0;
-        model_head = (model_head + 1) % SLOTS;
-        in_flight--;
-      end
+    end
+    if (handoff) begin
+      model[model_head].valid = 0;
+      model_head = (model_head + 1) % SLOTS;
+      in_flight--;
     end
   endtask
 
@@ -417,12 +475,15 @@ module tb_hn_cmd_scoreboard;
     in_flight = 0;
     load_hits = 0;
     compute_hits = 0;
-    store_hits = 0;
+    handoffs = 0;
+    tail_waits = 0;
     conflicts_seen = 0;
     expected_valid = 0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      model[slot].valid  = 0;
-      inserted_age[slot] = 0;
+      model[slot].valid   = 0;
+      tails[slot].valid   = 0;
+      tails[slot].pending = 0;
+      inserted_age[slot]  = 0;
       for (int region = 0; region < SB_REGIONS; region++) begin
         model[slot].pending[region] = 0;
       end
@@ -433,11 +494,11 @@ module tb_hn_cmd_scoreboard;
     release_regions = '0;
     load_query_valid = 1'b0;
     compute_query_valid = 1'b0;
-    store_query_valid = 1'b0;
+    handoff = 1'b0;
+    release_tails = '0;
     load_query_slot = '0;
     load_query_xfer = '0;
     compute_query_slot = '0;
-    store_query_slot = '0;
     head_slot = '0;
     insert_slot = '0;
     insert_regions = '0;
@@ -467,18 +528,14 @@ module tb_hn_cmd_scoreboard;
       query_now.load_xfer = int'(load_query_xfer);
       query_now.compute_valid = compute_query_valid;
       query_now.compute_slot = int'(compute_query_slot);
-      query_now.store_valid = store_query_valid;
-      query_now.store_slot = int'(store_query_slot);
       query_now.clear = clear;
 
       // Results due after this edge: the query of the last cycle against the state of this one
-      expected_banks = model_banks(model);
+      expected_banks = model_banks(model, tails);
       expected_load = query_last.load_valid && !query_last.clear && query_now.load_valid &&
           !query_now.clear && expect_load(query_last.load_slot, query_last.load_xfer);
       expected_compute = query_last.compute_valid && !query_last.clear &&
           query_now.compute_valid && !query_now.clear && expect_compute(query_last.compute_slot);
-      expected_store = query_last.store_valid && !query_last.clear && query_now.store_valid &&
-          !query_now.clear && expect_store(query_last.store_slot);
       expected_valid = (cycle > 1);
 
       @(posedge clk);
@@ -488,8 +545,6 @@ module tb_hn_cmd_scoreboard;
               "load ok %0b, expected %0b", load_ok, expected_load));
         check(compute_ok == expected_compute, $sformatf(
               "compute ok %0b, expected %0b", compute_ok, expected_compute));
-        check(store_ok == expected_store, $sformatf(
-              "store ok %0b, expected %0b", store_ok, expected_store));
         if (load_ok) begin
           check(
               (int'(load_ok_slot) == query_last.load_slot) &&
@@ -499,15 +554,13 @@ module tb_hn_cmd_scoreboard;
         if (compute_ok) begin
           check(int'(compute_ok_slot) == query_last.compute_slot, "compute ok tag");
         end
-        if (store_ok) begin
-          check(int'(store_ok_slot) == query_last.store_slot, "store ok tag");
-        end
         check(bank_hold == expected_banks, $sformatf(
               "bank hold %b, expected %b", bank_hold, expected_banks));
         load_hits += int'(load_ok);
         compute_hits += int'(compute_ok);
-        store_hits += int'(store_ok);
         conflicts_seen += int'(query_last.load_valid && query_now.load_valid && !load_ok);
+        tail_waits += int'(query_last.load_valid && query_now.load_valid && !load_ok &&
+                           (u_dut.tail_pending_q != '0));
       end
 
       // Advance the model past this edge
@@ -517,10 +570,12 @@ module tb_hn_cmd_scoreboard;
     end
 
     $display(
-        "tb_hn_cmd_scoreboard: load passes %0d, compute passes %0d, store passes %0d, load waits %0d",
-        load_hits, compute_hits, store_hits, conflicts_seen);
-    check((load_hits > 100) && (compute_hits > 100) && (store_hits > 100) && (conflicts_seen > 100),
-          "both outcomes of every query seen");
+        "tb_hn_cmd_scoreboard: load passes %0d, compute passes %0d, load waits %0d (%0d with a tail store), handoffs %0d",
+        load_hits, compute_hits, conflicts_seen, tail_waits, handoffs);
+    check(
+        (load_hits > 100) && (compute_hits > 100) && (conflicts_seen > 100) &&
+              (tail_waits > 100) && (handoffs > 100),
+        "both outcomes of every query seen");
     $display("tb_hn_cmd_scoreboard: %0d passed, %0d failed", passed, failed);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -233,6 +233,7 @@ module tb_hn_cmd_units;
       .record_payload     (issue_record_payload),
       .ram_read_valid     (),
       .ram_read_addr      (),
+      .ram_read_parity    (),
       .ram_data_valid     (1'b0),
       .ram_data_for_issue (1'b0),
       .ram_data           ('0),
