@@ -9,9 +9,11 @@ module hn_formal_scoreboard
     input logic [SLOT_W-1:0] consumer_in,
     input logic [3:0] producer_region_in,
     input logic [3:0] consumer_region_in,
+    input logic producer_tail_in,
     input logic clear,
     input logic insert_offer,
-    input logic retire_offer,
+    input logic handoff_offer,
+    input logic [SLOTS-1:0] release_tails,
     input hn_region_t [SB_REGIONS-1:0] insert_regions,
     input logic [SB_REGIONS-1:0] insert_used,
     input hn_cmd_mem_range_t [XFERS-1:0] insert_ranges,
@@ -20,9 +22,7 @@ module hn_formal_scoreboard
     input logic [SLOT_W-1:0] load_query_slot,
     input logic [$clog2(LOADS)-1:0] load_query_xfer,
     input logic compute_query_valid,
-    input logic [SLOT_W-1:0] compute_query_slot,
-    input logic store_query_valid,
-    input logic [SLOT_W-1:0] store_query_slot
+    input logic [SLOT_W-1:0] compute_query_slot
 );
 
   localparam int RegionW = $clog2(SB_REGIONS);
@@ -35,13 +35,15 @@ module hn_formal_scoreboard
   end
 
   // Take the symbolic producer and consumer, each a slot and one of its regions, in reset
-  logic [ SLOT_W-1:0] producer_c;
-  logic [ SLOT_W-1:0] consumer_c;
+  logic [SLOT_W-1:0] producer_c;
+  logic [SLOT_W-1:0] consumer_c;
   logic [RegionW-1:0] producer_region_c;
   logic [RegionW-1:0] consumer_region_c;
+  logic producer_tail_c;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      producer_tail_c <= producer_tail_in;
       producer_c <= producer_in;
       consumer_c <= consumer_in;
       producer_region_c <= producer_region_in;
@@ -92,19 +94,23 @@ module hn_formal_scoreboard
         ((4'(region.first_bank) & (span - 4'd1)) == '0);
   endfunction
 
-  // Descriptor ring: inserts at the tail, and the head retires only once its regions are released
+  // Slot ring: inserts behind the youngest, and the oldest slot hands off into the tail entry of
+  // the same index once only its store is open and that entry holds no store. Tail entries are
+  // older than every slot and release their store in any order.
   logic [SLOT_W-1:0] head_q;
   logic [SLOT_W:0] count_q;
   logic [SLOTS-1:0][SB_REGIONS-1:0] open_q;
+  logic [SLOTS-1:0] tail_open_q;
   logic insert_valid;
   logic [SLOT_W-1:0] insert_slot;
-  logic retire;
+  logic handoff;
   logic [SLOTS-1:0] queried_now;
   logic [SLOTS-1:0] queried_q;
 
   assign insert_valid = insert_offer && (32'(count_q) < SLOTS);
   assign insert_slot = head_q + SLOT_W'(count_q);
-  assign retire = retire_offer && (count_q != '0) && (open_q[head_q] == '0) &&
+  assign handoff = handoff_offer && (count_q != '0) &&
+      ((open_q[head_q] & ~(SB_REGIONS'(1) << SB_STORE)) == '0) && !tail_open_q[head_q] &&
       !queried_now[head_q] && !queried_q[head_q];
 
   // Slots named by a phase query, which stay in flight until the answer is back
@@ -116,9 +122,6 @@ module hn_formal_scoreboard
     end
     if (compute_query_valid) begin
       queried_now[compute_query_slot] = 1'b1;
-    end
-    if (store_query_valid) begin
-      queried_now[store_query_slot] = 1'b1;
     end
   end
 
@@ -135,10 +138,10 @@ module hn_formal_scoreboard
       head_q  <= '0;
       count_q <= '0;
     end else begin
-      if (retire) begin
+      if (handoff) begin
         head_q <= head_q + 1'b1;
       end
-      count_q <= count_q + (SLOT_W + 1)'(insert_valid) - (SLOT_W + 1)'(retire);
+      count_q <= count_q + (SLOT_W + 1)'(insert_valid) - (SLOT_W + 1)'(handoff);
     end
   end
 
@@ -172,9 +175,10 @@ module hn_formal_scoreboard
     if (compute_query_valid) begin
       assume (in_flight(compute_query_slot, head_q, count_q));
     end
-    if (store_query_valid) begin
-      assume (in_flight(store_query_slot, head_q, count_q));
-      assume (open_q[store_query_slot][SB_STORE]);
+    for (int tail = 0; tail < SLOTS; tail++) begin
+      if (!tail_open_q[tail]) begin
+        assume (!release_tails[tail]);
+      end
     end
   end
 
@@ -188,8 +192,26 @@ module hn_formal_scoreboard
           open_q[slot] <= '0;
         end else if (insert_valid && (insert_slot == SLOT_W'(slot))) begin
           open_q[slot] <= insert_used;
+        end else if (handoff && (head_q == SLOT_W'(slot))) begin
+          open_q[slot] <= '0;
         end else begin
           open_q[slot] <= open_q[slot] & ~release_regions[slot];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_open_q <= '0;
+    end else begin
+      for (int tail = 0; tail < SLOTS; tail++) begin
+        if (clear) begin
+          tail_open_q[tail] <= 1'b0;
+        end else if (handoff && (head_q == SLOT_W'(tail))) begin
+          tail_open_q[tail] <= open_q[tail][SB_STORE];
+        end else if (release_tails[tail]) begin
+          tail_open_q[tail] <= 1'b0;
         end
       end
     end
@@ -200,6 +222,22 @@ module hn_formal_scoreboard
   hn_region_t consumer_area_q;
   hn_cmd_mem_range_t producer_range_q;
   hn_cmd_mem_range_t consumer_range_q;
+  hn_region_t slot_store_area_q;
+  hn_cmd_mem_range_t slot_store_range_q;
+  hn_region_t tail_area_q;
+  hn_cmd_mem_range_t tail_range_q;
+
+  // Store of the producer's slot, and the same store once it has moved into the tail entry
+  always_ff @(posedge clk) begin
+    if (insert_valid && (insert_slot == producer_c)) begin
+      slot_store_area_q  <= insert_regions[SB_STORE];
+      slot_store_range_q <= insert_ranges[XFER_STORE];
+    end
+    if (handoff && (head_q == producer_c)) begin
+      tail_area_q  <= slot_store_area_q;
+      tail_range_q <= slot_store_range_q;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (insert_valid && (insert_slot == producer_c)) begin
@@ -220,8 +258,6 @@ module hn_formal_scoreboard
   logic [$clog2(LOADS)-1:0] load_ok_xfer;
   logic compute_ok;
   logic [SLOT_W-1:0] compute_ok_slot;
-  logic store_ok;
-  logic [SLOT_W-1:0] store_ok_slot;
   logic [GB_BANKS-1:0] bank_hold;
   logic busy;
 
@@ -236,6 +272,8 @@ module hn_formal_scoreboard
       .insert_used        (insert_used),
       .insert_ranges      (insert_ranges),
       .release_regions    (release_regions),
+      .handoff            (handoff),
+      .release_tails      (release_tails),
       .load_query_valid   (load_query_valid),
       .load_query_slot    (load_query_slot),
       .load_query_xfer    (load_query_xfer),
@@ -246,10 +284,6 @@ module hn_formal_scoreboard
       .compute_query_slot (compute_query_slot),
       .compute_ok         (compute_ok),
       .compute_ok_slot    (compute_ok_slot),
-      .store_query_valid  (store_query_valid),
-      .store_query_slot   (store_query_slot),
-      .store_ok           (store_ok),
-      .store_ok_slot      (store_ok_slot),
       .bank_hold          (bank_hold),
       .busy               (busy)
   );
@@ -265,7 +299,7 @@ module hn_formal_scoreboard
       grant = load_ok && (load_ok_slot == consumer_c)
           && (32'(load_ok_xfer) == 32'(consumer_region_c));
       2'd1: grant = compute_ok && (compute_ok_slot == consumer_c);
-      default: grant = store_ok && (store_ok_slot == consumer_c);
+      default: grant = 1'b0;
     endcase
   end
 
@@ -301,9 +335,28 @@ module hn_formal_scoreboard
       && (consumer_range_q.first < producer_range_q.last);
 
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && !producer_tail_c) begin
       assert (!(grant && producer_first && open_q[producer_c][producer_region_c] &&
                 open_q[consumer_c][consumer_region_c] && (buffer_hazard || memory_hazard)));
+    end
+  end
+
+  // A store in a tail entry is older than every slot: it reads its region and writes its range
+  logic tail_buffer_hazard;
+  logic tail_memory_hazard;
+
+  assign tail_buffer_hazard = region_writes(
+      consumer_region_c
+  ) && regions_meet(
+      tail_area_q, consumer_area_q
+  );
+  assign tail_memory_hazard = (32'(consumer_region_c) < LOADS) &&
+      (tail_range_q.first < consumer_range_q.last) && (consumer_range_q.first < tail_range_q.last);
+
+  always_ff @(posedge clk) begin
+    if (rst_n && producer_tail_c) begin
+      assert (!(grant && in_flight(consumer_c, head_q, count_q) && tail_open_q[producer_c] && open_q
+                [consumer_c][consumer_region_c] && (tail_buffer_hazard || tail_memory_hazard)));
     end
   end
 
@@ -311,7 +364,20 @@ module hn_formal_scoreboard
   logic invariant_ok;
 
   always_comb begin
-    invariant_ok = (u_scoreboard.pending_q == open_q) && (32'(count_q) <= SLOTS);
+    invariant_ok = (u_scoreboard.pending_q == open_q) && (32'(count_q) <= SLOTS) &&
+        (u_scoreboard.tail_pending_q == tail_open_q);
+    if (open_q[producer_c][SB_STORE]) begin
+      invariant_ok &= region_valid(slot_store_area_q);
+      invariant_ok &= (u_scoreboard.region_q[producer_c][SB_STORE] == sb_region_of(
+          slot_store_area_q
+      ));
+      invariant_ok &= (u_scoreboard.range_q[producer_c][XFER_STORE] == slot_store_range_q);
+    end
+    if (tail_open_q[producer_c]) begin
+      invariant_ok &= region_valid(tail_area_q);
+      invariant_ok &= (u_scoreboard.tail_region_q[producer_c] == sb_region_of(tail_area_q));
+      invariant_ok &= (u_scoreboard.tail_range_q[producer_c] == tail_range_q);
+    end
     if (open_q[producer_c][producer_region_c]) begin
       invariant_ok &= region_valid(producer_area_q);
       invariant_ok &= (u_scoreboard.region_q[producer_c][producer_region_c] == sb_region_of(
@@ -344,10 +410,6 @@ module hn_formal_scoreboard
                            u_scoreboard.region_q[u_scoreboard.compute_slot_q][region]);
         end
       end
-    end
-    if (u_scoreboard.store_query_q && open_q[u_scoreboard.store_slot_q][SB_STORE]) begin
-      invariant_ok &= (u_scoreboard.store_region_q ==
-                       u_scoreboard.region_q[u_scoreboard.store_slot_q][SB_STORE]);
     end
   end
 
