@@ -710,6 +710,119 @@ the specification alone, without reading the RTL.
        at the slow corner. The full synthesis has not been run on this
        RTL.
 
+Descriptor tails
+================
+
+The change that frees a descriptor slot when its layer has drained, and
+keeps the store, the semaphore write, the record and the fault in a tail
+entry (Phases and ordering), was reviewed in the same way before its RTL
+was written. The reviewer had the requirements, the specification and the
+plan. The top-level tests named ``test-top-cmd-*`` are written by others
+from the specification and were not part of this revision's runs.
+
+.. list-table:: Review findings, descriptor tails
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - An abort, a buffer error or a read error charged to the oldest slot
+       in the cycle in which it moves into its tail entry is lost, or is
+       left in the slot for the next descriptor fetched into it.
+     - high (rule broken)
+     - The tail entry takes the slot's fault of that cycle with the
+       descriptor. The interface's table of requests that meet names the
+       case.
+     - The phase checker asserts in every simulation that a fault set in
+       the cycle of the move reaches the tail entry. ``test-top-cmd-younger-abort``
+       aborts while an older store is outstanding (not run on this
+       revision). No test sweeps the abort across the cycle of the move.
+   * - A fault of job A after job B has run a load-free first layer
+       reruns job B on an input that job B's second layer has
+       overwritten.
+     - high (wrong data)
+     - Not reachable: the next job is not fetched until the previous
+       job's last descriptor has retired. The specification now says so,
+       in place of the weaker rule on the first descriptor's loads.
+     - ``test-top-cmd-drain-doorbell`` rings a doorbell while the last
+       layer of a job drains and stores (not run on this revision).
+   * - A buffer error that a unit reports a few cycles after its layer
+       end arrives after the slot has moved, and is dropped or charged to
+       the next descriptor in the slot.
+     - medium
+     - The error owner follows its descriptor into the tail entry and is
+       dropped only at the retire, so a late report charges the tail
+       entry.
+     - ``test-cmd-flow`` (passes) sends feeder and psum reports two and
+       three cycles after the layer end and checks the fault records. The
+       error owner checker, run in that test, models owners in tail
+       entries.
+   * - A store region held in a tail entry is left out of the banks that
+       must stay awake, so a bank sleeps under an unfinished store.
+     - medium
+     - The tail entries' store regions are part of the bank hold and of
+       the scoreboard's busy, and tail entries count for the idle status,
+       the abort target and the fault order.
+     - ``test-cmd-scoreboard`` (passes) checks the bank hold against its
+       model with tail stores. No power test puts a bank under a tail
+       store.
+   * - The ordering model and the proof are left until after the change.
+     - medium
+     - The proof was extended with the move into tail entries and closes
+       at depth 4. The Murphi model follows descriptors in program order
+       and has no slots, and the move changes no ordering rule, so it was
+       not extended (``model/README.rst``).
+     - Scoreboard proof of ``make formal``, run alone with
+       ``dv/formal/run.sh scoreboard`` (passes, 15 s).
+   * - One pending bit cannot hold both the store's region (released at
+       its last buffer read) and its memory range (released at its last
+       write response).
+     - medium
+     - The design already releases both at the store's last write
+       response, which is safe for both, and the tail entry keeps that.
+       The release table of the specification is corrected.
+     - ``test-cmd-scoreboard`` (passes).
+   * - The load query against a tail entry must meet both the store's
+       region and its memory range, and a compute query its output and
+       spill regions.
+     - low
+     - The specification lists the three checks.
+     - ``test-cmd-scoreboard`` (passes), ``make formal`` scoreboard proof
+       (passes).
+   * - The plan's expected effect named the wrong gate for the
+       validation of layer 4.
+     - low
+     - The specification lists the gates: layer n-2 drained and moved
+       into its tail entry, and layer n-6 retired.
+     - ``test-top-modes`` and ``test-top-2x2-modes`` (results in the
+       README's known issues and the test plan).
+   * - Sentences of the specification that depend on four descriptors in
+       flight, including the size of the DMA's weight queue.
+     - low
+     - Changed: the phases, the validation gates, the memory writer, the
+       read order (``DESC_SLOTS``) and the release table.
+     - Review of the text.
+   * - The index after a fault sequence is ambiguous.
+     - low
+     - Both heads restart at the fetch count of the next job's first
+       descriptor, modulo four.
+     - ``test-top-faults`` and ``test-top-faults-abort`` run jobs after
+       faults.
+   * - A tail entry freed and taken in one cycle is undefined.
+     - low
+     - A slot moves only into a tail entry that is free in the state of
+       that cycle, so a retired entry is taken a cycle later at the
+       earliest.
+     - The phase checker asserts that the move finds the tail entry free.
+   * - Tail entries hold more than they need.
+     - low
+     - The tail entry keeps bits 7:0 of the high detail word only, and no
+       extra memory is used for the store transfer. The semaphore signal
+       address and value stay in flops (README known issues).
+     - None.
+
 Protocol models
 ===============
 

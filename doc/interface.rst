@@ -538,6 +538,10 @@ Requests that meet
      - The abort applies to the oldest unretired job in the cycle it is
        seen. If that job retires in that cycle, the abort applies to the
        next job if there is one and is ignored otherwise.
+   * - Abort or a fault charged to the oldest slot in the cycle in which it
+       moves into its tail entry
+     - The fault moves into the tail entry with the descriptor, and the
+       slot is freed without it.
    * - Counter clear and an increment in one cycle
      - The clear wins, and the counter holds 0 after that cycle.
    * - AXI4-Lite read and write of one register arriving together

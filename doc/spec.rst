@@ -363,10 +363,12 @@ Each weight burst reserves its beats in the weight ring before its address
 is issued. While the ring has no room for the burst, the weight read waits,
 and the reads that need no ring space (tile loads, descriptor fetches and
 semaphore reads) pass it in their own command order. Weight reads never
-pass each other, so the ring fills in stream order. At least five weight
-reads can wait in this way, one being cut into bursts and four queued
-(``DESC_IN_FLIGHT``). A weight read beyond those waits at the command port,
-and the commands behind it wait with it.
+pass each other, so the ring fills in stream order. Five weight reads can
+wait in this way, one being cut into bursts and four queued
+(``DESC_SLOTS``). That is every weight read that can exist, because a
+descriptor issues its weight read only while it holds a descriptor slot and
+gives the slot up only after the read's last beat has landed. No weight read
+therefore waits at the command port.
 
 Layer semantics
 ===============
@@ -1310,10 +1312,38 @@ Phases and ordering
 A descriptor moves through these phases: fetch, validate, semaphore wait
 (if ``sem_wait``), load (input, residual and parameter transfers, each if
 its flag is set), feed (if ``compute``), drain, store (if ``store``),
-semaphore signal (if ``sem_signal``) and retire. Up to four descriptors are
-in flight and they retire in order. Several of them can be in the same
-phase, for example two layers that have loaded their inputs and wait for
-their compute start.
+semaphore signal (if ``sem_signal``) and retire. They retire in order.
+Several of them can be in the same phase, for example two layers that have
+loaded their inputs and wait for their compute start.
+
+A descriptor holds one of four slots (``DESC_SLOTS``) from its fetch until
+its layer has drained. The slot holds the descriptor's copy in the
+descriptor store, its validated fields, its scoreboard regions and its
+progress. The oldest slot then moves into a tail entry, which keeps only
+what the store, the semaphore write, the record and a fault still need. The
+slot is freed in that cycle, and the next descriptor is fetched into it
+while the store runs. Up to eight descriptors are therefore in flight
+(``DESC_IN_FLIGHT``), four in slots and four in tail entries.
+
+Slots and tail entries are used in the order of the descriptors fetched in
+a job, and a descriptor takes the slot and the tail entry whose index is its
+fetch count modulo four. A slot moves into its tail entry when all of these
+hold:
+
+* It is the oldest slot.
+* Its layer has drained, which means that the feeders, the psum unit and
+  post-processing have reported it (a descriptor without ``compute`` needs
+  only its loads).
+* Every read it issued has landed.
+* No fault blocks it and no fault sequence runs.
+* The tail entry of the same index is free in that cycle's state, so its
+  last descriptor retired at least a cycle earlier.
+
+A fault charged to the slot in the cycle of the move is carried into the
+tail entry. Every tail entry is older than every slot. The store transfer
+stays in the descriptor's reserved bytes 0x380 to 0x3FF of the descriptor
+store, in one of two places chosen by the next bit of the fetch count, so
+the descriptor fetched into the slot next does not overwrite it.
 
 The command processor captures the configuration of one compute descriptor
 at a time while it validates it. At the verdict of a legal compute
@@ -1362,8 +1392,9 @@ and so is layer n+2. The validation of layer n+2 still waits for these:
   holds one active and one shadow table.
 * The psum unit has reported layer n-1 if that layer spills, which follows
   its last reload read.
-* Layer n-2 has retired after its store, because with four descriptors in
-  flight layer n+2 is fetched into its slot.
+* Layer n-2 has drained and moved into its tail entry, because layer n+2
+  is fetched into its slot, and layer n-6 has retired, because layer n-2
+  moves into its tail entry.
 
 Flits of up to three compute layers can therefore be in the activation
 network at once. No flit meets the wrong table, because a router forwards a
@@ -1389,10 +1420,10 @@ the semaphore wait succeeds, so that weights guarded by the semaphore are
 not read early. If the descriptor turns out to be illegal the weight data
 is dropped.
 
-Only the oldest descriptor writes memory, so stores, semaphore writes and
-records leave in descriptor order. A job's first descriptor starts its loads
-only after the previous job's last descriptor has retired, so a fault or
-abort cannot involve a second job.
+Only the oldest descriptor, which is the oldest tail entry, writes memory,
+so stores, semaphore writes and records leave in descriptor order. A
+job's first descriptor is fetched only after the previous job's last
+descriptor has retired, so a fault or abort cannot involve a second job.
 
 Validation
 ----------
@@ -1554,8 +1585,8 @@ its own last access:
        reload read.
    * - Compute input reads
      - The feeders have read their last word.
-   * - Store reads
-     - The store has read its last buffer word.
+   * - Store reads, and the store's memory range
+     - The store's last write response has arrived.
 
 A phase's regions enter the scoreboard at the descriptor's verdict, so a
 phase that has not started yet counts as unfinished. A load into the input
@@ -1570,6 +1601,15 @@ memory range overlaps the memory range of an unfinished store of an older
 descriptor waits for that store's last write response. A layer chain that
 passes a tile through memory thus reads the stored data and not what was
 there before.
+
+When a slot moves into its tail entry, its store region and memory range
+move with it, and every other region of the slot has been released. A
+store in a tail entry counts as older than every slot. A load waits for it
+when the load's region meets the store's region or the load's memory range
+meets the store's range, and a compute phase waits for it when its output
+or spill region meets the store's region. A store starts without a query,
+because every older access has ended and the descriptor's own earlier
+phases were released before it left its slot.
 
 Semaphores
 ----------
@@ -1632,7 +1672,9 @@ Faults and abort
 
 A fault is charged to the descriptor that issued the failing request.
 Issue stops at that descriptor, and the older descriptors finish and
-retire. A tile load or store that was already requested when the fault is
+retire. A descriptor in a tail entry keeps its layer's buffer errors: an
+uncorrectable word that a unit reports after the layer has left its slot is
+charged to the tail entry, up to the descriptor's retire. A tile load or store that was already requested when the fault is
 seen can still be handed to the DMA until the sequence below starts, and
 its data is then discarded. The start of the sequence withdraws a request
 that has not yet been taken for issue. The command processor then drains

@@ -56,7 +56,8 @@ Tests
    * - ``test-cmd-scoreboard``
      - The hazard scoreboard against an independent model of its ordering
        rule, with random regions, out-of-order releases, the store and
-       load memory-range rule and the spill region.
+       load memory-range rule, the spill region, and the oldest slot's move
+       into its tail entry, with tail stores released in any order.
      - passes
    * - ``test-cmd-flow``
      - The whole command processor with a simple memory and unit model: a
@@ -1331,11 +1332,17 @@ above.
 Other harnesses and results
 ---------------------------
 
-The scoreboard harness models the descriptor ring: descriptors are inserted
-behind the youngest, the oldest retires only once all its regions are
-released and no query named it in that or the previous cycle, queries name
-only descriptors in flight, and a load or store query names only a region
-that is not yet released. Regions of used entries are legal, as validation
+The scoreboard harness models the slot ring and the tail entries:
+descriptors are inserted behind the youngest slot, the oldest slot moves
+into the free tail entry of its index only once every region but its store
+is released and no query named it in that or the previous cycle, tail
+entries release their store in any order, queries name only slots in
+flight, and a load query names only a region that is not yet released. The
+producer of the proof is a symbolic region of a slot or the store of a tail
+entry, and the consumer a region of a slot. The proof closes by k-induction
+at depth 4. A copy of the scoreboard with the load's region compare against
+tail entries removed fails it at depth 7 with a counterexample of 6 steps
+(run by hand, not part of the repository). Regions of used entries are legal, as validation
 ensures. The DMA harness tracks the only command that carries a symbolic
 sequence number and assumes of the item events what the slot checker
 asserts of them in every DMA test. The DMA read engine's AXI tag table

@@ -35,7 +35,7 @@ This is release 1.1 of the block, and its `VERSION` register reads `0x00010001` 
 These work today and are exercised by `make test`:
 
 - Descriptor ring with doorbell, a four-entry job queue, refusal of every doorbell while the sticky overflow error is set, completion records, a full completion queue that holds the block until software frees a record, and the interrupt.
-- Descriptor fetch and validation of every field, with a fault record that names the failing field. Validation covers cluster chains (whose clusters must agree on output coordinates), spill and reload placements (every spilling chain is reloaded by exactly one of its clusters), several fmaps per PE, the route listener rule, every legal PE output width, feeder reads bounded to the input region, the pooling window and gather-table rules of pooled layers, the limit of 8 shared output words per pixel in layers without pooling, the look-ahead rule between the PEs that a feeder program serves (`FIELD_LOOK_AHEAD`), and route tables whose link ends agree and whose activation edge inputs match the enabled feeder programs. Validation ends within the 64 descriptor beats. Up to four descriptors are in flight, retire in order, and pass through the buffer hazard scoreboard.
+- Descriptor fetch and validation of every field, with a fault record that names the failing field. Validation covers cluster chains (whose clusters must agree on output coordinates), spill and reload placements (every spilling chain is reloaded by exactly one of its clusters), several fmaps per PE, the route listener rule, every legal PE output width, feeder reads bounded to the input region, the pooling window and gather-table rules of pooled layers, the limit of 8 shared output words per pixel in layers without pooling, the look-ahead rule between the PEs that a feeder program serves (`FIELD_LOOK_AHEAD`), and route tables whose link ends agree and whose activation edge inputs match the enabled feeder programs. Validation ends within the 64 descriptor beats. A descriptor holds one of four slots until its layer has drained and then moves into a tail entry for its store, semaphore write and record, so up to eight descriptors are in flight. They retire in order and pass through the buffer hazard scoreboard.
 - Semaphore wait and signal, and a younger load that waits for an older store's last write response.
 - Precise faults for AXI read and write errors (SLVERR and DECERR), illegal descriptors and abort, with a drain and no reset.
 - AXI4 manager with 32 read and 16 write tags sharing one slot-table design, read data landing by tag in any order, 4-D strided tile loads with edge padding and tile stores. Weight reads queue in a lane of their own, so a weight read that waits for space in the weight ring holds back no tile load, descriptor fetch or semaphore read.
@@ -165,7 +165,7 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - `test-top-modes` (4x4) runs all seven layers bit-exact, but layer 4 starts feeding at cycle 2,054, 82 cycles after layer 3 has written its last output word at 1,972, where the test requires each next layer to start while the previous one drains; every other switch overlaps. The fifth descriptor is fetched only when the first retires after its store, because four descriptors are in flight. Six slots would cost about 2,200 flops and 2 KiB of descriptor memory (counted from the declarations, not synthesized); that change has not been planned or reviewed. The feeders' part of a committed layer now waits in a two-entry queue and post-processing's part in a one-entry hold, and compute starts are counted, so the next descriptor is validated and loaded while a layer waits for its compute start; with it `test-top-2x2-modes` passes.
 - The command processor refuses feeder programs that can break the look-ahead rule between PEs (`FIELD_LOOK_AHEAD`) by a sufficient condition. The condition counts every PE that a program serves, although only the PEs of one cluster or chain wait for each other, so it refuses some legal programs (the specification names them). No route rule ties the weight path to the west input of router (0, 0), so a weight table with no listener at all is refused only if another rule refuses it.
 - The shared-word part of `FIELD_OUTPUT_GROUP` is evaluated for the first output pass and does not drop words outside the tile, so it can refuse an unusual legal mapping. The pooling check takes up to 256 cycles for a pooled layer with four fmaps. The feeder bound treats columns, rows and passes as independent, so it can refuse an unusual program that moves its tile window between passes without moving its address.
-- At most five weight reads can wait for ring space; a sixth waits at the DMA's command port and holds back every read behind it.
+- The tail entries keep the semaphore signal address and value in flops (72 bits each), which the descriptor's reserved rows could hold instead.
 - The reset rule is checked only at the configuration and request ports between units. The readies of the data streams between units (the network edges, post-processing's psum inputs and the psum unit's spill inputs) show free queue space and are high while their unit is in reset; that was found by reading the RTL, and no assertion covers those ports.
 - A synthesis of the global buffer alone (`make synth-units SYNTH_UNITS=gbuf`), run before its bank sleep requests got the quarter-period input budget, estimated -6.2 ps at 2 endpoints on the path from a request or a sleep request to the port's ready, which is the arbitration path and not the error correction (the encoder and decoder paths had +384 ps or more). The buffer's layout on this revision's RTL and constraints meets setup by 94.4 ps.
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
