@@ -105,6 +105,7 @@ module tb_hn_cmd_resize;
       .head_weight_ok     (head_weight_ok),
       .issue_read_valid   (1'b0),
       .issue_read_addr    ('0),
+      .issue_read_parity  (1'b0),
       .issue_read_grant   (issue_read_grant),
       .decode_read_valid  (1'b0),
       .decode_read_addr   ('0),
