@@ -83,6 +83,17 @@ module hn_post
   assign post_cmd_cfg_ready = active_q & ~(slot_valid_q[0] & slot_valid_q[1]) & ~cmd_flush;
   assign cfg_take = cmd_post_cfg_valid & post_cmd_cfg_ready;
 
+  // Step the write slot of every group together
+  logic [GB_BANK_W-1:0] slot_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_count_q <= '0;
+    end else begin
+      slot_count_q <= slot_count_q + 1'b1;
+    end
+  end
+
   // Groups
   logic [MESH_DIM-1:0][1:0][MESH_DIM-1:0] group_done;
   logic [1:0][NC-1:0] cluster_done;
@@ -91,7 +102,8 @@ module hn_post
 
   for (genvar group = 0; group < MESH_DIM; group++) begin : gen_group
     hn_post_group #(
-        .MESH_DIM(MESH_DIM)
+        .MESH_DIM(MESH_DIM),
+        .GROUP   (group)
     ) u_group (
         .clk(clk),
         .rst_n(rst_n),
@@ -102,6 +114,7 @@ module hn_post
           slot_clusters_q[1][group*MESH_DIM+:MESH_DIM], slot_clusters_q[0][group*MESH_DIM+:MESH_DIM]
         }),
         .layer_release(release_q),
+        .slot_count(slot_count_q),
         .cluster_valid(cluster_post_valid[group*MESH_DIM+:MESH_DIM]),
         .cluster_ready(post_cluster_ready[group*MESH_DIM+:MESH_DIM]),
         .cluster_psum(cluster_post_psum[group*MESH_DIM+:MESH_DIM]),

@@ -4,52 +4,47 @@ module hn_post_group
   import hn_pkg::*;
   import hn_post_pkg::*;
 #(
-    parameter int MESH_DIM = 4
+    parameter int MESH_DIM = 4,
+    parameter int GROUP    = 0
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          flush,
-    input  hn_post_layer_t   [         1:0]               layer,
-    input  logic             [         1:0]               layer_valid,
-    input  logic             [         1:0][MESH_DIM-1:0] layer_member,
-    input  logic             [         1:0]               layer_release,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           flush,
+    input  hn_post_layer_t   [          1:0]               layer,
+    input  logic             [          1:0]               layer_valid,
+    input  logic             [          1:0][MESH_DIM-1:0] layer_member,
+    input  logic             [          1:0]               layer_release,
+    input  logic             [GB_BANK_W-1:0]               slot_count,
     // clusters of the row
-    input  logic             [MESH_DIM-1:0]               cluster_valid,
-    output logic             [MESH_DIM-1:0]               cluster_ready,
-    input  hn_psum_pair_t    [MESH_DIM-1:0]               cluster_psum,
+    input  logic             [ MESH_DIM-1:0]               cluster_valid,
+    output logic             [ MESH_DIM-1:0]               cluster_ready,
+    input  hn_psum_pair_t    [ MESH_DIM-1:0]               cluster_psum,
     // buffer ports
-    output logic                                          write_valid,
-    input  logic                                          write_ready,
-    output hn_gb_req_t                                    write_req,
-    output logic                                          read_valid,
-    input  logic                                          read_ready,
-    output hn_gb_req_t                                    read_req,
-    input  logic                                          rsp_valid,
-    input  logic             [  WORD_W-1:0]               rsp_data,
-    input  logic                                          rsp_error,
-    input  hn_gb_location_t                               rsp_location,
+    output logic                                           write_valid,
+    input  logic                                           write_ready,
+    output hn_gb_req_t                                     write_req,
+    output logic                                           read_valid,
+    input  logic                                           read_ready,
+    output hn_gb_req_t                                     read_req,
+    input  logic                                           rsp_valid,
+    input  logic             [   WORD_W-1:0]               rsp_data,
+    input  logic                                           rsp_error,
+    input  hn_gb_location_t                                rsp_location,
     // uncorrectable words that a live layer uses
-    output logic                                          ecc_valid,
-    output hn_gb_ecc_fault_t                              ecc_fault,
+    output logic                                           ecc_valid,
+    output hn_gb_ecc_fault_t                               ecc_fault,
     // layer progress per cluster
-    output logic             [         1:0][MESH_DIM-1:0] layer_done
+    output logic             [          1:0][MESH_DIM-1:0] layer_done
 );
 
   localparam int READERS = 2 * MESH_DIM;
   localparam int READER_W = $clog2(READERS);
-  localparam int WRITER_W = (MESH_DIM > 1) ? $clog2(MESH_DIM) : 1;
 
   typedef struct packed {
     logic [READER_W-1:0] reader;
     logic parity;
     hn_gb_req_t req;
   } read_slot_t;
-
-  typedef struct packed {
-    logic [WRITER_W-1:0] writer;
-    logic parity;
-    hn_gb_req_t req;
-  } write_slot_t;
 
   typedef struct packed {
     logic valid;
@@ -229,64 +224,24 @@ module hn_post_group
     end
   end
 
-  // Arbitrate the write port between the packers
-  logic [MESH_DIM-1:0] writer_grant;
-  logic write_slot_ready;
-  logic write_slot_valid;
-  logic write_slot_take;
-  write_slot_t write_slot_in;
-  write_slot_t write_slot_out;
-
-  assign write_slot_take = (word_valid != '0) & write_slot_ready & ~flush;
-  assign word_ready = writer_grant & {MESH_DIM{write_slot_ready & ~flush}};
-
-  hn_rr_arb #(
-      .N(MESH_DIM)
-  ) u_write_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (word_valid),
-      .advance(write_slot_take),
-      .grant  (writer_grant)
+  // Write port
+  hn_post_write_port #(
+      .MESH_DIM(MESH_DIM),
+      .GROUP   (GROUP)
+  ) u_write_port (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .flush               (flush),
+      .layer               (layer),
+      .slot_count          (slot_count),
+      .word_valid          (word_valid),
+      .word_ready          (word_ready),
+      .word                (word),
+      .word_accepted       (word_accepted),
+      .word_accepted_parity(word_accepted_parity),
+      .write_valid         (write_valid),
+      .write_ready         (write_ready),
+      .write_req           (write_req)
   );
-
-  always_comb begin
-    write_slot_in = '0;
-    for (int pair = 0; pair < MESH_DIM; pair++) begin
-      if (writer_grant[pair]) begin
-        write_slot_in.writer = WRITER_W'(pair);
-        write_slot_in.parity = word[pair].parity;
-        write_slot_in.req.write = 1'b1;
-        write_slot_in.req.region = layer[word[pair].parity].output_region;
-        write_slot_in.req.index = word[pair].index;
-        write_slot_in.req.wdata = word[pair].data;
-      end
-    end
-  end
-
-  hn_pointer_skid #(
-      .WIDTH($bits(write_slot_t))
-  ) u_write_slot (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (write_slot_take),
-      .in_ready (write_slot_ready),
-      .in_data  (write_slot_in),
-      .out_valid(write_slot_valid),
-      .out_ready(write_ready | flush),
-      .out_data (write_slot_out)
-  );
-
-  assign write_valid = write_slot_valid & ~flush;
-  assign write_req   = write_slot_out.req;
-
-  // Report accepted words to their packer
-  for (genvar pair = 0; pair < MESH_DIM; pair++) begin : gen_accepted
-    assign word_accepted[pair] = write_valid & write_ready
-        & (write_slot_out.writer == WRITER_W'(pair));
-  end
-
-  assign word_accepted_parity = write_slot_out.parity;
 
 endmodule
