@@ -125,6 +125,30 @@ bind hn_post_ring_fifo hn_post_ring_fifo_checker #(
     .level_q    (level_q)
 );
 
+bind hn_post_write_port hn_post_write_port_checker #(
+    .MESH_DIM(MESH_DIM),
+    .WIDTH   ($bits(queued_word_t))
+) u_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (flush),
+    .queue_push     (queue_push),
+    .queue_ready    (queue_ready),
+    .push_word      (push_word),
+    .queue_pop      (queue_pop),
+    .queue_valid    (queue_valid),
+    .queue_head     (queue_head),
+    .slot_bank      (slot_bank),
+    .queue_pick     (queue_pick),
+    .request_load   (request_load),
+    .request_valid_q(request_valid_q),
+    .write_valid    (write_valid),
+    .write_ready    (write_ready),
+    .word_valid     (word_valid),
+    .word_ready     (word_ready),
+    .word_accepted  (word_accepted)
+);
+
 bind hn_post_head_fifo hn_fifo_checker #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
