@@ -15,6 +15,7 @@ bind hn_gbuf hn_gbuf_checker #(
     .power_gbuf_sleep_req  (power_gbuf_sleep_req),
     .gbuf_power_awake      (gbuf_power_awake),
     .gbuf_power_bank_demand(gbuf_power_bank_demand),
+    .bank_open             (bank_open),
     .bank_port_grant       (bank_port_grant),
     .bank_req_valid_q1     (bank_req_valid_q1),
     .bank_port_valid_q1    (bank_port_valid_q1),

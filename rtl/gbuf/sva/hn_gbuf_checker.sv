@@ -17,6 +17,7 @@ module hn_gbuf_checker
     input logic             [GB_BANKS-1:0]                 power_gbuf_sleep_req,
     input logic             [GB_BANKS-1:0]                 gbuf_power_awake,
     input logic             [GB_BANKS-1:0]                 gbuf_power_bank_demand,
+    input logic             [GB_BANKS-1:0]                 bank_open,
     input logic             [GB_BANKS-1:0][     PORTS-1:0] bank_port_grant,
     input logic             [GB_BANKS-1:0]                 bank_req_valid_q1,
     input logic             [GB_BANKS-1:0]                 bank_port_valid_q1,
@@ -326,6 +327,42 @@ module hn_gbuf_checker
     a_known_request :
     assert property (!$isunknown(port_req_valid[port]))
     else $error("hn_gbuf: port %0d valid unknown", port);
+
+    // Count the cycles in which an unchanged request was refused at an open bank. The bank
+    // arbiters decide afresh every cycle in round-robin order, so such a request waits for each
+    // other port at most once.
+    logic refused;
+    logic steady;
+    logic [$clog2(PORTS+1)-1:0] refused_count_q;
+    logic refused_last_q;
+    hn_gb_req_t refused_req_q;
+
+    assign refused = port_req_valid[port] && !port_req_ready[port];
+    assign steady  = refused_last_q && (port_req[port] == refused_req_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        refused_count_q <= '0;
+        refused_last_q  <= 1'b0;
+      end else begin
+        refused_last_q <= refused;
+        if (!refused) begin
+          refused_count_q <= '0;
+        end else if (bank_open[port_accept_location[port].bank]) begin
+          refused_count_q <= (steady ? refused_count_q : '0) + 1'b1;
+        end else if (!steady) begin
+          refused_count_q <= '0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      refused_req_q <= port_req[port];
+    end
+
+    a_grant_bound :
+    assert property (refused_count_q < ($clog2(PORTS + 1))'(PORTS))
+    else $error("hn_gbuf: port %0d refused %0d times at an open bank", port, refused_count_q);
   end
 
   // Check nothing is accepted during reset
