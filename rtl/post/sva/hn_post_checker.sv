@@ -78,8 +78,12 @@ module hn_post_checker
     else $error("hn_post: group %0d write outside its region", group);
 
     a_read_kind :
-    assert property (post_gbuf_read_valid[group] |-> !post_gbuf_read_req[group].write)
-    else $error("hn_post: group %0d read request marked as write", group);
+    assert property (post_gbuf_read_valid[group] |-> !post_gbuf_read_req[group].write
+                     && ({1'b0, post_gbuf_read_req[group].index}
+                         < region_words(
+        post_gbuf_read_req[group].region
+    )))
+    else $error("hn_post: group %0d read request outside its region or marked as write", group);
 
     // Check nothing leaves during a flush
     a_flush_quiet :
