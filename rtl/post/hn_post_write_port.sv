@@ -41,8 +41,9 @@ module hn_post_write_port
 
   // Locate each packer's next word in the output region of its layer
   logic [MESH_DIM-1:0][GB_BANK_W-1:0] word_bank;
+  logic [GB_BANKS-1:0][MESH_DIM-1:0] bank_request;
   logic [GB_BANKS-1:0] queue_ready;
-  logic [MESH_DIM-1:0] writer_request;
+  logic [GB_BANKS-1:0] bank_eligible;
 
   always_comb begin
     for (int pair = 0; pair < MESH_DIM; pair++) begin
@@ -52,47 +53,71 @@ module hn_post_write_port
       /* verilator lint_on UNUSEDSIGNAL */
       location = region_locate(layer[word[pair].parity].output_region, word[pair].index);
       word_bank[pair] = location.bank;
-      writer_request[pair] = word_valid[pair] & queue_ready[word_bank[pair]];
-    end
-  end
-
-  // Take one word a cycle from a packer whose bank queue has room
-  logic [MESH_DIM-1:0] writer_grant;
-  logic writer_take;
-  queued_word_t push_word;
-  logic [GB_BANK_W-1:0] push_bank;
-  logic [GB_BANKS-1:0] queue_push;
-
-  assign writer_take = (writer_request != '0) & ~flush;
-  assign word_ready  = writer_grant & {MESH_DIM{~flush}};
-
-  hn_rr_arb #(
-      .N(MESH_DIM)
-  ) u_write_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (writer_request),
-      .advance(writer_take),
-      .grant  (writer_grant)
-  );
-
-  always_comb begin
-    push_word = '0;
-    push_bank = '0;
-    for (int pair = 0; pair < MESH_DIM; pair++) begin
-      if (writer_grant[pair]) begin
-        push_word.writer = WRITER_W'(pair);
-        push_word.parity = word[pair].parity;
-        push_word.index = word[pair].index;
-        push_word.data = word[pair].data;
-        push_bank = word_bank[pair];
-      end
     end
   end
 
   always_comb begin
     for (int bank = 0; bank < GB_BANKS; bank++) begin
-      queue_push[bank] = writer_take & (push_bank == GB_BANK_W'(bank));
+      for (int pair = 0; pair < MESH_DIM; pair++) begin
+        bank_request[bank][pair] = word_valid[pair] & (word_bank[pair] == GB_BANK_W'(bank));
+      end
+      bank_eligible[bank] = (bank_request[bank] != '0) & queue_ready[bank];
+    end
+  end
+
+  // Take one word a cycle, choosing a bank with room in round-robin order and then one of the
+  // packers waiting for it. The packers keep their turn per bank, because a single turn over all
+  // packers skips a packer whenever its bank is full and hands the same packer every freed entry.
+  logic [GB_BANKS-1:0] bank_grant;
+  logic [GB_BANKS-1:0][MESH_DIM-1:0] bank_writer_grant;
+  logic [MESH_DIM-1:0] writer_grant;
+  logic writer_take;
+  queued_word_t push_word;
+  logic [GB_BANKS-1:0] queue_push;
+
+  assign writer_take = (bank_eligible != '0) & ~flush;
+
+  hn_rr_arb #(
+      .N(GB_BANKS)
+  ) u_bank_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (bank_eligible),
+      .advance(writer_take),
+      .grant  (bank_grant)
+  );
+
+  for (genvar bank = 0; bank < GB_BANKS; bank++) begin : gen_writer_arb
+    hn_rr_arb #(
+        .N(MESH_DIM)
+    ) u_writer_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (bank_request[bank]),
+        .advance(writer_take & bank_grant[bank]),
+        .grant  (bank_writer_grant[bank])
+    );
+  end
+
+  always_comb begin
+    writer_grant = '0;
+    for (int bank = 0; bank < GB_BANKS; bank++) begin
+      writer_grant |= bank_writer_grant[bank] & {MESH_DIM{bank_grant[bank]}};
+    end
+  end
+
+  assign word_ready = writer_grant & {MESH_DIM{~flush}};
+  assign queue_push = bank_grant & {GB_BANKS{writer_take}};
+
+  always_comb begin
+    push_word = '0;
+    for (int pair = 0; pair < MESH_DIM; pair++) begin
+      if (writer_grant[pair]) begin
+        push_word.writer = WRITER_W'(pair);
+        push_word.parity = word[pair].parity;
+        push_word.index  = word[pair].index;
+        push_word.data   = word[pair].data;
+      end
     end
   end
 
