@@ -153,10 +153,12 @@ ports, and the port's ready is that grant. A ready therefore arrives late in
 the cycle, after a path that starts at another unit's request registers. To
 keep that path short, every requester drives its request from registers and
 lets the ready move as little logic as possible. The psum spill writers and
-reload readers, both post-processing ports, the DMA store reads and the
+reload readers, the post-processing read ports, the DMA store reads and the
 DMA load writes hold their requests in a two-entry queue. The ready
 advances only the queue's read pointer, and the room in the queue is known
-from the start of the cycle. The DMA queues whole load beats, so its two
+from the start of the cycle. A post-processing write port holds its request
+in one register, and the ready reaches only that register's enables and the
+read pointers of the port's bank queues (see `Write ports`_). The DMA queues whole load beats, so its two
 write ports keep the beat order, and it answers a load a cycle after the
 buffer has taken the load's last words.
 
@@ -1189,6 +1191,53 @@ processor refuses a mapping that breaks the first rule with
 come from one cluster in one pass with ``FIELD_POOL_WINDOW``, and more than
 8 pooled words for two pixels with ``FIELD_GATHER`` (see `Validation`_).
 
+Write ports
+-----------
+
+Each cluster row writes its output words through one buffer port, which
+the packers of its lane pairs share. The port keeps a queue of two words
+for each buffer bank. It takes at most one finished word a cycle, and it
+considers only the packers whose next word belongs to a bank queue with
+room, so a word for a busy bank does not hold back the words for other
+banks. The banks with room and a waiting word take turns in round-robin
+order, and the packers that wait for one bank take turns in round-robin
+order of their own. A single turn over all packers would skip a packer
+whenever its bank queue is full and give every freed entry to the packer
+after it.
+
+The port offers one word a cycle from a request register, which it loads
+in the cycle before the offer. It loads the oldest word of its slot bank,
+or, when that queue is empty, the oldest word of the first non-empty queue
+after the slot bank in ascending bank order, wrapping after bank 7. For a
+load in cycle t, the slot bank of cluster row g is::
+
+    slot = first_bank | ((g + t + 1) mod 2^k)
+
+Here t is a 3-bit cycle counter that every row shares, and ``first_bank``
+and 2^k belong to the output region of the layer of the port's newest word.
+Row g therefore owns bank ``first_bank | ((g + t) mod 2^k)`` in cycle t,
+and no two rows own the same bank of a region of four or eight banks. In a
+region of one or two banks, rows share their slot banks.
+
+A refused request stays in the register unchanged and is offered again in
+every following cycle until the buffer takes it. Because the bank arbiters
+decide afresh in every cycle in round-robin order, a request held at an
+awake bank is refused in at most P - 1 consecutive cycles, where P is the
+number of buffer ports (28 in the 4x4 build and 16 in the 2x2 build). The
+buffer's checker asserts this bound for every port.
+
+A queued word carries its layer parity, its index and its data. The buffer
+forms the check bits at the bank write. The port reports every accepted
+word to the lane pair that made it, with its layer parity, and a layer ends
+only once every word of it has been accepted. Words of one lane pair can reach the buffer out of order,
+because they wait in different bank queues. A flush empties every queue
+and the request register in one cycle.
+
+The read port of a cluster row serves the parameter fills and the residual
+reads of its lane pairs in round-robin order, at most one request a cycle,
+through a two-entry queue. Writes have their own port, so a parameter fill
+never waits for a write and a write never waits for a read.
+
 Psum spill and reload
 ---------------------
 
@@ -1920,17 +1969,31 @@ input banks in pairs, so the 1,740-cycle floor needs every input bank busy
 in every cycle. It is a floor, not an estimate.
 
 With the row buffer the layer took 3,013 cycles from the first feeder read
-to the last output word (29.3% MAC-active), measured on seed 1 by ``make
-test-top-depthwise-perf`` on the RTL before the buffer's decode stage added
-a cycle to every buffer read. The tables below were measured on that RTL.
-With the decode stage the same test measures 3,351 cycles (26.3%) and
-prints the same tables for the current RTL. The test sorts every cycle of that window at
-each cluster's port into post-processing. In a cycle the cluster hands a
-pair to its lane pair, has no pair, or has a pair that is held back. A held
-pair is put on the write ports when the lane pair's packer has a word
-waiting for its row's write port, and on the lanes otherwise. The test also
-marks the last pair of each pass and the first pair of the next, and it
-records the products, flits and weights of every PE by pass.
+to the last output word (29.3% MAC-active) on the RTL before the buffer's
+decode stage added a cycle to every buffer read, and 3,351 cycles (26.3%)
+with it, both measured on seed 1 by ``make test-top-depthwise-perf``. On
+that RTL each write port held one two-entry queue and offered its words in
+the order in which the packers finished them. Two or three ports often
+asked for one output bank while another idled, and of the 1,445 cycles
+above the 1,568-cycle floor of the output stages (3,013-cycle run), 1,046
+went to pairs held by the write ports.
+
+The write ports now queue their words per bank and own a slot bank in every
+cycle (see `Write ports`_). With them the same test measures 2,742 cycles
+(32.2% MAC-active), still above the 2,205 cycles of the target. That figure
+was measured with the first version of the bank queues, in which one
+round-robin turn over the four packers of a row decided which packer's
+word entered a bank queue. The tables below come from that run. The
+packers now take turns per bank queue, and the layer has not been measured
+again with that change.
+
+The test sorts every cycle of the window at each cluster's port into
+post-processing. In a cycle the cluster hands a pair to its lane pair, has
+no pair, or has a pair that is held back. A held pair is put on the write
+ports when the lane pair's packer has a word waiting for its row's write
+port, and on the lanes otherwise. The test also marks the last pair of
+each pass and the first pair of the next, and it records the products,
+flits and weights of every PE by pass.
 
 .. list-table:: Measured depthwise cycles of one cluster
    :header-rows: 1
@@ -1945,47 +2008,43 @@ records the products, flits and weights of every PE by pass.
      - 1,568
      - 224 pairs in each of the 7 passes, one a cycle.
    * - Fill
-     - 165
-     - 137 to 185
+     - 139
+     - 111 to 159
      - From the first feeder read to the cluster's first pair.
    * - Pass changes
-     - 0
-     - 0
+     - 178
+     - 0 to 413
      - Cycles without a pair between the last pair of a pass and the
        first pair of the next.
    * - Gaps inside a pass
-     - 5
-     - 0 to 37
+     - 240
+     - 0 to 686
      - Other cycles without a pair.
    * - Held by the write ports
-     - 1,046
-     - 998 to 1,067
+     - 376
+     - 0 to 886
      - A pair held while the packer has a word waiting.
    * - Held by the lanes
-     - 105
-     - 49 to 138
+     - 115
+     - 50 to 154
      - A pair held while the packer has no word waiting. All of them fall
        in pass 0.
    * - Drain
-     - 125
-     - 65 to 260
+     - 126
+     - 19 to 283
      - From the cluster's last pair to the last output word of the layer.
 
-Each cluster's shares add up to the 3,013 cycles, so of the 1,445 cycles
-above the 1,568-cycle floor of the output stages, on average 1,046 go to
-write-port stalls, 105 to lane stalls, 165 to the fill, 125 to the drain and
-5 to gaps inside passes. The pass changes take none. The lane pairs take a
-pair in 52% of the window, against the 71% that the target needs.
-
-The write ports set the rate. Each port writes its row's 1,568 words and is
-refused by a bank in another 1,137 to 1,208 cycles. In nearly every
-refused cycle another row's write port asks for the same bank, as the table
-shows. The output words lie on banks 4 to 7, and at the floor every port
-writes a word a cycle, so the four ports need all four banks in every
-cycle. Each port offers its words in the order in which the packers finish
-them, and two or three ports often ask for one bank while another bank
-idles. The port that loses keeps its word, and the lane pairs behind it
-stop.
+Each cluster's shares add up to the 2,742 cycles. The write-port share
+fell from 1,046 to 376 cycles on average, but it falls almost entirely on
+the clusters in columns 1 and 3 (493 to 886 cycles each), while the
+clusters in columns 0 and 2 are held by the write ports for 0 to 101
+cycles and instead have no pair for 608 to 850 cycles. The two clusters
+of one side of a row take the same flits from one feeder, and their words
+of one pixel go to the same output bank. With one turn over all four
+packers, the packer of column 1 or 3 found its bank queue full whenever
+its turn came, and the packer before it took every freed entry. Its
+cluster then held its pairs, and the feeder that it shares with its
+neighbour stopped both. The per-bank turns of `Write ports`_ address this.
 
 .. list-table:: Measured write ports of the depthwise layer
    :header-rows: 1
@@ -1998,44 +2057,45 @@ stop.
      - Refused by another requester
    * - 0
      - 1,568
-     - 1,148
-     - row 1 779, row 2 586, row 3 632
-     - 22
+     - 903
+     - row 1 354, row 2 536, row 3 513
+     - 16
    * - 1
      - 1,568
-     - 1,208
-     - row 0 948, row 2 620, row 3 619
-     - 34
+     - 701
+     - row 0 443, row 2 288, row 3 364
+     - 42
    * - 2
      - 1,568
-     - 1,151
-     - row 0 586, row 1 749, row 3 780
-     - 7
+     - 892
+     - row 0 561, row 1 494, row 3 360
+     - 13
    * - 3
      - 1,568
-     - 1,137
-     - row 0 478, row 1 619, row 2 933
-     - 9
+     - 721
+     - row 0 353, row 1 345, row 2 468
+     - 1
 
 A refused cycle counts once for each other port on the same bank, so a row
-can add up to more than its refused cycles. The banks 4 to 7 were busy in
-1,680 to 1,736 cycles each, with more than one request in 607 to 1,055 of
-them.
+can add up to more than its refused cycles. Each port is still refused in
+701 to 903 cycles, against 1,137 to 1,208 on the old write path. A port
+falls back to another bank's word when its slot bank's queue is empty, and
+in the depthwise layer a row's words of one pixel go to only two of the
+four output banks, so fallback words meet the slot words of other rows.
+The output banks 4 to 7 were busy in 1,680 to 1,736 cycles each, and each
+input bank 0 to 3 in exactly its 1,740 floor cycles, out of 3,214 counted
+cycles.
 
-At every pass change the PEs are ahead of the output stage. In the means of
-each pass change over the clusters, a cluster makes its last product of a
-pass 34 to 45 cycles before it hands the pass's last pair to the lanes, and
-its first product of the next pass 46 to 60 cycles before the next pass's
-first pair. A PE is idle for 6 to 8 cycles between the two passes, of which
-about 2 are spent waiting for its first flit of the new pass. The weights of
-the next pass are in the free weight half before the last product of the
-current one. The output stage therefore always has a pair at a pass change.
+The pass changes now cost 178 cycles per cluster on average, against none
+before, because the PEs no longer run far ahead of the output stage. The
+change from pass 2 to pass 3 is the longest (86 cycles on average, 271 at
+most): the last weight flit of pass 3 reaches a PE 99 cycles after its last
+product of pass 2 on average, so the weight load of that pass is not hidden.
+The other pass changes take 16 to 22 cycles on average.
 
 The fill is the load of the first pass's weights. A cluster's first product
-comes 12 cycles after the first feeder read, but its first pass-0 weight
-flit arrives 16 cycles before that read and its last 155 cycles after it.
-The 48 weight packets of a pass are 144 words with their headers, and the
-weight parser takes one word a cycle. The cluster's first pair follows 152
+comes 29 cycles after the first feeder read, and its last pass-0 weight
+flit 129 cycles after that read. The cluster's first pair follows 110
 cycles after its first product.
 
 The lane stalls are the parameter fills at the start of the layer. A lane
@@ -2045,8 +2105,17 @@ pairs of a cluster row read their 72 words, and the predicted blocks,
 through the row's one read port at one word a cycle. The parameters are
 read once per layer, not once per pass. Of the 504 parameter reads, 288 are the blocks that the
 layer uses, and 216 are the next block, which the lane pairs of cluster
-rows 0 to 2 predict and the layer never uses.
+rows 0 to 2 predict and the layer never uses. The read port serves the
+parameter fills and residual reads in round-robin order and has no writes
+to share with, so its order was kept.
 
 The drain holds the lane latency and the words still queued for the write
-ports. The cluster that hands over the layer's last pair (cluster 5) does so
-65 cycles before the last word is written.
+ports. The cluster that hands over the layer's last pair (cluster 11) does
+so 19 cycles before the last word is written.
+
+The 338 cycles that the decode stage added to the old write path cannot be
+told apart in this measurement. The fill (139 cycles) and the drain (126)
+are no longer than on the RTL before the decode stage (165 and 125), so
+those cycles were not spent there. Once the write ports stop limiting, the
+four input banks' floor of 1,740 cycles plus the fill and the drain come to
+about 2,000 cycles, so the target leaves little margin.
