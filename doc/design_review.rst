@@ -710,6 +710,126 @@ the specification alone, without reading the RTL.
        at the slow corner. The full synthesis has not been run on this
        RTL.
 
+Depthwise write path
+====================
+
+The depthwise layer was limited by the four post-processing write ports,
+which kept asking for the same output bank while another idled. The plan
+had two changes. Change A queues each write port's words per bank and gives
+each row a bank of its own in every cycle (see Write ports in the block
+specification). Change B would have given the post-processing configuration
+a first parameter block per cluster, so that the parameter fill starts
+before the first pair arrives. Both were reviewed in the same way before
+the RTL was written. Change A is built with the review's fixes. Change B is
+not built, so its rows give the fix that the plan now carries and name no
+test.
+
+.. list-table:: Review findings on the depthwise write path plan
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - H1. The early parameter fill of Change B starts when post-processing
+       takes the layer's configuration. The configuration can be taken
+       while the layer before still computes and before the layer's
+       parameters have been loaded into the buffer, so the fill reads stale
+       words and the layer computes with them.
+     - high (silent corruption)
+     - Change B is not built. Its fix starts the fill at the layer's
+       compute start, after the parameter load that the hazard scoreboard
+       orders before it.
+     - None, because the change is not built.
+   * - H2. Change B fills one half of the parameter double buffer for the
+       next layer's first block. A pointwise tile chain runs the same block
+       in consecutive layers, so the fill can overwrite a half that the
+       running layer still reads, or wait for a half that is never freed,
+       and hang.
+     - high (wrong data, hang)
+     - Change B is not built. Its fix tags each half with its layer and
+       block and reserves a half before the read for it is issued, so a
+       fill never takes a half in use.
+     - None, because the change is not built.
+   * - M1. A port that never offers the same word twice moves a refused
+       word behind the others. A lone word whose bank is owned by another
+       row in every cycle of its turn can then wait without bound, and the
+       layer never ends.
+     - medium (hang)
+     - A refused request is offered again, unchanged, in every following
+       cycle until the buffer takes it. The bank arbiters are round-robin
+       and decide afresh in every cycle, so a request held at an awake bank
+       is refused at most P - 1 times in a row, P being the number of
+       buffer ports. The buffer's checker asserts that bound for every
+       port, and the post-processing checker that a refused write is held
+       unchanged.
+     - The buffer's bound and the held-request check ran in
+       ``test-top-2x2-ecc-double``, ``-ecc-review``, ``-1x1`` and
+       ``-modes`` (pass) on this revision, and in ``test-top-random``,
+       ``-tiny``, ``-pool``, ``-faults-abort``, ``-pointwise-perf``,
+       ``-conv-access``, ``-depthwise-perf``, ``test-top-2x2-random`` and
+       ``-ecc-single`` (pass, but for the depthwise figure) on the first
+       version of the queues. No test holds a lone word on purpose.
+   * - M2. Once the write ports stop limiting, the input banks' floor of
+       1,740 cycles plus the fill and the drain come to about 1,950 cycles,
+       so the layer meets 2,205 cycles only with little margin.
+     - medium (target)
+     - None in the design. The measured figure and its table are in the
+       specification, so that the margin can be read from them.
+     - ``test-top-depthwise-perf`` (fails, listed as a known
+       issue) measured 2,742 cycles on the first version of the queues.
+       It has not been run on this revision.
+   * - M3. Words wait longer in the queues than in the old two-entry slot.
+       An abort that flushes post-processing could leave a queued word that
+       is written, or reported as accepted, once the next job has taken the
+       same layer parity, so the next job's layer ends early or its region
+       takes a stale word.
+     - medium (wrong data)
+     - A flush empties every bank queue and the request register in its
+       cycle, and no write is offered during it. The write port's checker
+       asserts that nothing is left a cycle after a flush. Words carry only
+       their layer parity, and the buffer forms the check bits at the bank
+       write, so no error is charged for a write.
+     - ``test-post`` (passes) flushes under traffic with the
+       buffer ready random. ``test-top-faults-abort`` and
+       ``test-top-2x2-ecc-single`` (pass) ran on the first version of the
+       queues, and ``test-top-2x2-ecc-review`` (passes) on this revision.
+   * - M4. The parameter predictor, and the demand fill of Change B, could
+       read a block past the layer's last channel, which can lie outside
+       the parameter region and read another region's words, or an
+       uncorrectable word that faults the job.
+     - medium (false fault)
+     - The predictor stops at the layer's last block (``out_channels``),
+       and a demand fill reads only a block that a pair names. The
+       post-processing checker now asserts that every read lies inside its
+       region. Change B is not built.
+     - ``test-post`` (passes) and every top-level test named in M1
+       run with the read check.
+   * - M5. The plan named no test of the bank queues and no change to the
+       specification.
+     - medium (test gap)
+     - The specification describes the write ports, the slot bank and the
+       wait bound. A bound checker holds a model of every bank queue, and
+       the depthwise test prints the write-port table again.
+     - ``test-post`` (passes). ``test-top-depthwise-perf`` prints
+       the write-port table.
+   * - L1. The plan did not say how the parameter reads, the residual reads
+       and the writes share the buffer ports.
+     - low (specification gap)
+     - Writes have their own port. The parameter fills and residual reads
+       of a row share its read port in round-robin order, which is kept.
+     - No test. The order was not changed.
+   * - L2. The plan did not say how the queues are reset or how their
+       levels are kept.
+     - low (specification gap)
+     - Each bank queue is a two-entry queue with a flag per entry and one
+       read and one write pointer, all reset asynchronously and cleared by
+       a flush. The checker asserts no push into a full queue, no pop from
+       an empty one, and the order of every queue against its model.
+     - ``test-post`` (passes), with output regions of one to eight
+       banks and a random buffer ready.
+
 Protocol models
 ===============
 
