@@ -221,6 +221,9 @@ Tests
        even shapes with ReLU, ReLU6 and residual, the gather table at its
        limit and one word past it, end-of-layer report, flush and reset
        under traffic with the configuration port checked closed in reset.
+       The write ports run with a buffer ready that is random in every
+       cycle, on output regions of one to eight banks, and the write port's
+       checker compares every bank queue with a model of it.
        The buffer model flags residual and parameter words.
        A report must name a word flagged on a live read of its parity, a
        flagged residual word must be reported within two cycles, and a
