@@ -230,6 +230,9 @@ Tests
        limit and one word past it, end-of-layer report, flush and reset
        under traffic with the configuration port and the psum inputs checked
        closed in reset.
+       The write ports run with a buffer ready that is random in every
+       cycle, on output regions of one to eight banks, and the write port's
+       checker compares every bank queue with a model of it.
        The buffer model flags residual and parameter words.
        A report must name a word flagged on a live read of its parity, a
        flagged residual word must be reported within two cycles, and a
