@@ -197,6 +197,17 @@ module hn_tb_axi_mem
               rresp
           );
         knobs.read_beats++;
+        if (reads[read_current].beat == 0 && knobs.log_enable) begin
+          hn_tb_bus_event event_item;
+          event_item = new(
+              hn_tb_edge(),
+              reads[read_current].address,
+              reads[read_current].len,
+              reads[read_current].id,
+              reads[read_current].resp
+          );
+          knobs.read_first_log.push_back(event_item);
+        end
         reads[read_current].beat++;
         read_previous = read_current;
         if (reads[read_current].beat > reads[read_current].len && knobs.log_enable) begin

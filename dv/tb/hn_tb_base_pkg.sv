@@ -154,6 +154,7 @@ package hn_tb_base_pkg;
     hn_tb_bus_event write_log[$];
     hn_tb_bus_event response_log[$];
     hn_tb_bus_event read_done_log[$];
+    hn_tb_bus_event read_first_log[$];
 
     // Hold every channel until this cycle, to model a memory stall
     longint hold_until;
@@ -218,7 +219,7 @@ package hn_tb_base_pkg;
     endfunction
 
     // Clock edges of the logged events of one kind (0 reads, 1 writes, 2 write responses,
-    // 3 last read beats)
+    // 3 last read beats, 4 first read beats)
     // that overlap a memory range, in log order
     function void event_edges(int which, longint unsigned low, longint unsigned high,
                               ref longint edges[$]);
@@ -232,9 +233,12 @@ package hn_tb_base_pkg;
       end else if (which == 2) begin
         foreach (response_log[i])
         if (response_log[i].overlaps(low, high)) edges.push_back(response_log[i].cycle);
-      end else begin
+      end else if (which == 3) begin
         foreach (read_done_log[i])
         if (read_done_log[i].overlaps(low, high)) edges.push_back(read_done_log[i].cycle);
+      end else begin
+        foreach (read_first_log[i])
+        if (read_first_log[i].overlaps(low, high)) edges.push_back(read_first_log[i].cycle);
       end
     endfunction
 
@@ -265,6 +269,7 @@ package hn_tb_base_pkg;
       write_log.delete();
       response_log.delete();
       read_done_log.delete();
+      read_first_log.delete();
     endfunction
 
     function void clear_errors();
