@@ -53,6 +53,9 @@ module hn_tb_axi_mem
     int beat;
     longint ready_cycle;
     bit [1:0] resp;
+    bit ordered;
+    longint unsigned after;
+    int after_count;
   } burst_t;
 
   burst_t reads[$];
@@ -97,9 +100,17 @@ module hn_tb_axi_mem
     end
   endfunction
 
-  // Oldest burst of its ID whose latency has passed
+  // Oldest burst of its ID whose latency has passed and whose predecessor has returned
   function automatic bit eligible(ref burst_t queue[$], input int index);
+    hn_tb_axi_knobs knobs;
+    knobs = hn_tb_globals::knobs;
     if (queue[index].ready_cycle > cycle) return 1'b0;
+    if (queue[index].ordered && queue[index].beat == 0 &&
+        !knobs.order_met(queue[index].after, queue[index].after_count)) begin
+      if (cycle <= queue[index].ready_cycle + knobs.order_wait_limit) return 1'b0;
+      knobs.order_timeouts++;
+      queue[index].ordered = 1'b0;
+    end
     for (int i = 0; i < index; i++) if (queue[i].id == queue[index].id) return 1'b0;
     return 1'b1;
   endfunction
@@ -172,6 +183,7 @@ module hn_tb_axi_mem
         if (knobs.slow_cycles(1'b0, araddr, int'(arlen)) > 0)
           burst.ready_cycle = cycle + knobs.slow_cycles(1'b0, araddr, int'(arlen));
         burst.resp = knobs.burst_resp(1'b0, araddr);
+        burst.ordered = knobs.order_rule(araddr, burst.after, burst.after_count);
         reads.push_back(burst);
         if (knobs.log_enable) begin
           hn_tb_bus_event event_item;
@@ -222,6 +234,7 @@ module hn_tb_axi_mem
           knobs.read_done_log.push_back(event_item);
         end
         if (reads[read_current].beat > reads[read_current].len) begin
+          knobs.order_returned(reads[read_current].address);
           reads.delete(read_current);
           read_previous = -1;
         end

@@ -181,6 +181,15 @@ package hn_tb_base_pkg;
     longint unsigned error_release_high;
     longint error_return_cycle[$];
 
+    // Ordered reads: the n-th read burst at an address waits until the n-th burst at its
+    // predecessor address has returned its last beat, or for order_wait_limit cycles
+    longint unsigned order_address[$];
+    longint unsigned order_after[$];
+    int order_issued[longint unsigned];
+    int order_done[longint unsigned];
+    int order_wait_limit = 2000;
+    int order_timeouts;
+
     // Windows that the design may write, checked beat by beat
     longint unsigned window_low[$];
     longint unsigned window_high[$];
@@ -309,6 +318,44 @@ package hn_tb_base_pkg;
           cycles = slow_latency[i];
       end
       return cycles;
+    endfunction
+
+    function void add_order(longint unsigned address, longint unsigned after);
+      order_address.push_back(address);
+      order_after.push_back(after);
+    endfunction
+
+    function void clear_order();
+      order_address.delete();
+      order_after.delete();
+      order_issued.delete();
+      order_done.delete();
+      order_timeouts = 0;
+    endfunction
+
+    // Predecessor of an ordered address, and the count of its bursts that must have returned
+    function bit order_rule(longint unsigned address, output longint unsigned after,
+                            output int count);
+      foreach (order_address[i]) begin
+        if (order_address[i] == address) begin
+          after = order_after[i];
+          if (!order_issued.exists(address)) order_issued[address] = 0;
+          order_issued[address]++;
+          count = order_issued[address];
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function bit order_met(longint unsigned after, int count);
+      return order_done.exists(after) && order_done[after] >= count;
+    endfunction
+
+    function void order_returned(longint unsigned address);
+      if (order_address.size() == 0) return;
+      if (!order_done.exists(address)) order_done[address] = 0;
+      order_done[address]++;
     endfunction
 
     function void add_window(longint unsigned low, longint unsigned high);
