@@ -1088,6 +1088,7 @@ module tb_hn_top;
   `include "tb_hn_top_preload.svh"
   `include "tb_hn_top_gate.svh"
   `include "tb_hn_top_ecc.svh"
+  `include "tb_hn_top_cmd.svh"
 
   initial begin
     longint unsigned seed;
@@ -1131,6 +1132,13 @@ module tb_hn_top;
       "ecc_double": cycle_limit = 1000000;
       "ecc_review": cycle_limit = 1000000;
       "ecc_prefetch": cycle_limit = 200000;
+      "cmd_desc_order": cycle_limit = 300000;
+      "cmd_refused_wake": cycle_limit = 200000;
+      "cmd_unused_wake": cycle_limit = 200000;
+      "cmd_drain_doorbell": cycle_limit = 300000;
+      "cmd_younger_fault": cycle_limit = 400000;
+      "cmd_younger_abort": cycle_limit = 400000;
+      "cmd_weight_backlog": cycle_limit = 600000;
       default: cycle_limit = 100000;
     endcase
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
@@ -1188,6 +1196,13 @@ module tb_hn_top;
       "preload_stall": test_preload_stall();
       "gate": test_gate();
       "flow_order": test_flow_order();
+      "cmd_desc_order": test_cmd_desc_order();
+      "cmd_refused_wake": test_cmd_refused_wake();
+      "cmd_unused_wake": test_cmd_unused_wake();
+      "cmd_drain_doorbell": test_cmd_drain_doorbell();
+      "cmd_younger_fault": test_cmd_younger_fault();
+      "cmd_younger_abort": test_cmd_younger_abort();
+      "cmd_weight_backlog": test_cmd_weight_backlog();
 `ifndef HN_GATE_SIM
       "ecc_single": test_ecc_single();
       "ecc_double": test_ecc_double();

@@ -14,6 +14,10 @@ TOP_SOURCES = $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv rtl/*/*.f rtl/*/sva/*.sv rt
 TOP_TESTS := model mapping fold-mapping tiny tiny-pair 1x1 random jobs reset faults pointwise-perf idle idle-unused wake faults-more faults-fields faults-abort host mutate \
 	depthwise-perf conv-access modes corners fold-corners rs-random folds-random pool pool-limits \
 	preload-tiles preload-stall flow-order
+
+# Command processor tests of the descriptor flow
+TOP_TESTS += cmd-desc-order cmd-refused-wake cmd-unused-wake cmd-drain-doorbell cmd-younger-fault \
+	cmd-younger-abort cmd-weight-backlog
 TOP_TESTS_2X2 := 1x1 random modes rs-random faults-fields gate
 
 # Buffer ECC tests, on the 2x2 build because none needs the full array
