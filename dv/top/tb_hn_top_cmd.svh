@@ -664,7 +664,7 @@ function automatic longint cmd_probe_stalls(string part);
   return total;
 endfunction
 
-// Test: every descriptor slot holds a weight-heavy layer under slow memory
+// Test: weight-heavy layers, two more than the descriptors in flight, under slow memory
 task automatic test_cmd_weight_backlog();
   hn_tb_conv_case cases[$];
   hn_tb_record_expect_t expected[$];
@@ -673,23 +673,25 @@ task automatic test_cmd_weight_backlog();
   longint weight_last;
   int first_index;
   int passed_reads;
-  env.configure(8, 16);
+  int count;
+  count = DESC_IN_FLIGHT + 2;
+  env.configure(16, 16);
   env.knobs.log_enable = 1'b1;
   env.knobs.set_stress(200);
   env.knobs.read_latency_min = 100;
   first_index = env.ring_tail;
-  for (int i = 0; i < 6; i++) begin
+  for (int i = 0; i < count; i++) begin
     hn_tb_conv_case layer_case;
     layer_case = cmd_weight_case($sformatf("cmd_weights%0d", i), i % 2 == 0 ? 4 : 3);
-    layer_case.record = i < 5;
+    layer_case.record = i < count - 1;
     cases.push_back(layer_case);
     env.prepare(layer_case, 0, 1'b0);
     layer_case.predict_flits(env.flits);
     $display("weight backlog: %s, %0d weight bytes", layer_case.describe(),
              layer_case.weight_stream.size());
-    if (i < 5) expected.push_back(env.completion(env.next_job, first_index + i, i + 1));
+    if (i < count - 1) expected.push_back(env.completion(env.next_job, first_index + i, i + 1));
   end
-  expected.push_back(env.completion(env.next_job, first_index + 5, 6));
+  expected.push_back(env.completion(env.next_job, first_index + count - 1, count));
   env.next_job++;
   env.knobs.clear_logs();
   reserve_stalls = cmd_probe_stalls("u_tb_probe_reserve");
