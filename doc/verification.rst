@@ -387,6 +387,81 @@ Tests
        memory, with no load, weight read or product before the semaphore is
        set, and a signal written after the store's last write response.
      - passes
+   * - ``test-top-cmd-desc-order``
+     - The memory model holds each of the four 256-byte fetch bursts of
+       every descriptor until the burst before it in a set order has
+       returned its last beat: first with the route tables ahead of the
+       feeder programs (bytes 0x000, 0x100, 0x300, 0x200), then in reverse.
+       In each order a job of four legal layers changes the enabled
+       feeders, clusters and input region from one descriptor to the next,
+       and every layer must be bit-exact with its record. Then a legal
+       layer is followed by one that drops feeder program 1 while router
+       (1, 0) still selects its west input, which must be refused with
+       ``FIELD_ROUTE``, and a 4x4 layer by a one-cluster layer whose
+       feeder reads one word past its own input region, which must be
+       refused with ``FIELD_FEEDER``. The descriptor ahead would let each
+       refused one pass, so a check against a stale field is caught. Each
+       refusal must write the legal layer's record and then a fault record
+       with the field in its detail, and the test checks the landing order
+       of every fetched descriptor.
+     - passes
+   * - ``test-top-cmd-refused-wake``
+     - A doorbell into a gated block for a descriptor that names four
+       clusters and their banks and is refused with ``FIELD_ROUTE``, once
+       with its route table returned 240 cycles after the request, after
+       the doorbell wake has lapsed, and once after 40. From the 17th cycle
+       after the fault record's write response every cluster clock enable
+       must be low and every bank asleep, because the flush ends before
+       the record is written, and ``POWER_STATUS`` must read 0. A bit-exact
+       job on the same clusters follows each refusal.
+     - passes
+   * - ``test-top-cmd-unused-wake``
+     - Three layers on clusters (0, 0) to (1, 1) fill both slots of those
+       clusters, so the fourth layer of the job, on the whole of mesh row 0,
+       can be validated only after the first layer has drained at cluster
+       (0, 0), long after its descriptor has landed. Every cluster outside
+       the first three layers must be gated within 20 cycles of the
+       doorbell and stay gated until the feeders finish the first layer,
+       and the clusters of no layer until the interrupt. All four layers
+       must be bit-exact.
+     - passes
+   * - ``test-top-cmd-drain-doorbell``
+     - A job of two layers whose last store has its write responses held
+       for 300 cycles. The next job's doorbell arrives when the feeders
+       finish that last layer, then at its store's first write, and then
+       at the store's first write under backpressure. Both records must be
+       in order, every output bit-exact, and the next job's first load must
+       leave after the last write response of the job before.
+     - passes
+   * - ``test-top-cmd-younger-fault``
+     - A read SLVERR on a younger descriptor's weight stream, then on its
+       input load, held by the memory model until the older descriptor's
+       store has issued its first write, while that store's write responses
+       are held for 300 cycles. The error must return before the store's
+       last write response, the older descriptor must complete bit-exact
+       and write its record, and the fault record must name the younger
+       descriptor, the burst address and one retired descriptor. A
+       bit-exact job follows each case.
+     - passes
+   * - ``test-top-cmd-younger-abort``
+     - The same pair of descriptors with an abort written at the older
+       store's first write, while its write responses are held, and then
+       with an abort written after the older record while the younger input
+       load is held for 3,000 cycles. The first abort must be charged to
+       the older descriptor with no completion record, and the second to
+       the younger one after the older record. A bit-exact job follows
+       each case.
+     - passes
+   * - ``test-top-cmd-weight-backlog``
+     - A job of two layers more than the descriptors in flight (six on
+       this revision), each of one pixel per mesh row on every cluster with
+       three or four output passes, each with a weight stream of 13.5 or
+       18 KiB against the 8 KiB weight ring, under 100 to 200 cycles of
+       read latency and backpressure. Weight reads must wait for ring space
+       (the reservation probe counts the stalls) while younger descriptor
+       fetches and loads pass the first layer's weight read, and no read
+       may hang. Every output must be bit-exact and every record correct.
+     - passes
    * - ``test-top-mutate``
      - Thirty descriptors with one field changed at random. Each must be
        refused with a field that the testbench's rule model finds broken,

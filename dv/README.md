@@ -21,6 +21,11 @@ Every top-level test is a make target that runs one simulator binary with `+test
 | `test-top-faults-more` | Read SLVERR with at least 20 reads outstanding, read DECERR, write SLVERR and DECERR, an illegal descriptor of each field class, an error on a younger load while an older descriptor stores, and an abort, each followed by a bit-exact job |
 | `test-top-idle`, `test-top-wake` | Clock enables after the last record, unused clusters, buffer contents through sleep, doorbell to first MAC, a doorbell into a gated block and a long memory stall |
 | `test-top-host` | Store then load of one memory range, semaphores with weights that change while a descriptor waits, and a full completion queue |
+| `test-top-cmd-desc-order` | Descriptor fetch bursts returned with the route tables ahead of the feeder programs and in reverse, legal layers whose feeders, clusters and regions change, and refusals by `FIELD_ROUTE` and `FIELD_FEEDER` that a stale field would let pass |
+| `test-top-cmd-refused-wake`, `test-top-cmd-unused-wake` | Clock enables and bank sleep after a refused descriptor in an idle block, and clusters of a queued layer kept gated while the running layers leave them out |
+| `test-top-cmd-drain-doorbell` | The next job's doorbell while the last layer of a job drains or stores, with the next job's loads after the last store response |
+| `test-top-cmd-younger-fault`, `test-top-cmd-younger-abort` | SLVERR on a younger descriptor's weights or input, and aborts, while an older descriptor's store is outstanding and after it has retired |
+| `test-top-cmd-weight-backlog` | Weight-heavy layers, two more than the descriptors in flight, under slow memory, with weight reads waiting for ring space |
 | `test-top-mutate` | Thirty descriptors with one field changed at random, each refused with an allowed field or run bit-exact |
 | `test-top-depthwise-perf`, `test-top-conv-access` | The depthwise MAC-active and the buffer-access targets of the specification |
 | `test-top-modes` | Seven back-to-back layers that change the delivery mode of both networks, with every flit counted at every PE |
