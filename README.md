@@ -109,21 +109,21 @@ The synthesis figures are the synthesis tool's own estimate before placement. Th
 
 ### Layout
 
-The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The rows of the registers, weight path, feeders and global buffer were measured on this revision's RTL with `make pnr-unit-<label>` for each, and in those layouts the recovery and removal checks of the asynchronous reset are on from placement to the sign-off. The other rows were measured on the RTL of the previous release, with the recovery and removal checks off at every stage, so their reset release is not timed. The cluster row was measured on this revision's RTL before its inputs were held closed until its first clock after reset, which changed the cluster's RTL by a flag and an AND gate per input. This revision changed the RTL of the command processor, DMA, psum unit, post-processing, both meshes and the cluster (error reports, the registers of the error correction, and configuration and data-stream readies held low in reset), and those units have not been laid out again on their final RTL. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros. The setup and hold figures are the worst of all maximum-delay and minimum-delay checks, so they include recovery and removal where those are timed.
+The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The rows of the power manager, registers, weight path, both meshes, feeders, global buffer, psum unit and cluster were measured on this revision's RTL with `make pnr-unit-<label>` for each, and in those layouts the recovery and removal checks of the asynchronous reset are on from placement to the sign-off. The rows of the DMA, command processor and post-processing were measured on the RTL of the previous release, with the recovery and removal checks off at every stage, so their reset release is not timed. This revision changed the RTL of those three units (error reports, the registers of the error correction, and configuration and data-stream readies held low in reset), and they have not been laid out again on their final RTL. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros. The setup and hold figures are the worst of all maximum-delay and minimum-delay checks, so they include recovery and removal where those are timed.
 
 | Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Recovery / removal, slow | Setup / hold, fast | Recovery / removal, fast | Equivalent | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| Power manager | 353 | 46.9 | 401 of 401 | 0 | +100.5 / +4.3 | not timed | +168.5 / +2.6 | not timed | yes | pass |
+| Power manager | 355 | 47.0 | 403 of 403 | 0 | +97.4 / +4.4 | +1,339.7 / +19.6 | +167.3 / +2.6 | +1,385.0 / +20.3 | yes | pass |
 | Registers | 3,556 | 514.1 | 3,799 of 3,799 | 0 | +298.8 / +12.7 | +1,320.7 / +61.2 | +386.5 / +13.6 | +1,373.0 / +41.5 | yes | pass |
 | Weight path (8 register-file macros) | 8,836 | 3,554.3 | 9,551 of 9,551 | 0 | +143.5 / +26.7 | +1,267.0 / +26.7 | +309.6 / +16.5 | +1,343.8 / +24.3 | yes | pass |
-| Weight mesh | 10,121 | 1,365.4 | 10,510 of 10,510 | 0 | +717.1 / +28.7 | not timed | +1,064.2 / +17.0 | not timed | yes | pass |
-| Activation mesh | 11,041 | 1,480.6 | 11,447 of 11,447 | 0 | +720.7 / +32.7 | not timed | +1,054.5 / +19.7 | not timed | yes | pass |
+| Weight mesh | 10,121 | 1,366.8 | 10,510 of 10,510 | 0 | +752.1 / +31.8 | +1,342.3 / +40.4 | +1,076.7 / +18.8 | +1,392.1 / +29.8 | yes | pass |
+| Activation mesh | 11,018 | 1,481.3 | 11,424 of 11,424 | 0 | +753.9 / +31.7 | +1,422.4 / +53.9 | +1,077.0 / +19.1 | +1,431.4 / +33.7 | yes | pass |
 | Feeders (4 register-file macros) | 32,119 | 5,783.0 | 34,553 of 34,553 | 0 | +294.2 / +26.3 | +1,132.3 / +136.7 | +380.2 / +19.0 | +1,292.5 / +85.1 | yes, unknowns as any value | pass |
 | DMA | 47,568 | 6,803.1 | 49,265 of 49,265 | 0 | +539.1 / +24.6 | not timed | +982.5 / +16.7 | not timed | yes | pass |
 | Global buffer (16 SRAM macros) | 35,339 | 58,777.9 | 37,545 of 37,545 | 0 | +81.8 / +29.2 | +1,235.9 / +210.5 | +466.4 / +23.5 | +1,362.5 / +114.7 | yes | pass |
-| Psum unit | 21,781 | 3,028.9 | 22,513 of 22,513 | 0 | +332.6 / +31.1 | not timed | +404.1 / +22.3 | not timed | yes | pass |
+| Psum unit | 21,815 | 3,059.8 | 22,586 of 22,586 | 0 | +335.3 / +32.8 | +1,289.8 / +38.6 | +402.0 / +21.9 | +1,362.5 / +32.0 | yes | pass |
 | Command processor (4 register-file macros) | 223,550 | 30,659.0 | 236,700 of 236,700 | 0 | +281.4 / +26.5 | not timed | +885.7 / +18.5 | not timed | yes | pass |
-| Cluster | 173,096 | 24,558.3 | 179,237 of 179,237 | 0 | +392.0 / +24.9 | +1,000.4 / +179.0 | +954.6 / +18.3 | +1,253.0 / +95.1 | yes | pass |
+| Cluster | 172,444 | 24,483.8 | 178,555 of 178,555 | 0 | +497.5 / +29.3 | +944.9 / +53.9 | +976.2 / +20.4 | +1,213.7 / +36.4 | yes | pass |
 | Post-processing (2x2 build, 8 lanes) | 157,382 | 22,148.7 | 171,347 of 171,347 | 0 | +238.3 / +31.4 | not timed | +347.8 / +20.2 | not timed | yes | pass |
 
 A unit layout counts the minimum delays of its inputs and outputs from the clock at one of its own registers on the ungated clock: an input changes no earlier than 21 ps after it, and an output must not change earlier. The figure is the fast corner's least register clock-to-output delay less 10 ps for skew, because a register of a neighbouring unit on the same clock tree drives or reads every unit port. Maximum delays still count from the clock edge, the block's own ports keep 2% and 40% of the period, and a full build has no unit ports. Counted from the clock edge, the minimum budget lay below the command processor's insertion delay of 361 to 375 ps, and hold repair added 7,656 buffers, 6,883 of them on input paths. Now it adds 362, none on an input path.
@@ -171,7 +171,7 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - Every port between units is asserted closed in reset and made to take an access offered in the first cycle after it, but no top-level test offers a cluster, buffer or data-stream port anything in that first cycle, so the second rule is exercised only at the ports whose ready does not wait for a valid and by `test-psum`'s configuration offer.
 - A synthesis of the global buffer alone (`make synth-units SYNTH_UNITS=gbuf`), run before its bank sleep requests got the quarter-period input budget, estimated -6.2 ps at 2 endpoints on the path from a request or a sleep request to the port's ready, which is the arbitration path and not the error correction (the encoder and decoder paths had +384 ps or more). The buffer's layout on this revision's RTL and constraints meets setup by 81.8 ps.
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
-- Layout has been run unit by unit (`make pnr-units`); see the layout table above. The whole 2x2 build has not been laid out as one, and one cluster stands for the four. The unit ports' minimum budget uses the fast corner's clock-to-output delay at both corners, so the slow corner's hold checks are pessimistic, and its 10 ps skew allowance comes from the command processor's clock tree; without a layout of the whole 2x2 build the skew between units is not confirmed. Recovery and removal of the asynchronous reset are timed only in the layouts of the registers, weight path, feeders, global buffer and cluster. The other seven unit layouts were run when the checks were off at every stage and have not been run again, so their reset release is not timed. A unit layout gives its reset input 40% of the period, which assumes that the block's reset tree from the synchronizer to each unit takes no longer; without a layout of the whole 2x2 build that tree is not timed. The power manager's feed-through from the buffer's awake bits to the registers meets hold at the fast corner by 2.6 ps, because both of its ends have the same 21 ps budget. The feeders' equivalence check lets the reference's unknown values take any value: held, the check ends without an answer.
+- Layout has been run unit by unit (`make pnr-units`); see the layout table above. The whole 2x2 build has not been laid out as one, and one cluster stands for the four. The unit ports' minimum budget uses the fast corner's clock-to-output delay at both corners, so the slow corner's hold checks are pessimistic, and its 10 ps skew allowance comes from the command processor's clock tree; without a layout of the whole 2x2 build the skew between units is not confirmed. Recovery and removal of the asynchronous reset are not timed in the layouts of the DMA, command processor and post-processing. Those three were run when the checks were off at every stage and have not been run again, so their reset release is not timed. The other nine unit layouts time it. A unit layout gives its reset input 40% of the period, which assumes that the block's reset tree from the synchronizer to each unit takes no longer; without a layout of the whole 2x2 build that tree is not timed. The power manager's feed-through from the buffer's awake bits to the registers meets hold at the fast corner by 2.6 ps, because both of its ends have the same 21 ps budget. The feeders' equivalence check lets the reference's unknown values take any value: held, the check ends without an answer.
 - `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 15 s of simulation, on the netlist of the previous release; it has not been run on this revision) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed. That synthesis of the 2x2 build (1,087,397 cells) missed the clock by 21.5 ps at 4 endpoints, all in the command processor's decoder: the transfer check's word product (-21.5 ps), the fold check's pixel pairs from its chain ends (-12.7 and -5.9 ps) and the feeder check's lowest pass row (-2.4 ps). These are the synthesis tool's estimates before placement; the layout of the command processor alone meets setup by 281.4 ps at the slow corner.
 - The lines and branches that an earlier coverage run left uncovered are sorted in the test plan's coverage section: those that a stimulus can reach now have tests (`test-cmd-units`, `test-cmd-timestamp`, `test-cluster-seq`), default arms of state machines whose states fill their register have been removed, and constant functions that run only at elaboration, a default arm that makes a three-state case full and two `return` arms that the simulator cannot count are excluded with their reasons. The 8 lines and 9 branches of the command processor that the previous revision's run left uncovered, and the cover property of a compute start in the cycle of a copy into the feeder queue, now have tests (`test-cmd-units`, `test-cmd-rules`, `test-cmd-flow`). The flush input of the skid buffer is tied low at every instance, so its flush arms are reached only by the unit test of the common blocks.
 - `make formal` proves delivery through each router of the 2x2 mesh by k-induction (the whole-mesh property follows by a composition argument in the test plan, which rests on the two route rules that validation enforces), that a head free to pass leaves each router within 2 cycles when every output is ready at least once in 2 cycles (`router_progress`), the hazard scoreboard's ordering rule, the ownership rules of the DMA slot table, that a PE takes no weight flit and runs no layer before its first configuration (`pe_fill`), and spill before reload on the 2x2 psum unit (`psum_order`, unbounded, k-induction at depth 1 with invariants). The spill-before-reload proof limits a layer to 3 spill words, 4 passes and 4 channel passes to stay within the CI limit, and lets each cluster reload only its own spill, so the reload of the chain end below is not covered. The progress proof on the whole 2x2 mesh (`mesh_progress`) shows that a flit reaches every port of its set within 30 cycles of entering the mesh, with every local port ready at least once every 2 cycles, layers of at most 2 flits per feeder, and feeders and configuration in the layer order of the specification (unbounded, k-induction in two tasks). Its harness follows only two route tables, one per layer parity, and the 30-cycle figure is derived by hand for those parameters. It takes about 200 s on one core, so each proof's limit is 600 s. The scoreboard proof assumes the phase engine's insert, query and retire behaviour, and the DMA proof leaves out the AXI tag table of the read engine.
