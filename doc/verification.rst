@@ -388,10 +388,13 @@ Tests
        set, and a signal written after the store's last write response.
      - passes
    * - ``test-top-mutate``
-     - Thirty descriptors with one field changed at random. Each must be
-       refused with a field that the testbench's rule model finds broken,
-       and a bit-exact job follows, or its legal change must be followed by
-       the model and the layer completes bit-exact.
+     - Thirty descriptors with one field changed at random. A change must
+       break the rule of exactly one field in the testbench's rule model, and
+       the record must name that field, after which a bit-exact job follows.
+       Otherwise its legal change must be followed by the model, and the layer
+       completes bit-exact. Because validation names any one of several broken
+       fields, a change that breaks more than one is drawn again, and the test
+       prints how many draws did.
      - passes
    * - ``test-top-pointwise-perf``
      - MAC-active on the 28x28, 64 to 128 pointwise layer with the input
@@ -576,7 +579,10 @@ rules of ``FIELD_ROUTE`` from the mapping model (``route_rules`` in
 ``dv/model/hn_mapping_model_pkg.sv``), which checks them with the same
 functions when it runs a layer, so the testbench has one set of route,
 link, feeder edge, listener, chain, spill and reload rules. That set also
-refuses an entry for a router outside the build, as validation does. When a
+refuses an entry for a router outside the build, as validation does. The
+feeder rule is the bound of the validation table, taken term by term, so the
+rule model also refuses a program whose passes read different tile windows,
+as validation does. When a
 job hangs, the flit scoreboard prints one
 line for each cluster and network port that still waits for flits, with the
 count for each PE.

@@ -386,6 +386,61 @@ package hn_tb_env_pkg;
       end
     endfunction
 
+    // Feeder bound of the validation table. Each term of the word index is taken at one end of
+    // its range, so passes that read different tile windows can be refused even when every read
+    // lies inside the region, as validation does.
+    function bit feeder_bound_legal(hn_feeder_prog_t p, longint words);
+      longint last_pass;
+      longint x_first;
+      longint x_last;
+      longint y_first;
+      longint y_last;
+      longint origin;
+      longint pass_step;
+      longint ends[4][2];
+      longint low;
+      longint high;
+      last_pass = longint'(p.count3) - 1;
+
+      // Find the columns and rows read
+      x_first = longint'($signed(p.x_start)) + min_of(0, last_pass * $signed(p.x_pass_step));
+      x_first = max_of(0, x_first);
+      x_last = longint'($signed(p.x_start)) + longint'(p.count1) - 1 +
+          max_of(0, last_pass * $signed(p.x_pass_step));
+      x_last = min_of(longint'(layer.in_width) - 1, x_last);
+      y_first = longint'($signed(p.y_start)) + min_of(0, last_pass * $signed(p.y_pass_step));
+      y_first = max_of(0, y_first);
+      y_last = longint'($signed(p.y_start)) + longint'(p.count2) - 1 +
+          max_of(0, last_pass * $signed(p.y_pass_step));
+      y_last = min_of(longint'(layer.in_height) - 1, y_last);
+      if (x_first > x_last || y_first > y_last) return 1'b1;
+
+      // Bound the word index term by term
+      origin = longint'($signed(p.base)) - longint'($signed(p.x_start)) * $signed(p.stride1) -
+          longint'($signed(p.y_start)) * $signed(p.stride2);
+      pass_step = longint'($signed(p.stride3)) - longint'($signed(p.x_pass_step)) *
+          $signed(p.stride1) - longint'($signed(p.y_pass_step)) * $signed(p.stride2);
+      ends[0] = '{0, (longint'(p.count0) - 1) * $signed(p.stride0)};
+      ends[1] = '{x_first * $signed(p.stride1), x_last * $signed(p.stride1)};
+      ends[2] = '{y_first * $signed(p.stride2), y_last * $signed(p.stride2)};
+      ends[3] = '{0, last_pass * pass_step};
+      low = origin;
+      high = origin;
+      foreach (ends[term]) begin
+        low += min_of(ends[term][0], ends[term][1]);
+        high += max_of(ends[term][0], ends[term][1]);
+      end
+      return high - low < 65536 && (low & 64'hFFFF) + high - low < words;
+    endfunction
+
+    static function longint min_of(longint left, longint right);
+      return left < right ? left : right;
+    endfunction
+
+    static function longint max_of(longint left, longint right);
+      return left > right ? left : right;
+    endfunction
+
     function bit feeders_legal();
       longint words;
       words = region_words(layer.input_region);
@@ -395,27 +450,7 @@ package hn_tb_env_pkg;
         if (!p.enable) continue;
         if ((f % MAX_MESH_DIM) >= mesh_dim) return 1'b0;
         if (p.count0 == 0 || p.count1 == 0 || p.count2 == 0 || p.count3 == 0) return 1'b0;
-        for (int l3 = 0; l3 < int'(p.count3); l3++) begin
-          for (int l2 = 0; l2 < int'(p.count2); l2++) begin
-            for (int l1 = 0; l1 < int'(p.count1); l1++) begin
-              int x;
-              int y;
-              x = int'($signed(p.x_start)) + l1 + l3 * int'($signed(p.x_pass_step));
-              y = int'($signed(p.y_start)) + l2 + l3 * int'($signed(p.y_pass_step));
-              if (x < 0 || x >= int'(layer.in_width) || y < 0 || y >= int'(layer.in_height))
-                continue;
-              // Sum the word index modulo 2^16, as the feeder does
-              for (int l0 = 0; l0 < int'(p.count0); l0++) begin
-                longint word;
-                word = longint'(p.base) + longint'(l0) * $signed(p.stride0) +
-                    longint'(l1) * $signed(p.stride1) + longint'(l2) * $signed(p.stride2) +
-                    longint'(l3) * $signed(p.stride3);
-                word = word & 64'hFFFF;
-                if (word >= words) return 1'b0;
-              end
-            end
-          end
-        end
+        if (!feeder_bound_legal(p, words)) return 1'b0;
       end
       return 1'b1;
     endfunction

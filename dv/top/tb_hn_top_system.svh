@@ -1346,6 +1346,8 @@ task automatic test_mutate(int count);
   longint unsigned sem_area;
   int refused;
   int completed;
+  int several;
+  int skipped;
   env.knobs.set_quiet();
   env.configure(8, 16);
   env.knobs.log_enable = 1'b1;
@@ -1357,6 +1359,8 @@ task automatic test_mutate(int count);
   env.knobs.add_window(sem_area + 256, sem_area + 512);
   refused   = 0;
   completed = 0;
+  several   = 0;
+  skipped   = 0;
   for (int n = 0; n < count; n++) begin
     hn_tb_conv_case layer_case;
     hn_tb_record_expect_t expected[$];
@@ -1367,9 +1371,12 @@ task automatic test_mutate(int count);
     string what;
     int index;
     int tries;
+    bit fitting;
     what  = $sformatf("mutant %0d", n);
 
-    // Draw until the change is illegal or its legal effect is modeled
+    // Draw until the change breaks the rule of exactly one field, or is legal with an effect the
+    // model follows. Validation names any one of several broken fields, so a change that breaks
+    // more than one is drawn again, and every refusal then has one predicted field.
     tries = 0;
     do begin
       layer_case = new($sformatf("mutate_%0d", n));
@@ -1380,9 +1387,15 @@ task automatic test_mutate(int count);
       text   = sys_mutate(layer_case, d, sem_area, modeled);
       fields = legality.broken(d);
       tries++;
-    end while (fields == 0 && !modeled && tries < 50);
-    if (fields == 0 && !modeled) begin
+      if ($countones(fields) > 1) begin
+        $display("%s: %s breaks fields %b, drawn again", what, text, fields);
+        several++;
+      end
+      fitting = $countones(fields) == 1 || (fields == 0 && modeled);
+    end while (!fitting && tries < 50);
+    if (!fitting) begin
       $display("%s: no fitting change in %0d draws, skipped", what, tries);
+      skipped++;
       continue;
     end
     layer_case.write_memory(env.memory);
@@ -1408,6 +1421,8 @@ task automatic test_mutate(int count);
     end else begin
       hn_record_t record;
       bit reached;
+      int predicted;
+      predicted = $clog2(fields);
       env.flits.enabled = 1'b0;
       env.doorbell();
       env.wait_records(1, 60000, reached);
@@ -1416,13 +1431,13 @@ task automatic test_mutate(int count);
       record = env.record_at(env.cq_head);
       env.check(
           record.kind == RECORD_FAULT && record.code == FAULT_ILLEGAL_DESC &&
-                      record.detail < 32 && fields[record.detail] && record.detail_hi == 0,
+                      record.detail == predicted && record.detail_hi == 0,
           $sformatf(
-          "%s: refused with field %0d (code %0d), rule model allows %b",
+          "%s: refused with field %0d (code %0d), rule model predicts field %0d",
           what,
           record.detail,
           record.code,
-          fields
+          predicted
           ));
       expected.push_back(env.fault_exact(
                          env.next_job, index, FAULT_ILLEGAL_DESC, longint'(record.detail), 0));
@@ -1436,6 +1451,7 @@ task automatic test_mutate(int count);
       sys_clean_job($sformatf("mutate_clean_%0d", n));
     end
   end
-  $display("mutate: %0d refused, %0d completed", refused, completed);
+  $display("mutate: %0d refused, %0d completed, %0d skipped, %0d draws broke several fields",
+           refused, completed, skipped, several);
   check_axil("mutate");
 endtask

@@ -21,7 +21,7 @@ Every top-level test is a make target that runs one simulator binary with `+test
 | `test-top-faults-more` | Read SLVERR with at least 20 reads outstanding, read DECERR, write SLVERR and DECERR, an illegal descriptor of each field class, an error on a younger load while an older descriptor stores, and an abort, each followed by a bit-exact job |
 | `test-top-idle`, `test-top-wake` | Clock enables after the last record, unused clusters, buffer contents through sleep, doorbell to first MAC, a doorbell into a gated block and a long memory stall |
 | `test-top-host` | Store then load of one memory range, semaphores with weights that change while a descriptor waits, and a full completion queue |
-| `test-top-mutate` | Thirty descriptors with one field changed at random, each refused with an allowed field or run bit-exact |
+| `test-top-mutate` | Thirty descriptors with one field changed at random, each refused with the one field that the rule model finds broken or run bit-exact |
 | `test-top-depthwise-perf`, `test-top-conv-access` | The depthwise MAC-active and the buffer-access targets of the specification |
 | `test-top-modes` | Seven back-to-back layers that change the delivery mode of both networks, with every flit counted at every PE |
 | `test-top-corners`, `test-top-fold-corners` | Stride-2 depthwise tiles of odd width padded by the DMA and the feeders, a three-channel first layer, fully connected layers over two channel passes, the longest 24-bit runs, a chain down a mesh column followed at once by other routes, and reload racing spill |
