@@ -294,8 +294,9 @@ Tests
        INT8 and INT4, every delivery mode on both networks) with square
        tiles up to 28x28 pixels, and jobs of three to six chained layers
        that read each other's output in the buffer, under backpressure and
-       up to 300 cycles of interleaved read latency. Also run on the 2x2
-       build as ``test-top-2x2-rs-random``.
+       up to 300 cycles of interleaved read latency. Up to three jobs are
+       added when the first three leave a required kind out. Also run on the
+       2x2 build as ``test-top-2x2-rs-random``.
      - passes
    * - ``test-top-folds-random``
      - The same generator with cluster chains of two to four rows, two to
@@ -654,9 +655,21 @@ each favours its own third of the 16 changes of a network (the change from
 mode a to mode b when ``(4a + b) mod 3`` equals 0 for
 ``test-top-rs-random``, 1 for ``test-top-folds-random`` and 2 for
 ``test-top-2x2-rs-random``). ``test-top-folds-random`` also asks for a fold
-kind that no layer has had, channel passes first. The
-generator's requests are soft, so a layer whose input rules out the request
-takes another choice.
+kind that no layer has had, channel passes first. These
+requests are soft, so a layer whose input rules out the request takes
+another choice.
+
+Every run must hold each of the six required kinds, and fails otherwise
+(``rs: every required layer kind generated``). When the steered jobs
+leave a kind out, the run adds a job for the missing kinds, up to three
+jobs. A 3x3 convolution takes at most four input channels without folds and
+a fully connected layer a 1x1 input, so one of them opens the added job,
+and the 1x1 and depthwise kinds, which take any input, are its next layers.
+Each planned kind is required. The generator keeps it wanted through its
+retries and solves again when a layer of another kind comes back, so only
+the shape-keeping fallback of a chained layer can replace it, which the run
+prints. The added jobs draw from the random stream only after the steered
+jobs, so a run whose steered jobs hold every kind is left unchanged by them.
 
 These cover points are planned and not yet written:
 

@@ -1585,6 +1585,9 @@ package hn_tb_layer_pkg;
     int widest[RS_KINDS];
     int tallest[RS_KINDS];
 
+    // Kinds that the layers of an added job must have, from its first layer on
+    int added_kinds[$];
+
     // Required layer kinds by weight width
     covergroup cg_rs_kind;
       coverpoint kind {
@@ -1716,13 +1719,49 @@ package hn_tb_layer_pkg;
       width_count[odd_width]++;
     endfunction
 
-    function hn_tb_kind_e kind_of(hn_tb_rs_case layer_case);
+    static function hn_tb_kind_e kind_of(hn_tb_rs_case layer_case);
       if (layer_case.shape == SHAPE_POINTWISE) return KIND_POINTWISE;
       if (layer_case.shape == SHAPE_FULLY_CONNECTED) return KIND_FULLY_CONNECTED;
       if (layer_case.filter_size != 3) return KIND_ANY;
       if (layer_case.shape == SHAPE_CONV)
         return layer_case.stride == 1 ? KIND_CONV3_STRIDE1 : KIND_CONV3_STRIDE2;
       return layer_case.stride == 1 ? KIND_DEPTHWISE3_STRIDE1 : KIND_DEPTHWISE3_STRIDE2;
+    endfunction
+
+    // Plan a job for the required kinds that the jobs so far left out; returns 0 when none is
+    // missing. A 3x3 convolution takes at most four input channels without folds and a fully
+    // connected layer a 1x1 input, so only one of them fits a job, as its first layer. The 1x1
+    // and depthwise kinds take any input and follow it.
+    function bit plan_added_job();
+      hn_tb_kind_e first_only[3] = '{KIND_CONV3_STRIDE1, KIND_CONV3_STRIDE2, KIND_FULLY_CONNECTED};
+      hn_tb_kind_e any_input[3] = '{
+          KIND_DEPTHWISE3_STRIDE1,
+          KIND_DEPTHWISE3_STRIDE2,
+          KIND_POINTWISE
+      };
+      added_kinds.delete();
+      foreach (first_only[k]) begin
+        if (added_kinds.size() == 0 && kind_count(first_only[k]) == 0)
+          added_kinds.push_back(first_only[k]);
+      end
+      foreach (any_input[k]) if (kind_count(any_input[k]) == 0) added_kinds.push_back(any_input[k]);
+      return added_kinds.size() > 0;
+    endfunction
+
+    // Kind of layer i of an added job: the planned kind, which the layer must have, or else a
+    // kind chosen for coverage. Returns whether the kind is planned.
+    function bit choose_added_kind(int i, output int kind_wanted, output int int4_wanted);
+      if (i >= added_kinds.size()) begin
+        choose_kind(i == 0, kind_wanted, int4_wanted);
+        return 1'b0;
+      end
+      kind_wanted = added_kinds[i];
+      int4_wanted = (offset + layers) % 2;
+      return 1'b1;
+    endfunction
+
+    function int kind_count(int kind);
+      return kind_width_count[kind][0] + kind_width_count[kind][1];
     endfunction
 
     // Kind that no layer has had yet, else a kind and weight width that no layer has had yet. The
@@ -1891,11 +1930,14 @@ package hn_tb_layer_pkg;
 
   // Solve one layer for the tensor the source layer left and plan its mesh. A solve whose mesh plan
   // fails is retried without the wanted choices, and the last attempts solve the shape-keeping
-  // fallback, so a chained position always gets a layer.
+  // fallback, so a chained position always gets a layer. A required kind stays wanted through
+  // the retries, and a layer of another kind is solved again, so that only the fallback can
+  // replace it.
   function automatic hn_tb_rs_case hn_tb_rs_new_layer(
       string name, hn_tb_rng rng, int mesh_dim, bit allow_folds, bit require_folds,
       hn_tb_rs_case source, int act_wanted = -1, int weight_wanted = -1, int pool_wanted = -1,
-      int kind_wanted = -1, int int4_wanted = -1, int fold_wanted = -1);
+      int kind_wanted = -1, int int4_wanted = -1, int fold_wanted = -1,
+      bit kind_required = 1'b0);
     hn_tb_rs_choice choice;
     hn_tb_rs_case   layer_case;
     bit             relaxed;
@@ -1920,7 +1962,7 @@ package hn_tb_layer_pkg;
       choice.pool_wanted = relaxed ? -1 : pool_wanted;
       choice.act_wanted = relaxed ? -1 : act_wanted;
       choice.weight_wanted = relaxed ? -1 : weight_wanted;
-      choice.kind_wanted = relaxed ? -1 : kind_wanted;
+      choice.kind_wanted = relaxed && !kind_required ? -1 : kind_wanted;
       choice.fold_wanted = relaxed ? -1 : fold_wanted;
       choice.fallback = attempt >= SOLVE_ATTEMPTS && source != null;
       choice.height_wanted = rng.chance(80) ? rng.range(14, choice.max_rows) :
@@ -1949,6 +1991,14 @@ package hn_tb_layer_pkg;
       layer_case = new(name);
       layer_case.source = source;
       if (layer_case.generate_layer(rng, choice)) begin
+        if (kind_required && !choice.fallback &&
+            int'(hn_tb_rs_coverage::kind_of(layer_case)) != kind_wanted) begin
+          hn_tb_rs_choice::rejected_calls++;
+          $display("%s: solution lacks the required kind %0d", name, kind_wanted);
+          continue;
+        end
+        if (kind_required && choice.fallback)
+          $display("%s: the fallback replaced the required kind %0d", name, kind_wanted);
         layer_case.input_xfer_variant  = rng.range(0, 2);
         layer_case.output_xfer_variant = rng.range(0, 2);
         if (choice.fallback) hn_tb_rs_choice::layers_fallback++;

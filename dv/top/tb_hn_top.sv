@@ -986,24 +986,36 @@ module tb_hn_top;
     env.configure(8, 16);
     layers = 0;
     void'($value$plusargs("rs_jobs=%d", jobs));
-    for (int j = 0; j < jobs; j++) begin
+
+    // Add up to three jobs for the required kinds that the steered jobs left out
+    for (int j = 0; j < jobs + 3; j++) begin
       hn_tb_conv_case cases[$];
       hn_tb_rs_case source;
+      bit added;
       int count;
+      added = j >= jobs;
+      if (added && !coverage.plan_added_job()) break;
       env.knobs.set_stress(300);
-      count  = env.rng.range(3, 6);
+      count = env.rng.range(3, 6);
+      if (added) begin
+        if (count <= coverage.added_kinds.size()) count = coverage.added_kinds.size() + 1;
+        $display("rs job %0d: added for %0d missing kinds", j, coverage.added_kinds.size());
+      end
       source = null;
       for (int i = 0; i < count; i++) begin
         hn_tb_rs_case layer_case;
         int act_wanted;
         int weight_wanted;
         int kind_wanted;
+        bit kind_required;
         int int4_wanted;
         int fold_wanted;
 
-        // Ask for a kind, weight width, fold and mode changes that no layer has had yet, and pool
-        // only the last layer of a job
-        coverage.choose_kind(i == 0, kind_wanted, int4_wanted);
+        // Ask for a kind, weight width, fold and mode changes that no layer has had yet, or take
+        // the planned kind of an added job, and pool only the last layer of a job
+        kind_required = 1'b0;
+        if (added) kind_required = coverage.choose_added_kind(i, kind_wanted, int4_wanted);
+        else coverage.choose_kind(i == 0, kind_wanted, int4_wanted);
         coverage.choose_modes(source, act_wanted, weight_wanted);
         fold_wanted = coverage.choose_fold(folds);
         layer_case = hn_tb_rs_new_layer(
@@ -1020,7 +1032,8 @@ module tb_hn_top;
             i == count - 1 ? 1 + j % 2 : -1,
             kind_wanted,
             int4_wanted,
-            fold_wanted
+            fold_wanted,
+            kind_required
         );
         env.check(layer_case != null, $sformatf("rs job %0d: layer %0d generated", j, i));
         if (layer_case == null) break;

@@ -34,10 +34,18 @@ module tb_hn_gen;
     wide = 0;
     arena = 64'h1000_0000;
     prefix = $sformatf("mesh %0dx%0d%s:", mesh_dim, mesh_dim, folds ? " folded" : "");
-    for (int j = 0; j < jobs; j++) begin
+    // Add up to three jobs for the required kinds that the steered jobs left out
+    for (int j = 0; j < jobs + 3; j++) begin
       hn_tb_rs_case source;
+      bit added;
       int count;
-      count  = rng.range(3, 6);
+      added = j >= jobs;
+      if (added && !coverage.plan_added_job()) break;
+      count = rng.range(3, 6);
+      if (added) begin
+        if (count <= coverage.added_kinds.size()) count = coverage.added_kinds.size() + 1;
+        $display("%s job %0d added for %0d missing kinds", prefix, j, coverage.added_kinds.size());
+      end
       source = null;
       for (int i = 0; i < count; i++) begin
         hn_tb_rs_case layer_case;
@@ -46,11 +54,15 @@ module tb_hn_gen;
         int act_wanted;
         int weight_wanted;
         int kind_wanted;
+        bit kind_required;
         int int4_wanted;
         int errors;
 
-        // Solve the layer on the previous result, asking for what no layer has had yet
-        coverage.choose_kind(i == 0, kind_wanted, int4_wanted);
+        // Solve the layer on the previous result, asking for what no layer has had yet, or with
+        // the planned kind of an added job
+        kind_required = 1'b0;
+        if (added) kind_required = coverage.choose_added_kind(i, kind_wanted, int4_wanted);
+        else coverage.choose_kind(i == 0, kind_wanted, int4_wanted);
         coverage.choose_modes(source, act_wanted, weight_wanted);
         layer_case = hn_tb_rs_new_layer(
             $sformatf(
@@ -65,7 +77,9 @@ module tb_hn_gen;
             weight_wanted,
             i == count - 1 ? 1 + j % 2 : -1,
             kind_wanted,
-            int4_wanted
+            int4_wanted,
+            -1,
+            kind_required
         );
         check(layer_case != null, $sformatf("%s job %0d layer %0d generated", prefix, j, i));
         if (layer_case == null) break;

@@ -26,7 +26,7 @@ Every top-level test is a make target that runs one simulator binary with `+test
 | `test-top-modes` | Seven back-to-back layers that change the delivery mode of both networks, with every flit counted at every PE |
 | `test-top-corners`, `test-top-fold-corners` | Stride-2 depthwise tiles of odd width padded by the DMA and the feeders, a three-channel first layer, fully connected layers over two channel passes, the longest 24-bit runs, a chain down a mesh column followed at once by other routes, and reload racing spill |
 | `test-top-pointwise-perf` | 28x28, 64 to 128 channels with the input resident and three output row tiles ping-ponged; prints the MAC-active figure against the 75% target |
-| `test-top-rs-random` | Six jobs of random row-stationary layers (1x1, 2x2 and 3x3 convolution at stride 1 and 2, depthwise, fully connected, padded by the feeders or the DMA, pooled, residual, each delivery mode on both networks), every second job a chain of three to six layers in which each layer reads the previous output in the buffer, under no stress, backpressure, or up to 300 cycles of read latency with interleaved read data |
+| `test-top-rs-random` | Three jobs of random row-stationary layers (1x1, 2x2 and 3x3 convolution at stride 1 and 2, depthwise, fully connected, padded by the feeders or the DMA, pooled, residual, each delivery mode on both networks), each a chain of three to six layers in which each layer reads the previous output in the buffer, under backpressure and up to 300 cycles of read latency with interleaved read data. Up to three jobs are added, each planned to hold the required kinds that the first three left out |
 | `test-top-folds-random` | The same generator with every layer folded over a chain of cluster rows, channel passes with spill and reload, or both |
 | `test-top-2x2-1x1`, `test-top-2x2-random`, `test-top-2x2-modes`, `test-top-2x2-rs-random` | The same tests on a 2x2-cluster build |
 | `test-top-2x2-ecc-single` | A single-bit error at each of the 72 stored bits of buffer words that a folded layer with a residual reads, each corrected, with `ECC_COUNT`, `ECC_CAPTURE` and the interrupt exact |
