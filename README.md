@@ -158,7 +158,7 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 ## Known issues
 
 - A trial that made the lane-result FIFO a parameter of the common FIFO (and bound its body checks to every FIFO) passed lint, but `test-common` then failed on its fixed seed 1 in the SRAM wrapper's sleep check ("sleep acknowledged after 0 cycles, expected 3", "awake after 7 cycles, expected 5"). The fault was in the testbench, which read each latency one clock edge before the latency of that handshake was stored, and so checked the last handshake of the random phase, whose request may have changed level during the entry. The check now waits for its own handshake, compares awake and sleep_ack in every cycle with a model of the handshake under sleep requests that change level during entries and wakes, and asserts reset on a falling edge. Without that edge, a run whose reset started low left the wrapper unreset at the first clock edge, and a write that the testbench had recorded was lost on some seeds with random initial values. `test-common` passes seeds 1 to 200 with initial values of zero, of ones and random. The trial was not kept, and the lane-result FIFO remains a near copy of the common FIFO.
-- Runs of the random top-level tests on seeds other than the fixed ones (2 to 146 on the 2x2 random test, 2 to 39 on the others) found no design fault. Every failure was a testbench fault: the reset checks fired at the first clock edge on about a third of the seeds, where the simulator gives `$past` a random value, and the mutate test's rule model did not accept the feeder edge and link rules that validation may name; both are fixed. The row-stationary generator can still miss a required layer kind on an unlucky seed (seed 22 of `test-top-rs-random` made no fully connected layer, with every layer bit-exact). A change that planned every kind and every delivery mode as hard constraints passed seeds 1 to 41 of `test-top-rs-random` and 1 to 51 of `test-top-2x2-rs-random`, but it left the grouped-to-interleaved activation mode change unreached by the three random targets on their fixed seeds, so `make coverage` failed on that bin, and the change was taken back. The testbench's rule model takes the rules of `FIELD_ROUTE` from the mapping model, so the testbench holds one set of them, and the mutate test no longer adds the mapping model's route rules to the fields it accepts. These seed runs were made on the RTL before the buffer error correction was merged, and the random tests have not been run on new seeds since.
+- Runs of the random top-level tests on seeds other than the fixed ones (2 to 146 on the 2x2 random test, 2 to 39 on the others) found no design fault. Every failure was a testbench fault: the reset checks fired at the first clock edge on about a third of the seeds, where the simulator gives `$past` a random value, and the mutate test's rule model did not accept the feeder edge and link rules that validation may name; both are fixed. The row-stationary generator missed a required layer kind on seed 22 of `test-top-rs-random` (no fully connected layer, with every layer bit-exact). A run now adds up to three jobs, each planned to hold the kinds that its three steered jobs left out, and holds each planned kind through the generator's retries. The steered jobs draw the same layers as before, so the fixed seeds keep their mode changes: the fixed seed of `test-top-2x2-rs-random` added no job and reached the grouped-to-interleaved activation change. On this revision `test-top-2x2-rs-random` passed seeds 1 to 50 (none of them needed an added job), and the generator test passed seeds 1 to 40 with three jobs a configuration without a missing kind. Run with one job a configuration, so that every run added jobs, it never missed a kind, but 18 of 40 seeds failed its delivery mode check or its check for a layer 14 pixels wide. The delivery modes remain soft requests, and the generator test missed one on seed 7 with three jobs, so a row-stationary random run can still fail its mode check on an unlucky seed. The 4x4 targets (`test-top-rs-random`, `test-top-folds-random`) were not run on this revision, because no simulator slot was free for their build, so their fixed seeds and the coverage of `make coverage` are not confirmed. The testbench's rule model takes the rules of `FIELD_ROUTE` from the mapping model and the feeder rule from the validation table's bound, and `test-top-mutate` expects the exact field of every refusal. Validation names any one of several broken fields, so a mutation that breaks more than one rule is drawn again. `test-top-mutate` passed seeds 1 to 20 (516 refusals, each with the predicted field, 84 legal changes run bit-exact, and 69 draws with several broken fields drawn again), and `test-top-faults-fields` passed seeds 1 to 20 on the 4x4 and on the 2x2 build. The 4x4 seed runs of these two tests were made on a build whose row-stationary generator differed from this revision's, which neither test uses.
 - The full 4x4 build missed the 425 MHz clock in synthesis (`make synth`) by 100.9 ps with 258 failing endpoints on the revision before this one: 256 of them were the residual word register of one post-processing pair (group 3, pair 3) reached from its pooling register, and the other two a transfer check and the feeder range check of the command processor's decoder. The full synthesis has not been run on this revision, so the clock is not shown to be met. In this revision each pair's residual words sit in a FIFO whose entries are written by the write pointer alone, the residual hold register loads while a new word waits at the head, each lane picks its residual byte before the choice between the new and the held word, and the lane results queue in a FIFO whose body is written on every accepted word, so the pop that follows the gather's ready reaches only head registers and pointers. In a synthesis of post-processing alone (`make synth-units SYNTH_UNITS=post`) the residual word registers are no longer reachable from the pooling register, and the unit meets the clock by 90.8 ps (it missed by 23.2 ps before, from the flush port into the front's input skid). The pooling register still reaches the result head register and the pointers through the gather's compare of its open entries. The two decoder paths were not changed. That lane-result FIFO is the common FIFO with one enable changed (proved equal at its ports at depths 4 and 10 by a check that is not part of the repository); the common FIFO keeps its enable, because writing the body on every push would add writes to the many FIFOs that pass words straight to their head. A synthesis of the feeders alone, with 40% of the period on each port, misses by 199.2 ps from the flush and configuration ports into the shadow window registers; in the full build these paths meet the clock. A full synthesis uses about 23 GB of memory at its peak.
 - The depthwise MAC-active figure is 29.3% (3,013 cycles, 26 more than on the previous revision), short of the 40% target (`test-top-depthwise-perf`). The feeders keep the rows that consecutive passes share in a row buffer, the input sits on banks 0 to 3 and the output on banks 4 to 7, and the test prints each bank's busy and conflict cycles, the feeder stalls and the output stages' occupancy. The test now sorts every cycle at each cluster's port into post-processing, and the specification's section on the depthwise cycles gives the table measured on the previous release's RTL: of the 1,445 cycles above the 1,568-cycle floor of the output stages, about 1,046 go to the four post-processing write ports, which keep asking for the same output bank while another idles, 105 to the lanes during the first pass's parameter fill, 165 to the fill, 125 to the drain and none to the pass changes. The parameters are read once per layer, and 216 of the 504 parameter reads fetch a block that the layer never uses. The write path has not been changed.
 - Doorbell to first MAC takes 213 cycles against the 200-cycle target (`test-top-wake`). A decoder that reads the descriptor's beats in four streams as they land, with an early wake of the descriptor's clusters and banks, reached 197 cycles on an earlier revision, but it let the route check see a route table before the feeder programs it is checked against, and its early wake raised the clock enables of clusters that the running layer leaves out, so it is not part of the block.
