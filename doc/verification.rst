@@ -306,8 +306,9 @@ Tests
        INT8 and INT4, every delivery mode on both networks) with square
        tiles up to 28x28 pixels, and jobs of three to six chained layers
        that read each other's output in the buffer, under backpressure and
-       up to 300 cycles of interleaved read latency. Also run on the 2x2
-       build as ``test-top-2x2-rs-random``.
+       up to 300 cycles of interleaved read latency. Up to three jobs are
+       added when the first three leave a required kind out. Also run on the
+       2x2 build as ``test-top-2x2-rs-random``.
      - passes
    * - ``test-top-folds-random``
      - The same generator with cluster chains of two to four rows, two to
@@ -475,10 +476,13 @@ Tests
        may hang. Every output must be bit-exact and every record correct.
      - passes
    * - ``test-top-mutate``
-     - Thirty descriptors with one field changed at random. Each must be
-       refused with a field that the testbench's rule model finds broken,
-       and a bit-exact job follows, or its legal change must be followed by
-       the model and the layer completes bit-exact.
+     - Thirty descriptors with one field changed at random. A change must
+       break the rule of exactly one field in the testbench's rule model, and
+       the record must name that field, after which a bit-exact job follows.
+       Otherwise its legal change must be followed by the model, and the layer
+       completes bit-exact. Because validation names any one of several broken
+       fields, a change that breaks more than one is drawn again, and the test
+       prints how many draws did.
      - passes
    * - ``test-top-pointwise-perf``
      - MAC-active on the 28x28, 64 to 128 pointwise layer with the input
@@ -663,7 +667,10 @@ rules of ``FIELD_ROUTE`` from the mapping model (``route_rules`` in
 ``dv/model/hn_mapping_model_pkg.sv``), which checks them with the same
 functions when it runs a layer, so the testbench has one set of route,
 link, feeder edge, listener, chain, spill and reload rules. That set also
-refuses an entry for a router outside the build, as validation does. When a
+refuses an entry for a router outside the build, as validation does. The
+feeder rule is the bound of the validation table, taken term by term, so the
+rule model also refuses a program whose passes read different tile windows,
+as validation does. When a
 job hangs, the flit scoreboard prints one
 line for each cluster and network port that still waits for flits, with the
 count for each PE.
@@ -735,9 +742,21 @@ each favours its own third of the 16 changes of a network (the change from
 mode a to mode b when ``(4a + b) mod 3`` equals 0 for
 ``test-top-rs-random``, 1 for ``test-top-folds-random`` and 2 for
 ``test-top-2x2-rs-random``). ``test-top-folds-random`` also asks for a fold
-kind that no layer has had, channel passes first. The
-generator's requests are soft, so a layer whose input rules out the request
-takes another choice.
+kind that no layer has had, channel passes first. These
+requests are soft, so a layer whose input rules out the request takes
+another choice.
+
+Every run must hold each of the six required kinds, and fails otherwise
+(``rs: every required layer kind generated``). When the steered jobs
+leave a kind out, the run adds a job for the missing kinds, up to three
+jobs. A 3x3 convolution takes at most four input channels without folds and
+a fully connected layer a 1x1 input, so one of them opens the added job,
+and the 1x1 and depthwise kinds, which take any input, are its next layers.
+Each planned kind is required. The generator keeps it wanted through its
+retries and solves again when a layer of another kind comes back, so only
+the shape-keeping fallback of a chained layer can replace it, which the run
+prints. The added jobs draw from the random stream only after the steered
+jobs, so a run whose steered jobs hold every kind is left unchanged by them.
 
 These cover points are planned and not yet written:
 
