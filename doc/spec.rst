@@ -1984,8 +1984,10 @@ cycle (see `Write ports`_). With them the same test measures 2,742 cycles
 was measured with the first version of the bank queues, in which one
 round-robin turn over the four packers of a row decided which packer's
 word entered a bank queue. The tables below come from that run. The
-packers now take turns per bank queue, and the layer has not been measured
-again with that change.
+packers now take turns per bank queue, and with that change the test
+measures 2,716 cycles (32.5%). A cluster then spends on average 643 cycles
+(254 to 868) held by the write ports, 57 at pass changes and 70 without a
+pair inside passes, with the fill, the lane stalls and the drain unchanged.
 
 The test sorts every cycle of the window at each cluster's port into
 post-processing. In a cycle the cluster hands a pair to its lane pair, has
