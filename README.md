@@ -160,7 +160,7 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - A trial that made the lane-result FIFO a parameter of the common FIFO (and bound its body checks to every FIFO) passed lint, but `test-common` then failed on its fixed seed 1 in the SRAM wrapper's sleep check ("sleep acknowledged after 0 cycles, expected 3", "awake after 7 cycles, expected 5"). The fault was in the testbench, which read each latency one clock edge before the latency of that handshake was stored, and so checked the last handshake of the random phase, whose request may have changed level during the entry. The check now waits for its own handshake, compares awake and sleep_ack in every cycle with a model of the handshake under sleep requests that change level during entries and wakes, and asserts reset on a falling edge. Without that edge, a run whose reset started low left the wrapper unreset at the first clock edge, and a write that the testbench had recorded was lost on some seeds with random initial values. `test-common` passes seeds 1 to 200 with initial values of zero, of ones and random. The trial was not kept, and the lane-result FIFO remains a near copy of the common FIFO.
 - Runs of the random top-level tests on seeds other than the fixed ones (2 to 146 on the 2x2 random test, 2 to 39 on the others) found no design fault. Every failure was a testbench fault: the reset checks fired at the first clock edge on about a third of the seeds, where the simulator gives `$past` a random value, and the mutate test's rule model did not accept the feeder edge and link rules that validation may name; both are fixed. The row-stationary generator can still miss a required layer kind on an unlucky seed (seed 22 of `test-top-rs-random` made no fully connected layer, with every layer bit-exact). A change that planned every kind and every delivery mode as hard constraints passed seeds 1 to 41 of `test-top-rs-random` and 1 to 51 of `test-top-2x2-rs-random`, but it left the grouped-to-interleaved activation mode change unreached by the three random targets on their fixed seeds, so `make coverage` failed on that bin, and the change was taken back. The testbench's rule model takes the rules of `FIELD_ROUTE` from the mapping model, so the testbench holds one set of them, and the mutate test no longer adds the mapping model's route rules to the fields it accepts. These seed runs were made on the RTL before the buffer error correction was merged, and the random tests have not been run on new seeds since.
 - The full 4x4 build missed the 425 MHz clock in synthesis (`make synth`) by 100.9 ps with 258 failing endpoints on the revision before this one: 256 of them were the residual word register of one post-processing pair (group 3, pair 3) reached from its pooling register, and the other two a transfer check and the feeder range check of the command processor's decoder. The full synthesis has not been run on this revision, so the clock is not shown to be met. In this revision each pair's residual words sit in a FIFO whose entries are written by the write pointer alone, the residual hold register loads while a new word waits at the head, each lane picks its residual byte before the choice between the new and the held word, and the lane results queue in a FIFO whose body is written on every accepted word, so the pop that follows the gather's ready reaches only head registers and pointers. In a synthesis of post-processing alone (`make synth-units SYNTH_UNITS=post`) the residual word registers are no longer reachable from the pooling register, and the unit meets the clock by 90.8 ps (it missed by 23.2 ps before, from the flush port into the front's input skid). With the write ports' bank queues the same synthesis meets the clock by 33.4 ps. Its worst path now runs from the flush port, with its 40% input budget, through a write port's bank and packer turns into a bank queue's data register. The first version of the queues, with one turn over all packers, met the clock by 65.2 ps and had no write-port path among the 500 worst. The pooling register still reaches the result head register and the pointers through the gather's compare of its open entries. The two decoder paths were not changed. That lane-result FIFO is the common FIFO with one enable changed (proved equal at its ports at depths 4 and 10 by a check that is not part of the repository); the common FIFO keeps its enable, because writing the body on every push would add writes to the many FIFOs that pass words straight to their head. A synthesis of the feeders alone, with 40% of the period on each port, misses by 199.2 ps from the flush and configuration ports into the shadow window registers; in the full build these paths meet the clock. A full synthesis uses about 23 GB of memory at its peak.
-- The depthwise MAC-active figure is 32.5% (2,716 cycles; 2,742 before the packers took turns per bank queue), short of the 40% target (`test-top-depthwise-perf`, listed as a known issue). Each post-processing write port now keeps two words per buffer bank and prefers a slot bank that no other row owns in that cycle (the specification's Write ports section). With the old write path the layer took 3,351 cycles. The specification's section on the depthwise cycles gives the new table: of the 1,174 cycles above the 1,568-cycle floor of the output stages, a cluster spends on average 376 held by the write ports, 178 at pass changes, 240 without a pair inside passes, 115 held by the lanes during the first pass's parameter fill, 139 in the fill and 126 in the drain. The write-port share fell almost wholly on the clusters in columns 1 and 3, because one round-robin turn over a row's four packers skipped a packer whenever its bank queue was full. The packers now take turns per bank queue; that change passes `test-post` and the 2x2 top-level tests run on it (random, ECC single, double and review, 1x1, modes), and of the 4x4 tests only `test-top-depthwise-perf` and `test-top-pointwise-perf` (93.9%, 13,356 cycles) were run on it; the specification's table comes from the run before it. The change from pass 2 to pass 3 waits about 99 cycles for its last weights. The parameters are read once per layer, and 216 of the 504 parameter reads fetch a block that the layer never uses. Once the write ports stop limiting, the input banks' 1,740-cycle floor, the fill and the drain come to about 2,000 cycles, so the target leaves little margin. The first parameter block per cluster in the post-processing configuration, which would start the parameter fill early, has not been built.
+- The depthwise MAC-active figure is 32.5% (2,716 cycles; 2,742 before the packers took turns per bank queue), short of the 40% target (`test-top-depthwise-perf`, listed as a known issue). Each post-processing write port now keeps two words per buffer bank and prefers a slot bank that no other row owns in that cycle (the specification's Write ports section). With the old write path the layer took 3,351 cycles. The specification's section on the depthwise cycles gives the new table: of the 1,174 cycles above the 1,568-cycle floor of the output stages, a cluster spends on average 376 held by the write ports, 178 at pass changes, 240 without a pair inside passes, 115 held by the lanes during the first pass's parameter fill, 139 in the fill and 126 in the drain. The write-port share fell almost wholly on the clusters in columns 1 and 3, because one round-robin turn over a row's four packers skipped a packer whenever its bank queue was full. The packers now take turns per bank queue; that change passes `test-post` and the 2x2 top-level tests run on it (random, ECC single, double and review, 1x1, modes), and the 4x4 depthwise, pointwise (93.9%, 13,356 cycles), conv-access, tiny, random, faults-abort and pool tests were run on it, all passing but for the depthwise figure; the specification's table comes from the run before it. The change from pass 2 to pass 3 waits about 99 cycles for its last weights. The parameters are read once per layer, and 216 of the 504 parameter reads fetch a block that the layer never uses. Once the write ports stop limiting, the input banks' 1,740-cycle floor, the fill and the drain come to about 2,000 cycles, so the target leaves little margin. The first parameter block per cluster in the post-processing configuration, which would start the parameter fill early, has not been built.
 - Doorbell to first MAC takes 213 cycles against the 200-cycle target (`test-top-wake`). A decoder that reads the descriptor's beats in four streams as they land, with an early wake of the descriptor's clusters and banks, reached 197 cycles on an earlier revision, but it let the route check see a route table before the feeder programs it is checked against, and its early wake raised the clock enables of clusters that the running layer leaves out, so it is not part of the block.
 - `test-top-modes` (4x4) runs all seven layers bit-exact, but layer 4 starts feeding at cycle 2,054, 82 cycles after layer 3 has written its last output word at 1,972, where the test requires each next layer to start while the previous one drains; every other switch overlaps. The fifth descriptor is fetched only when the first retires after its store, because four descriptors are in flight. Six slots would cost about 2,200 flops and 2 KiB of descriptor memory (counted from the declarations, not synthesized); that change has not been planned or reviewed. The feeders' part of a committed layer now waits in a two-entry queue and post-processing's part in a one-entry hold, and compute starts are counted, so the next descriptor is validated and loaded while a layer waits for its compute start; with it `test-top-2x2-modes` passes.
 - The command processor refuses feeder programs that can break the look-ahead rule between PEs (`FIELD_LOOK_AHEAD`) by a sufficient condition. The condition counts every PE that a program serves, although only the PEs of one cluster or chain wait for each other, so it refuses some legal programs (the specification names them). No route rule ties the weight path to the west input of router (0, 0), so a weight table with no listener at all is refused only if another rule refuses it.
