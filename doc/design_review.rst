@@ -748,7 +748,7 @@ the specification and the plan.
        decoder's checker asserts that no beat is captured while the
        capture holds a layer.
      - ``test-cmd-rules`` (passes), ``test-top-random``
-       (passes), ``test-top-2x2-random`` (not run on this revision).
+       (passes), ``test-top-2x2-random`` (passes).
    * - The saving depends on the landing order. With the layer burst last,
        the programs and routes still follow it through one read port, and
        the verdict is no earlier than with the old decoder.
