@@ -84,8 +84,8 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
 | Clusters that a mapping leaves out | gated for the whole layer | gated within 20 cycles of the doorbell and held low until the interrupt, in a one-layer and a two-layer job | `make test-top-idle-unused` |
 | Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack -100.9 ps, 258 failing endpoints (3,621,250 cells, 750,204 flops, 584,642 um2) two revisions before this one, whose post-processing paths have changed since; not run on this revision or the one before it | `make synth` |
-| Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold, reset recovery and removal | all twelve units route clean and meet setup and hold at both corners. The registers, weight path, feeders, global buffer and cluster, laid out on this revision's RTL, also meet recovery and removal at both corners (least removal slack +24.3 ps, weight path, fast corner) and have a least setup slack of +81.8 ps (global buffer, slow corner). The other seven were laid out on the RTL of the previous release with recovery and removal not timed. The least hold slack is +2.6 ps (power manager, fast corner; see the layout table) | `make pnr-unit-<label>`, `make pnr-table` |
-| Routed unit netlists equal to their RTL | every routed netlist | all twelve units proved equivalent, the registers, weight path, feeders, global buffer and cluster on this revision's RTL and the other seven on the previous release's, the feeders with the reference's unknown values free | `make equiv` (in `make pnr-units`) |
+| Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold, reset recovery and removal | all twelve units route clean and meet setup and hold at both corners. The power manager, registers, weight path, both meshes, feeders, global buffer, psum unit and cluster, laid out on this revision's RTL, also meet recovery and removal at both corners (least removal slack +19.6 ps, power manager, slow corner) and have a least setup slack of +81.8 ps (global buffer, slow corner). The DMA, command processor and post-processing were laid out on the RTL of the previous release with recovery and removal not timed, and their RTL has changed since. The least hold slack is +2.6 ps (power manager, fast corner; see the layout table) | `make pnr-unit-<label>`, `make pnr-table` |
+| Routed unit netlists equal to their RTL | every routed netlist | all twelve units proved equivalent, nine on this revision's RTL and the DMA, command processor and post-processing on the previous release's, the feeders with the reference's unknown values free | `make equiv` (in `make pnr-units`) |
 | Gate-level test of the synthesized 2x2 netlist from unknown values | passes, control outputs known after reset | passes (17 checks, both layers bit-exact) on the previous release's netlist; not run on this revision | `make gate-sim` |
 
 The synthesis figures are the synthesis tool's own estimate before placement. The cells of each unit, counted by `tools/unit_cells.sh` from a full synthesis (`make synth SYNTH_KEEP_MODULES=1`) of an earlier revision, before this revision's timing changes, are:
@@ -109,7 +109,7 @@ The synthesis figures are the synthesis tool's own estimate before placement. Th
 
 ### Layout
 
-The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The rows of the power manager, registers, weight path, both meshes, feeders, global buffer, psum unit and cluster were measured on this revision's RTL with `make pnr-unit-<label>` for each, and in those layouts the recovery and removal checks of the asynchronous reset are on from placement to the sign-off. The rows of the DMA, command processor and post-processing were measured on the RTL of the previous release, with the recovery and removal checks off at every stage, so their reset release is not timed. This revision changed the RTL of those three units (error reports, the registers of the error correction, and configuration and data-stream readies held low in reset), and they have not been laid out again on their final RTL. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros. The setup and hold figures are the worst of all maximum-delay and minimum-delay checks, so they include recovery and removal where those are timed.
+The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The rows of the power manager, registers, weight path, both meshes, feeders, global buffer, psum unit and cluster were measured on this revision's RTL with `make pnr-unit-<label>` for each, and in those layouts the recovery and removal checks of the asynchronous reset are on from placement to the sign-off. The rows of the DMA, command processor and post-processing were measured on the RTL of the previous release, with the recovery and removal checks off at every stage, so their reset release is not timed. This revision changed the RTL of those three units (error reports, the registers of the error correction, readies held low in reset, the descriptor tail entries and decoder streams, and the write ports' bank queues), and they have not been laid out again on their final RTL. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros. The setup and hold figures are the worst of all maximum-delay and minimum-delay checks, so they include recovery and removal where those are timed.
 
 | Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Recovery / removal, slow | Setup / hold, fast | Recovery / removal, fast | Equivalent | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
