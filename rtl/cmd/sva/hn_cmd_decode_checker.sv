@@ -14,13 +14,15 @@ module hn_cmd_decode_checker
     input logic [     SLOT_W-1:0]                 slot_q,
     input logic [      SLOTS-1:0][DESC_BEATS-1:0] beat_arrived,
     input logic                                   capture_valid,
-    input logic                                   config_free
+    input logic                                   config_free,
+    input logic                                   layer_seen_q
 );
 
   localparam int StreamPrograms = 2;
   localparam int StreamRoutes = 3;
   localparam int LayerFirstBeat = DESC_OFF_LAYER / AXI_BEAT_BYTES;
   localparam int MappingLastBeat = DESC_OFF_PLACEMENT / AXI_BEAT_BYTES - 1;
+  localparam int PlacementLastBeat = DESC_OFF_FEEDERS / AXI_BEAT_BYTES - 1;
   localparam int ProgramLastBeat = DESC_OFF_ACT_ROUTES / AXI_BEAT_BYTES - 1;
 
   default clocking @(posedge clk);
@@ -47,6 +49,11 @@ module hn_cmd_decode_checker
   assert property (read_fire && (pick == 2'(StreamRoutes)) |->
                    (&parsed_q[ProgramLastBeat:LayerFirstBeat]))
   else $error("hn_cmd_decode: route beat %0d read before every feeder program", request_beat);
+
+  // Wake early only from a parsed layer section
+  a_layer_seen_parsed :
+  assert property (layer_seen_q |-> (&parsed_q[PlacementLastBeat:LayerFirstBeat]))
+  else $error("hn_cmd_decode: early wake armed before the layer section was read");
 
   // A layer waiting in the capture is never overwritten
   a_capture_free :
