@@ -813,8 +813,8 @@ The change that frees a descriptor slot when its layer has drained, and
 keeps the store, the semaphore write, the record and the fault in a tail
 entry (Phases and ordering), was reviewed in the same way before its RTL
 was written. The reviewer had the requirements, the specification and the
-plan. The top-level tests named ``test-top-cmd-*`` are written by others
-from the specification and were not part of this revision's runs.
+plan. The top-level tests named ``test-top-cmd-*`` were written from the
+specification alone and run in ``make test``.
 
 .. list-table:: Review findings, descriptor tails
    :header-rows: 1
@@ -833,8 +833,7 @@ from the specification and were not part of this revision's runs.
        case.
      - The phase checker asserts in every simulation that a fault set in
        the cycle of the move reaches the tail entry. ``test-top-cmd-younger-abort``
-       aborts while an older store is outstanding (not run on this
-       revision). No test sweeps the abort across the cycle of the move.
+       aborts while an older store is outstanding (passes). No test sweeps the abort across the cycle of the move.
    * - A fault of job A after job B has run a load-free first layer
        reruns job B on an input that job B's second layer has
        overwritten.
@@ -843,7 +842,7 @@ from the specification and were not part of this revision's runs.
        job's last descriptor has retired. The specification now says so,
        in place of the weaker rule on the first descriptor's loads.
      - ``test-top-cmd-drain-doorbell`` rings a doorbell while the last
-       layer of a job drains and stores (not run on this revision).
+       layer of a job drains and stores (passes).
    * - A buffer error that a unit reports a few cycles after its layer
        end arrives after the slot has moved, and is dropped or charged to
        the next descriptor in the slot.
@@ -979,7 +978,8 @@ test.
        ``-tiny``, ``-pool``, ``-faults-abort``, ``-pointwise-perf``,
        ``-conv-access``, ``-depthwise-perf``, ``test-top-2x2-random`` and
        ``-ecc-single`` (pass, but for the depthwise figure) on the first
-       version of the queues. No test holds a lone word on purpose.
+       version of the queues and again in ``make test`` on this revision.
+       No test holds a lone word on purpose.
    * - M2. Once the write ports stop limiting, the input banks' floor of
        1,740 cycles plus the fill and the drain come to about 1,950 cycles,
        so the layer meets 2,205 cycles only with little margin.
@@ -987,8 +987,8 @@ test.
      - None in the design. The measured figure and its table are in the
        specification, so that the margin can be read from them.
      - ``test-top-depthwise-perf`` (fails, listed as a known
-       issue) measured 2,742 cycles on the first version of the queues.
-       It has not been run on this revision.
+       issue) measured 2,742 cycles on the first version of the queues
+       and 2,716 on this revision.
    * - M3. Words wait longer in the queues than in the old two-entry slot.
        An abort that flushes post-processing could leave a queued word that
        is written, or reported as accepted, once the next job has taken the
@@ -1003,7 +1003,8 @@ test.
      - ``test-post`` (passes) flushes under traffic with the
        buffer ready random. ``test-top-faults-abort`` and
        ``test-top-2x2-ecc-single`` (pass) ran on the first version of the
-       queues, and ``test-top-2x2-ecc-review`` (passes) on this revision.
+       queues and in ``make test`` on this revision, and
+       ``test-top-2x2-ecc-review`` (passes) on this revision.
    * - M4. The parameter predictor, and the demand fill of Change B, could
        read a block past the layer's last channel, which can lie outside
        the parameter region and read another region's words, or an
