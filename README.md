@@ -168,6 +168,7 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - The command processor refuses feeder programs that can break the look-ahead rule between PEs (`FIELD_LOOK_AHEAD`) by a sufficient condition. The condition counts every PE that a program serves, although only the PEs of one cluster or chain wait for each other, so it refuses some legal programs (the specification names them). No route rule ties the weight path to the west input of router (0, 0), so a weight table with no listener at all is refused only if another rule refuses it.
 - The shared-word part of `FIELD_OUTPUT_GROUP` is evaluated for the first output pass and does not drop words outside the tile, so it can refuse an unusual legal mapping. The pooling check takes up to 256 cycles for a pooled layer with four fmaps. The feeder bound treats columns, rows and passes as independent, so it can refuse an unusual program that moves its tile window between passes without moving its address.
 - The tail entries keep the semaphore signal address and value in flops (72 bits each), which the descriptor's reserved rows could hold instead.
+- The move of a drained descriptor from its slot into its tail entry is checked by the scoreboard proof of `make formal` and by assertions, but the Murphi models of `make model` follow descriptors in program order and do not model the move, no test sweeps an abort or an error across the cycle of the move, and no test puts a sleeping bank under a store that waits in a tail entry. The next job's first descriptor is fetched only after the previous job's last descriptor has retired, which keeps a fault of one job from reaching a job that has already started; no assertion checks that order. None of the new command-processor paths (the decoder's four streams, the tail entries and the scoreboard's compares against them) has been through synthesis.
 - Every port between units is asserted closed in reset and made to take an access offered in the first cycle after it, but no top-level test offers a cluster, buffer or data-stream port anything in that first cycle, so the second rule is exercised only at the ports whose ready does not wait for a valid and by `test-psum`'s configuration offer.
 - A synthesis of the global buffer alone (`make synth-units SYNTH_UNITS=gbuf`), run before its bank sleep requests got the quarter-period input budget, estimated -6.2 ps at 2 endpoints on the path from a request or a sleep request to the port's ready, which is the arbitration path and not the error correction (the encoder and decoder paths had +384 ps or more). The buffer's layout on this revision's RTL and constraints meets setup by 81.8 ps.
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
