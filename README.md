@@ -69,7 +69,7 @@ The top-level tests run 1x1, strided and padded depthwise, three-channel first l
 
 `make test` runs the targets side by side (`TEST_JOBS`, the core count by default), longest first, and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default, 300 for the three row-stationary generator tests), which then counts as failed. Every target prints the CPU time it used, and the generated C++ of every testbench is compiled through ccache, with its cache in `build/ccache`. Tests listed in `dv/known_failing.txt` are run and reported but do not fail the step. The simulator builds count coverage, so `make coverage` reads the runs of `make test` instead of running the suite again. The unit builds and the 2x2 top-level build count lines, branches and covergroup bins, and the 4x4 top-level build counts covergroup bins only, because line points in its 256 PEs made a quarter of its generated C++. To keep the builds short, the simulator unrolls no loop whose body holds more than 300 statements (the psum testbench keeps the default), and the testbenches that simulate for only seconds (`VSIM_QUICK_TARGETS` in the Makefile) compile their generated C++ without optimization. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
 
-On this revision's RTL, `.ci/run` on a clean clone with an empty HOME, pinned to two cores while other work ran on the other six, passed in 69 minutes 30 s (lint 3, test 52, coverage and elaboration under a minute each, formal 5, mutants 9), and its processes used about 127 CPU-minutes (lint 5, test 98, formal 5, mutants 18). `make test` reported 58 targets passed and 3 failed as known issues, `make coverage` 99.98% of lines and 99.96% of branches with every bin hit, `make formal` all 7 proofs passed, and `make mutants` 28 rows killed and 2 proved equivalent. That run was taken before the last commits, which reformat 20 files with Verible (whitespace and line breaks only; lint, the command processor and mesh unit tests, three proofs and two 2x2 top-level tests were run after it), move one coverage exclusion to the line it names and change documents. `make mutants` runs as many rows at once as the cores, the free memory and the free disk allow (1,000 MB of each per row).
+On this revision's RTL, `.ci/run` on a clean clone with an empty HOME, pinned to six cores, passed in 33 minutes (lint 1, test 26, coverage and elaboration under a minute each, formal 3, mutants 3): `make test` reported 70 targets passed and 2 failed as known issues, `make coverage` 99.8% of lines and 99.8% of branches with every bin hit, `make formal` all 8 proofs passed, and `make mutants` 34 rows killed and 2 proved equivalent. Pinned to two cores while the six-core run used the other six, `.ci/run` took 56 minutes (lint 1.5, test 43.5, coverage and elaboration under a minute each, formal 2.5, mutants 8.5), and its processes used about 107 CPU-minutes. That two-core run was taken one commit earlier, before the decoder checker's assertion on the early wake was added, so mutant row 44 survived in it and the run failed at `make mutants`; every other step passed. The two commits after the six-core run change the README only. `make mutants` runs as many rows at once as the cores, the free memory and the free disk allow (1,000 MB of each per row).
 
 ## Measured results
 
