@@ -103,6 +103,7 @@ module hn_cmd_ecc_checker
     return found;
   endfunction
 
+  logic [ECC_SOURCES-1:0][1:0][SLOT_W+1:0] newest;
   logic [ECC_SOURCES-1:0][SLOT_W+1:0] owner;
   logic [ECC_SOURCES-1:0][SLOT_W+1:0] other;
   logic [ECC_SOURCES-1:0] charged;
@@ -113,28 +114,22 @@ module hn_cmd_ecc_checker
     expected_set = '0;
     expected_tail_set = '0;
     for (int source = 0; source < ECC_SOURCES; source++) begin
-      owner[source] = youngest(
-        taken_q[source],
-        slot_parity_q,
-        slot_used,
-        head_slot,
-        tail_taken_q[source],
-        tail_parity_q,
-        tail_used,
-        tail_head,
-        report[source].layer_parity
-      );
-      other[source] = youngest(
-        taken_q[source],
-        slot_parity_q,
-        slot_used,
-        head_slot,
-        tail_taken_q[source],
-        tail_parity_q,
-        tail_used,
-        tail_head,
-        !report[source].layer_parity
-      );
+      // Find the youngest take of each parity, then the report's and the other one
+      for (int parity = 0; parity < 2; parity++) begin
+        newest[source][parity] = youngest(
+          taken_q[source],
+          slot_parity_q,
+          slot_used,
+          head_slot,
+          tail_taken_q[source],
+          tail_parity_q,
+          tail_used,
+          tail_head,
+          1'(parity)
+        );
+      end
+      owner[source]   = newest[source][report[source].layer_parity];
+      other[source]   = newest[source][!report[source].layer_parity];
       charged[source] = report_valid[source] && !fault_active && owner[source][SLOT_W];
       if (charged[source] && owner[source][SLOT_W+1]) begin
         expected_tail_set[owner[source][SLOT_W-1:0]] = 1'b1;
