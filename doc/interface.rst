@@ -1140,9 +1140,11 @@ Records
 
 The completion queue holds ``CQ_SIZE`` records of 32 bytes from
 ``cq_base``. The block writes record number ``CQ_TAIL`` at ``cq_base +
-(CQ_TAIL mod CQ_SIZE) * 32`` and then increments ``CQ_TAIL``. You consume
-records and advance ``CQ_HEAD``. The queue is full when ``CQ_TAIL -
-CQ_HEAD`` (modulo 2^16) equals ``CQ_SIZE``.
+(CQ_TAIL mod CQ_SIZE) * 32`` and increments ``CQ_TAIL`` when the write
+response is OKAY. A record whose write is answered with an error is
+dropped, so ``CQ_TAIL`` does not advance and the next record is written to
+the same entry. You consume records and advance ``CQ_HEAD``. The queue is
+full when ``CQ_TAIL - CQ_HEAD`` (modulo 2^16) equals ``CQ_SIZE``.
 
 .. list-table:: Record (32 bytes)
    :header-rows: 1

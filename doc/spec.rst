@@ -269,15 +269,17 @@ new tail index to the ``DOORBELL`` register. Descriptor i of the ring is at
 ``ring_base + (i mod ring_size) * 1024``, and ring indices count modulo
 2^16. Each accepted doorbell queues one job, which is the run of
 descriptors from the previous tail up to the new tail minus one. Four jobs
-can be queued (``JOB_QUEUE_DEPTH``).
+can be queued (``JOB_QUEUE_DEPTH``). A job counts among the four, and in
+``STATUS.jobs``, from its doorbell until its last descriptor retires or its
+fault sequence ends, so the running job is one of them.
 
-A doorbell whose tail equals the previous tail is ignored. A doorbell is
-refused when four jobs are queued or when ``T - previous tail`` (modulo
-2^16) exceeds ``ring_size``. A refused doorbell sets the sticky overflow
-error and raises the ``IRQ_OVERFLOW`` event, and later doorbells are
-refused until you write 1 to ``ERROR_CLEAR`` bit 0. Two jobs can therefore
-never merge into one. The command processor fetches descriptors only while
-``CTRL.enable`` is set.
+A doorbell is refused when four jobs are queued or when ``T - previous
+tail`` (modulo 2^16) exceeds ``ring_size``. A refused doorbell sets the
+sticky overflow error and raises the ``IRQ_OVERFLOW`` event, and later
+doorbells are refused until you write 1 to ``ERROR_CLEAR`` bit 0. Two jobs
+can therefore never merge into one. A doorbell whose tail equals the
+previous tail is ignored, also while the overflow error is set. The command
+processor fetches descriptors only while ``CTRL.enable`` is set.
 
 Each descriptor is one layer step over buffer-resident tiles: up to three
 tile loads (input, residual, parameters), the weight stream, the compute,
@@ -957,6 +959,13 @@ feeder program produces it for G = 1 by walking the fmap rows in ``l0``
 The feeder pads by the row of ``l2`` only, so every fmap row reached through
 ``l0`` must lie inside the input tile.
 
+In each pass a feeder program must also give every PE that listens to it
+exactly the flits of its F outputs, which are the positions 0 to
+``(F-1)*U + S - 1``. Validation does not check this. A PE that is given too
+few flits in a pass, or a surplus flit in any pass but its last, waits for
+flits that never arrive, and the layer then never ends until you abort the
+job.
+
 The activation scratchpad holds S positions of ``n*q*G`` bytes, so
 ``n*S*q*G`` must be at most 16. Output pixel x uses positions ``x*U`` to
 ``x*U + S - 1`` of every fmap.
@@ -1531,8 +1540,9 @@ any beat of the descriptor faults it before any phase with effects.
      - Flags bits 31:24 hold 0xA5.
    * - ``FIELD_WEIGHT_STREAM``
      - 2
-     - With ``weights`` set, the stream address is 16-byte aligned, the
-       length is a nonzero multiple of 16, and the stream lies below 2^40.
+     - ``weights`` is set exactly when ``compute`` is set. The stream
+       address is then 16-byte aligned, the length is a nonzero multiple of
+       16, and the stream lies below 2^40.
    * - ``FIELD_SEMAPHORE``
      - 3
      - Each semaphore address in use is 4-byte aligned and below 2^40.
@@ -1711,14 +1721,16 @@ Completion records
 Records are 32 bytes and go to ``cq_base + (cq_tail mod cq_size) * 32``.
 The completion queue is full when ``cq_tail - cq_head = cq_size``, and the
 command processor then waits until you advance ``CQ_HEAD``. A completion
-record is written after the last descriptor of a job retires, and after
-any descriptor with ``record`` set. Its ``job`` is the job sequence number
-(0 for the first job after reset), ``ring_index`` the descriptor's ring
-index, ``descriptors`` the number retired in this job so far, and
-``timestamp`` the clock cycles since reset. When the record's write
-response is OKAY the ``IRQ_COMPLETION`` event is raised (``IRQ_FAULT`` for a
-fault record). A record write that fails sets the sticky record error and
-raises ``IRQ_RECORD_ERROR``.
+record is written when the last descriptor of a job retires, and when any
+descriptor with ``record`` set retires. The last descriptor writes one
+record, whether or not its ``record`` flag is set. Its ``job`` is the job
+sequence number (0 for the first job after reset), ``ring_index`` the
+descriptor's ring index, ``descriptors`` the number retired in this job so
+far, and ``timestamp`` the clock cycles since reset. ``detail`` and
+``detail_hi`` are 0. When the record's write response is OKAY the
+``IRQ_COMPLETION`` event is raised (``IRQ_FAULT`` for a fault record). A
+record write that fails sets the sticky record error and raises
+``IRQ_RECORD_ERROR``.
 
 Faults and abort
 ----------------
@@ -1758,8 +1770,11 @@ Faults and abort
 
 A fault is charged to the descriptor that issued the failing request.
 Issue stops at that descriptor, and the older descriptors finish and
-retire. A descriptor in a tail entry keeps its layer's buffer errors: an
-uncorrectable word that a unit reports after the layer has left its slot is
+retire. A descriptor keeps the first fault charged to it. A read error is
+charged when the DMA answers the whole command, after its last beat, so an
+abort written a few cycles after an erroring beat can be charged first and
+take the record. A descriptor in a tail entry keeps its layer's buffer
+errors: an uncorrectable word that a unit reports after the layer has left its slot is
 charged to the tail entry, up to the descriptor's retire. A tile load or store that was already requested when the fault is
 seen can still be handed to the DMA until the sequence below starts, and
 its data is then discarded. The start of the sequence withdraws a request
@@ -1909,7 +1924,9 @@ The block must meet the targets below. MAC-active is the sum over cycles of
 the multiplier lanes issued a product, as a fraction of 512 a cycle (1,024
 with INT4 weights), over the whole layer from its first descriptor's first
 flit to its last descriptor's last output word, with weights streaming from
-memory. The ``MAC_ACTIVE`` counter gives the sum.
+memory. The ``MAC_ACTIVE`` counter gives the sum. Read latency is counted
+from the cycle in which the memory accepts a burst's address to the cycle in
+which it offers the burst's first beat.
 
 .. list-table:: Performance targets
    :header-rows: 1
@@ -1921,7 +1938,8 @@ memory. The ``MAC_ACTIVE`` counter gives the sum.
      - Make target and status
    * - MAC-active, pointwise 28x28, 64 to 128 channels, INT8
      - at least 75%
-     - Input resident in the buffer. The output leaves in row tiles of at
+     - Input resident in the buffer, and a memory model of 2- to 5-cycle
+       read latency, drawn per burst. The output leaves in row tiles of at
        most 11 rows, ping-ponged between two regions and stored while the
        next tile computes. Next-pass weights preload, using at most 48 bytes
        of each weight scratchpad per pass. The layer has 6,422,528 products
@@ -1930,7 +1948,8 @@ memory. The ``MAC_ACTIVE`` counter gives the sum.
        gives the measured figure.
    * - MAC-active, depthwise 28x28x64, 3x3, INT8
      - at least 40%
-     - Tensors resident in the buffer. The layer has 451,584 products (882
+     - Tensors resident in the buffer, and a memory model of 2- to 5-cycle
+       read latency, drawn per burst. The layer has 451,584 products (882
        cycles at full rate), so it must finish in 2,205 cycles.
      - ``make test-top-depthwise-perf``, part of ``make test``. The README
        gives the measured figure.

@@ -77,8 +77,8 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| MAC-active, 28x28 pointwise, 64 to 128 channels, input resident | at least 75% | 93.9% (13,362 cycles from the first feeder read to the last output word written to the buffer); 76.9% over the whole job from doorbell to interrupt (16,302 cycles), which adds the descriptor, the first weight load and the store of the three output tiles to memory | `make test-top-pointwise-perf` |
-| MAC-active, 28x28x64 depthwise 3x3, stride 1, padding 1, tensors resident | at least 40% (2,205 cycles) | 32.5% (2,716 cycles from the first feeder read to the last output word) with the write ports' bank queues; 26.3% (3,351 cycles) with the old write path | `make test-top-depthwise-perf` |
+| MAC-active, 28x28 pointwise, 64 to 128 channels, input resident, 2- to 5-cycle read latency | at least 75% | 93.9% (13,362 cycles from the first feeder read to the last output word written to the buffer); 76.9% over the whole job from doorbell to interrupt (16,302 cycles), which adds the descriptor, the first weight load and the store of the three output tiles to memory | `make test-top-pointwise-perf` |
+| MAC-active, 28x28x64 depthwise 3x3, stride 1, padding 1, tensors resident, 2- to 5-cycle read latency | at least 40% (2,205 cycles) | 32.5% (2,716 cycles from the first feeder read to the last output word) with the write ports' bank queues; 26.3% (3,351 cycles) with the old write path | `make test-top-depthwise-perf` |
 | Buffer accesses per MAC, 14x14 3x3, 64 to 64 | at most 0.1 | 0.0069 (50,078 accesses over 7,225,344 products, folded over four channel passes with chains, spill and reload) | `make test-top-conv-access` |
 | Doorbell to first MAC, after sleep, input resident, 64-cycle read latency | at most 200 cycles | 199 cycles (205 before the streamed decoder) | `make test-top-wake` |
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
