@@ -49,26 +49,30 @@ module hn_dma_checker
 );
 
   localparam int ReadIds = 1 << AXI_ID_W;
-  localparam int WriteQueue = 32;
-  localparam int WriteQueueW = $clog2(WriteQueue);
+  localparam int PairQueue = 32;
+  localparam int PairQueueW = $clog2(PairQueue);
 
-  logic                 ar_take;
-  logic                 r_take;
-  logic                 aw_take;
-  logic                 w_take;
-  logic                 b_take;
-  logic [  ReadIds-1:0] read_busy_q;
-  logic [  ReadIds-1:0] write_busy_q;
-  logic [          8:0] w_beat_q;
-  logic [          7:0] w_len_q       [WriteQueue];
-  logic [WriteQueueW:0] w_head_q;
-  logic [WriteQueueW:0] w_tail_q;
-  logic                 w_known;
-  logic [          7:0] w_len_head;
-  logic                 cancel_seen_q;
-  logic                 flag_seen_q;
-  logic                 aw_wait_q;
-  logic                 aw_new;
+  logic                ar_take;
+  logic                r_take;
+  logic                aw_take;
+  logic                w_take;
+  logic                w_close;
+  logic                b_take;
+  logic [ ReadIds-1:0] read_busy_q;
+  logic [ ReadIds-1:0] write_busy_q;
+  logic [PairQueueW:0] aw_count_q;
+  logic [PairQueueW:0] w_count_q;
+  logic [PairQueueW:0] pair_level;
+  logic                aw_leads;
+  logic                w_leads;
+  logic [         7:0] aw_len_q          [PairQueue];
+  logic [         7:0] w_last_beat_q     [PairQueue];
+  logic [         8:0] w_beat_q;
+  logic [         7:0] aw_pair_last_beat;
+  logic                w_len_known;
+  logic [         7:0] w_len;
+  logic                cancel_seen_q;
+  logic                flag_seen_q;
 
   assign ar_take = m_axi_arvalid && m_axi_arready;
   assign r_take  = m_axi_rvalid && m_axi_rready;
@@ -97,45 +101,46 @@ module hn_dma_checker
     end
   end
 
-  // Queue burst lengths in address order when each address is first offered, because data may pass the handshake
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_wait_q <= 1'b0;
-    end else begin
-      aw_wait_q <= m_axi_awvalid && !m_axi_awready;
-    end
-  end
-
-  assign aw_new = m_axi_awvalid && !aw_wait_q;
+  // Pair the n-th write burst with the n-th accepted address, whichever comes first. Each side
+  // queues its own record by burst number, so only the side that leads holds live entries.
+  assign w_close = w_take && m_axi_wlast;
+  assign pair_level = aw_count_q - w_count_q;
+  assign aw_leads = !pair_level[PairQueueW] && (pair_level != '0);
+  assign w_leads = pair_level[PairQueueW];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_head_q <= '0;
-      w_tail_q <= '0;
-      w_beat_q <= '0;
+      aw_count_q <= '0;
+      w_count_q  <= '0;
+      w_beat_q   <= '0;
     end else begin
-      if (aw_new) begin
-        w_tail_q <= w_tail_q + 1'b1;
+      if (aw_take) begin
+        aw_count_q <= aw_count_q + 1'b1;
       end
-      if (w_take) begin
-        if (m_axi_wlast) begin
-          w_beat_q <= '0;
-          w_head_q <= w_head_q + 1'b1;
-        end else begin
-          w_beat_q <= w_beat_q + 1'b1;
-        end
+      if (w_close) begin
+        w_count_q <= w_count_q + 1'b1;
+        w_beat_q  <= '0;
+      end else if (w_take) begin
+        w_beat_q <= w_beat_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (aw_new) begin
-      w_len_q[w_tail_q[WriteQueueW-1:0]] <= m_axi_awlen;
+    if (aw_take) begin
+      aw_len_q[aw_count_q[PairQueueW-1:0]] <= m_axi_awlen;
+    end
+    if (w_close) begin
+      w_last_beat_q[w_count_q[PairQueueW-1:0]] <= w_beat_q[7:0];
     end
   end
 
-  assign w_known = (w_head_q != w_tail_q) || aw_new;
-  assign w_len_head = (w_head_q != w_tail_q) ? w_len_q[w_head_q[WriteQueueW-1:0]] : m_axi_awlen;
+  // Find the length of the open write burst once its address is taken
+  assign w_len_known = aw_leads || (aw_take && pair_level == '0);
+  assign w_len = aw_leads ? aw_len_q[w_count_q[PairQueueW-1:0]] : m_axi_awlen;
+
+  // Find the last beat of the burst that a late address closes
+  assign aw_pair_last_beat = w_last_beat_q[aw_count_q[PairQueueW-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,13 +218,29 @@ module hn_dma_checker
   ))
   else $error("hn_dma: W changed while waiting");
 
-  a_w_order :
-  assert property (m_axi_wvalid |-> w_known)
-  else $error("hn_dma: write data before its address");
-
+  // Check write bursts against their addresses in order
   a_w_last :
-  assert property (w_take && w_known |-> m_axi_wlast == (w_beat_q == 9'(w_len_head)))
-  else $error("hn_dma: WLAST at beat %0d of len %0d", w_beat_q, w_len_head);
+  assert property (w_take && w_len_known |-> m_axi_wlast == (w_beat_q == 9'(w_len)))
+  else $error("hn_dma: WLAST %0d at beat %0d of len %0d", m_axi_wlast, w_beat_q, w_len);
+
+  a_w_early_length :
+  assert property (w_take && !w_len_known |-> w_beat_q < 9'(DMA_WRITE_MAX_BEATS))
+  else $error("hn_dma: write burst of more than %0d beats before its address", DMA_WRITE_MAX_BEATS);
+
+  a_aw_after_burst :
+  assert property (aw_take && w_leads |-> m_axi_awlen == aw_pair_last_beat)
+  else
+    $error(
+        "hn_dma: AW len %0d after a write burst ending at beat %0d", m_axi_awlen, aw_pair_last_beat
+    );
+
+  a_aw_in_burst :
+  assert property (aw_take && pair_level == '0 |-> w_beat_q <= 9'(m_axi_awlen))
+  else $error("hn_dma: AW len %0d after %0d beats of its burst", m_axi_awlen, w_beat_q);
+
+  a_pair_room :
+  assert property (pair_level != {1'b1, PairQueueW'(0)})
+  else $error("hn_dma: write addresses and bursts %0d apart", PairQueue);
 
   a_w_strobe_cancel :
   assert property (w_take && !cancel_seen_q && !flag_seen_q |-> m_axi_wstrb != '0)
@@ -271,6 +292,10 @@ module hn_dma_checker
   assert property (dma_cmd_idle |-> read_busy_q == '0 && write_busy_q == '0 && !m_axi_arvalid
       && !m_axi_awvalid && !m_axi_wvalid)
   else $error("hn_dma: idle with traffic in flight");
+
+  a_idle_paired :
+  assert property (dma_cmd_idle |-> pair_level == '0 && w_beat_q == '0)
+  else $error("hn_dma: idle with %0d write bursts unpaired", $signed(pair_level));
 
   // Check no port accepts while reset
   // Start at the second edge of a reset: the simulator clears a flop on an edge of the reset net, so
