@@ -1713,6 +1713,99 @@ module tb_hn_dma;
     compare_buffer("ring wait");
   endtask
 
+  // Store 240 loaded words as 80 two-beat bursts while the memory takes each address late
+  task automatic phase_data_first();
+    localparam int Runs = 80;
+    localparam int RunBytes = 24;
+    localparam int Stride = 64;
+    hn_xfer_t load;
+    hn_xfer_t store;
+    int first_burst;
+    int errors;
+    int wrong;
+    int stray;
+    int misplaced;
+    $display("tb_hn_dma: store whose write data runs ahead of its addresses");
+    set_knobs(40, 100, 0);
+
+    // Load the words in one run
+    load = '0;
+    load.address = 64'(LoadArea + 64'h20_0000);
+    load.run_bytes = 16'(Runs * RunBytes);
+    load.count1 = 16'd1;
+    load.count2 = 16'd1;
+    load.count3 = 16'd1;
+    load.region = new_region(Runs * RunBytes / 8);
+    queue_read(int'(DMA_READ_TILE), load, 0, 0);
+    wait_all("load before the early data store");
+
+    // Store them with AWREADY in 10% of the cycles and WREADY always high
+    store = '0;
+    store.address = 64'(next_store);
+    store.run_bytes = 16'(RunBytes);
+    store.count1 = 16'(Runs);
+    store.count2 = 16'd1;
+    store.count3 = 16'd1;
+    store.stride1 = 32'(Stride);
+    store.region = load.region;
+    next_store += 64'h10_0000;
+    u_mem.aw_ready_pct = 10;
+    u_mem.w_ready_pct = 100;
+    u_mem.w_waiting_max = 0;
+    first_burst = u_mem.aw_addr_log.size();
+    errors = u_mem.protocol_errors;
+    queue_write(int'(DMA_WRITE_TILE), store, '0, 0);
+    wait_all("early data store");
+    $display("tb_hn_dma: %0d write bursts, at most %0d beats held before their address",
+             u_mem.aw_addr_log.size() - first_burst, u_mem.w_waiting_max);
+
+    // Check that two bursts of data waited at once, so a beat left before its address was offered
+    check(u_mem.w_waiting_max > 2, $sformatf(
+          "early data store: at most %0d beats ahead of their address", u_mem.w_waiting_max));
+    check(u_mem.protocol_errors == errors, "early data store: the memory saw a protocol error");
+
+    // Check one two-beat burst per run, in address order
+    check(u_mem.aw_addr_log.size() - first_burst == Runs, $sformatf(
+          "early data store: %0d bursts for %0d runs", u_mem.aw_addr_log.size() - first_burst, Runs
+          ));
+    misplaced = 0;
+    for (int run = 0; run < Runs && first_burst + run < u_mem.aw_addr_log.size(); run++) begin
+      if (u_mem.aw_addr_log[first_burst+run] != store.address + longint'(Stride * run)
+          || u_mem.aw_len_log[first_burst+run] != 1) begin
+        if (misplaced < 4)
+          $display(
+              "  burst %0d at %h len %0d, expected %h len 1",
+              run,
+              u_mem.aw_addr_log[first_burst+run],
+              u_mem.aw_len_log[first_burst+run],
+              store.address + longint'(Stride * run)
+          );
+        misplaced++;
+      end
+    end
+    check(misplaced == 0, $sformatf("early data store: %0d bursts out of place", misplaced));
+
+    // Compare each run with its source bytes, and the gaps with memory as it was
+    wrong = 0;
+    stray = 0;
+    for (int run = 0; run < Runs; run++) begin
+      for (int b = 0; b < Stride; b++) begin
+        longint unsigned addr;
+        longint unsigned source;
+        addr   = store.address + 64'(Stride * run) + 64'(b);
+        source = load.address + 64'(RunBytes * run) + 64'(b);
+        if (b < RunBytes) begin
+          if (u_mem.peek(addr) != u_mem.peek(source)) wrong++;
+        end else if (u_mem.store.exists(addr)) begin
+          stray++;
+        end
+      end
+    end
+    check(wrong == 0, $sformatf("early data store: %0d stored bytes wrong", wrong));
+    check(stray == 0, $sformatf("early data store: %0d bytes written between runs", stray));
+    compare_memory("early data store");
+  endtask
+
   initial begin
     cmd_dma_cancel_valid = 1'b0;
     cmd_dma_cancel_seq = '0;
@@ -1741,6 +1834,7 @@ module tb_hn_dma;
     phase_throughput();
     phase_reset();
     phase_ring_wait();
+    phase_data_first();
 
     check(clear_grants == 0, $sformatf("%0d requests granted during the clear", clear_grants));
 

@@ -79,6 +79,7 @@ module tb_hn_dma_axi_mem
   longint unsigned r_beats = 0;
   longint unsigned w_beats = 0;
   longint unsigned empty_w_beats = 0;
+  int unsigned w_waiting_max = 0;
 
   // Beat addresses written with at least one strobe, and every write burst as it was accepted
   int unsigned strobed_beats[longint unsigned];
@@ -266,6 +267,7 @@ module tb_hn_dma_axi_mem
         w_beats++;
       end
       drain_writes();
+      if (wdata_queue.size() > w_waiting_max) w_waiting_max = wdata_queue.size();
       awready <= chance(aw_ready_pct);
       wready  <= chance(w_ready_pct);
 
