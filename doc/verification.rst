@@ -135,7 +135,17 @@ Tests
        answer carries ``ecc_error`` with the first word's location),
        single-bit errors in data and check bits (corrected and not
        reported), and an uncorrectable word read for a store that is
-       cancelled before the word's beat leaves (not reported).
+       cancelled before the word's beat leaves (not reported). Its last
+       case stores 240 loaded words as 80 runs of 24 bytes at a 64-byte
+       stride while the memory raises AWREADY in 10% of the cycles and
+       keeps WREADY high, so write data runs up to two bursts ahead of its
+       addresses. The bursts must arrive one per run in address order and
+       the stored bytes must be exact. The DMA checker pairs the n-th write
+       burst with the n-th accepted write address, whichever comes first,
+       and checks WLAST against that address's AWLEN, at each beat once the
+       address is taken, or when the address arrives for a burst that has
+       already ended. Note that it sees burst lengths only, so a swap of two
+       bursts of equal length is caught by the memory comparison instead.
      - passes
    * - ``test-gbuf``
      - Bank swizzle, per-bank arbitration of every requester port, read
