@@ -269,7 +269,9 @@ Read bursts are at most 16 beats and write bursts at most 32 beats. Up to 32
 reads (ARID 0 to 31) and 16 writes (AWID 0 to 15) are outstanding, and no
 two outstanding bursts of one direction share an ID. Read data is accepted
 in any order and interleaved between IDs. Write data follows the order of
-the write addresses. ``m_axi_rready`` and ``m_axi_bready`` may be held low
+the write addresses, and the block can present a burst's write data before
+its address, so a subordinate must either take it or hold
+``m_axi_wready`` low until the address arrives. ``m_axi_rready`` and ``m_axi_bready`` may be held low
 while the block has no room for the data.
 
 Write strobes cover the bytes written. A tile store whose run starts or ends
