@@ -153,6 +153,8 @@ module tb_hn_cmd_flow;
   // Memory of 16-byte beats
   logic [127:0] memory[longint];
   longint error_address;
+  longint second_error_address;
+  longint error_offset;
   axi_resp_e read_error_resp;
   longint write_error_address;
   axi_resp_e write_error_resp;
@@ -449,6 +451,13 @@ module tb_hn_cmd_flow;
   job_t pending[$];
   int desc_beat_index;
   bit desc_active;
+  // Pause a ring read before one beat, so that other answers pass it as interleaved bursts would
+  int desc_gap_beat;
+  longint desc_gap_cycles;
+  longint desc_resume;
+  longint desc_pause_end;
+  longint verdict_cycle;
+  longint answer_cycle;
   job_t current;
   int records_seen;
   hn_record_t records[$];
@@ -544,6 +553,13 @@ module tb_hn_cmd_flow;
     if (rst_n && cancel_valid) begin
       pending.delete();
       desc_active = 0;
+      desc_resume = -1;
+    end
+    if (rst_n && u_dut.verdict_valid) begin
+      verdict_cycle = cycle;
+    end
+    if (rst_n && u_dut.u_phase.desc_done_event) begin
+      answer_cycle = cycle;
     end
   end
 
@@ -553,7 +569,11 @@ module tb_hn_cmd_flow;
     write_done_valid <= 1'b0;
     desc_valid <= 1'b0;
     sem_valid <= 1'b0;
-    if (desc_active) begin
+    if (desc_active && (desc_beat_index == desc_gap_beat) && (desc_resume < 0)) begin
+      desc_resume = cycle + desc_gap_cycles;
+      desc_pause_end = desc_resume;
+    end
+    if (desc_active && ((desc_beat_index != desc_gap_beat) || (cycle >= desc_resume))) begin
       desc_valid <= 1'b1;
       desc_beat.seq <= current.read.seq;
       desc_beat.beat <= DESC_BEAT_W'(desc_beat_index);
@@ -561,18 +581,23 @@ module tb_hn_cmd_flow;
       desc_beat_index++;
       if (desc_beat_index == DESC_BEATS) begin
         desc_active = 0;
+        desc_resume = -1;
         pending.push_front('{due: cycle, is_read: 1, read: current.read, write: '0});
         pending[0].read.kind  = DMA_READ_TILE;
         pending[0].read.bytes = 32'hdead;
       end
-    end else if ((pending.size() > 0) && (pending[0].due <= cycle)) begin
+    end else if ((pending.size() > 0) && (pending[0].due <= cycle) && !(desc_active &&
+                 pending[0].is_read && (pending[0].read.kind == DMA_READ_DESC) &&
+                 (pending[0].read.bytes != 32'hdead))) begin
       job_t entry;
+      bit   read_failed;
       entry = pending.pop_front();
       if (entry.is_read) begin
         if ((entry.read.kind == DMA_READ_DESC) && (entry.read.bytes != 32'hdead)) begin
           current = entry;
           desc_active = 1;
           desc_beat_index = 0;
+          desc_resume = -1;
         end else if ((entry.read.kind == DMA_READ_SEM) && (entry.read.bytes != 32'hdead)) begin
           // Return the value first and the read's done a cycle later, as one beat lands
           sem_valid <= 1'b1;
@@ -588,14 +613,15 @@ module tb_hn_cmd_flow;
           entry.read.bytes = 32'hdead;
           pending.push_front(entry);
         end else begin
+          read_failed = (longint'(entry.read.xfer.address) == error_address) ||
+              (longint'(entry.read.xfer.address) == second_error_address);
           read_done_valid <= 1'b1;
           read_done.seq <= entry.read.seq;
-          read_done.error <= (longint'(entry.read.xfer.address) == error_address);
-          read_done.resp <= (longint'(entry.read.xfer.address) == error_address) ?
-              read_error_resp : AXI_RESP_OKAY;
-          // Report the second burst of the command as the failing one
-          read_done.address <= (longint'(entry.read.xfer.address) == error_address) ?
-              AXI_ADDR_W'(error_address + 'h100) : '0;
+          read_done.error <= read_failed;
+          read_done.resp <= read_failed ? read_error_resp : AXI_RESP_OKAY;
+          // Report the burst at error_offset in the command as the failing one
+          read_done.address <= read_failed ?
+              AXI_ADDR_W'(longint'(entry.read.xfer.address) + error_offset) : '0;
           read_done.ecc_error <= 1'b0;
           read_done.ecc_location <= '0;
         end
@@ -618,9 +644,14 @@ module tb_hn_cmd_flow;
           write_done.resp <= ecc_store_resp;
           write_done.address <= AXI_ADDR_W'(ecc_store_address + 'h40);
         end
-        answered.push_back('{cycle: cycle, is_read: 0, kind: int'(entry.write.kind),
-                           seq: entry.write.seq, address: longint'(entry.write.xfer.address),
-                           value: entry.write.payload[31:0], ring_index: -1});
+        begin
+          hn_record_t record;
+          record = entry.write.payload;
+          answered.push_back(
+              '{cycle: cycle, is_read: 0, kind: int'(entry.write.kind), seq: entry.write.seq,
+              address: longint'(entry.write.xfer.address), value: entry.write.payload[31:0],
+              ring_index: (entry.write.kind == DMA_WRITE_RECORD) ? int'(record.ring_index) : -1});
+        end
         if (entry.write.kind == DMA_WRITE_RECORD) begin
           records.push_back(entry.write.payload);
         end
@@ -1570,6 +1601,442 @@ module tb_hn_cmd_flow;
     flow_ring_index += 3;
   endtask
 
+  // Store-only step that writes its own memory area
+  function automatic desc_bits_t store_at_desc(longint address, bit record);
+    desc_bits_t bits;
+    hn_xfer_t   store;
+    bits = store_desc(record);
+    store = bits[DESC_OFF_XFER_STORE*8+:DESC_XFER_BYTES*8];
+    store.address = 64'(address);
+    bits[DESC_OFF_XFER_STORE*8+:DESC_XFER_BYTES*8] = store;
+    return bits;
+  endfunction
+
+  // Cycle of the first write of a kind to an address, or -1
+  function automatic longint first_write(int kind, longint address);
+    foreach (issued[index]) begin
+      if (!issued[index].is_read && (issued[index].kind == kind) &&
+          (issued[index].address == address)) begin
+        return issued[index].cycle;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Cycle of the write response of the record of a ring index, or -1
+  function automatic longint record_answer(int ring_index);
+    foreach (answered[index]) begin
+      if (!answered[index].is_read && (answered[index].kind == int'(DMA_WRITE_RECORD)) &&
+          (answered[index].ring_index == ring_index)) begin
+        return answered[index].cycle;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic longint ring_address_of(int index);
+    int offset;
+    offset = (index % 16) * DESC_BYTES;
+    return RingBase + longint'(offset);
+  endfunction
+
+  // Ring without consuming records, so that a full completion queue stays full
+  task automatic ring_keeping_records(int tail);
+    @(negedge clk);
+    doorbell_valid = 1'b1;
+    doorbell_tail  = RING_INDEX_W'(tail);
+    @(negedge clk);
+    doorbell_valid = 1'b0;
+  endtask
+
+  // Consume each record as it arrives until the block is idle
+  task automatic consume_until_idle();
+    repeat (5) @(negedge clk);
+    while (!status.idle) begin
+      ring_cfg.cq_head = status.cq_tail;
+      @(negedge clk);
+    end
+    ring_cfg.cq_head = status.cq_tail;
+  endtask
+
+  // Change the completion queue size while the block is idle and the ring is disabled
+  task automatic set_cq_size(int size);
+    wait_idle();
+    ring_cfg.enable = 1'b0;
+    @(negedge clk);
+    ring_cfg.cq_size = 16'(size);
+    ring_cfg.cq_head = status.cq_tail;
+    repeat (2) @(negedge clk);
+    ring_cfg.enable = 1'b1;
+  endtask
+
+  // With a completion queue of one record, filled and not consumed, a job of two stores leaves
+  // its first record waiting for room. The second store must wait for that record's response.
+  task automatic record_hold_case();
+    int first_record;
+    int job;
+    int records_issued;
+    longint store_first;
+    longint store_second;
+    longint record_done;
+    store_first  = 64'h7_a000;
+    store_second = 64'h7_c000;
+    set_cq_size(1);
+
+    // Fill the queue with the record of a one-step job
+    put_desc(flow_ring_index % 16, store_desc(0));
+    ring(flow_ring_index + 1);
+    wait_idle();
+    check(status.cq_tail - ring_cfg.cq_head == 16'd1, "completion queue full");
+
+    first_record = records.size();
+    job = int'(records[first_record-1].job) + 1;
+    issued.delete();
+    answered.delete();
+    put_desc((flow_ring_index + 1) % 16, store_at_desc(store_first, 1));
+    put_desc((flow_ring_index + 2) % 16, store_at_desc(store_second, 0));
+    ring_keeping_records(flow_ring_index + 3);
+    repeat (3000) @(negedge clk);
+    records_issued = 0;
+    foreach (issued[index]) begin
+      if (!issued[index].is_read && (issued[index].kind == int'(DMA_WRITE_RECORD))) begin
+        records_issued++;
+      end
+    end
+    $display("tb_hn_cmd_flow: queue full for 3000 cycles: first store at %0d, second store at %0d",
+             first_write(int'(DMA_WRITE_TILE), store_first), first_write(int'(DMA_WRITE_TILE),
+                                                                         store_second));
+    check(first_write(int'(DMA_WRITE_TILE), store_first) >= 0, "first store written");
+    check(first_write(int'(DMA_WRITE_TILE), store_second) < 0,
+          "no second store while the first record waits for room");
+    check(records_issued == 0, $sformatf("%0d records written into a full queue", records_issued));
+    check(!status.idle, "block held by the full queue");
+
+    // Free each entry as software would
+    consume_until_idle();
+    record_done  = record_answer((flow_ring_index + 1) % 65536);
+    store_second = first_write(int'(DMA_WRITE_TILE), store_second);
+    $display("tb_hn_cmd_flow: first record answered at %0d, second store at %0d", record_done,
+             store_second);
+    check((record_done >= 0) && (store_second > record_done), $sformatf(
+          "second store at %0d after the first record's response at %0d", store_second, record_done
+          ));
+    expect_record(first_record, RECORD_COMPLETION, FAULT_NONE, job, (flow_ring_index + 1) % 65536,
+                  0, 1);
+    expect_record(first_record + 1, RECORD_COMPLETION, FAULT_NONE, job,
+                  (flow_ring_index + 2) % 65536, 0, 2);
+    set_cq_size(16);
+    flow_ring_index += 3;
+  endtask
+
+  // With write responses 300 cycles late, every store and semaphore write of a descriptor waits
+  // for the response of each older record
+  task automatic record_order_case();
+    longint saved_latency;
+    longint address[3];
+    longint signal_address;
+    longint record_done[2];
+    longint store_issue[3];
+    longint signal_issue;
+    int first_record;
+    int job;
+    saved_latency = Latency;
+    Latency = 300;
+    address = '{64'h7_a000, 64'h7_b000, 64'h7_c000};
+    signal_address = 64'h5_0300;
+    first_record = records.size();
+    job = int'(records[first_record-1].job) + 1;
+    issued.delete();
+    answered.delete();
+    put_desc(flow_ring_index % 16, store_at_desc(address[0], 1));
+    put_desc((flow_ring_index + 1) % 16, sem_signal_desc(address[1], signal_address, 32'h5151));
+    put_desc((flow_ring_index + 2) % 16, store_at_desc(address[2], 0));
+    ring(flow_ring_index + 3);
+    wait_idle();
+    Latency = saved_latency;
+    for (int step = 0; step < 3; step++) begin
+      store_issue[step] = first_write(int'(DMA_WRITE_TILE), address[step]);
+    end
+    for (int step = 0; step < 2; step++) begin
+      record_done[step] = record_answer((flow_ring_index + step) % 65536);
+    end
+    signal_issue = first_write(int'(DMA_WRITE_SEM), signal_address);
+    $display("tb_hn_cmd_flow: stores at %0d %0d %0d, signal at %0d, records answered at %0d %0d",
+             store_issue[0], store_issue[1], store_issue[2], signal_issue, record_done[0],
+             record_done[1]);
+    check((record_done[0] >= 0) && (store_issue[1] > record_done[0]), $sformatf(
+          "store of step 1 at %0d after the record of step 0 at %0d", store_issue[1], record_done[0]
+          ));
+    check((record_done[0] >= 0) && (signal_issue > record_done[0]), $sformatf(
+          "signal of step 1 at %0d after the record of step 0 at %0d", signal_issue, record_done[0]
+          ));
+    check((record_done[1] >= 0) && (store_issue[2] > record_done[1]), $sformatf(
+          "store of step 2 at %0d after the record of step 1 at %0d", store_issue[2], record_done[1]
+          ));
+    for (int step = 0; step < 3; step++) begin
+      expect_record(first_record + step, RECORD_COMPLETION, FAULT_NONE, job,
+                    (flow_ring_index + step) % 65536, 0, step + 1);
+    end
+    flow_ring_index += 3;
+  endtask
+
+  // Ring one descriptor whose ring read pauses before beat 56, so that its verdict comes before
+  // the read's answer, with an error on the ring read, on the weight read, or on both. Check the
+  // record, that no load left, and the next job.
+  task automatic fetch_error_case(string what, desc_bits_t bits, bit fetch_fails, bit weights_fail,
+                                  longint offset, axi_resp_e resp, hn_fault_code_e code,
+                                  longint detail);
+    int first_record;
+    int job;
+    longint ring_address;
+    first_record = records.size();
+    job = int'(records[first_record-1].job) + 1;
+    ring_address = ring_address_of(flow_ring_index);
+    put_desc(flow_ring_index % 16, bits);
+    put_desc((flow_ring_index + 1) % 16, compute_desc(0, 1, 64'h2_0000));
+    error_address = fetch_fails ? ring_address : -1;
+    second_error_address = weights_fail ? 64'h4_0000 : -1;
+    error_offset = offset;
+    read_error_resp = resp;
+    desc_gap_beat = 56;
+    desc_gap_cycles = 100;
+    verdict_cycle = -1;
+    desc_pause_end = -1;
+    issued.delete();
+    ring(flow_ring_index + 1);
+    wait_idle();
+    error_address = -1;
+    second_error_address = -1;
+    error_offset = 'h100;
+    desc_gap_beat = -1;
+    $display("tb_hn_cmd_flow: %s: verdict at %0d, ring read paused until %0d", what, verdict_cycle,
+             desc_pause_end);
+    check((verdict_cycle >= 0) && (verdict_cycle < desc_pause_end), $sformatf(
+          "%s: verdict before the answer", what));
+    check(count_issued(1, int'(DMA_READ_TILE), 64'h2_0000) == 0, $sformatf(
+          "%s: no load of the faulted descriptor", what));
+    expect_record(first_record, RECORD_FAULT, code, job, flow_ring_index % 65536,
+                  int'(detail[31:0]), 0);
+    if (records.size() > first_record) begin
+      check(records[first_record].detail_hi == 32'(detail[39:32]), $sformatf(
+            "%s: detail_hi %0h, expected %0h", what, records[first_record].detail_hi, detail[39:32]
+            ));
+    end
+
+    // The next job runs normally
+    ring(flow_ring_index + 2);
+    wait_idle();
+    expect_record(first_record + 1, RECORD_COMPLETION, FAULT_NONE, job + 1,
+                  (flow_ring_index + 1) % 65536, 0, 1);
+    flow_ring_index += 2;
+  endtask
+
+  task automatic fetch_error_cases();
+    desc_bits_t garbage;
+    longint ring_address;
+    garbage = {(DESC_BYTES / 4) {32'h5a3c_96e1}};
+    for (int burst = 0; burst < 4; burst++) begin
+      ring_address = ring_address_of(flow_ring_index);
+      fetch_error_case($sformatf("garbage with SLVERR on burst %0d", burst), garbage, 1, 0,
+                       'h100 * burst, AXI_RESP_SLVERR, FAULT_READ_SLVERR,
+                       ring_address + 'h100 * burst);
+    end
+    ring_address = ring_address_of(flow_ring_index);
+    fetch_error_case("garbage with DECERR on burst 0", garbage, 1, 0, 0, AXI_RESP_DECERR,
+                     FAULT_READ_DECERR, ring_address);
+    ring_address = ring_address_of(flow_ring_index);
+    fetch_error_case("legal layer with SLVERR on burst 3", compute_desc(0, 1, 64'h2_0000), 1, 0,
+                     'h300, AXI_RESP_SLVERR, FAULT_READ_SLVERR, ring_address + 'h300);
+    fetch_error_case("illegal layer answered OKAY", compute_desc(0, 1, 64'h2_0000, 1), 0, 0, 'h100,
+                     AXI_RESP_SLVERR, FAULT_ILLEGAL_DESC, longint'(FIELD_FEEDER));
+    ring_address = ring_address_of(flow_ring_index);
+    fetch_error_case("legal layer with SLVERR on the ring read and the weight read", compute_desc(
+                     0, 1, 64'h2_0000), 1, 1, 'h100, AXI_RESP_SLVERR, FAULT_READ_SLVERR,
+                     ring_address + 'h100);
+    fetch_error_case("illegal layer answered OKAY with SLVERR on the weight read", compute_desc(
+                     0, 1, 64'h2_0000, 1), 0, 1, 'h100, AXI_RESP_SLVERR, FAULT_ILLEGAL_DESC,
+                     longint'(FIELD_FEEDER));
+    fetch_error_case("legal layer answered OKAY with SLVERR on the weight read", compute_desc(
+                     0, 1, 64'h2_0000), 0, 1, 'h100, AXI_RESP_SLVERR, FAULT_READ_SLVERR,
+                     64'h4_0100);
+  endtask
+
+  // Transfer-only step that loads 16 words and writes no memory
+  function automatic desc_bits_t load_only_desc(bit record);
+    desc_bits_t bits;
+    hn_desc_flags_t flags;
+    bits = spill_overwrite_desc();
+    flags = bits[DESC_OFF_FLAGS*8+:32];
+    flags.record = record;
+    bits[DESC_OFF_FLAGS*8+:32] = flags;
+    return bits;
+  endfunction
+
+  // Transfer-only step that loads 16 words and stores a region to its own area
+  function automatic desc_bits_t load_store_desc(longint address);
+    desc_bits_t bits;
+    hn_desc_flags_t flags;
+    bits = store_at_desc(address, 0);
+    flags = bits[DESC_OFF_FLAGS*8+:32];
+    flags.load_input = 1'b1;
+    bits[DESC_OFF_FLAGS*8+:32] = flags;
+    bits[DESC_OFF_XFER_INPUT*8+:DESC_XFER_BYTES*8] =
+        xfer(64'h2_8000, region(0, 3, 300, 8), 8, 4, 4);
+    return bits;
+  endfunction
+
+  // Move the pause of the ring read against the verdict of an illegal layer, so that the verdict
+  // comes before, in the same cycle as and after the OKAY answer
+  task automatic verdict_answer_sweep_case();
+    int verdict_first;
+    int together;
+    int answer_first;
+    int first_record;
+    int job;
+    verdict_first = 0;
+    together = 0;
+    answer_first = 0;
+    for (int gap = 0; gap < 48; gap += 2) begin
+      first_record = records.size();
+      job = int'(records[first_record-1].job) + 1;
+      put_desc(flow_ring_index % 16, compute_desc(0, 1, 64'h2_0000, 1));
+      desc_gap_beat = 56;
+      desc_gap_cycles = longint'(gap);
+      verdict_cycle = -1;
+      answer_cycle = -1;
+      ring(flow_ring_index + 1);
+      wait_idle();
+      desc_gap_beat = -1;
+      if ((verdict_cycle >= 0) && (answer_cycle >= 0)) begin
+        if (verdict_cycle < answer_cycle) verdict_first++;
+        else if (verdict_cycle == answer_cycle) together++;
+        else answer_first++;
+      end
+      expect_record(first_record, RECORD_FAULT, FAULT_ILLEGAL_DESC, job, flow_ring_index % 65536,
+                    int'(FIELD_FEEDER), 0);
+      flow_ring_index += 1;
+    end
+    $display("tb_hn_cmd_flow: verdicts before the answer %0d, with it %0d, after it %0d",
+             verdict_first, together, answer_first);
+    check((verdict_first > 0) && (together > 0) && (answer_first > 0),
+          "verdicts before, with and after the answer all seen");
+  endtask
+
+  // An illegal verdict that waits for its answer when an older store fails must not fault the
+  // next job's descriptor in the same slot
+  task automatic stale_verdict_case();
+    int first_record;
+    int job;
+    first_record = records.size();
+    job = int'(records[first_record-1].job) + 1;
+    put_desc(flow_ring_index % 16, store_at_desc(64'h7_e000, 0));
+    put_desc((flow_ring_index + 1) % 16, compute_desc(0, 1, 64'h2_0000, 1));
+    for (int step = 2; step < 6; step++) begin
+      put_desc((flow_ring_index + step) % 16, store_at_desc(64'h7_a000 + 64'h400 * step, 0));
+    end
+    write_error_address = 64'h7_e000;
+    write_error_resp = AXI_RESP_SLVERR;
+    desc_gap_beat = 56;
+    desc_gap_cycles = 100;
+    ring(flow_ring_index + 2);
+    wait_idle();
+    desc_gap_beat = -1;
+    write_error_address = -1;
+    expect_record(first_record, RECORD_FAULT, FAULT_WRITE_SLVERR, job, flow_ring_index % 65536,
+                  32'h7_e100, 0);
+    check(records.size() == first_record + 1, "one record for the failing store");
+    ring(flow_ring_index + 6);
+    wait_idle();
+    expect_record(first_record + 1, RECORD_COMPLETION, FAULT_NONE, job + 1,
+                  (flow_ring_index + 5) % 65536, 0, 4);
+    check(records.size() == first_record + 2, "next job completes with one record");
+    flow_ring_index += 6;
+  endtask
+
+  // Two completion records fill the record queue behind a full completion queue, and a fault of
+  // the next job then needs a third entry. The fault record follows once software frees entries.
+  task automatic fault_behind_records_case(bit with_abort);
+    int first_record;
+    int job;
+    set_cq_size(1);
+    put_desc(flow_ring_index % 16, store_desc(0));
+    ring(flow_ring_index + 1);
+    wait_idle();
+    flow_ring_index += 1;
+    first_record = records.size();
+    job = int'(records[first_record-1].job) + 1;
+    put_desc(flow_ring_index % 16, load_only_desc(1));
+    put_desc((flow_ring_index + 1) % 16, load_only_desc(0));
+    put_desc((flow_ring_index + 2) % 16, store_desc(0));
+    if (!with_abort) begin
+      error_address   = ring_address_of(flow_ring_index + 2);
+      read_error_resp = AXI_RESP_SLVERR;
+      error_offset    = 'h100;
+    end
+    ring_keeping_records(flow_ring_index + 2);
+    ring_keeping_records(flow_ring_index + 3);
+    repeat (1000) @(negedge clk);
+    if (with_abort) begin
+      abort = 1'b1;
+      @(negedge clk);
+      abort = 1'b0;
+      repeat (1000) @(negedge clk);
+    end
+    check(!status.idle, "block held by the full queue");
+    consume_until_idle();
+    error_address = -1;
+    expect_record(first_record, RECORD_COMPLETION, FAULT_NONE, job, flow_ring_index % 65536, 0, 1);
+    expect_record(first_record + 1, RECORD_COMPLETION, FAULT_NONE, job,
+                  (flow_ring_index + 1) % 65536, 0, 2);
+    if (with_abort) begin
+      expect_record(first_record + 2, RECORD_FAULT, FAULT_ABORT, job + 1,
+                    (flow_ring_index + 2) % 65536, 0, 0);
+    end else begin
+      expect_record(first_record + 2, RECORD_FAULT, FAULT_READ_SLVERR, job + 1,
+                    (flow_ring_index + 2) % 65536, int'(ring_address_of(flow_ring_index + 2
+                    ) + 'h100), 0);
+    end
+    set_cq_size(16);
+    flow_ring_index += 3;
+  endtask
+
+  // A store that waits behind a record held by a full queue, with a younger illegal descriptor
+  // whose fault waits for the store. Freeing an entry lets the record, the store and then the
+  // fault sequence run.
+  task automatic store_behind_record_fault_case();
+    int first_record;
+    int job;
+    longint record_done;
+    longint store_issue;
+    set_cq_size(1);
+    put_desc(flow_ring_index % 16, store_desc(0));
+    ring(flow_ring_index + 1);
+    wait_idle();
+    flow_ring_index += 1;
+    first_record = records.size();
+    job = int'(records[first_record-1].job) + 1;
+    issued.delete();
+    answered.delete();
+    put_desc(flow_ring_index % 16, load_only_desc(1));
+    put_desc((flow_ring_index + 1) % 16, load_store_desc(64'h7_d000));
+    put_desc((flow_ring_index + 2) % 16, compute_desc(0, 1, 64'h2_0000, 1));
+    ring_keeping_records(flow_ring_index + 3);
+    repeat (2000) @(negedge clk);
+    check(first_write(int'(DMA_WRITE_TILE), 64'h7_d000) < 0,
+          "no store while the older record waits for room");
+    check(!status.idle, "block held by the full queue");
+    consume_until_idle();
+    record_done = record_answer(flow_ring_index % 65536);
+    store_issue = first_write(int'(DMA_WRITE_TILE), 64'h7_d000);
+    check((record_done >= 0) && (store_issue > record_done), $sformatf(
+          "store at %0d after the older record's response at %0d", store_issue, record_done));
+    expect_record(first_record, RECORD_COMPLETION, FAULT_NONE, job, flow_ring_index % 65536, 0, 1);
+    expect_record(first_record + 1, RECORD_FAULT, FAULT_ILLEGAL_DESC, job,
+                  (flow_ring_index + 2) % 65536, int'(FIELD_FEEDER), 2);
+    set_cq_size(16);
+    flow_ring_index += 3;
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -1579,7 +2046,15 @@ module tb_hn_cmd_flow;
     wpath_discards = 0;
     desc_active = 0;
     error_address = -1;
+    second_error_address = -1;
+    error_offset = 'h100;
     read_error_resp = AXI_RESP_SLVERR;
+    desc_gap_beat = -1;
+    desc_gap_cycles = 0;
+    desc_resume = -1;
+    desc_pause_end = -1;
+    verdict_cycle = -1;
+    answer_cycle = -1;
     write_error_address = -1;
     write_error_resp = AXI_RESP_SLVERR;
     doorbell_cycle = -1;
@@ -1855,6 +2330,30 @@ module tb_hn_cmd_flow;
 
     $display("tb_hn_cmd_flow: reports during the fault sequence are ignored");
     ecc_in_fault_case();
+
+    $display("tb_hn_cmd_flow: ring read errors answered after the verdict");
+    fetch_error_cases();
+
+    $display("tb_hn_cmd_flow: illegal verdicts before, with and after the answer");
+    verdict_answer_sweep_case();
+
+    $display("tb_hn_cmd_flow: illegal verdict waiting for its answer when an older store fails");
+    stale_verdict_case();
+
+    $display("tb_hn_cmd_flow: stores and signals behind records with late write responses");
+    record_order_case();
+
+    $display("tb_hn_cmd_flow: second store behind a record that waits for a full queue");
+    record_hold_case();
+
+    $display("tb_hn_cmd_flow: store behind a held record, with a younger illegal descriptor");
+    store_behind_record_fault_case();
+
+    $display("tb_hn_cmd_flow: abort behind two held records");
+    fault_behind_records_case(1);
+
+    $display("tb_hn_cmd_flow: ring read error behind two held records");
+    fault_behind_records_case(0);
 
     // Leave the last job queued behind a disabled ring, so that the case can end the test
     $display("tb_hn_cmd_flow: doorbells past the ring size or behind the tail");
