@@ -319,6 +319,7 @@ module hn_cmd
   logic phase_record_valid;
   logic phase_record_ready;
   hn_cmd_record_req_t phase_record;
+  logic records_busy;
 
   hn_cmd_phase #(
       .MESH_DIM(MESH_DIM)
@@ -415,6 +416,7 @@ module hn_cmd
       .record                  (phase_record),
       .fault_ready             (fault_ready),
       .fault_record            (fault_record),
+      .records_pending         (records_busy),
       .cluster_hold            (phase_cluster_hold),
       .layer_active            (cmd_regs_layer_active)
   );
@@ -571,7 +573,6 @@ module hn_cmd
   logic event_completion;
   logic event_fault;
   logic event_record_error;
-  logic records_busy;
 
   assign records_request_valid = fault_record_valid || phase_record_valid;
   assign records_request = fault_record_valid ? fault_record_out : phase_record;
@@ -580,6 +581,8 @@ module hn_cmd
       ((dma_cmd_write_done.seq.desc[PURPOSE_W-1:0] == WRITE_COMPLETION) ||
        (dma_cmd_write_done.seq.desc[PURPOSE_W-1:0] == WRITE_FAULT));
 
+  // Hold record writes during the fault sequence, except in its record step. Held completion records
+  // can then drain once software frees entries, to make room for the fault record.
   hn_cmd_records u_records (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -590,7 +593,7 @@ module hn_cmd
       .cq_size           (regs_cmd_ring_cfg.cq_size),
       .cq_head           (regs_cmd_ring_cfg.cq_head),
       .clear_record_error(regs_cmd_clear_record_error),
-      .hold              (fault_active),
+      .hold              (fault_active && !fault_record_valid),
       .write_request     (record_write_request),
       .write_grant       (record_write_grant),
       .write_seq         (record_write_seq),

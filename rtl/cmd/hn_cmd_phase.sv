@@ -123,6 +123,7 @@ module hn_cmd_phase
     output hn_cmd_record_req_t record,
     output logic               fault_ready,
     output hn_cmd_record_req_t fault_record,
+    input  logic               records_pending,
 
     // Power and status
     output logic [MESH_DIM*MESH_DIM-1:0] cluster_hold,
@@ -154,6 +155,7 @@ module hn_cmd_phase
   hn_cmd_fault_t [SLOTS-1:0] fault_info_q;
   logic [SLOTS-1:0] fault_set;
   hn_cmd_fault_t [SLOTS-1:0] fault_new;
+  logic [SLOTS-1:0] fault_held;
   logic [SLOT_W-1:0] head_q;
   logic [31:0] retired_q;
 
@@ -183,7 +185,8 @@ module hn_cmd_phase
     end
   end
 
-  // A fault blocks its own slot and every younger one. Every tail entry is older than every slot.
+  // A fault blocks its own slot and every younger one, and a held fault every younger one. Every
+  // tail entry is older than every slot.
   assign tail_waiting = tail_used[tail_head_q];
   assign tail_faulted = (tail_fault_q & tail_used) != '0;
 
@@ -197,6 +200,13 @@ module hn_cmd_phase
         if (fault_q[faulted] && slot_used[faulted] && slot_used[slot] && (age_of(
                 SLOT_W'(faulted), head_q
             ) <= age_of(
+                SLOT_W'(slot), head_q
+            ))) begin
+          slot_blocked[slot] = 1'b1;
+        end
+        if (fault_held[faulted] && slot_used[slot] && (age_of(
+                SLOT_W'(faulted), head_q
+            ) < age_of(
                 SLOT_W'(slot), head_q
             ))) begin
           slot_blocked[slot] = 1'b1;
@@ -230,6 +240,8 @@ module hn_cmd_phase
   logic write_error;
   logic write_ecc;
   logic desc_done_event;
+  logic desc_error_event;
+  logic weight_error_event;
   logic sem_done_event;
   logic weights_done_event;
   logic [LOADS-1:0] load_done_event;
@@ -260,6 +272,8 @@ module hn_cmd_phase
       .write_error             (write_error),
       .write_ecc               (write_ecc),
       .desc_done_event         (desc_done_event),
+      .desc_error_event        (desc_error_event),
+      .weight_error_event      (weight_error_event),
       .sem_done_event          (sem_done_event),
       .weights_done_event      (weights_done_event),
       .load_done_event         (load_done_event),
@@ -538,7 +552,8 @@ module hn_cmd_phase
 
   // Stores and semaphore writes of the oldest tail entry only. Every older access has ended and
   // the descriptor's own earlier phases were released before its handoff, so a store needs no
-  // scoreboard query.
+  // scoreboard query. Both also wait until every older record has been answered, because software
+  // may free a record only after reading that descriptor's output.
   logic head_storing;
   logic store_requested_q;
   logic head_signalling;
@@ -549,7 +564,7 @@ module hn_cmd_phase
 
   assign tail_head_entry = tail_entry_q[tail_head_q];
   assign head_storing = (tail_state_q[tail_head_q] == TAIL_STORE) && !tail_fault_q[tail_head_q] &&
-      !tail_store_issued_q[tail_head_q] && !fault_active;
+      !tail_store_issued_q[tail_head_q] && !fault_active && !records_pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -570,7 +585,8 @@ module hn_cmd_phase
   assign store_slot = tail_head_q;
 
   assign head_signalling = (tail_state_q[tail_head_q] == TAIL_SIGNAL) &&
-      !tail_fault_q[tail_head_q] && !tail_signal_issued_q[tail_head_q] && !fault_active;
+      !tail_fault_q[tail_head_q] && !tail_signal_issued_q[tail_head_q] && !fault_active &&
+      !records_pending;
   assign signal_request = head_signalling;
   assign signal_seq = '{
           job: tail_head_entry.seq.job,
@@ -658,7 +674,7 @@ module hn_cmd_phase
   logic verdict_accept;
 
   assign verdict_accept = verdict_valid && verdict_legal && !slot_blocked[verdict_slot] &&
-      !fault_active;
+      !fault_held[verdict_slot] && !fault_active;
   assign sb_insert_valid = verdict_accept;
   assign sb_insert_slot = verdict_slot;
   assign config_commit = verdict_accept && verdict_summary.flags.compute;
@@ -717,6 +733,8 @@ module hn_cmd_phase
       .slot_used         (slot_used),
       .slot_blocked      (slot_blocked),
       .desc_done_event   (desc_done_event),
+      .desc_error_event  (desc_error_event),
+      .weight_error_event(weight_error_event),
       .weights_done_event(weights_done_event),
       .load_done_event   (load_done_event),
       .read_slot         (read_slot),
@@ -767,6 +785,7 @@ module hn_cmd_phase
       .fault_info_q      (fault_info_q),
       .fault_set         (fault_set),
       .fault_new         (fault_new),
+      .fault_held        (fault_held),
       .cluster_hold      (cluster_hold),
       .layer_active      (layer_active)
   );

@@ -25,6 +25,8 @@ module hn_cmd_responses
     output logic              write_error,
     output logic              write_ecc,
     output logic              desc_done_event,
+    output logic              desc_error_event,
+    output logic              weight_error_event,
     output logic              sem_done_event,
     output logic              weights_done_event,
     output logic [ LOADS-1:0] load_done_event,
@@ -61,6 +63,9 @@ module hn_cmd_responses
     write_error = write_match && (dma_cmd_write_done.error || dma_cmd_write_done.ecc_error);
     desc_done_event = read_match && !read_error && (read_purpose == READ_MAIN) &&
         (slot_state[read_slot] == SLOT_FETCH);
+    desc_error_event = read_error && (read_purpose == READ_MAIN) &&
+        (slot_state[read_slot] == SLOT_FETCH);
+    weight_error_event = read_error && (read_purpose == READ_WEIGHTS);
     sem_done_event = read_match && !read_error && (read_purpose == READ_MAIN) &&
         (slot_state[read_slot] == SLOT_SEM_WAIT);
     weights_done_event = read_match && !read_error && (read_purpose == READ_WEIGHTS);

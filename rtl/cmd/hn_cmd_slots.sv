@@ -34,6 +34,8 @@ module hn_cmd_slots
 
     // Phase events
     input logic                     desc_done_event,
+    input logic                     desc_error_event,
+    input logic                     weight_error_event,
     input logic                     weights_done_event,
     input logic [        LOADS-1:0] load_done_event,
     input logic [       SLOT_W-1:0] read_slot,
@@ -90,6 +92,7 @@ module hn_cmd_slots
     // Faults found this cycle, which a handoff carries into the tail entry
     output logic          [SLOTS-1:0] fault_set,
     output hn_cmd_fault_t [SLOTS-1:0] fault_new,
+    output logic          [SLOTS-1:0] fault_held,
 
     // Power and status
     output logic [MESH_DIM*MESH_DIM-1:0] cluster_hold,
@@ -105,6 +108,38 @@ module hn_cmd_slots
     return (resp == AXI_RESP_DECERR) ? FAULT_READ_DECERR : FAULT_READ_SLVERR;
   endfunction
 
+  // Hold an illegal verdict or a weight read error until the slot has both its verdict and an OKAY
+  // answer of its ring read. Either can come from errored beats, so an error answer replaces
+  // them with the read fault. The verdict wins over the weight read error.
+  logic [SLOTS-1:0] held_q;
+  hn_cmd_fault_t [SLOTS-1:0] held_info_q;
+  logic [SLOTS-1:0] settled;
+  logic [SLOTS-1:0] answered;
+  logic [SLOTS-1:0] illegal_now;
+  logic [SLOTS-1:0] weight_error_now;
+  logic [SLOTS-1:0] read_fault_now;
+  hn_cmd_fault_t read_fault;
+
+  assign read_fault = '{
+          code: read_code(read_resp),
+          detail: read_address[31:0],
+          detail_hi: 32'(read_address[AXI_ADDR_W-1:32])
+      };
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      answered[slot] = desc_done_q[slot] || (desc_done_event && (read_slot == SLOT_W'(slot)));
+      settled[slot] = answered[slot] &&
+          (verdict_done_q[slot] || (verdict_valid && (verdict_slot == SLOT_W'(slot))));
+      illegal_now[slot] = verdict_valid && !verdict_legal && (verdict_slot == SLOT_W'(slot));
+      weight_error_now[slot] = weight_error_event && (read_slot == SLOT_W'(slot));
+      read_fault_now[slot] = read_error && (read_slot == SLOT_W'(slot)) &&
+          !(weight_error_now[slot] && (!settled[slot] || illegal_now[slot]));
+    end
+  end
+
+  assign fault_held = held_q;
+
   // Faults found this cycle, one per slot, the first one kept
   always_comb begin
     fault_set = '0;
@@ -114,7 +149,11 @@ module hn_cmd_slots
         fault_set[slot] = 1'b1;
         fault_new[slot] = '{code: FAULT_ABORT, detail: '0, detail_hi: '0};
       end
-      if (verdict_valid && !verdict_legal && (verdict_slot == SLOT_W'(slot))) begin
+      if (held_q[slot] && settled[slot]) begin
+        fault_set[slot] = 1'b1;
+        fault_new[slot] = held_info_q[slot];
+      end
+      if (illegal_now[slot] && answered[slot]) begin
         fault_set[slot] = 1'b1;
         fault_new[slot] = '{code: FAULT_ILLEGAL_DESC, detail: 32'(verdict_field), detail_hi: '0};
       end
@@ -122,13 +161,9 @@ module hn_cmd_slots
         fault_set[slot] = 1'b1;
         fault_new[slot] = ecc_fault[slot];
       end
-      if (read_error && (read_slot == SLOT_W'(slot))) begin
+      if (read_fault_now[slot]) begin
         fault_set[slot] = 1'b1;
-        fault_new[slot] = '{
-            code: read_code(read_resp),
-            detail: read_address[31:0],
-            detail_hi: 32'(read_address[AXI_ADDR_W-1:32])
-        };
+        fault_new[slot] = read_fault;
       end
     end
   end
@@ -285,6 +320,31 @@ module hn_cmd_slots
         if (psum_event && (psum_slot == Slot)) begin
           psum_done_q[slot] <= 1'b1;
         end
+      end
+    end
+
+    // Early fault, held until the slot settles
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q[slot] <= 1'b0;
+      end else if (clear || allocate) begin
+        held_q[slot] <= 1'b0;
+      end else if (settled[slot] || fault_q[slot] || (desc_error_event && read_here)) begin
+        held_q[slot] <= 1'b0;
+      end else if (illegal_now[slot] || weight_error_now[slot]) begin
+        held_q[slot] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (illegal_now[slot] && !answered[slot]) begin
+        held_info_q[slot] <= '{
+            code: FAULT_ILLEGAL_DESC,
+            detail: 32'(verdict_field),
+            detail_hi: '0
+        };
+      end else if (weight_error_now[slot] && !settled[slot] && !held_q[slot]) begin
+        held_info_q[slot] <= read_fault;
       end
     end
 

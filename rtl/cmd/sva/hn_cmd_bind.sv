@@ -6,6 +6,8 @@ bind hn_cmd_jobs hn_cmd_jobs_checker u_checker (.*);
 
 bind hn_cmd_phase hn_cmd_phase_checker u_checker (.*);
 
+bind hn_cmd_slots hn_cmd_slots_checker u_checker (.*);
+
 bind hn_cmd_decode hn_cmd_decode_checker u_checker (.*);
 
 bind hn_cmd_wake hn_cmd_wake_checker #(.MESH_DIM(MESH_DIM)) u_checker (.*);

@@ -26,6 +26,7 @@ module hn_cmd_phase_checker
     input logic                            sb_load_ok,
     input logic               [SLOT_W-1:0] sb_load_ok_slot,
     input logic                            record_valid,
+    input logic                            records_pending,
     input logic                            fault_active,
     input logic               [ SLOTS-1:0] slot_used,
     input logic               [ SLOTS-1:0] legal_q,
@@ -106,6 +107,15 @@ module hn_cmd_phase_checker
   assert property (signal_request |-> tail_state_q[tail_head_q] == TAIL_SIGNAL)
   else $error("hn_cmd_phase: semaphore write from a younger descriptor");
 
+  // A store or semaphore write waits for the response of every older record
+  a_store_behind_records :
+  assert property (store_request |-> !records_pending)
+  else $error("hn_cmd_phase: store requested while an older record waits");
+
+  a_signal_behind_records :
+  assert property (signal_request |-> !records_pending)
+  else $error("hn_cmd_phase: semaphore write requested while an older record waits");
+
   a_record_oldest :
   assert property (record_valid |-> tail_state_q[tail_head_q] == TAIL_RETIRE)
   else $error("hn_cmd_phase: record before retire");
@@ -152,6 +162,9 @@ module hn_cmd_phase_checker
   c_four_in_flight :
   cover property (state_q[0] != SLOT_FREE && state_q[1] != SLOT_FREE &&
                   state_q[2] != SLOT_FREE && state_q[3] != SLOT_FREE);
+
+  c_store_behind_record :
+  cover property (records_pending && (tail_state_q[tail_head_q] == TAIL_STORE));
 
   c_fetch_behind_store :
   cover property (state_q[head_q] != SLOT_FREE && tail_state_q[head_q] == TAIL_STORE);

@@ -28,7 +28,8 @@ module hn_cmd_port_checker
     input logic                                      psum_cmd_cfg_ready,
     input hn_psum_cfg_t                              cmd_psum_cfg,
     input logic                                      cmd_flush,
-    input logic                                      cmd_sources_stop
+    input logic                                      cmd_sources_stop,
+    input logic                                      records_busy
 );
 
   default clocking @(posedge clk);
@@ -83,6 +84,12 @@ module hn_cmd_port_checker
       cmd_cluster_cfg_valid & ~cluster_cmd_cfg_ready
   )))
   else $error("hn_cmd: cluster configuration dropped before it was taken");
+
+  // No store or semaphore write leaves while a record waits in the record writer or is unanswered
+  a_write_behind_records :
+  assert property (cmd_dma_write_valid && (cmd_dma_write_cmd.kind != DMA_WRITE_RECORD) |->
+                   !records_busy)
+  else $error("hn_cmd: store or semaphore write issued while an older record waits");
 
   // Sources stop before and during a flush
   a_stop_with_flush :
