@@ -1052,3 +1052,105 @@ range that an older one was still storing to, which the rule that only the
 oldest descriptor writes memory prevents. The fixes are in the
 specification, and ``model/README.rst`` describes both models.
 
+
+Record order and fetch errors
+=============================
+
+Two changes to the command processor were reviewed in the same way before
+their RTL was written. Change A makes a store or semaphore write wait until
+every older record has been written and answered, so that no younger write
+leaves while a record waits for room in the completion queue. Change B
+charges an error on a descriptor's ring read as the read fault, instead of
+an illegal verdict computed from the errored data. The reviewer had the
+requirements, the specification and the plan. The tests named below are
+cases of ``test-cmd-flow``, and the record-order, ring-read and
+weight-read cases among them failed on the RTL before the changes. On this
+revision the command processor's unit tests, ``make lint`` and the 2x2
+top-level tests ``test-top-2x2-1x1``, ``test-top-2x2-faults-fields`` and
+``test-top-2x2-random`` pass. The 4x4 top-level tests were not run.
+
+.. list-table:: Review findings, record order and fetch errors
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - With a full completion queue, two descriptors without memory writes
+       retire and fill both entries of the record writer. An abort or a
+       ring read error of the next job's descriptor then needs a third
+       entry for its fault record, and the record writer, held for the
+       whole fault sequence, never frees one.
+     - high (hang)
+     - The record step of the fault sequence waits for a free entry, and
+       the record writer is no longer held in that step. Once you free
+       completion queue entries, the held records are written and the
+       fault record follows them. The hang was present before the change.
+     - "abort behind two held records" and "ring read error behind two
+       held records" (pass). Before the fix the first hung until the
+       watchdog.
+   * - With a full completion queue, a store waits behind an older record,
+       and a younger illegal descriptor waits for the store. If the record
+       writer were held from the fault on, nothing would move. If it were
+       released up to the drain, a record could start in the cycle of the
+       drain's check.
+     - high (hang)
+     - No loop forms. The record writer is held only while the fault
+       sequence runs, and the sequence starts only once the faulted
+       descriptor is the oldest. The held record is written once you free
+       an entry, then the store, then the fault sequence. A record started
+       in the cycle in which the sequence starts is waited for before the
+       cancel, and the flush does not reach the DMA. The specification now
+       says that a full queue can hold the sequence. No progress property
+       was added, because the command processor has no formal proof.
+     - "store behind a held record, with a younger illegal descriptor"
+       (passes). The phase checker asserts that no store or semaphore
+       write is requested while a record waits.
+   * - An illegal verdict that comes after the OKAY answer of the ring
+       read, or in the same cycle, never faults the slot, and the job
+       hangs.
+     - high (hang)
+     - The slot takes the illegal fault in the cycle in which it has both
+       its verdict and an OKAY answer, whichever comes last. The slot
+       checker asserts that a slot with both that is not legal is faulted
+       or blocked.
+     - "illegal verdicts before, with and after the answer" (passes), with
+       22 verdicts before the answer, 1 in its cycle and 1 after it, each
+       recorded with its field.
+   * - An illegal verdict that waits for its answer when an older
+       descriptor faults stays in the slot and faults the next legal
+       descriptor fetched into it.
+     - high (wrong record)
+     - The held fault is cleared at reset, by the fault sequence and when
+       the slot takes a new descriptor. The slot checker asserts that a
+       held fault exists only in the fetch phase, before the slot has both
+       its verdict and its answer.
+     - "illegal verdict waiting for its answer when an older store fails"
+       (passes). The next job of four descriptors completes.
+   * - The early weight read can leave from the garbage of an errored
+       beat 0, and its error, answered before the ring read, becomes the
+       slot's fault with the garbage address. Waiting for the ring read's
+       answer instead would miss the doorbell-to-first-MAC target.
+     - high (wrong record)
+     - A weight read error that comes before the slot has its verdict and
+       an OKAY answer is held like an illegal verdict. A ring read error
+       replaces it, and an illegal verdict wins over it. The early weight
+       read is kept. It can still be issued from an errored beat 0,
+       because the descriptor beats from the DMA carry no response, and its
+       data is then dropped.
+     - "legal layer with SLVERR on the ring read and the weight read",
+       "illegal layer answered OKAY with SLVERR on the weight read" and
+       "legal layer answered OKAY with SLVERR on the weight read" (pass).
+       The garbage of the burst cases fails the magic check, so it issues
+       no weight read.
+   * - The cost of change A is not limited to descriptors that set
+       ``record``, because every job's last descriptor writes a record too.
+     - low (cost)
+     - None in the design. A store or semaphore write waits one record
+       round trip behind every older record, explicit or at the end of a
+       job, and without bound while the queue is full. Targets measured
+       with tensors resident in the buffer are not affected.
+     - "stores and signals behind records with late write responses"
+       (passes). With 300-cycle write responses each store leaves 10
+       cycles after the older record's response.

@@ -277,7 +277,9 @@ in the middle of a beat leaves the other eight bytes of that beat
 unstrobed, and a semaphore write strobes only its four bytes. When a fault
 cancels a write burst whose address was already issued, its remaining beats
 carry WSTRB = 0. A response of SLVERR or DECERR faults the descriptor that
-issued the burst (see `Records`_). The block issues no exclusive access.
+issued the burst (see `Records`_). An error on a burst of a descriptor's
+ring read is recorded as that read fault even when the data read also
+breaks a legality rule. The block issues no exclusive access.
 
 Registers
 =========
@@ -452,7 +454,8 @@ and bits not listed read as 0 and ignore writes.
        ``second``, bits 22:16 ``bit1``
 
 The ring and completion queue registers must be written only while
-``CTRL.enable`` is 0 and ``STATUS.idle`` is 1. ``STATUS.idle`` is set when
+``CTRL.enable`` is 0 and ``STATUS.idle`` is 1, except ``CQ_HEAD``, which
+you advance at any time as you consume records. ``STATUS.idle`` is set when
 no job is queued or in flight and no record is waiting to be written.
 After reset every cluster clock is off. The banks start awake and
 sleep after 16 idle cycles, as at any other time. A 2x2 build reports
@@ -558,7 +561,12 @@ Requests that meet
      - Round-robin per bank, one access a cycle. The order is free.
    * - Record write while the completion queue is full
      - The command processor waits until a ``CQ_HEAD`` write frees an
-       entry, and then writes the record.
+       entry, and then writes the record. No store or semaphore write of a
+       younger descriptor is issued meanwhile.
+   * - Record of a descriptor and a store or semaphore write of a younger
+       one
+     - The store or semaphore write is issued only after the record's
+       write response.
    * - ``CQ_HEAD`` write and a record write in one cycle
      - The order is free. A record is written only when the queue is not
        full by the ``CQ_HEAD`` value the command processor sees.

@@ -1466,13 +1466,20 @@ The weight stream read is issued as soon as beat 0 of the descriptor has
 arrived, before validation ends, because reads have no side effects. When
 the ``sem_wait`` flag (also in beat 0) is set, the weight read waits until
 the semaphore wait succeeds, so that weights guarded by the semaphore are
-not read early. If the descriptor turns out to be illegal the weight data
-is dropped.
+not read early. If the descriptor turns out to be illegal, or its ring
+read fails, the weight data is dropped. Beat 0 carries no response of its
+own, so the weight read can also be issued from the data of an errored
+beat.
 
-Only the oldest descriptor, which is the oldest tail entry, writes memory,
-so stores, semaphore writes and records leave in descriptor order. A
-job's first descriptor is fetched only after the previous job's last
-descriptor has retired, so a fault or abort cannot involve a second job.
+Only the oldest descriptor, which is the oldest tail entry, writes memory.
+A store or semaphore write also starts only after every older record has
+been written and its write response has arrived. Stores, semaphore writes
+and records therefore leave in descriptor order, and a record that waits
+for room in the completion queue holds every younger write. A descriptor
+retires when its record is queued, and the record writer queues two
+records. A job's first descriptor is fetched only after the previous job's
+last descriptor has retired, so a fault or abort cannot involve a second
+job.
 
 Validation
 ----------
@@ -1515,9 +1522,19 @@ beat it is compared with has been read:
 The layer, mapping, fold, pool and chain checks start when beat 31 has been
 read. When two streams are ready in one cycle, the layer sections go first,
 then the feeder programs, the front and the route tables. The verdict comes
-once every stream is read and every check is done. A slot still leaves its
-fetch phase only once the ring read has been answered, so a read error on
-any beat of the descriptor faults it before any phase with effects.
+once every stream is read and every check is done. A slot leaves its fetch
+phase only once the ring read has been answered OKAY, so no phase with
+effects starts before that. The configuration of a legal compute descriptor
+is still committed at its verdict, and a later read error flushes it with
+the rest of the job.
+
+A read error on any beat of the ring read faults the descriptor with
+``FAULT_READ_SLVERR`` or ``FAULT_READ_DECERR`` and the burst address,
+whatever the verdict, because the verdict may have been computed from
+errored data. An illegal verdict or a weight read error that comes earlier
+is held until the slot has both its verdict and an OKAY answer, and the
+illegal field then wins over the weight read error. An abort charged to the
+descriptor before that stays its fault.
 
 .. list-table:: Legality rules
    :header-rows: 1
@@ -1710,12 +1727,14 @@ Completion records
 
 Records are 32 bytes and go to ``cq_base + (cq_tail mod cq_size) * 32``.
 The completion queue is full when ``cq_tail - cq_head = cq_size``, and the
-command processor then waits until you advance ``CQ_HEAD``. A completion
-record is written after the last descriptor of a job retires, and after
-any descriptor with ``record`` set. Its ``job`` is the job sequence number
-(0 for the first job after reset), ``ring_index`` the descriptor's ring
-index, ``descriptors`` the number retired in this job so far, and
-``timestamp`` the clock cycles since reset. When the record's write
+command processor then waits until you advance ``CQ_HEAD``. No younger store
+or semaphore write leaves while a record waits. A fault sequence that finds
+both entries of the record writer taken waits in its record step until you
+free an entry. A completion record is written after the last descriptor of
+a job retires, and after any descriptor with ``record`` set. Its ``job`` is
+the job sequence number (0 for the first job after reset), ``ring_index``
+the descriptor's ring index, ``descriptors`` the number retired in this job
+so far, and ``timestamp`` the clock cycles since reset. When the record's write
 response is OKAY the ``IRQ_COMPLETION`` event is raised (``IRQ_FAULT`` for a
 fault record). A record write that fails sets the sticky record error and
 raises ``IRQ_RECORD_ERROR``.

@@ -73,6 +73,15 @@ Tests
        no layer in the units and reports during a fault sequence charge
        nothing. A store whose burst read an uncorrectable word is charged
        with its location, ahead of an SLVERR, DECERR or OKAY response.
+       Stores and semaphore writes wait for the write response of every
+       older record, with 300-cycle write responses and behind a record
+       held by a full completion queue of one entry. A fault that needs a
+       record entry behind two held records is recorded once entries are
+       freed. A ring read paused before beat 56 and answered SLVERR or
+       DECERR after the verdict of its garbage, on each of its four bursts,
+       is recorded as the read fault, and so is one whose weight read also
+       fails. An illegal verdict keeps its field before, in the cycle of
+       and after its OKAY answer, and against an earlier weight read error.
      - passes
    * - ``test-cmd-rules``
      - The decoder's validation against a model of the legality rules
