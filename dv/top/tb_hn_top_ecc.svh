@@ -1564,7 +1564,8 @@ task automatic ecc_review_prefetch();
   env.check_counters("E2 prefetch");
   $display("E2 prefetch: parameter words broken at edge %0d, %0d reads of them after that",
            flip_edge, ecc_flip_reads.size());
-  env.check(flip_edge >= 0 && ecc_flip_reads.size() > 0,
+  env.check(flip_edge >= 0, "E2 prefetch: parameter words broken after the release");
+  env.check(ecc_flip_reads.size() > 0,
             "E2 prefetch: a parameter read after the release met a broken word");
   ecc_check_registers(ecc_expected_capture(), 0, "E2 prefetch");
   ecc_monitor_on = 1'b0;

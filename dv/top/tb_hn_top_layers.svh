@@ -222,10 +222,8 @@ task automatic test_depthwise_perf();
             accesses,
             buffer.total
             ));
-  env.check(
-      window > 0 && window <= 2205, $sformatf(
-      "depthwise perf: %0d cycles from the first flit to the last output word, at most 2205", window
-      ));
+  env.check(window > 0, "depthwise perf: the buffer ports saw a feeder read and an output write");
+  env.check(window <= 2205, "depthwise perf: first flit to last output word within 2205 cycles");
   env.check_flits("depthwise perf");
 
   // Job 2: store the result
