@@ -42,17 +42,20 @@ $(SIM_DIR)/top2x2/sim_top2x2: $(TOP_SOURCES) $(VSIM_STAMP)
 
 # Run one test: $(call top_run,BINARY,TARGET,LOGDIR[,TEST])
 # TEST names the test when it is not TARGET. A run passes when it prints a summary without
-# failures and its layers recompute.
+# failures and its layers recompute. The layers are recomputed even when the summary counts a
+# failure, so that a known failure of the test leaves no check of its layers unrun.
 define top_run
 	@rm -rf $(3) && mkdir -p $(3)
 	@echo "$(2): running seed $(TOP_SEED)"
 	@$(call hn_cover_note,$(3)/coverage.dat) true
 	@$(1) +verilator+seed+$(TOP_SEED) $(VSIM_RUN_FLAGS) +test=$(subst -,_,$(or $(4),$(2))) +dump_dir=$(3) \
 		$(call hn_cover_args,$(3)/coverage.dat) 2>&1 | tee $(3)/run.log
-	@grep -E '^([A-Za-z0-9_.-]+: )?[0-9]+ passed, [0-9]+ failed' $(3)/run.log \
+	@status=0; \
+	$(TOP_PYTHON) dv/scripts/check_accumulators.py $(3) || status=1; \
+	grep -E '^([A-Za-z0-9_.-]+: )?[0-9]+ passed, [0-9]+ failed' $(3)/run.log \
 		| tail -n 1 | grep -Eq ' 0 failed$$' \
-		|| { echo "test-top-$(2): no clean summary, see $(3)/run.log"; exit 1; }
-	@$(TOP_PYTHON) dv/scripts/check_accumulators.py $(3)
+		|| { echo "$(2): no clean summary, see $(3)/run.log"; status=1; }; \
+	exit $$status
 endef
 
 .PHONY: $(addprefix test-top-,$(TOP_TESTS)) $(addprefix test-top-2x2-,$(TOP_TESTS_2X2))
