@@ -170,19 +170,24 @@ endef
 # The logs go to build/NAME. BUILD names the testbench build when it is not NAME, so that
 # several targets can run one binary side by side. CASE keeps the coverage files of several
 # cases of one build apart.
-# A run passes only when it exits cleanly and its last summary line counts no failure.
+# A run passes only when it exits cleanly and its last summary line counts no failure. Every
+# seed runs even after one has failed, so that a known failure leaves no seed unrun.
 define hn_vrun
 	@mkdir -p $(SIM_DIR)/$(1)
-	@for seed in $(2); do \
+	@failed=""; \
+	for seed in $(2); do \
 		echo "$(1): running seed $$seed"; \
 		$(call hn_cover_note,$(SIM_DIR)/$(1)/coverage$(if $(5),_$(5))_$$seed.dat) \
+		status=0; \
 		$(SIM_DIR)/$(or $(4),$(1))/sim_$(or $(4),$(1)) +verilator+seed+$$seed $(VSIM_RUN_FLAGS) $(3) \
 			$(call hn_cover_args,$(SIM_DIR)/$(1)/coverage$(if $(5),_$(5))_$$seed.dat) \
-			2>&1 | tee $(SIM_DIR)/$(1)/run_$$seed.log; \
+			2>&1 | tee $(SIM_DIR)/$(1)/run_$$seed.log || status=$$?; \
+		test $$status -eq 0 || echo "$(1): seed $$seed exited with status $$status"; \
 		grep -E '^([A-Za-z0-9_.-]+: )?[0-9]+ passed, [0-9]+ failed' $(SIM_DIR)/$(1)/run_$$seed.log \
-			| tail -n 1 | grep -Eq ' 0 failed$$' \
-			|| { echo "$(1): seed $$seed printed no clean summary"; exit 1; }; \
-	done
+			| tail -n 1 | grep -Eq ' 0 failed$$' && test $$status -eq 0 \
+			|| { echo "$(1): seed $$seed printed no clean summary"; failed="$$failed $$seed"; }; \
+	done; \
+	test -z "$$failed" || { echo "$(1): failed on seeds$$failed"; exit 1; }
 endef
 
 # Tests that fail today stay in the suite; each line names the target and the reason
