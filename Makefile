@@ -190,8 +190,16 @@ define hn_vrun
 	test -z "$$failed" || { echo "$(1): failed on seeds$$failed"; exit 1; }
 endef
 
-# Tests that fail today stay in the suite; each line names the target and the reason
+# Tests that fail today stay in the suite. Each line of the known-failing file holds three fields
+# separated by tabs: the target, the one failure line that is known, and the reason. A listed
+# target that fails counts as a known issue only when the check script finds that its runs ended
+# normally and that every failure in its log is that line.
 KNOWN_FAILING := dv/known_failing.txt
+KNOWN_PYTHON ?= python3
+KNOWN_CHECK := dv/scripts/known_failure.py
+KNOWN_FORMAT_AWK := !/^\#/ && NF > 0 && (NF != 3 || $$1 == "" || $$2 == "" || $$3 == "") { \
+	printf "%s:%d: expected a target, a failure line and a reason separated by tabs\n", FILENAME, FNR; bad = 1 } \
+	END { exit bad }
 
 TEST_TARGETS :=
 -include $(wildcard dv/unit/*/unit.mk) dv/top/top.mk
@@ -294,7 +302,8 @@ TEST_ORDER = $(filter $(TEST_TARGETS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),
 
 test:
 	@test -n "$(strip $(TEST_TARGETS))" || { echo "test: no test targets registered"; exit 1; }
-	@$(call need_files,$(KNOWN_FAILING),test)
+	@$(call need_files,$(KNOWN_FAILING) $(KNOWN_CHECK),test)
+	@awk -F'\t' '$(KNOWN_FORMAT_AWK)' $(KNOWN_FAILING)
 	@rm -rf $(TEST_RESULTS) && mkdir -p $(TEST_RESULTS)
 	@echo "test: running $(words $(TEST_TARGETS)) targets, $(TEST_JOBS) at a time"
 	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix result-,$(TEST_ORDER)) || true
@@ -314,27 +323,35 @@ test:
 
 # Run one test target into its log and record passed, known or failed, with the CPU time its
 # processes used. A target that runs past TEST_TIMEOUT seconds (30 minutes unless the target sets
-# its own) is stopped and counts as failed.
+# its own) is stopped and counts as failed. A failing target is known only when it is listed and
+# the check script accepts its log, and the script's verdict is appended to the log.
 define hn_result
-	@reason=$$(awk -F'\t' -v target="$(1)" '$$1 == target {print $$2}' $(KNOWN_FAILING)); \
-	log=$(TEST_RESULTS)/$(1).log; start=$$(date +%s); status=0; \
+	@failure=$$(awk -F'\t' -v target="$(1)" '$$1 == target {print $$2}' $(KNOWN_FAILING)); \
+	reason=$$(awk -F'\t' -v target="$(1)" '$$1 == target {print $$3}' $(KNOWN_FAILING)); \
+	log=$(TEST_RESULTS)/$(1).log; start=$$(date +%s); status=0; known=0; \
 	timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $(1) > $$log 2>&1 || status=$$?; \
 	times > $(TEST_RESULTS)/$(1).times; \
 	cpu=$$(awk '$(CPU_SECONDS)' $(TEST_RESULTS)/$(1).times); echo "$$cpu" > $(TEST_RESULTS)/$(1).cpu; \
 	spent="$$(( $$(date +%s) - start )) s, $$cpu s CPU"; \
 	test $$status -ne 124 || echo "test: $(1) stopped after $(TEST_TIMEOUT) s" >> $$log; \
+	if test $$status -ne 0 && test $$status -ne 124 && test -n "$$failure"; then \
+		$(KNOWN_PYTHON) $(KNOWN_CHECK) --log $$log --failure "$$failure" > $$log.known 2>&1 && known=1 || true; \
+		cat $$log.known >> $$log; \
+	fi; \
 	if test $$status -eq 0; then \
 		echo passed > $(TEST_RESULTS)/$(1).result; \
 		echo "test: $(1) passed in $$spent"; \
-		test -z "$$reason" || echo "test: $(1) passes but is listed in $(KNOWN_FAILING)"; \
-	elif test -n "$$reason"; then \
+		test -z "$$failure" || echo "test: $(1) passes but is listed in $(KNOWN_FAILING)"; \
+	elif test $$known -eq 1; then \
 		echo known > $(TEST_RESULTS)/$(1).result; \
 		echo "test: $(1) failed in $$spent, a known issue: $$reason"; \
 	else \
 		echo failed > $(TEST_RESULTS)/$(1).result; \
 		tail -n 30 $$log; \
+		test -z "$$failure" || echo "test: $(1) is listed in $(KNOWN_FAILING), but not for every failure in its log"; \
 		echo "test: $(1) FAILED in $$spent, log in $$log"; \
-	fi
+	fi; \
+	rm -f $$log.known
 endef
 
 # Top-level tests share one simulator build per mesh size, made once before they start
@@ -348,7 +365,8 @@ result-%:
 	$(call hn_result,$*)
 
 # Coverage of the runs of the last make test: every target must have left a result and every run a
-# coverage file. The files are merged, and the summary applies the exclusions and the targets.
+# coverage file. A known failure has ended its runs normally, so it must have written its files
+# too. The files are merged, and the summary applies the exclusions and the targets.
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_PYTHON ?= python3
 COVERAGE_DIR := $(BUILD_DIR)/coverage
@@ -362,11 +380,9 @@ coverage:
 	@missing=0; \
 	for target in $(TEST_TARGETS); do \
 		test -f $(TEST_RESULTS)/$$target.result || { echo "coverage: $$target has no result, run make test first"; missing=1; continue; }; \
-		result=$$(cat $(TEST_RESULTS)/$$target.result); \
 		test -s $(COVERAGE_LISTS)/$$target.list || { echo "coverage: $$target listed no coverage file"; missing=1; continue; }; \
 		for file in $$(sort -u $(COVERAGE_LISTS)/$$target.list); do \
 			if test -s "$$file"; then echo "$$file" >> $(COVERAGE_DIR)/files.txt; \
-			elif test "$$result" = known; then echo "coverage: $$target failed as a known issue and wrote no coverage file $$file, so that run is not counted"; \
 			else echo "coverage: $$target wrote no coverage file $$file"; missing=1; fi; \
 		done; \
 	done; \

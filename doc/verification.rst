@@ -831,8 +831,10 @@ The targets are 90% of the lines and 90% of the branches of the block. The
 step prints each figure against its target and fails when one is missed,
 when a bin is not hit, or when a figure cannot be computed. A missed target
 or an unhit bin is a known issue only while ``dv/known_failing.txt`` has a
-line for it, with the key ``coverage-lines``, ``coverage-branches`` or
-``coverage-bins`` and its reason.
+line for it with the key ``coverage-lines``, ``coverage-branches`` or
+``coverage-bins``, the miss line that the step prints (for example
+``coverage: lines below the 90% target`` or ``coverage: bins not hit``) and
+its reason.
 
 Coverage figures
 ----------------
@@ -1151,12 +1153,13 @@ along with the property. Both engines give unbounded proofs. No proof in
 the table is bounded.
 
 A proof that fails, ends undecided, stops on an error or runs past
-``FORMAL_TIMEOUT`` seconds (600 by default) fails the target, unless
-``dv/known_failing.txt`` lists it as ``formal-NAME`` with its reason. Such a
-proof is still run and reported. A proof with several tasks shares its
-limit among them and passes only when every task passes. The runner prints
-one line per proof and ends with ``N passed, N failed, N failed as known
-issues``. You run one proof with ``bash dv/formal/run.sh NAME``.
+``FORMAL_TIMEOUT`` seconds (600 by default) fails the target. The one
+exception is a proof that ended undecided or ran past the limit while
+``dv/known_failing.txt`` lists it as ``formal-NAME`` with the failure
+``undecided`` and its reason. Such a proof is still run and reported. A
+proof with several tasks shares its limit among them and passes only when
+every task passes. The runner prints one line per proof and ends with ``N
+passed, N failed, N failed as known issues``. You run one proof with ``bash dv/formal/run.sh NAME``.
 
 .. list-table:: Proofs
    :header-rows: 1

@@ -82,12 +82,17 @@ def read_exclusions(path):
 
 
 def read_known(path):
+    """Known failures by key, each with its failure line and reason."""
     known = {}
     with open(path, encoding="utf-8") as handle:
-        for text in handle:
-            parts = text.rstrip("\n").split("\t", 1)
-            if len(parts) == 2:
-                known[parts[0]] = parts[1]
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split("\t")
+            if len(parts) != 3 or not all(parts):
+                raise CoverageError(f"{path}:{number}: expected a key, a failure line and a reason")
+            known[parts[0]] = (parts[1], parts[2])
     return known
 
 
@@ -215,6 +220,16 @@ def main():
 
     failures = []
 
+    # A miss is known only when its key is listed with the miss's own line
+    def miss(key, label, line):
+        print(line)
+        if key in known and known[key][0] == line:
+            print(f"coverage: {label}: a known issue: {known[key][1]}")
+        else:
+            if key in known:
+                print(f"coverage: {key} is listed in {args.known_failing} for '{known[key][0]}'")
+            failures.append(label)
+
     def judge(key, label, hit, total, target):
         if total == 0:
             print(f"coverage: {label}: no points found, cannot be computed")
@@ -225,10 +240,8 @@ def main():
         if value >= target:
             if key in known:
                 print(f"coverage: {label} meet the target but {key} is listed in {args.known_failing}")
-        elif key in known:
-            print(f"coverage: {label} below target, a known issue: {known[key]}")
         else:
-            failures.append(label)
+            miss(key, label, f"coverage: {label} below the {target:.0f}% target")
 
     judge(KEY_LINES, "lines", sum(count > 0 for count in lines.values()), len(lines), LINE_TARGET)
     judge(KEY_BRANCHES, "branches", sum(count > 0 for count in arms.values()), len(arms), BRANCH_TARGET)
@@ -249,10 +262,8 @@ def main():
     if not bins:
         print("coverage: bins: no covergroup bins found")
         failures.append("bins")
-    elif missed and KEY_BINS in known:
-        print(f"coverage: {len(missed)} bins not hit, a known issue: {known[KEY_BINS]}")
     elif missed:
-        failures.append("bins")
+        miss(KEY_BINS, "bins", "coverage: bins not hit")
     elif KEY_BINS in known:
         print(f"coverage: every bin hit but {KEY_BINS} is listed in {args.known_failing}")
 

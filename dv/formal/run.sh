@@ -73,8 +73,9 @@ for entry in "${proofs[@]}"; do
       grep -E "summary: +failed assertion|DONE" "$work/$name.log" | tail -n 2 || true
       echo "formal: $name FAILED (status $status), log in $work/$name.log"
     fi
-    # Count only an undecided proof as known; an error or a counterexample always fails
-    reason=$(awk -F'\t' -v key="formal-$name" '$1 == key {print $2}' "$known_file")
+    # Count only an undecided proof as known, and only when it is listed as undecided; an error or
+    # a counterexample always fails
+    reason=$(awk -F'\t' -v key="formal-$name" '$1 == key && $2 == "undecided" {print $3}' "$known_file")
     undecided=0
     if [ "$status" -eq 124 ] || grep -qE "DONE \((UNKNOWN|TIMEOUT)" "$work/$name.log"; then
       undecided=1

@@ -67,7 +67,7 @@ The top-level tests run 1x1, strided and padded depthwise, three-channel first l
 | `make pnr-units`, `make pnr-table` | Layout and equivalence check of each unit of the 2x2 build in turn, and the table of their results |
 | `make gate-sim` | Synthesis of the 2x2 build and the gate test on its netlist, started from unknown values (release step, not in CI) |
 
-`make test` runs the targets side by side (`TEST_JOBS`, the core count by default), longest first, and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default, 300 for the three row-stationary generator tests), which then counts as failed. Every target prints the CPU time it used, and the generated C++ of every testbench is compiled through ccache, with its cache in `build/ccache`. Tests listed in `dv/known_failing.txt` are run and reported but do not fail the step. The simulator builds count coverage, so `make coverage` reads the runs of `make test` instead of running the suite again. The unit builds and the 2x2 top-level build count lines, branches and covergroup bins, and the 4x4 top-level build counts covergroup bins only, because line points in its 256 PEs made a quarter of its generated C++. To keep the builds short, the simulator unrolls no loop whose body holds more than 300 statements (the psum testbench keeps the default), and the testbenches that simulate for only seconds (`VSIM_QUICK_TARGETS` in the Makefile) compile their generated C++ without optimization. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
+`make test` runs the targets side by side (`TEST_JOBS`, the core count by default), longest first, and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default, 300 for the three row-stationary generator tests), which then counts as failed. Every target prints the CPU time it used, and the generated C++ of every testbench is compiled through ccache, with its cache in `build/ccache`. Each line of `dv/known_failing.txt` holds a target, the one failure line that its test prints for the known check, and the reason, separated by tabs, and such a target does not fail the step while that line is its only failure. Any other failure in its log (a `FAIL` or `ERROR` line, a simulator error or assertion, a watchdog, a crash, a recompute mismatch), a run without its summary or a timeout fails the target as usual, and `dv/scripts/known_failure.py` holds the forms it looks for. The simulator builds count coverage, so `make coverage` reads the runs of `make test` instead of running the suite again. The unit builds and the 2x2 top-level build count lines, branches and covergroup bins, and the 4x4 top-level build counts covergroup bins only, because line points in its 256 PEs made a quarter of its generated C++. To keep the builds short, the simulator unrolls no loop whose body holds more than 300 statements (the psum testbench keeps the default), and the testbenches that simulate for only seconds (`VSIM_QUICK_TARGETS` in the Makefile) compile their generated C++ without optimization. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
 
 On this revision's RTL, `.ci/run` on a clean clone with an empty HOME, pinned to six cores, passed in 33 minutes (lint 1, test 26, coverage and elaboration under a minute each, formal 3, mutants 3): `make test` reported 70 targets passed and 2 failed as known issues, `make coverage` 99.8% of lines and 99.8% of branches with every bin hit, `make formal` all 8 proofs passed, and `make mutants` 34 rows killed and 2 proved equivalent. Pinned to two cores while the six-core run used the other six, `.ci/run` took 56 minutes (lint 1.5, test 43.5, coverage and elaboration under a minute each, formal 2.5, mutants 8.5), and its processes used about 107 CPU-minutes. That two-core run was taken one commit earlier, before the decoder checker's assertion on the early wake was added, so mutant row 44 survived in it and the run failed at `make mutants`; every other step passed. The two commits after the six-core run change the README only. `make mutants` runs as many rows at once as the cores, the free memory and the free disk allow (1,000 MB of each per row).
 

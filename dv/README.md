@@ -39,7 +39,7 @@ Every top-level test is a make target that runs one simulator binary with `+test
 | `test-top-2x2-ecc-review` | The clear after reset, a reset in the middle of it, a doorbell during it, a read of every buffer row, bank sleep, the enable bit, `ECC_CLEAR`, the injection register and a store cancelled by an abort |
 | `test-top-2x2-ecc-prefetch` | Double-bit words in a released layer's parameters, which must fault nothing; a known issue, because the stimulus does not reach a cancelled prefetch |
 
-You can run one test with `make test-top-random`, and change its seed with `TOP_SEED=<n>`. Each run writes its log and its layer dumps to `build/sim/top/<test>/`, and `dv/scripts/check_accumulators.py` then recomputes every dumped layer's 32-bit accumulators with onnxruntime's ConvInteger and with NumPy. A test passes only when its summary line reports no failure and every dump agrees. The script needs the Python packages `onnxruntime`, `onnx` and `numpy`, and fails when it cannot import them.
+You can run one test with `make test-top-random`, and change its seed with `TOP_SEED=<n>`. Each run writes its log and its layer dumps to `build/sim/top/<test>/`, and `dv/scripts/check_accumulators.py` then recomputes every dumped layer's 32-bit accumulators with onnxruntime's ConvInteger and with NumPy. A test passes only when its summary line reports no failure and every dump agrees, and the dumps are recomputed even when the summary counts a failure. A test in `dv/known_failing.txt` is a known issue only while the listed `FAIL:` line is its one failure, so every check of such a test must still run after the listed one has failed. The script needs the Python packages `onnxruntime`, `onnx` and `numpy`, and fails when it cannot import them.
 
 ## Checks
 
