@@ -149,6 +149,7 @@ module hn_top
   logic                                                  psum_cmd_done;
   logic                                                  cmd_sources_stop;
   logic                                                  cmd_flush;
+  logic                                                  cmd_flush_next;
   logic              [          NC-1:0]                  cmd_power_cluster_hold;
   logic              [    GB_BANKS-1:0]                  cmd_power_bank_hold;
   logic                                                  cmd_power_wake;
@@ -399,6 +400,7 @@ module hn_top
       .post_cmd_ecc               (post_cmd_ecc),
       .cmd_sources_stop           (cmd_sources_stop),
       .cmd_flush                  (cmd_flush),
+      .cmd_flush_next             (cmd_flush_next),
       .cmd_power_cluster_hold     (cmd_power_cluster_hold),
       .cmd_power_bank_hold        (cmd_power_bank_hold),
       .cmd_power_wake             (cmd_power_wake)
@@ -621,7 +623,8 @@ module hn_top
       .mesh_feeder_ready       (mesh_feeder_ready),
       .feeder_mesh_flit        (feeder_mesh_flit),
       .cmd_sources_stop        (cmd_sources_stop),
-      .cmd_flush               (cmd_flush)
+      .cmd_flush               (cmd_flush),
+      .cmd_flush_next          (cmd_flush_next)
   );
 
   // Feeders at the mesh edges
@@ -821,7 +824,8 @@ module hn_top
       .post_cmd_ecc_valid    (post_cmd_ecc_valid),
       .post_cmd_ecc          (post_cmd_ecc),
       .post_cmd_done         (post_cmd_done),
-      .cmd_flush             (cmd_flush)
+      .cmd_flush             (cmd_flush),
+      .cmd_flush_next        (cmd_flush_next)
   );
 
   // Psum spill and reload

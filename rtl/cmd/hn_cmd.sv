@@ -78,6 +78,7 @@ module hn_cmd
     // Data sources stop, flush
     output logic cmd_sources_stop,
     output logic cmd_flush,
+    output logic cmd_flush_next,
 
     // Power
     output logic [MESH_DIM*MESH_DIM-1:0] cmd_power_cluster_hold,
@@ -671,6 +672,7 @@ module hn_cmd
       .active         (fault_active),
       .sources_stop   (cmd_sources_stop),
       .flush          (cmd_flush),
+      .flush_next     (cmd_flush_next),
       .cancel_valid   (cmd_dma_cancel_valid),
       .cancel_seq     (cmd_dma_cancel_seq),
       .clear          (fault_clear),

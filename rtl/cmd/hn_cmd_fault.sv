@@ -20,6 +20,7 @@ module hn_cmd_fault
     output logic               active,
     output logic               sources_stop,
     output logic               flush,
+    output logic               flush_next,
     output logic               cancel_valid,
     output hn_seq_t            cancel_seq,
     output logic               clear,
@@ -114,6 +115,10 @@ module hn_cmd_fault
   assign sources_stop = (state_q == FAULT_STOP) || (state_q == FAULT_FLUSH) || (state_q == FAULT_QUIET)
       || (state_q == FAULT_CANCEL);
   assign flush = (state_q == FAULT_FLUSH);
+  // Lead the flush by one cycle for the units that hold their own copy of it. STOP and FLUSH run
+  // for fixed counts whatever the inputs do, so the state and count alone give the next cycle.
+  assign flush_next = ((state_q == FAULT_STOP) && (count_q == FlushW'(SettleCycles - 1)))
+      || ((state_q == FAULT_FLUSH) && (count_q != FlushW'(FLUSH_CYCLES - 1)));
   assign cancel_valid = (state_q == FAULT_CANCEL);
   assign cancel_seq = '{
           job: record_q.seq.job,

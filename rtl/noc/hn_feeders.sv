@@ -23,6 +23,7 @@ module hn_feeders
     output hn_flit_t         [2*MESH_DIM-1:0]             feeder_mesh_flit,
     input  logic                                          cmd_sources_stop,
     input  logic                                          cmd_flush,
+    input  logic                                          cmd_flush_next,
     output logic                                          feeder_cmd_ecc_valid,
     output hn_gb_ecc_fault_t                              feeder_cmd_ecc
 );
@@ -48,6 +49,7 @@ module hn_feeders
   logic layer_end;
   logic [Feeders-1:0] feeder_busy;
   logic [Feeders-1:0] feeder_flush_q;
+  logic [Feeders-1:0] request_flush_q;
   logic done_q;
   hn_feeder_prog_t [Feeders-1:0] cfg_program;
   logic [Feeders-1:0] feeder_ecc_valid;
@@ -162,13 +164,23 @@ module hn_feeders
     end
   end
 
+  // Load a copy of the flush a cycle ahead from the early flush, so that the request masks start
+  // at registers of this unit. The buffer takes its request inputs at a quarter of the period.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_flush_q <= '0;
+    end else begin
+      request_flush_q <= {Feeders{cmd_flush_next}};
+    end
+  end
+
   // Feeders
   for (genvar feeder = 0; feeder < Feeders; feeder++) begin : g_feeder
     logic request_mask;
     logic gbuf_valid;
     logic mesh_valid;
 
-    assign request_mask = cmd_flush | feeder_flush_q[feeder];
+    assign request_mask = request_flush_q[feeder] | feeder_flush_q[feeder];
     assign feeder_gbuf_valid[feeder] = gbuf_valid & ~request_mask;
     assign feeder_mesh_valid[feeder] = mesh_valid & ~request_mask;
     assign ecc_live[feeder] = feeder_ecc_valid[feeder] & ~request_mask;

@@ -27,7 +27,8 @@ module hn_post
     output logic                                                 post_cmd_done,
     output logic                                                 post_cmd_ecc_valid,
     output hn_gb_ecc_fault_t                                     post_cmd_ecc,
-    input  logic                                                 cmd_flush
+    input  logic                                                 cmd_flush,
+    input  logic                                                 cmd_flush_next
 );
 
   localparam int NC = MESH_DIM * MESH_DIM;
@@ -102,6 +103,18 @@ module hn_post
     end
   end
 
+  // Load a copy of the flush per group a cycle ahead from the early flush, so that the masks of
+  // the buffer request valids start at registers of this unit
+  logic [MESH_DIM-1:0] request_flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_flush_q <= '0;
+    end else begin
+      request_flush_q <= {MESH_DIM{cmd_flush_next}};
+    end
+  end
+
   // Groups
   logic [MESH_DIM-1:0][1:0][MESH_DIM-1:0] group_done;
   logic [1:0][NC-1:0] cluster_done;
@@ -116,6 +129,7 @@ module hn_post
         .clk(clk),
         .rst_n(rst_n),
         .flush(cmd_flush),
+        .request_flush(request_flush_q[group]),
         .layer(slot_layer_q),
         .layer_valid(slot_valid_q),
         .layer_member({

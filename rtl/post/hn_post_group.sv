@@ -10,6 +10,7 @@ module hn_post_group
     input  logic                                           clk,
     input  logic                                           rst_n,
     input  logic                                           flush,
+    input  logic                                           request_flush,
     input  hn_post_layer_t   [          1:0]               layer,
     input  logic             [          1:0]               layer_valid,
     input  logic             [          1:0][MESH_DIM-1:0] layer_member,
@@ -170,7 +171,7 @@ module hn_post_group
       .out_data (read_slot_out)
   );
 
-  assign read_valid = read_slot_valid & ~flush;
+  assign read_valid = read_slot_valid & ~request_flush;
   assign read_req   = read_slot_out.req;
 
   // Follow each accepted read until its data returns
@@ -232,6 +233,7 @@ module hn_post_group
       .clk                 (clk),
       .rst_n               (rst_n),
       .flush               (flush),
+      .request_flush       (request_flush),
       .layer               (layer),
       .slot_count          (slot_count),
       .word_valid          (word_valid),

@@ -10,6 +10,7 @@ module hn_post_write_port
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           flush,
+    input  logic                           request_flush,
     input  hn_post_layer_t [          1:0] layer,
     input  logic           [GB_BANK_W-1:0] slot_count,
     // packers of the row
@@ -228,7 +229,7 @@ module hn_post_write_port
     end
   end
 
-  assign write_valid = request_valid_q & ~flush;
+  assign write_valid = request_valid_q & ~request_flush;
   assign write_req   = request_q.req;
 
   // Report accepted words to their packer

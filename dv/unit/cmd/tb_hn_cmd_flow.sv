@@ -77,6 +77,7 @@ module tb_hn_cmd_flow;
   hn_gb_ecc_fault_t post_ecc;
   logic sources_stop;
   logic flush;
+  logic flush_next;
   logic [Clusters-1:0] cluster_hold;
   logic [GB_BANKS-1:0] bank_hold;
   logic wake;
@@ -145,6 +146,7 @@ module tb_hn_cmd_flow;
       .post_cmd_ecc               (post_ecc),
       .cmd_sources_stop           (sources_stop),
       .cmd_flush                  (flush),
+      .cmd_flush_next             (flush_next),
       .cmd_power_cluster_hold     (cluster_hold),
       .cmd_power_bank_hold        (bank_hold),
       .cmd_power_wake             (wake)

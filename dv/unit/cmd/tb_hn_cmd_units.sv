@@ -144,6 +144,7 @@ module tb_hn_cmd_units;
   logic fault_active;
   logic fault_sources_stop;
   logic fault_flush;
+  logic fault_flush_next;
   logic fault_cancel_valid;
   hn_seq_t fault_cancel_seq;
   logic fault_clear;
@@ -165,6 +166,7 @@ module tb_hn_cmd_units;
       .active         (fault_active),
       .sources_stop   (fault_sources_stop),
       .flush          (fault_flush),
+      .flush_next     (fault_flush_next),
       .cancel_valid   (fault_cancel_valid),
       .cancel_seq     (fault_cancel_seq),
       .clear          (fault_clear),
@@ -173,6 +175,18 @@ module tb_hn_cmd_units;
       .record         (fault_record_out),
       .job_skip       (fault_job_skip)
   );
+
+  // Check the early flush leads the flush by one cycle
+  logic fault_flush_next_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_flush_next_q <= 1'b0;
+    end else begin
+      if (fault_flush !== fault_flush_next_q) check(1'b0, "flush differs from the early flush");
+      fault_flush_next_q <= fault_flush_next;
+    end
+  end
 
   // DMA command issue, with only the two write requesters that meet at the write port
   logic issue_signal_pending;

@@ -48,6 +48,7 @@ module tb_hn_feeder_unit
   hn_flit_t [Feeders-1:0] mesh_flit;
   logic sources_stop;
   logic flush;
+  logic flush_next;
 
   hn_feeders #(
       .MESH_DIM(MESH_DIM)
@@ -70,6 +71,7 @@ module tb_hn_feeder_unit
       .feeder_mesh_flit        (mesh_flit),
       .cmd_sources_stop        (sources_stop),
       .cmd_flush               (flush),
+      .cmd_flush_next          (flush_next),
       .feeder_cmd_ecc_valid    (ecc_valid),
       .feeder_cmd_ecc          (ecc)
   );
@@ -625,6 +627,7 @@ module tb_hn_feeder_unit
     mesh_percent = 100;
     rst_n = 1'b0;
     flush = 1'b0;
+    flush_next = 1'b0;
     sources_stop = 1'b0;
     cfg = '0;
     foreach (pipe_data[feeder, stage]) pipe_data[feeder][stage] = '0;
@@ -672,9 +675,13 @@ module tb_hn_feeder_unit
     for (int round = 0; round < 3; round++) begin
       for (int layer = 0; layer < 4; layer++) build_layer();
       layers_built = layer_count;
-      repeat ($urandom_range(40, 3)) @(negedge clk);
+      repeat ($urandom_range(40, 3) - 1) @(negedge clk);
+      flush_next = 1'b1;
+      @(negedge clk);
       flush = 1'b1;
-      repeat ($urandom_range(3, 1)) @(negedge clk);
+      repeat ($urandom_range(3, 1) - 1) @(negedge clk);
+      flush_next = 1'b0;
+      @(negedge clk);
       start_epoch();
       flush = 1'b0;
       last_progress = cycle;
@@ -726,9 +733,13 @@ module tb_hn_feeder_unit
     for (int round = 0; round < 4; round++) begin
       for (int layer = 0; layer < 3; layer++) build_reuse_layer();
       layers_built = layer_count;
-      repeat ($urandom_range(60, 3)) @(negedge clk);
+      repeat ($urandom_range(60, 3) - 1) @(negedge clk);
+      flush_next = 1'b1;
+      @(negedge clk);
       flush = 1'b1;
-      repeat ($urandom_range(3, 1)) @(negedge clk);
+      repeat ($urandom_range(3, 1) - 1) @(negedge clk);
+      flush_next = 1'b0;
+      @(negedge clk);
       start_epoch();
       flush = 1'b0;
       last_progress = cycle;
@@ -807,9 +818,13 @@ module tb_hn_feeder_unit
       mesh_percent  = (round < 2) ? 100 : 60;
       for (int layer = 0; layer < 3; layer++) build_layer();
       layers_built = layer_count;
-      repeat ($urandom_range(40, 10)) @(negedge clk);
+      repeat ($urandom_range(40, 10) - 1) @(negedge clk);
+      flush_next = 1'b1;
+      @(negedge clk);
       flush = 1'b1;
-      repeat ($urandom_range(3, 1)) @(negedge clk);
+      repeat ($urandom_range(3, 1) - 1) @(negedge clk);
+      flush_next = 1'b0;
+      @(negedge clk);
       start_epoch();
       flush = 1'b0;
       last_progress = cycle;

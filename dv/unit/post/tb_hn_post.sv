@@ -44,6 +44,15 @@ module tb_hn_post;
   logic post_cmd_ecc_valid;
   hn_gb_ecc_fault_t post_cmd_ecc;
   logic cmd_flush;
+  logic cmd_flush_next;
+
+  // Drive the early flush a cycle ahead of every flush, from a plain flag or, while armed, from a
+  // read that the buffer takes in the cycle
+  logic flush_early;
+  logic flush_on_read;
+
+  assign cmd_flush_next = flush_early
+      | (flush_on_read && ((post_gbuf_read_valid & gbuf_post_read_ready) != '0));
 
   hn_post #(
       .MESH_DIM(MESH_DIM)
@@ -69,7 +78,8 @@ module tb_hn_post;
       .post_cmd_done         (post_cmd_done),
       .post_cmd_ecc_valid    (post_cmd_ecc_valid),
       .post_cmd_ecc          (post_cmd_ecc),
-      .cmd_flush             (cmd_flush)
+      .cmd_flush             (cmd_flush),
+      .cmd_flush_next        (cmd_flush_next)
   );
 
   // ---------------------------------------------------------------------------
@@ -1031,7 +1041,9 @@ module tb_hn_post;
           && u_post.gen_group[0].u_group.gen_pair[0].u_pair.u_gather.in_valid
           && !u_post.gen_group[0].u_group.gen_pair[0].u_pair.u_gather.in_ready;
     end
-    repeat (2000) @(posedge clk);
+    repeat (1999) @(posedge clk);
+    flush_early <= 1'b1;
+    @(posedge clk);
     if (!stalled || layer_order.size() != 1 || cluster_queue[0].size() == 0) begin
       fail($sformatf("%s: expected the gather to stall with %0d words open", name, GATHER_LIMIT + 1
            ));
@@ -1039,11 +1051,7 @@ module tb_hn_post;
       passed++;
     end
     $display("[%0d] %s: stalled %0d, flushing", cycle, name, stalled);
-    cmd_flush <= 1'b1;
-    @(posedge clk);
-    model_clear();
-    repeat (FLUSH_CYCLES - 1) @(posedge clk);
-    cmd_flush <= 1'b0;
+    hold_flush();
     @(posedge clk);
   endtask
 
@@ -1074,16 +1082,22 @@ module tb_hn_post;
     param_error_percent = 5;
     flush_flags_all = 1'b1;
     for (int layer = 0; layer < 4; layer++) make_layer(20, 40, 50, 0, '0, -1);
-    repeat ($urandom_range(20, 150)) @(posedge clk);
+    repeat ($urandom_range(20, 150) - 1) @(posedge clk);
+    flush_on_read <= 1'b1;
+    @(posedge clk);
     for (int waited = 0; waited < 2000 && layer_order.size() > 0; waited++) begin
       if ((post_gbuf_read_valid & gbuf_post_read_ready) != '0) break;
       @(posedge clk);
     end
-    cmd_flush <= 1'b1;
-    @(posedge clk);
-    model_clear();
-    repeat (FLUSH_CYCLES - 1) @(posedge clk);
-    cmd_flush <= 1'b0;
+
+    // Start the flush a cycle later when the wait ended without a read, because the early flush
+    // was not raised in the last cycle
+    if (!cmd_flush_next) begin
+      flush_on_read <= 1'b0;
+      flush_early   <= 1'b1;
+      @(posedge clk);
+    end
+    hold_flush();
     flush_flags_all = 1'b0;
     residual_error_percent = 0;
     param_error_percent = 0;
@@ -1163,17 +1177,29 @@ module tb_hn_post;
     next_parity = 1'b0;
   endtask
 
+  // Hold the flush for FLUSH_CYCLES cycles from this edge and empty the model. The early flush is
+  // already high, and it falls a cycle before the flush.
+  task automatic hold_flush();
+    cmd_flush <= 1'b1;
+    flush_early <= 1'b1;
+    flush_on_read <= 1'b0;
+    @(posedge clk);
+    model_clear();
+    repeat (FLUSH_CYCLES - 2) @(posedge clk);
+    flush_early <= 1'b0;
+    @(posedge clk);
+    cmd_flush <= 1'b0;
+  endtask
+
   task automatic flush_under_traffic();
     $display("[%0d] flush: traffic then flush", cycle);
     valid_percent = 80;
     ready_percent = 70;
     for (int layer = 0; layer < 4; layer++) make_layer(20, 40, 50);
-    repeat ($urandom_range(40, 400)) @(posedge clk);
-    cmd_flush <= 1'b1;
+    repeat ($urandom_range(40, 400) - 1) @(posedge clk);
+    flush_early <= 1'b1;
     @(posedge clk);
-    model_clear();
-    repeat (FLUSH_CYCLES - 1) @(posedge clk);
-    cmd_flush <= 1'b0;
+    hold_flush();
     @(posedge clk);
     if (post_cmd_cfg_ready !== 1'b1) fail("flush: configuration not ready after flush");
     else passed++;
@@ -1214,6 +1240,8 @@ module tb_hn_post;
     valid_percent = 100;
     ready_percent = 100;
     cmd_flush = 1'b0;
+    flush_early = 1'b0;
+    flush_on_read = 1'b0;
     rst_n = 1'b0;
     foreach (group_reads[group]) group_reads[group] = 0;
     foreach (group_ready_percent[group]) group_ready_percent[group] = -1;

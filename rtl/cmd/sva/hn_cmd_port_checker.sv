@@ -28,6 +28,7 @@ module hn_cmd_port_checker
     input logic                                      psum_cmd_cfg_ready,
     input hn_psum_cfg_t                              cmd_psum_cfg,
     input logic                                      cmd_flush,
+    input logic                                      cmd_flush_next,
     input logic                                      cmd_sources_stop
 );
 
@@ -91,5 +92,15 @@ module hn_cmd_port_checker
 
   c_flush :
   cover property ($rose(cmd_flush));
+
+  // Check the early flush leads the flush by exactly one cycle
+  a_flush_next :
+  assert property (cmd_flush == $past(cmd_flush_next))
+  else $error("hn_cmd: flush %b after an early flush of %b", cmd_flush, $past(cmd_flush_next));
+
+  // Check both flushes are low in reset, from its second edge
+  a_flush_reset :
+  assert property (disable iff (1'b0) !rst_n && $past(!rst_n) |-> !cmd_flush && !cmd_flush_next)
+  else $error("hn_cmd: flush in reset");
 
 endmodule

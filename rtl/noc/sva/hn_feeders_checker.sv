@@ -14,6 +14,7 @@ module hn_feeders_checker
     input logic                           feeder_cmd_done,
     input logic                           active_valid_q,
     input logic             [FEEDERS-1:0] feeder_flush_q,
+    input logic             [FEEDERS-1:0] request_flush_q,
     input logic             [FEEDERS-1:0] feeder_ecc_valid,
     input hn_gb_ecc_fault_t [FEEDERS-1:0] feeder_ecc_fault,
     input logic                           feeder_cmd_ecc_valid,
@@ -96,6 +97,11 @@ module hn_feeders_checker
   assert property (@(posedge clk) disable iff (!rst_n) flagged_live_q != '0
       |-> feeder_cmd_ecc_valid)
   else $error("hn_feeders: flagged live word not reported");
+
+  // Check every copy of the flush that masks the requests equals the flush
+  a_request_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) request_flush_q == {FEEDERS{cmd_flush}})
+  else $error("hn_feeders: request flush %b with the flush at %b", request_flush_q, cmd_flush);
 
   // Check the configuration port is closed while the feeders are in reset
   // Start at the second edge of a reset: the simulator clears a flop on an edge of the reset net, so

@@ -96,6 +96,7 @@ bind hn_feeders hn_feeders_checker #(
     .feeder_cmd_done     (feeder_cmd_done),
     .active_valid_q      (active_valid_q),
     .feeder_flush_q      (feeder_flush_q),
+    .request_flush_q     (request_flush_q),
     .feeder_ecc_valid    (feeder_ecc_valid),
     .feeder_ecc_fault    (feeder_ecc_fault),
     .feeder_cmd_ecc_valid(feeder_cmd_ecc_valid),

@@ -6,6 +6,7 @@ bind hn_post hn_post_checker #(
     .clk                  (clk),
     .rst_n                (rst_n),
     .cmd_flush            (cmd_flush),
+    .request_flush_q      (request_flush_q),
     .cmd_post_cfg_valid   (cmd_post_cfg_valid),
     .post_cmd_cfg_ready   (post_cmd_cfg_ready),
     .cfg_parity           (cmd_post_cfg.layer_parity),

@@ -8,6 +8,7 @@ module hn_post_checker
     input logic                                  clk,
     input logic                                  rst_n,
     input logic                                  cmd_flush,
+    input logic          [         MESH_DIM-1:0] request_flush_q,
     input logic                                  cmd_post_cfg_valid,
     input logic                                  post_cmd_cfg_ready,
     input logic                                  cfg_parity,
@@ -93,6 +94,11 @@ module hn_post_checker
     c_write_stall :
     cover property (post_gbuf_write_valid[group] && !gbuf_post_write_ready[group]);
   end
+
+  // Check every group's copy of the flush equals the flush
+  a_request_flush :
+  assert property (request_flush_q == {MESH_DIM{cmd_flush}})
+  else $error("hn_post: request flush %b with the flush at %b", request_flush_q, cmd_flush);
 
   // Check no input port is ready while the unit is in reset
   // Start at the second edge of a reset: the simulator clears a flop on an edge of the reset net, so
