@@ -1052,3 +1052,48 @@ range that an older one was still storing to, which the rule that only the
 oldest descriptor writes memory prevents. The fixes are in the
 specification, and ``model/README.rst`` describes both models.
 
+Registered flush mask
+=====================
+
+The feeders and post-processing mask their buffer request valids during a
+fault flush. The change moves that mask off the command processor's fault
+state. The command processor drives an early flush (``cmd_flush_next``) one
+cycle ahead of the flush, each of the two units loads it into registers of
+its own, and the request valids are masked with those registers, so every
+request reaches the buffer from registers of its own unit (see Requesters
+and arbitration in the block specification). The psum unit clears its
+request queues at the flush, and the DMA takes no flush, so neither masks a
+request and neither needs a copy. The plan was reviewed in the same way
+before its RTL was written. The reviewer found no fault in it and asked for
+one rule to be settled, which is the row below.
+
+.. list-table:: Review findings, registered flush mask
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - The early flush is decoded from the fault sequence's state and
+       count, so it leads the flush only while the stop and flush steps
+       run for fixed counts. If an input (a second fault, an abort, a write
+       response or a reset of the count) could lengthen or cut either step,
+       a unit's copy would differ from the flush for a cycle and let a
+       request through in a flush cycle or hold one back after it. A unit
+       testbench that drives only ``cmd_flush`` leaves the copies low.
+     - low (rule to settle)
+     - None needed in the fault sequence: the stop step lasts three cycles
+       and the flush 32 (``FLUSH_CYCLES``) whatever the inputs do, and the
+       fault state and the copies are reset by the same synchronized
+       reset. The command processor's port checker asserts that the flush
+       equals the early flush of the cycle before and that both are low in
+       reset, and the feeder and post-processing checkers assert that every
+       copy equals the flush. The testbenches of both units drive the early
+       flush a cycle ahead of each flush.
+     - ``test-cmd-units`` compares the two in every cycle of its fault
+       cases. ``test-cmd``, ``test-noc``, ``test-post``,
+       ``test-top-2x2-faults-fields``, ``test-top-2x2-1x1``,
+       ``test-top-2x2-random``, ``test-top-2x2-ecc-double``,
+       ``test-top-faults`` and ``test-top-faults-abort`` run with the
+       assertions (pass).

@@ -152,15 +152,20 @@ The grant is decided in the cycle of the request, from the requests of all
 ports, and the port's ready is that grant. A ready therefore arrives late in
 the cycle, after a path that starts at another unit's request registers. To
 keep that path short, every requester drives its request from registers and
-lets the ready move as little logic as possible. The psum spill writers and
-reload readers, the post-processing read ports, the DMA store reads and the
-DMA load writes hold their requests in a two-entry queue. The ready
-advances only the queue's read pointer, and the room in the queue is known
-from the start of the cycle. A post-processing write port holds its request
-in one register, and the ready reaches only that register's enables and the
-read pointers of the port's bank queues (see `Write ports`_). The DMA queues whole load beats, so its two
-write ports keep the beat order, and it answers a load a cycle after the
-buffer has taken the load's last words.
+lets the ready move as little logic as possible. The feeders and
+post-processing offer no request during a flush (`Faults and abort`_), and
+they mask the valid with copies of the flush held in registers of their own.
+The command processor gives them an early flush one cycle ahead of the flush
+to load those copies, so no signal of another unit reaches a request. The
+psum spill writers and reload readers, the post-processing read ports, the
+DMA store reads and the DMA load writes hold their requests in a two-entry
+queue. The ready advances only the queue's read pointer, and the room in the
+queue is known from the start of the cycle. A post-processing write port
+holds its request in one register, and the ready reaches only that
+register's enables and the read pointers of the port's bank queues (see
+`Write ports`_). The DMA queues whole load beats, so its two write ports
+keep the beat order, and it answers a load a cycle after the buffer has
+taken the load's last words.
 
 Error correction
 ----------------

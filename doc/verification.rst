@@ -1117,6 +1117,17 @@ taken off the activation readies at the top level, made every new top-level
 bind and every new unit check fail in the reset at the start of
 ``test-top-2x2-1x1``.
 
+The feeders and post-processing mask their buffer requests with copies of
+the flush that they load a cycle ahead from the command processor's early
+flush (Requesters and arbitration in the block specification). The command
+processor's port checker asserts ``a_flush_next``, that the flush equals
+the early flush of the cycle before, and ``a_flush_reset``, that both are
+low at each edge of a reset after its first. The checkers of the feeders
+and post-processing assert ``a_request_flush``, that every copy equals the
+flush in every cycle out of reset. These run in the unit tests and in every
+top-level test, and ``test-cmd-units`` also compares the two signals of the
+fault sequence in every cycle.
+
 ``make lint`` runs Verilator with ``-Wall`` and slang on both builds, and
 ``make elab`` runs the synthesis linter on the whole design. Both run their
 passes side by side, one per core.

@@ -97,18 +97,20 @@ if {[current_design] ne $top_design} {
 
 # Per-unit budgets
 
-# The buffer's request ports are driven by registers in every requester: the read-pointer skids
-# of the DMA (u_land.u_beat_queue, u_wdata.g_read_queue), the psum spill and reload units
-# (u_req_skid) and post-processing (u_read_slot, u_write_slot), and the feeders' issue queue
+# Every requester drives the buffer's request ports from registers of its own unit, and no input
+# port of the unit lies on the path: the read-pointer skids of the DMA (u_land.u_beat_queue,
+# u_wdata.g_read_queue), the psum spill and reload units (u_req_skid) and post-processing
+# (u_read_slot, and the request register of u_write_port), and the feeders' issue queue
 # (u_issue_queue) with its credit and row counters. Each reaches its port through the skid's
-# read-pointer mux or a few gates, and the feeders and post-processing also mask the valid with
-# the decoded fault-flush state of the command processor. In the DMA and psum layouts these ports
-# settle 17 to 23% of the period after the clock reaches the launching register. The buffer's own
-# path from a request to its ready output (bank select, then arbitration) takes most of a period,
-# so a unit layout of the buffer gives those inputs a quarter of the period instead of the default
-# share. The bank sleep requests take the same path into the grant, and the power manager drives
-# each of them from its bank state register through one compare, so they get the same share. The
-# full build has these ports inside and times the path from register to register.
+# read-pointer mux or a few gates. The feeders and post-processing mask the valid during a fault
+# flush with their own copies of the flush (request_flush_q), which load the command processor's
+# cmd_flush_next a cycle ahead. In the DMA and psum layouts these ports settle 17 to 23% of the
+# period after the clock reaches the launching register. The buffer's own path from a request to its
+# ready output (bank select, then arbitration) takes most of a period, so a unit layout of the
+# buffer gives those inputs a quarter of the period instead of the default share. The bank sleep
+# requests take the same path into the grant, and the power manager drives each of them from its
+# bank state register through one compare, so they get the same share. The full build has these
+# ports inside and times the path from register to register.
 set gbuf_request_share 0.25
 set gbuf_request_delay_max [expr {$clock_period * $gbuf_request_share}]
 set gbuf_request_pattern {^(port_req(_valid)?|power_gbuf_sleep_req)\[}

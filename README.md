@@ -109,7 +109,7 @@ The synthesis figures are the synthesis tool's own estimate before placement. Th
 
 ### Layout
 
-The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The rows of the power manager, registers, weight path, both meshes, feeders, global buffer, psum unit and cluster were measured on this revision's RTL with `make pnr-unit-<label>` for each, and in those layouts the recovery and removal checks of the asynchronous reset are on from placement to the sign-off. The rows of the DMA, command processor and post-processing were measured on the RTL of the previous release, with the recovery and removal checks off at every stage, so their reset release is not timed. This revision changed the RTL of those three units (error reports, the registers of the error correction, readies held low in reset, the descriptor tail entries and decoder streams, and the write ports' bank queues), and they have not been laid out again on their final RTL. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros. The setup and hold figures are the worst of all maximum-delay and minimum-delay checks, so they include recovery and removal where those are timed.
+The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The rows of the power manager, registers, weight path, both meshes, feeders, global buffer, psum unit and cluster were measured on this revision's RTL with `make pnr-unit-<label>` for each, and in those layouts the recovery and removal checks of the asynchronous reset are on from placement to the sign-off. The rows of the DMA, command processor and post-processing were measured on the RTL of the previous release, with the recovery and removal checks off at every stage, so their reset release is not timed. This revision changed the RTL of those three units (error reports, the registers of the error correction, readies held low in reset, the descriptor tail entries and decoder streams, and the write ports' bank queues), and they have not been laid out again on their final RTL. The feeders' row also predates the registered flush mask, with which the feeders and post-processing load their own copies of the flush from the command processor's early flush (one input and one register per feeder more in the feeders), and the feeders have not been laid out again since. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros. The setup and hold figures are the worst of all maximum-delay and minimum-delay checks, so they include recovery and removal where those are timed.
 
 | Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Recovery / removal, slow | Setup / hold, fast | Recovery / removal, fast | Equivalent | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
