@@ -108,6 +108,47 @@ module hn_tb_axi_checker
   a_r_resp :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> s_axil_rresp != 2'b01);
 
+  // Pair write data bursts with write addresses in order, whichever comes first. AXI4 lets write
+  // data lead its address (IHI 0022, section A3.3.1), so WLAST is checked once the length is known.
+  int aw_lengths[$];
+  int w_lengths[$];
+  int w_open_beats;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_lengths.delete();
+      w_lengths.delete();
+      w_open_beats = 0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) aw_lengths.push_back(int'(m_axi_awlen) + 1);
+      if (m_axi_wvalid && m_axi_wready) begin
+        w_open_beats++;
+        if (m_axi_wlast) begin
+          w_lengths.push_back(w_open_beats);
+          w_open_beats = 0;
+        end
+      end
+
+      // Match closed data bursts with their addresses
+      while (aw_lengths.size() > 0 && w_lengths.size() > 0) begin
+        int beats;
+        int length;
+        beats  = w_lengths.pop_front();
+        length = aw_lengths.pop_front();
+        a_wlast_length :
+        assert (beats == length)
+        else $error("write data burst of %0d beats for an address of %0d beats", beats, length);
+      end
+
+      // An open data burst whose address is known ends no later than its last beat
+      if (w_lengths.size() == 0 && aw_lengths.size() > 0) begin
+        a_wlast_missing :
+        assert (w_open_beats < aw_lengths[0])
+        else $error("no WLAST on beat %0d of a %0d-beat write burst", w_open_beats, aw_lengths[0]);
+      end
+    end
+  end
+
   // Known handshakes out of reset
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -53,14 +53,22 @@ module hn_tb_axi_mem
     int beat;
     longint ready_cycle;
     bit [1:0] resp;
+    bit random_data;
     bit ordered;
     longint unsigned after;
     int after_count;
   } burst_t;
 
+  typedef struct {
+    bit [AXI_DATA_W-1:0] data;
+    bit [AXI_STRB_W-1:0] strb;
+    bit last;
+  } write_beat_t;
+
   burst_t reads[$];
   burst_t writes[$];
   burst_t responses[$];
+  write_beat_t early[$];
   int read_current;
   int read_previous;
   int response_current;
@@ -142,6 +150,7 @@ module hn_tb_axi_mem
       reads.delete();
       writes.delete();
       responses.delete();
+      early.delete();
       read_current = -1;
       read_previous = -1;
       response_current = -1;
@@ -159,6 +168,8 @@ module hn_tb_axi_mem
       cycle = 0;
     end else begin
       hn_tb_axi_knobs knobs;
+      hn_tb_error_rule rule;
+      bit beat_taken;
       bit r_free;
       bit b_free;
       knobs = hn_tb_globals::knobs;
@@ -182,7 +193,9 @@ module hn_tb_axi_mem
         if (knobs.fixed_read_latency > 0) burst.ready_cycle = cycle + knobs.fixed_read_latency - 1;
         if (knobs.slow_cycles(1'b0, araddr, int'(arlen)) > 0)
           burst.ready_cycle = cycle + knobs.slow_cycles(1'b0, araddr, int'(arlen));
-        burst.resp = knobs.burst_resp(1'b0, araddr);
+        rule = knobs.burst_rule(1'b0, araddr);
+        burst.resp = rule == null ? 2'b00 : rule.resp;
+        burst.random_data = rule != null && rule.random_data;
         burst.ordered = knobs.order_rule(araddr, burst.after, burst.after_count);
         reads.push_back(burst);
         if (knobs.log_enable) begin
@@ -269,7 +282,12 @@ module hn_tb_axi_mem
           end
           rvalid <= 1'b1;
           rid <= AXI_ID_W'(reads[pick].id);
-          rdata <= read_beat((reads[pick].address & ~64'(15)) + 16 * reads[pick].beat);
+          if (reads[pick].random_data) begin
+            rdata <= {rng.next64(), rng.next64()};
+            knobs.random_read_beats++;
+          end else begin
+            rdata <= read_beat((reads[pick].address & ~64'(15)) + 16 * reads[pick].beat);
+          end
           rresp <= reads[pick].resp;
           rlast <= reads[pick].beat == reads[pick].len;
         end
@@ -308,54 +326,71 @@ module hn_tb_axi_mem
         end
       end
 
-      // Take a write beat for the oldest burst
+      // Take a write beat; ahead of its address it waits in the early queue
+      beat_taken = 1'b0;
       if (wvalid && wready) begin
-        longint unsigned beat_address;
+        write_beat_t beat;
         knobs.write_beats++;
-        if (writes.size() == 0) begin
+        if (writes.size() == 0 && !knobs.w_before_aw) begin
           protocol_error("write beat without a burst");
         end else begin
-          beat_address = (writes[0].address & ~64'(15)) + 16 * writes[0].beat;
-          if (wlast != (writes[0].beat == writes[0].len)) begin
-            protocol_error($sformatf(
-                           "WLAST %0d on beat %0d of %0d at %h",
-                           wlast,
-                           writes[0].beat,
-                           writes[0].len + 1,
-                           writes[0].address
-                           ));
-          end
-          if (writes[0].beat == 0) begin
-            for (int i = 0; i < int'(writes[0].address % 16); i++) begin
-              if (wstrb[i])
-                protocol_error($sformatf("strobe below the start address %h", writes[0].address));
-            end
-          end
-          if (writes[0].resp == 2'b00) begin
-            for (int i = 0; i < AXI_BEAT_BYTES; i++) begin
-              if (wstrb[i]) begin
-                if (knobs.check_windows && !knobs.in_window(beat_address + i)) begin
-                  knobs.stray_writes++;
-                  if (knobs.stray_writes <= 8)
-                    $display("AXI STRAY WRITE at %h cycle %0d", beat_address + i, cycle);
-                end
-                hn_tb_globals::memory.write8(beat_address + i, wdata[8*i+:8]);
-              end
-            end
-          end
-          writes[0].beat++;
-          if (writes[0].beat > writes[0].len) begin
-            burst_t done;
-            done = writes[0];
-            done.ready_cycle = cycle + rng.range(0, knobs.write_latency_max) +
-                knobs.slow_cycles(1'b1, done.address, done.len);
-            responses.push_back(done);
-            writes.delete(0);
-          end
+          beat.data = wdata;
+          beat.strb = wstrb;
+          beat.last = wlast;
+          early.push_back(beat);
+          beat_taken = 1'b1;
         end
       end
+
+      // Pair the waiting beats with the bursts in address order
+      while (early.size() > 0 && writes.size() > 0) begin
+        write_beat_t beat;
+        longint unsigned beat_address;
+        beat = early.pop_front();
+        beat_address = (writes[0].address & ~64'(15)) + 16 * writes[0].beat;
+        if (beat.last != (writes[0].beat == writes[0].len)) begin
+          protocol_error($sformatf(
+                         "WLAST %0d on beat %0d of %0d at %h",
+                         beat.last,
+                         writes[0].beat,
+                         writes[0].len + 1,
+                         writes[0].address
+                         ));
+        end
+        if (writes[0].beat == 0) begin
+          for (int i = 0; i < int'(writes[0].address % 16); i++) begin
+            if (beat.strb[i])
+              protocol_error($sformatf("strobe below the start address %h", writes[0].address));
+          end
+        end
+        if (writes[0].resp == 2'b00) begin
+          for (int i = 0; i < AXI_BEAT_BYTES; i++) begin
+            if (beat.strb[i]) begin
+              if (knobs.check_windows && !knobs.in_window(beat_address + i)) begin
+                knobs.stray_writes++;
+                if (knobs.stray_writes <= 8)
+                  $display("AXI STRAY WRITE at %h cycle %0d", beat_address + i, cycle);
+              end
+              hn_tb_globals::memory.write8(beat_address + i, beat.data[8*i+:8]);
+            end
+          end
+        end
+        writes[0].beat++;
+        if (writes[0].beat > writes[0].len) begin
+          burst_t done;
+          done = writes[0];
+          done.ready_cycle = cycle + rng.range(knobs.write_latency_min, knobs.write_latency_max) +
+              knobs.slow_cycles(1'b1, done.address, done.len);
+          responses.push_back(done);
+          writes.delete(0);
+        end
+      end
+      if (beat_taken && early.size() > 0) knobs.early_write_beats++;
       awready <= rng.chance(knobs.aw_ready_percent) && !holding();
-      wready  <= (writes.size() > 0) && rng.chance(knobs.w_ready_percent) && !holding();
+      if (knobs.w_before_aw)
+        wready <= early.size() < knobs.early_write_depth && rng.chance(knobs.w_ready_percent) &&
+            !holding();
+      else wready <= (writes.size() > 0) && rng.chance(knobs.w_ready_percent) && !holding();
 
       // Write responses, in order per ID
       b_free = !bvalid;

@@ -94,6 +94,7 @@ package hn_tb_base_pkg;
     longint unsigned address_high;
     int skip;
     bit [1:0] resp;
+    bit random_data;
     int remaining;
     longint unsigned hit_address[$];
   endclass
@@ -128,6 +129,7 @@ package hn_tb_base_pkg;
   class hn_tb_axi_knobs;
     int read_latency_min = 1;
     int read_latency_max = 20;
+    int write_latency_min = 0;
     int write_latency_max = 10;
     int ar_ready_percent = 100;
     int aw_ready_percent = 100;
@@ -136,6 +138,11 @@ package hn_tb_base_pkg;
     int b_valid_percent = 100;
     bit interleave = 1;
     hn_tb_error_rule rules[$];
+
+    // Take write data ahead of its address, as AXI4 lets a subordinate do, holding up to
+    // early_write_depth beats and pairing them with addresses in order
+    bit w_before_aw;
+    int early_write_depth = 64;
 
     // Statistics
     longint read_bursts;
@@ -147,6 +154,8 @@ package hn_tb_base_pkg;
     int interleave_events;
     int protocol_errors;
     int stray_writes;
+    longint early_write_beats;
+    longint random_read_beats;
 
     // Bus event logs, kept while log_enable is set
     bit log_enable;
@@ -205,7 +214,9 @@ package hn_tb_base_pkg;
     function void set_quiet();
       read_latency_min  = 1;
       read_latency_max  = 4;
+      write_latency_min = 0;
       write_latency_max = 2;
+      w_before_aw       = 1'b0;
       ar_ready_percent  = 100;
       aw_ready_percent  = 100;
       w_ready_percent   = 100;
@@ -217,7 +228,9 @@ package hn_tb_base_pkg;
     function void set_stress(int latency_max);
       read_latency_min = 1;
       read_latency_max = latency_max;
+      write_latency_min = 0;
       write_latency_max = latency_max / 2 + 1;
+      w_before_aw = 1'b0;
       ar_ready_percent = 60;
       aw_ready_percent = 60;
       w_ready_percent = 70;
@@ -384,8 +397,8 @@ package hn_tb_base_pkg;
       return rule;
     endfunction
 
-    // Return the response for a new burst and consume a matching rule
-    function bit [1:0] burst_resp(bit is_write, longint unsigned address);
+    // Consume the rule that matches a new burst, or return null
+    function hn_tb_error_rule burst_rule(bit is_write, longint unsigned address);
       foreach (rules[i]) begin
         if (rules[i].is_write == is_write && rules[i].remaining > 0 &&
             address >= rules[i].address_low && address < rules[i].address_high) begin
@@ -394,11 +407,156 @@ package hn_tb_base_pkg;
           end else begin
             rules[i].remaining--;
             rules[i].hit_address.push_back(address);
-            return rules[i].resp;
+            return rules[i];
           end
         end
       end
-      return 2'b00;
+      return null;
+    endfunction
+
+    // Return the response for a new burst and consume a matching rule
+    function bit [1:0] burst_resp(bit is_write, longint unsigned address);
+      hn_tb_error_rule rule;
+      rule = burst_rule(is_write, address);
+      return rule == null ? 2'b00 : rule.resp;
+    endfunction
+  endclass
+
+  // Write order across descriptors. For every descriptor with a record, no store, semaphore write
+  // or record of a younger descriptor may raise its write address before the record's write
+  // response. Tests name each descriptor's write ranges in descriptor order; a write to the
+  // completion queue is the next expected record.
+  class hn_tb_write_order;
+    bit enabled;
+    longint unsigned queue_low;
+    longint unsigned queue_high;
+    bit has_record[$];
+    bit record_answered[$];
+    int record_owner[$];
+    int records_seen;
+    longint unsigned range_low[$];
+    longint unsigned range_high[$];
+    int range_owner[$];
+    string range_kind[$];
+    int id_owner[int];
+    bit id_record[int];
+
+    // Results
+    longint writes_checked;
+    int violations;
+    int reported;
+    string first_violation;
+
+    // Watch a new run of descriptors whose records go to [low, high)
+    function void start(longint unsigned low, longint unsigned high);
+      has_record.delete();
+      record_answered.delete();
+      record_owner.delete();
+      range_low.delete();
+      range_high.delete();
+      range_owner.delete();
+      range_kind.delete();
+      id_owner.delete();
+      id_record.delete();
+      queue_low = low;
+      queue_high = high;
+      records_seen = 0;
+      writes_checked = 0;
+      violations = 0;
+      reported = 0;
+      first_violation = "";
+      enabled = 1'b1;
+    endfunction
+
+    function void stop();
+      enabled = 1'b0;
+    endfunction
+
+    // Append the next descriptor; a job's last descriptor always has a record
+    function int add_descriptor(bit record);
+      int index;
+      index = has_record.size();
+      has_record.push_back(record);
+      record_answered.push_back(1'b0);
+      if (record) record_owner.push_back(index);
+      return index;
+    endfunction
+
+    function void add_write(int owner, string kind, longint unsigned low, longint unsigned high);
+      range_low.push_back(low);
+      range_high.push_back(high);
+      range_owner.push_back(owner);
+      range_kind.push_back(kind);
+    endfunction
+
+    // Oldest descriptor with a record that is still unanswered, or -1
+    function int oldest_waiting();
+      foreach (has_record[i]) if (has_record[i] && !record_answered[i]) return i;
+      return -1;
+    endfunction
+
+    // A write address raised for the first time; the burst covers whole beats, so a semaphore
+    // write is found by the beat that holds its word
+    function void write_address(int id, longint unsigned address, int len, longint now);
+      longint unsigned first;
+      longint unsigned last;
+      int owner;
+      int waiting;
+      bit is_record;
+      string kind;
+      if (!enabled) return;
+      first = address & ~64'(15);
+      last = first + 16 * (len + 1);
+      owner = -1;
+      is_record = 1'b0;
+      if (first < queue_high && queue_low < last) begin
+        is_record = 1'b1;
+        kind = $sformatf("record %0d", records_seen);
+        if (records_seen < record_owner.size()) owner = record_owner[records_seen];
+        else report($sformatf("record %0d at %h with no descriptor left to own it, cycle %0d",
+                              records_seen, address, now));
+        records_seen++;
+      end else begin
+        foreach (range_low[i]) begin
+          if (first < range_high[i] && range_low[i] < last) begin
+            owner = range_owner[i];
+            kind  = range_kind[i];
+            break;
+          end
+        end
+      end
+      if (owner < 0) return;
+      writes_checked++;
+      id_owner[id]  = owner;
+      id_record[id] = is_record;
+      waiting = oldest_waiting();
+      if (waiting >= 0 && waiting < owner) begin
+        report($sformatf(
+               "descriptor %0d %s write at %h raised at cycle %0d before the record of descriptor %0d was answered",
+               owner, kind, address, now, waiting));
+      end
+    endfunction
+
+    function void write_response(int id);
+      if (!enabled || !id_owner.exists(id)) return;
+      if (id_record[id]) record_answered[id_owner[id]] = 1'b1;
+      id_owner.delete(id);
+      id_record.delete(id);
+    endfunction
+
+    function void report(string text);
+      violations++;
+      if (first_violation == "") first_violation = text;
+      if (reported < 8) $display("WRITE ORDER ERROR: %s", text);
+      reported++;
+    endfunction
+
+    // Records named by the descriptors and not yet answered
+    function int records_unanswered();
+      int count;
+      count = 0;
+      foreach (has_record[i]) if (has_record[i] && !record_answered[i]) count++;
+      return count;
     endfunction
   endclass
 
@@ -626,6 +784,7 @@ package hn_tb_base_pkg;
     static hn_tb_memory memory;
     static hn_tb_axi_knobs knobs;
     static hn_tb_flit_board flits;
+    static hn_tb_write_order write_order;
     static longint cycle;
     static hn_tb_probe_counts probes[$];
 

@@ -180,6 +180,19 @@ module tb_hn_top;
       .rlast  (m_axi_rlast)
   );
 
+  hn_tb_write_order_monitor u_write_order (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .bid    (m_axi_bid)
+  );
+
   // Stop a test that runs past its cycle budget
   always @(posedge clk) begin
     cycle <= cycle + 1;

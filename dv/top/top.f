@@ -11,6 +11,7 @@ dv/tb/hn_tb_env_pkg.sv
 dv/tb/hn_tb_directed_pkg.sv
 dv/tb/hn_tb_axi_mem.sv
 dv/tb/hn_tb_axi_checker.sv
+dv/tb/hn_tb_write_order_monitor.sv
 dv/tb/hn_tb_pe_monitor.sv
 dv/tb/hn_tb_probe.sv
 dv/tb/hn_tb_cluster_probe.sv
