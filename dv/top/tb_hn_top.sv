@@ -1115,6 +1115,7 @@ module tb_hn_top;
   `include "tb_hn_top_gate.svh"
   `include "tb_hn_top_ecc.svh"
   `include "tb_hn_top_cmd.svh"
+  `include "tb_hn_top_dma.svh"
 
   initial begin
     longint unsigned seed;
@@ -1165,6 +1166,10 @@ module tb_hn_top;
       "cmd_younger_fault": cycle_limit = 400000;
       "cmd_younger_abort": cycle_limit = 400000;
       "cmd_weight_backlog": cycle_limit = 600000;
+      "cmd_record_hold": cycle_limit = 100000;
+      "cmd_record_order": cycle_limit = 300000;
+      "cmd_fetch_error": cycle_limit = 200000;
+      "dma_wdata_first": cycle_limit = 100000;
       default: cycle_limit = 100000;
     endcase
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
@@ -1229,6 +1234,10 @@ module tb_hn_top;
       "cmd_younger_fault": test_cmd_younger_fault();
       "cmd_younger_abort": test_cmd_younger_abort();
       "cmd_weight_backlog": test_cmd_weight_backlog();
+      "cmd_record_hold": test_cmd_record_hold();
+      "cmd_record_order": test_cmd_record_order();
+      "cmd_fetch_error": test_cmd_fetch_error();
+      "dma_wdata_first": test_dma_wdata_first();
 `ifndef HN_GATE_SIM
       "ecc_single": test_ecc_single();
       "ecc_double": test_ecc_double();

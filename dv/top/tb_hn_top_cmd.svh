@@ -728,3 +728,543 @@ task automatic test_cmd_weight_backlog();
   env.check_counters("weight backlog");
   check_axil("cmd weight backlog");
 endtask
+
+// Transfer-only descriptor: a contiguous load into a region, and a store of the region's first
+// words as runs of run_bytes at a stride
+typedef struct {
+  longint unsigned source;
+  longint unsigned area;
+  int words;
+  hn_region_t region;
+  bit load;
+  bit store;
+  bit record;
+  bit sem_signal;
+  longint unsigned sem_address;
+  bit [31:0] sem_value;
+  int runs;
+  int run_bytes;
+  int stride;
+} cmd_xfer_t;
+
+localparam int CMD_XFER_FIRST_ROW = 1024;
+localparam bit [7:0] CMD_AREA_FILL = 8'hEE;
+localparam bit [7:0] CMD_SEM_FILL = 8'h5A;
+
+int cmd_xfer_row = CMD_XFER_FIRST_ROW;
+longint unsigned cmd_sem_page;
+int cmd_sem_count;
+
+// Take memory for a buffer of bytes on a page of its own
+function automatic longint unsigned cmd_alloc(int bytes);
+  longint unsigned address;
+  address = (env.arena + 4095) & ~64'(4095);
+  env.arena = address + bytes + 4096;
+  return address;
+endfunction
+
+// Region over all eight banks in the rows above the layers' regions
+function automatic hn_region_t cmd_xfer_region(int words);
+  hn_region_t region;
+  int rows;
+  rows = (words + 7) / 8;
+  if (cmd_xfer_row + rows > GB_ROWS) cmd_xfer_row = CMD_XFER_FIRST_ROW;
+  region = '0;
+  region.bank_log2 = 2'd3;
+  region.base_row = GB_ROW_W'(cmd_xfer_row);
+  region.row_count = 12'(rows);
+  cmd_xfer_row += rows;
+  return region;
+endfunction
+
+// Store area of a transfer, filled so that stray and missing bytes show
+function automatic void cmd_place_area(inout cmd_xfer_t x, input int offset);
+  int span;
+  span = (x.runs - 1) * x.stride + x.run_bytes;
+  x.area = cmd_alloc(span + 64) + offset;
+  env.memory.poison(x.area - 32, span + 64, CMD_AREA_FILL);
+  env.knobs.add_window(x.area, x.area + span);
+endfunction
+
+// Load of random words, stored back contiguously or as runs at a stride
+function automatic cmd_xfer_t cmd_new_xfer(int words, bit store, int runs, int run_bytes,
+                                          int stride, int offset);
+  cmd_xfer_t x;
+  x.words = words;
+  x.load = 1'b1;
+  x.store = store;
+  x.record = 1'b0;
+  x.sem_signal = 1'b0;
+  x.sem_address = 0;
+  x.sem_value = 0;
+  x.runs = store ? runs : 0;
+  x.run_bytes = run_bytes;
+  x.stride = stride;
+  x.region = cmd_xfer_region(words);
+  x.source = cmd_alloc(words * 8) + 8 * env.rng.range(0, 63);
+  for (int i = 0; i < words * 8; i++) env.memory.write8(x.source + i, 8'(env.rng.next32()));
+  x.area = 0;
+  if (store) cmd_place_area(x, offset);
+  return x;
+endfunction
+
+// Give a descriptor a semaphore signal to a word of its own
+function automatic void cmd_add_signal(output bit sem_signal, output longint unsigned address,
+                                       output bit [31:0] value);
+  if (cmd_sem_page == 0 || cmd_sem_count == 64) begin
+    cmd_sem_page  = cmd_alloc(4096);
+    cmd_sem_count = 0;
+    env.memory.poison(cmd_sem_page, 4096, CMD_SEM_FILL);
+  end
+  sem_signal = 1'b1;
+  address = cmd_sem_page + 64 * cmd_sem_count + 4 * env.rng.range(0, 15);
+  value = env.rng.next32();
+  cmd_sem_count++;
+  env.knobs.add_window(address, address + 4);
+endfunction
+
+function automatic void cmd_xfer_descriptor(cmd_xfer_t x, ref bit [7:0] d[]);
+  hn_desc_flags_t flags;
+  hn_xfer_t xfer;
+  d = new[DESC_BYTES];
+  foreach (d[i]) d[i] = 8'h00;
+  flags = '0;
+  flags.magic = DESC_MAGIC;
+  flags.load_input = x.load;
+  flags.store = x.store;
+  flags.record = x.record;
+  flags.sem_signal = x.sem_signal;
+  hn_tb_put(d, DESC_OFF_FLAGS, 1024'(flags), 4);
+  if (x.load) begin
+    xfer = '0;
+    xfer.address = x.source;
+    xfer.region = x.region;
+    xfer.run_bytes = 16'(x.words * 8);
+    xfer.count1 = 1;
+    xfer.count2 = 1;
+    xfer.count3 = 1;
+    hn_tb_put(d, DESC_OFF_XFER_INPUT, 1024'(xfer), DESC_XFER_BYTES);
+  end
+  if (x.store) begin
+    xfer = '0;
+    xfer.address = x.area;
+    xfer.region = x.region;
+    xfer.run_bytes = 16'(x.run_bytes);
+    xfer.count1 = 16'(x.runs);
+    xfer.stride1 = 32'(x.stride);
+    xfer.count2 = 1;
+    xfer.count3 = 1;
+    hn_tb_put(d, DESC_OFF_XFER_STORE, 1024'(xfer), DESC_XFER_BYTES);
+  end
+  if (x.sem_signal) begin
+    hn_tb_put(d, DESC_OFF_SEM_SIGNAL_VALUE, 1024'(x.sem_value), 4);
+    hn_tb_put(d, DESC_OFF_SEM_SIGNAL_ADDR, 1024'(x.sem_address), 8);
+  end
+endfunction
+
+// Append a transfer's descriptor and name its writes to the order monitor
+function automatic void cmd_put_xfer(cmd_xfer_t x, bit last);
+  bit [7:0] d[];
+  int owner;
+  cmd_xfer_descriptor(x, d);
+  env.put_descriptor(d);
+  owner = env.order.add_descriptor(x.record || last);
+  if (x.store)
+    env.order.add_write(owner, "store", x.area, x.area + (x.runs - 1) * x.stride + x.run_bytes);
+  if (x.sem_signal) env.order.add_write(owner, "semaphore", x.sem_address, x.sem_address + 4);
+endfunction
+
+// Append a layer, with a semaphore signal when asked, and name its writes to the order monitor
+function automatic void cmd_put_layer(hn_tb_conv_case layer_case, bit signal,
+                                      longint unsigned sem_address, bit [31:0] sem_value,
+                                      bit last);
+  bit [7:0] d[];
+  hn_desc_flags_t flags;
+  int owner;
+  env.prepare_place(layer_case, 0, 1'b0);
+  layer_case.write_memory(env.memory);
+  layer_case.build_descriptor(d);
+  if (signal) begin
+    flags = hn_desc_flags_t'(sys_get(d, DESC_OFF_FLAGS, 4));
+    flags.sem_signal = 1'b1;
+    hn_tb_put(d, DESC_OFF_FLAGS, 1024'(flags), 4);
+    hn_tb_put(d, DESC_OFF_SEM_SIGNAL_VALUE, 1024'(sem_value), 4);
+    hn_tb_put(d, DESC_OFF_SEM_SIGNAL_ADDR, 1024'(sem_address), 8);
+  end
+  env.check_mapping(layer_case, d);
+  env.put_descriptor(d);
+  env.knobs.add_window(layer_case.output_address, sys_output_end(layer_case));
+  layer_case.dump($sformatf("%s/%s.txt", env.dump_dir, layer_case.name));
+  env.dumps++;
+  layer_case.predict_flits(env.flits);
+  owner = env.order.add_descriptor(layer_case.record || last);
+  env.order.add_write(owner, "store", layer_case.output_address, sys_output_end(layer_case));
+  if (signal) env.order.add_write(owner, "semaphore", sem_address, sem_address + 4);
+endfunction
+
+// Compare every stored run with the words loaded into the region, and the gaps with the fill
+function automatic void cmd_check_xfer(cmd_xfer_t x, string what);
+  int errors;
+  int first;
+  int span;
+  int pitch;
+  errors = 0;
+  first  = -1;
+  span   = (x.runs - 1) * x.stride + x.run_bytes;
+  pitch  = x.stride > 0 ? x.stride : x.run_bytes;
+  for (int k = 0; k < span + 64; k++) begin
+    bit [7:0] seen;
+    bit [7:0] expected;
+    int offset;
+    int run;
+    int position;
+    offset = k - 32;
+    run = offset >= 0 ? offset / pitch : -1;
+    position = offset - run * pitch;
+    expected = CMD_AREA_FILL;
+    if (offset >= 0 && run < x.runs && position < x.run_bytes)
+      expected = env.memory.read8(x.source + run * x.run_bytes + position);
+    seen = env.memory.read8(x.area - 32 + k);
+    if (seen != expected) begin
+      if (first < 0) first = offset;
+      errors++;
+    end
+  end
+  env.check(errors == 0, $sformatf(
+            "%s: %0d stored bytes at %h exact, fill around them kept (%0d wrong, first at offset %0d)",
+            what, x.runs * x.run_bytes, x.area, errors, first));
+endfunction
+
+// Check that a store area still holds its fill
+function automatic void cmd_check_untouched(cmd_xfer_t x, string what);
+  int errors;
+  int span;
+  errors = 0;
+  span = (x.runs - 1) * x.stride + x.run_bytes;
+  for (int k = 0; k < span + 64; k++)
+    if (env.memory.read8(x.area - 32 + k) != CMD_AREA_FILL) errors++;
+  env.check(errors == 0, $sformatf("%s: store area at %h keeps its fill (%0d bytes changed)", what,
+                                   x.area, errors));
+endfunction
+
+function automatic void cmd_check_signal(longint unsigned address, bit [31:0] value, string what);
+  bit [31:0] seen;
+  seen = env.memory.read32(address);
+  env.check(seen == value && env.memory.read32(address - 4) == {4{CMD_SEM_FILL}} &&
+                env.memory.read32(address + 4) == {4{CMD_SEM_FILL}}, $sformatf(
+            "%s: semaphore word at %h reads %h, expected %h, neighbours kept", what, address,
+            seen, value));
+endfunction
+
+// Write bursts that a contiguous store of bytes at an address is cut into
+function automatic int cmd_write_bursts(longint unsigned address, int bytes);
+  longint unsigned first;
+  longint unsigned last;
+  first = address & ~64'(15);
+  last  = (address + bytes - 1) & ~64'(15);
+  return int'((last >> 9) - (first >> 9)) + 1;
+endfunction
+
+// Memory latency from address to first beat and from last beat to response
+function automatic void cmd_latency(int read_low, int read_high, int write_low, int write_high);
+  env.knobs.read_latency_min  = read_low;
+  env.knobs.read_latency_max  = read_high;
+  env.knobs.write_latency_min = write_low;
+  env.knobs.write_latency_max = write_high;
+endfunction
+
+// Check the order monitor and stop it
+function automatic void cmd_check_order_monitor(string what);
+  env.check(env.order.violations == 0 && env.order.writes_checked > 0, $sformatf(
+            "%s: no younger store, semaphore or record write before an older record's response (%0d of %0d writes early%s%s)",
+            what, env.order.violations, env.order.writes_checked,
+            env.order.violations > 0 ? ", first: " : "", env.order.first_violation));
+  env.check(env.order.records_unanswered() == 0, $sformatf(
+            "%s: every record named by the descriptors answered (%0d not)", what,
+            env.order.records_unanswered()));
+  env.order.stop();
+endfunction
+
+// Test: a record that waits for a full completion queue holds every younger write
+task automatic test_cmd_record_hold();
+  cmd_xfer_t fill;
+  cmd_xfer_t first;
+  cmd_xfer_t second;
+  hn_tb_record_expect_t expected[$];
+  hn_record_t record;
+  bit [31:0] tail;
+  bit reached;
+  longint unsigned queue_end;
+  longint second_end;
+  int first_bytes;
+  int first_bursts;
+  int waited;
+  env.knobs.set_quiet();
+  cmd_latency(8, 30, 8, 30);
+  env.configure(8, 1);
+  env.knobs.log_enable = 1'b1;
+  queue_end = env.cq_base + env.cq_size * RECORD_BYTES;
+  env.order.start(env.cq_base, queue_end);
+
+  // Fill the one-entry completion queue with the record of a load, and leave CQ_HEAD
+  fill = cmd_new_xfer(96, 1'b0, 0, 0, 0, 0);
+  fill.record = 1'b1;
+  cmd_put_xfer(fill, 1'b1);
+  env.doorbell();
+  env.wait_records(1, 20000, reached);
+  env.check(reached, "record hold: the first job's record fills the queue");
+  record = env.record_at(0);
+  env.check(record.kind == RECORD_COMPLETION && record.job == 0 && record.ring_index == 0,
+            $sformatf("record hold: first record kind %0d job %0d ring %0d", record.kind,
+                      record.job, record.ring_index));
+
+  // D0 loads and stores to area A with a record, D1 stores the filled region to area B,
+  // signals, and ends the job
+  first = cmd_new_xfer(128, 1'b1, 1, 128 * 8, 0, 16 * env.rng.range(0, 15));
+  first.record = 1'b1;
+  second = fill;
+  second.load = 1'b0;
+  second.store = 1'b1;
+  second.record = 1'b0;
+  second.runs = 1;
+  second.run_bytes = fill.words * 8;
+  cmd_place_area(second, 256);
+  cmd_add_signal(second.sem_signal, second.sem_address, second.sem_value);
+  cmd_put_xfer(first, 1'b0);
+  cmd_put_xfer(second, 1'b1);
+  second_end = second.area + second.run_bytes;
+  first_bytes = first.run_bytes;
+  first_bursts = cmd_write_bursts(first.area, first_bytes);
+  $display("record hold: D0 stores %0d bytes to %h in %0d bursts, D1 stores %0d bytes to %h and signals %h",
+           first_bytes, first.area, first_bursts, second.run_bytes, second.area,
+           second.sem_address);
+  env.knobs.clear_logs();
+  env.doorbell();
+
+  // Wait for D0's store to be answered, then hold the queue full for 3,000 cycles
+  waited = 0;
+  while (env.knobs.event_count(2, first.area, first.area + first_bytes) < first_bursts &&
+         waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  env.check(waited < 20000, $sformatf("record hold: D0's %0d store bursts answered", first_bursts));
+  repeat (3000) @(posedge clk);
+  env.axil.read_ok(REG_CQ_TAIL, tail);
+  env.check(tail[15:0] == 16'd1, $sformatf("record hold: CQ_TAIL %0d while the queue is full",
+                                           tail[15:0]));
+  env.check(env.knobs.event_count(1, second.area, second_end) == 0 &&
+            env.knobs.event_count(1, second.sem_address, second.sem_address + 4) == 0 &&
+            env.knobs.event_count(1, env.cq_base, queue_end) == 0, $sformatf(
+            "record hold: D1 wrote nothing while D0's record waited (%0d store bursts, %0d semaphore writes, %0d records)",
+            env.knobs.event_count(1, second.area, second_end),
+            env.knobs.event_count(1, second.sem_address, second.sem_address + 4),
+            env.knobs.event_count(1, env.cq_base, queue_end)));
+
+  // Free the entry twice, one record at a time
+  expected.push_back(env.completion(0, 0, 1));
+  env.check_records(expected, "record hold: first job");
+  expected.delete();
+  env.wait_records(1, 20000, reached);
+  env.check(reached, "record hold: D0's record after CQ_HEAD moved");
+  expected.push_back(env.completion(1, 1, 1));
+  env.check_records(expected, "record hold: D0");
+  expected.delete();
+  env.next_job = 2;
+  expected.push_back(env.completion(1, 2, 2));
+  sys_finish(expected, 20000, "record hold: D1");
+  cmd_check_xfer(first, "record hold: D0");
+  cmd_check_xfer(second, "record hold: D1");
+  cmd_check_signal(second.sem_address, second.sem_value, "record hold: D1");
+  cmd_check_order_monitor("record hold");
+  env.check_bus("record hold");
+  env.check_flits("record hold");
+  sys_clean_job("cmd_record_hold_clean");
+  check_axil("cmd record hold");
+endtask
+
+// Test: records of a long job against the writes of younger descriptors under slow responses
+task automatic test_cmd_record_order();
+  // Kind (0 layer, 1 transfer), record and semaphore signal of each descriptor
+  int plan[14][3] = '{
+      '{0, 0, 0},
+      '{1, 1, 0},
+      '{0, 1, 1},
+      '{1, 0, 1},
+      '{0, 1, 0},
+      '{1, 1, 1},
+      '{1, 0, 0},
+      '{0, 0, 1},
+      '{1, 1, 0},
+      '{0, 1, 0},
+      '{1, 0, 1},
+      '{0, 1, 1},
+      '{1, 1, 0},
+      '{0, 0, 0}
+  };
+  hn_tb_conv_case layers[$];
+  cmd_xfer_t transfers[$];
+  hn_tb_record_expect_t expected[$];
+  longint unsigned signal_address[$];
+  bit [31:0] signal_value[$];
+  int first_index;
+  int count;
+  env.knobs.set_quiet();
+  cmd_latency(8, 30, 150, 400);
+  env.configure(16, 16);
+  env.knobs.log_enable = 1'b1;
+  env.order.start(env.cq_base, env.cq_base + env.cq_size * RECORD_BYTES);
+  first_index = env.ring_tail;
+  count = 0;
+  foreach (plan[i]) begin
+    bit last;
+    bit signal;
+    longint unsigned address;
+    bit [31:0] value;
+    last = i == 13;
+    signal = 1'b0;
+    address = 0;
+    value = 0;
+    if (plan[i][2] != 0) cmd_add_signal(signal, address, value);
+    if (signal) begin
+      signal_address.push_back(address);
+      signal_value.push_back(value);
+    end
+    if (plan[i][0] == 0) begin
+      hn_tb_conv_case layer_case;
+      layer_case = cmd_case($sformatf("cmd_record_order_%0d", i), 2, 2);
+      layer_case.record = plan[i][1] != 0;
+      cmd_put_layer(layer_case, signal, address, value, last);
+      layers.push_back(layer_case);
+      $display("record order: descriptor %0d layer %s, record %0d, signal %0d", i,
+               layer_case.describe(), plan[i][1], plan[i][2]);
+    end else begin
+      cmd_xfer_t x;
+      int words;
+      words = env.rng.range(24, 160);
+      x = cmd_new_xfer(words, 1'b1, 1, words * 8, 0, 16 * env.rng.range(0, 31));
+      x.record = plan[i][1] != 0;
+      x.sem_signal = signal;
+      x.sem_address = address;
+      x.sem_value = value;
+      cmd_put_xfer(x, last);
+      transfers.push_back(x);
+      $display("record order: descriptor %0d transfer of %0d words to %h, record %0d, signal %0d",
+               i, words, x.area, plan[i][1], plan[i][2]);
+    end
+    if (plan[i][1] != 0 || last) begin
+      count++;
+      expected.push_back(env.completion(env.next_job, first_index + i, i + 1));
+    end
+  end
+  env.next_job++;
+  env.knobs.clear_logs();
+  env.mark_counters();
+  env.doorbell();
+  sys_finish(expected, 200000, "record order");
+  foreach (layers[i]) env.check_output(layers[i]);
+  foreach (transfers[i]) cmd_check_xfer(transfers[i], $sformatf("record order: transfer %0d", i));
+  foreach (signal_address[i])
+    cmd_check_signal(signal_address[i], signal_value[i], "record order");
+  $display("record order: %0d records, %0d writes outstanding at most", count,
+           env.knobs.max_writes_outstanding);
+  cmd_check_order_monitor("record order");
+  env.check_flits("record order");
+  env.check_bus("record order");
+  env.check_counters("record order");
+  check_axil("cmd record order");
+endtask
+
+// Fault one descriptor fetch with an error and random data on every beat of one burst, then
+// run a transfer job without a reset
+task automatic cmd_fetch_fault(int burst, bit [1:0] response, string order_name);
+  cmd_xfer_t x;
+  cmd_xfer_t after;
+  hn_tb_record_expect_t expected[$];
+  hn_tb_error_rule rule;
+  hn_fault_code_e code;
+  longint unsigned low;
+  longint random_before;
+  string what;
+  int index;
+  int words;
+  code = response == AXI_RESP_SLVERR ? FAULT_READ_SLVERR : FAULT_READ_DECERR;
+  what = $sformatf("fetch error: %s on burst %0d, %s", code == FAULT_READ_SLVERR ? "SLVERR" :
+                   "DECERR", burst, order_name);
+  index = env.ring_tail;
+  x = cmd_new_xfer(64, 1'b1, 1, 64 * 8, 0, 0);
+  x.record = 1'b1;
+  cmd_put_xfer(x, 1'b1);
+  low = cmd_desc_address(index) + burst * CMD_QUARTER_BYTES;
+  rule = env.knobs.add_rule(1'b0, low, low + CMD_QUARTER_BYTES, 0, response);
+  rule.random_data = 1'b1;
+  random_before = env.knobs.random_read_beats;
+  $display("%s: ring index %0d, burst at %h", what, index, low);
+  env.knobs.clear_logs();
+  env.doorbell();
+  expected.push_back(env.fault_exact(env.next_job, index, code, low, 0));
+  env.next_job++;
+  sys_finish(expected, 20000, what);
+  env.check(rule.hit_address.size() == 1 && env.knobs.random_read_beats - random_before ==
+                DESC_BEATS / 4, $sformatf(
+            "%s: one burst answered with the error and %0d random beats", what,
+            env.knobs.random_read_beats - random_before));
+  env.check(env.knobs.event_count(1, x.area, x.area + x.run_bytes) == 0 &&
+                env.knobs.event_count(0, x.source, x.source + x.words * 8) == 0, $sformatf(
+            "%s: no load or store of the faulted descriptor (%0d reads, %0d writes)", what,
+            env.knobs.event_count(0, x.source, x.source + x.words * 8),
+            env.knobs.event_count(1, x.area, x.area + x.run_bytes)));
+  cmd_check_untouched(x, what);
+  env.check_bus(what);
+  env.knobs.clear_errors();
+
+  // The next job runs without a reset
+  index = env.ring_tail;
+  words = env.rng.range(16, 96);
+  after = cmd_new_xfer(words, 1'b1, 1, words * 8, 0, 16 * env.rng.range(0, 15));
+  after.record = 1'b1;
+  cmd_put_xfer(after, 1'b1);
+  env.doorbell();
+  expected.delete();
+  expected.push_back(env.completion(env.next_job, index, 1));
+  env.next_job++;
+  sys_finish(expected, 20000, $sformatf("%s, next job", what));
+  cmd_check_xfer(after, $sformatf("%s, next job", what));
+endtask
+
+// Test: a read error on one burst of a descriptor fetch, on each burst and in three return orders
+task automatic test_cmd_fetch_error();
+  int in_order[4] = '{0, 1, 2, 3};
+  int reversed[4] = '{3, 2, 1, 0};
+  env.knobs.set_quiet();
+  cmd_latency(8, 30, 8, 30);
+  env.configure(16, 16);
+  env.knobs.log_enable = 1'b1;
+
+  // Put the ring above 4 GiB, so that the record's detail_hi carries address bits 39:32
+  env.ring_base = 64'h00_9C_0000_0000 + (longint'(env.rng.range(0, 1023)) << 10);
+  env.axil.write_ok(REG_CTRL, 32'd0);
+  env.axil.write_ok(REG_RING_BASE_LO, env.ring_base[31:0]);
+  env.axil.write_ok(REG_RING_BASE_HI, env.ring_base[63:32]);
+  env.axil.write_ok(REG_CTRL, 32'd1);
+
+  // Return whole bursts in address order, so the reserved beats after the route tables land last
+  env.knobs.interleave = 1'b0;
+  cmd_order_quarters(in_order);
+  for (int burst = 0; burst < 4; burst++) cmd_fetch_fault(burst, AXI_RESP_SLVERR, "in order");
+  cmd_fetch_fault(0, AXI_RESP_DECERR, "in order");
+
+  // Return them in reverse, so the front of the descriptor lands last
+  cmd_order_quarters(reversed);
+  for (int burst = 0; burst < 4; burst++) cmd_fetch_fault(burst, AXI_RESP_SLVERR, "reversed");
+  env.check(env.knobs.order_timeouts == 0, $sformatf(
+            "fetch error: every held burst was released by its predecessor (%0d by the wait limit)",
+            env.knobs.order_timeouts));
+
+  // Interleave the beats of all four bursts
+  env.knobs.clear_order();
+  env.knobs.interleave = 1'b1;
+  for (int burst = 0; burst < 4; burst++) cmd_fetch_fault(burst, AXI_RESP_SLVERR, "interleaved");
+  sys_clean_job("cmd_fetch_error_clean");
+  check_axil("cmd fetch error");
+endtask

@@ -23,6 +23,10 @@ TOP_TESTS_2X2 := 1x1 random modes rs-random faults-fields gate
 # Buffer ECC tests, on the 2x2 build because none needs the full array
 TOP_TESTS_2X2 += ecc-single ecc-double ecc-review ecc-prefetch
 
+# Write order, descriptor fetch errors and write data ahead of its address. None needs the full
+# array, so they run on the 2x2 build.
+TOP_TESTS_2X2 += cmd-record-hold cmd-record-order cmd-fetch-error dma-wdata-first
+
 # Lint owns warnings, so a warning does not stop the simulation build
 $(TOP_DIR)/sim_top $(SIM_DIR)/top2x2/sim_top2x2: VSIM_WARN = -Wno-fatal
 
