@@ -611,6 +611,48 @@ Tests
        such read is seen, because the testbench cannot reach a cancelled
        prefetch in any other way. No such read was seen.
      - fails, listed as a known issue
+   * - ``test-top-2x2-cmd-record-hold``
+     - A completion queue of one entry is filled by a first job's record and
+       ``CQ_HEAD`` is left alone. The next job has two transfer
+       descriptors: D0 loads a tile and stores it with ``record`` set, and
+       D1 stores the region that the first job loaded, signals a semaphore
+       and ends the job. Memory answers in 8 to 30 cycles. After D0's store
+       is answered, 3,000 cycles must pass with no write address of D1
+       (store, semaphore or record) and ``CQ_TAIL`` at 1. ``CQ_HEAD`` is
+       then advanced twice, one record at a time, and both stores, the
+       semaphore word and the three records must be exact and in order.
+     - fails, listed as a known issue
+   * - ``test-top-2x2-cmd-record-order``
+     - One job of 14 descriptors, seven layers and seven transfers, nine of
+       them with a record and five with a semaphore signal, with write
+       responses 150 to 400 cycles after the last beat. The write order
+       monitor must see no store, semaphore or record write address of a
+       younger descriptor before the write response of an older
+       descriptor's record. Every output, transfer, semaphore word and
+       record must be exact.
+     - fails, listed as a known issue
+   * - ``test-top-2x2-cmd-fetch-error``
+     - A ring of 16 entries above 4 GiB with one legal transfer
+       descriptor per job. The memory answers one of the four fetch bursts
+       with SLVERR and random data on all 16 beats, in 8 to 30 cycles,
+       once for each burst with the bursts returned whole in address
+       order, then in reverse and then interleaved, and once with DECERR
+       on the first burst in address order. Each must write one fault
+       record with ``FAULT_READ_SLVERR`` or ``FAULT_READ_DECERR``, the
+       burst address in ``detail`` and ``detail_hi``, and no retired
+       descriptor, and the descriptor must issue no load or store. A
+       transfer job follows each fault, and a layer ends the test, all
+       bit-exact without a reset.
+     - fails, listed as a known issue
+   * - ``test-top-2x2-dma-wdata-first``
+     - One transfer descriptor loads 240 words and stores them as 80 runs
+       of 24 bytes at a 64-byte stride, one two-beat burst per run, into a
+       memory that raises ``AWREADY`` in 10% of cycles, keeps ``WREADY``
+       high and takes write data ahead of its address. The stored bytes
+       and the fill between the runs must be exact, the 80 bursts must be
+       issued in address order, and some write data must have been taken
+       ahead of its address. A layer under the same memory follows.
+     - fails, listed as a known issue
 
 The ECC tests need no change to the design to inject errors. They invert
 stored bits through the macro model's ``flip_bit`` task, read the stored
@@ -626,6 +668,26 @@ expected count and capture come from the reads that the monitor sees after
 each flip, and the syndromes from the SECDED model in
 ``dv/model/hn_ecc_model_pkg.sv``, which every ECC test first checks against
 every single and a sample of double flips.
+
+The write order monitor (``hn_tb_write_order`` in
+``dv/tb/hn_tb_base_pkg.sv``, fed by ``hn_tb_write_order_monitor`` at the
+manager port) checks the rule of the specification's section "Phases and
+ordering" that stores, semaphore writes and records leave in descriptor
+order. A test starts it with the completion queue's address range and names
+each descriptor in ring order with its record flag and its store and
+semaphore ranges. Each write to the completion queue is taken as the next
+named record. A write address is checked in the first cycle its valid is
+high, and it must not belong to a descriptor younger than one whose record
+has not yet had its write response. The monitor is on in
+``test-top-2x2-cmd-record-hold`` and ``test-top-2x2-cmd-record-order``.
+
+The memory model can answer a chosen burst with a chosen response and
+random data instead of memory (an error rule with ``random_data`` set), can
+hold write responses for a least and a greatest latency, and can take write
+data ahead of its address (``w_before_aw``). In that mode it keeps up to 64
+beats and pairs them with write addresses in order. The bound AXI checker
+pairs write data bursts with write addresses in order too, whichever comes
+first, and checks ``WLAST`` once the burst length is known.
 
 Each directed layer is written out field by field in
 ``dv/tb/hn_tb_directed_pkg.sv`` and is run through that package's own

@@ -181,6 +181,8 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - The simulator applies an asynchronous reset only on an edge, so the top-level testbench releases its power-on reset for two cycles and asserts it again, to give the synchronized reset a falling edge at the gated cluster clocks. Without that pulse a run that starts with every variable at zero left the clusters unreset and hung. The 1x1 test now also runs from all-zero and all-one initial values on both builds.
 - Mutant rows 20 and 27 are settled by proofs in `make mutants`: each is a miter of the mutated unit against the original from reset. Row 27's miter compares every register of the PE except the mutated one and proves by k-induction at depth 3 that the mutated register can differ only before the first configuration or flush, when nothing reads it.
 
+- Four top-level tests on the 2x2 build fail on this revision's RTL and are listed in `dv/known_failing.txt`. `test-top-2x2-cmd-record-hold` fills a one-entry completion queue and then runs a job of two transfer descriptors; while the first one's record waits for a `CQ_HEAD` write, the second one sends its two store bursts and its semaphore write. `test-top-2x2-cmd-record-order` runs 14 layers and transfers with write responses 150 to 400 cycles late, and the write order monitor sees 22 of 66 store, semaphore and record writes leave before the write response of an older descriptor's record; every output and record is still exact. `test-top-2x2-cmd-fetch-error` answers one descriptor fetch burst with an error and random data, and with the bursts returned whole in address order an error on the first burst is recorded as `FAULT_ILLEGAL_DESC` with `FIELD_MAGIC` instead of the read fault with the burst address; the other bursts, the reversed and the interleaved orders give the right record, and every next job is exact. In `test-top-2x2-dma-wdata-first` the memory takes write data ahead of its address, and the DMA checker's `a_w_order` assertion stops the run; with the simulator told to go on past assertion failures, the stored bytes and the burst order were exact. The 4x4 build was not run with these tests.
+
 ## Repository
 
 | Folder | Contents |

@@ -38,6 +38,10 @@ Every top-level test is a make target that runs one simulator binary with `+test
 | `test-top-2x2-ecc-double` | A double-bit error on a feeder, residual, reload and store read, each ending in a `FAULT_GB_ECC` record and a drain, with no strobed store beat from the bad word on, and a bit-exact job after it |
 | `test-top-2x2-ecc-review` | The clear after reset, a reset in the middle of it, a doorbell during it, a read of every buffer row, bank sleep, the enable bit, `ECC_CLEAR`, the injection register and a store cancelled by an abort |
 | `test-top-2x2-ecc-prefetch` | Double-bit words in a released layer's parameters, which must fault nothing; a known issue, because the stimulus does not reach a cancelled prefetch |
+| `test-top-2x2-cmd-record-hold` | A record that waits for a full one-entry completion queue must hold every write of the next descriptor (store, semaphore and record) until `CQ_HEAD` moves; a known issue |
+| `test-top-2x2-cmd-record-order` | Fourteen layers and transfers with records and semaphore signals under write responses 150 to 400 cycles late, with the write order monitor on; a known issue |
+| `test-top-2x2-cmd-fetch-error` | SLVERR with random data on each of the four descriptor fetch bursts, returned in address order, in reverse and interleaved, and DECERR on the first, each a read fault record with the burst address, then bit-exact jobs without a reset; a known issue |
+| `test-top-2x2-dma-wdata-first` | A store of 80 two-beat bursts into a memory that takes write data ahead of its address and raises `AWREADY` in 10% of cycles; a known issue |
 
 You can run one test with `make test-top-random`, and change its seed with `TOP_SEED=<n>`. Each run writes its log and its layer dumps to `build/sim/top/<test>/`, and `dv/scripts/check_accumulators.py` then recomputes every dumped layer's 32-bit accumulators with onnxruntime's ConvInteger and with NumPy. A test passes only when its summary line reports no failure and every dump agrees. The script needs the Python packages `onnxruntime`, `onnx` and `numpy`, and fails when it cannot import them.
 
@@ -47,7 +51,9 @@ After every job the scoreboard compares each output byte in memory with the mode
 
 A monitor bound into every `hn_pe` reports each `act_take` and `weight_take` to a flit scoreboard. From the descriptor, the testbench predicts the exact sequence of activation and weight flits (data and tag, except layer parity) that every PE must take. A take that does not match the head of that PE's queue is a misrouted or duplicated flit, and anything left in a queue after the job is a lost flit. The monitors also add up `mac_lanes`, and the 1x1 test compares the sum with MAC_ACTIVE.
 
-The memory model checks every burst: 16-byte beats, INCR, at most 16 beats per read and 32 per write, no 4 KB crossing, AxCACHE, AxPROT, AxLOCK and AxQOS values, write IDs below 16, no read tag reused while outstanding, at most 32 reads and 16 writes outstanding, WLAST on the last beat only, and no write outside the output areas and the completion queue. A bound checker (`hn_tb_axi_checker`) holds the concurrent assertions on both ports: stable requests until accepted, closed ports during reset, legal response codes and known handshakes.
+The memory model checks every burst: 16-byte beats, INCR, at most 16 beats per read and 32 per write, no 4 KB crossing, AxCACHE, AxPROT, AxLOCK and AxQOS values, write IDs below 16, no read tag reused while outstanding, at most 32 reads and 16 writes outstanding, WLAST on the last beat only, and no write outside the output areas and the completion queue. A bound checker (`hn_tb_axi_checker`) holds the concurrent assertions on both ports: stable requests until accepted, closed ports during reset, legal response codes and known handshakes. It also pairs write data bursts with write addresses in order, whichever comes first, and checks `WLAST` once the length is known. On request the memory model answers a chosen burst with a chosen response and random data, holds write responses between a least and a greatest latency, and takes write data ahead of its address (`w_before_aw`), pairing the held beats with addresses in order.
+
+The write order monitor (`hn_tb_write_order`, fed at the manager port by `hn_tb_write_order_monitor`) checks that stores, semaphore writes and records leave in descriptor order. A test calls `env.order.start()` with the completion queue's range and names each descriptor with its record flag and write ranges (`cmd_put_xfer` and `cmd_put_layer` do this). No write address of a younger descriptor may be raised before the write response of an older descriptor's record.
 
 Before a layer goes to the design, the mapping interpreter (`dv/model/hn_mapping_model_pkg.sv`) runs its descriptor in software. It walks the feeder programs, follows the route tables, evaluates every PE's identifier formulas, takes the matching flits, multiplies with the PE weight layout, accumulates down the chains and places the results with the output formulas. Every output must be produced exactly once and agree with the model.
 
