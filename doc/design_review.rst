@@ -37,7 +37,7 @@ the target was not run on it. Where no test covers a case, the row says so.
        ``test-top-random`` (passes) runs layers with up to 300
        cycles of read latency. ``test-power`` (passes) wakes a fully
        gated block by a doorbell and stalls memory in mid-layer.
-       ``test-top-wake`` (fails, listed as a known issue) rings a doorbell with every
+       ``test-top-wake`` (passes) rings a doorbell with every
        cluster gated and every bank asleep, and stalls memory for 400
        cycles in a two-pass layer.
    * - A depthwise layer is followed by a chained 1x1 layer. The cluster
@@ -122,7 +122,7 @@ the target was not run on it. Where no test covers a case, the row says so.
      - The weight read is issued from the descriptor's first beat, the
        doorbell wakes everything, and the parser reads each beat as it
        lands. The stage budget is 153 cycles, leaving 47.
-     - ``test-top-wake`` (fails, listed as a known issue) measures the doorbell to the
+     - ``test-top-wake`` (passes) measures the doorbell to the
        first active lane after sleep.
    * - A depthwise mapping with 4 channels per cluster sends channels 0 to 3
        of a pixel through one lane pair and 4 to 7 through another, so no
@@ -369,7 +369,7 @@ carries and name no test.
      - low (energy)
      - The RTL is kept. The specification now gives the third cycle after
        the accepted write, and only an accepted doorbell wakes the block.
-     - ``test-top-wake`` (fails, listed as a known issue) and ``test-top-idle``
+     - ``test-top-wake`` (passes) and ``test-top-idle``
        (passes).
    * - The abort case with a preload was to go into a test that already
        hangs after an abort in a spill drain, so its verdict could not be
@@ -561,10 +561,10 @@ reviewed in the same way before the RTL was written.
        stated.
      - ``test-cmd-flow`` (passes) checks that three layers are validated
        while the feeders are held. ``test-top-modes`` prints
-       compute-start gaps and feeder idle cycles per switch. It fails as a
-       known issue at the switch into layer 4, which the four descriptor
-       slots bound. ``test-top-2x2-modes`` (passes) overlaps at every
-       switch.
+       compute-start gaps and feeder idle cycles per switch, and it passes
+       since descriptors leave their slots for tail entries once their
+       layers have drained. ``test-top-2x2-modes`` (passes) overlaps at
+       every switch.
    * - The specification said that every in-flight descriptor is in a
        different phase, and that configuration goes straight into each
        unit's shadow.
@@ -601,14 +601,14 @@ reviewed in the same way before the RTL was written.
        feeder idle time.
      - medium (test)
      - ``test-top-modes`` also prints the feeder idle cycles of each switch.
-     - ``test-top-modes`` (known issue at the switch into layer 4).
+     - ``test-top-modes`` (passes).
    * - A layer with no loads could reach the feeders later than before.
      - low
      - None needed. A compute start comes at least five cycles after the
        verdict and the queue entry is valid two cycles after it, so the
        feeder port's valid rises one cycle after the compute start, as
        before.
-     - ``test-top-wake`` (fails, listed as a known issue, with the same 213 cycles as before the change).
+     - ``test-top-wake`` (passes).
    * - The flop budget counted reserved bits and left out the muxes.
      - low (text)
      - About 4,350 flops remain once synthesis removes the unread reserved

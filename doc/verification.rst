@@ -532,8 +532,8 @@ Tests
        weight packets). The feed of each layer must start before the layer
        ahead writes its last output word, and the flit scoreboard checks
        every flit at every PE.
-     - ``test-top-modes`` fails, listed as a known issue;
-       ``test-top-2x2-modes`` passes
+     - ``test-top-modes`` and
+       ``test-top-2x2-modes`` pass
    * - ``test-top-corners``
      - Two column tiles of a stride-2 depthwise layer of odd width, the left
        tile padded by the DMA and the right tile's edge by the feeders, a
@@ -640,7 +640,7 @@ Tests
        (store, semaphore or record) and ``CQ_TAIL`` at 1. ``CQ_HEAD`` is
        then advanced twice, one record at a time, and both stores, the
        semaphore word and the three records must be exact and in order.
-     - fails, listed as a known issue
+     - passes
    * - ``test-top-2x2-cmd-record-order``
      - One job of 14 descriptors, seven layers and seven transfers, nine of
        them with a record and five with a semaphore signal, with write
@@ -649,7 +649,7 @@ Tests
        younger descriptor before the write response of an older
        descriptor's record. Every output, transfer, semaphore word and
        record must be exact.
-     - fails, listed as a known issue
+     - passes
    * - ``test-top-2x2-cmd-fetch-error``
      - A ring of 16 entries above 4 GiB with one legal transfer
        descriptor per job. The memory answers one of the four fetch bursts
@@ -662,7 +662,7 @@ Tests
        descriptor, and the descriptor must issue no load or store. A
        transfer job follows each fault, and a layer ends the test, all
        bit-exact without a reset.
-     - fails, listed as a known issue
+     - passes
    * - ``test-top-2x2-dma-wdata-first``
      - One transfer descriptor loads 240 words and stores them as 80 runs
        of 24 bytes at a 64-byte stride, one two-beat burst per run, into a
@@ -671,7 +671,7 @@ Tests
        and the fill between the runs must be exact, the 80 bursts must be
        issued in address order, and some write data must have been taken
        ahead of its address. A layer under the same memory follows.
-     - fails, listed as a known issue
+     - passes
 
 The ECC tests need no change to the design to inject errors. They invert
 stored bits through the macro model's ``flip_bit`` task, read the stored

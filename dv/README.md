@@ -38,10 +38,10 @@ Every top-level test is a make target that runs one simulator binary with `+test
 | `test-top-2x2-ecc-double` | A double-bit error on a feeder, residual, reload and store read, each ending in a `FAULT_GB_ECC` record and a drain, with no strobed store beat from the bad word on, and a bit-exact job after it |
 | `test-top-2x2-ecc-review` | The clear after reset, a reset in the middle of it, a doorbell during it, a read of every buffer row, bank sleep, the enable bit, `ECC_CLEAR`, the injection register and a store cancelled by an abort |
 | `test-top-2x2-ecc-prefetch` | Double-bit words in a released layer's parameters, which must fault nothing; a known issue, because the stimulus does not reach a cancelled prefetch |
-| `test-top-2x2-cmd-record-hold` | A record that waits for a full one-entry completion queue must hold every write of the next descriptor (store, semaphore and record) until `CQ_HEAD` moves; a known issue |
-| `test-top-2x2-cmd-record-order` | Fourteen layers and transfers with records and semaphore signals under write responses 150 to 400 cycles late, with the write order monitor on; a known issue |
-| `test-top-2x2-cmd-fetch-error` | SLVERR with random data on each of the four descriptor fetch bursts, returned in address order, in reverse and interleaved, and DECERR on the first, each a read fault record with the burst address, then bit-exact jobs without a reset; a known issue |
-| `test-top-2x2-dma-wdata-first` | A store of 80 two-beat bursts into a memory that takes write data ahead of its address and raises `AWREADY` in 10% of cycles; a known issue |
+| `test-top-2x2-cmd-record-hold` | A record that waits for a full one-entry completion queue must hold every write of the next descriptor (store, semaphore and record) until `CQ_HEAD` moves |
+| `test-top-2x2-cmd-record-order` | Fourteen layers and transfers with records and semaphore signals under write responses 150 to 400 cycles late, with the write order monitor on |
+| `test-top-2x2-cmd-fetch-error` | SLVERR with random data on each of the four descriptor fetch bursts, returned in address order, in reverse and interleaved, and DECERR on the first, each a read fault record with the burst address, then bit-exact jobs without a reset |
+| `test-top-2x2-dma-wdata-first` | A store of 80 two-beat bursts into a memory that takes write data ahead of its address and raises `AWREADY` in 10% of cycles |
 
 You can run one test with `make test-top-random`, and change its seed with `TOP_SEED=<n>`. Each run writes its log and its layer dumps to `build/sim/top/<test>/`, and `dv/scripts/check_accumulators.py` then recomputes every dumped layer's 32-bit accumulators with onnxruntime's ConvInteger and with NumPy. A test passes only when its summary line reports no failure and every dump agrees, and the dumps are recomputed even when the summary counts a failure. A test in `dv/known_failing.txt` is a known issue only while the listed `FAIL:` line is its one failure, so every check of such a test must still run after the listed one has failed. The script needs the Python packages `onnxruntime`, `onnx` and `numpy`, and fails when it cannot import them.
 
