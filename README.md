@@ -34,10 +34,10 @@ This is release 1.1 of the block, and its `VERSION` register reads `0x00010001` 
 
 These work today and are exercised by `make test`:
 
-- Descriptor ring with doorbell, a four-entry job queue, refusal of every doorbell while the sticky overflow error is set, completion records, a full completion queue that holds the block until software frees a record, and the interrupt.
+- Descriptor ring with doorbell, a four-entry job queue, refusal of every doorbell that moves the tail while the sticky overflow error is set, completion records, a full completion queue that holds the block until software frees a record, and the interrupt. No store, semaphore write or record of a younger descriptor reaches memory before every older record has been written and answered.
 - Descriptor fetch and validation of every field, with a fault record that names the failing field. Validation covers cluster chains (whose clusters must agree on output coordinates), spill and reload placements (every spilling chain is reloaded by exactly one of its clusters), several fmaps per PE, the route listener rule, every legal PE output width, feeder reads bounded to the input region, the pooling window and gather-table rules of pooled layers, the limit of 8 shared output words per pixel in layers without pooling, the look-ahead rule between the PEs that a feeder program serves (`FIELD_LOOK_AHEAD`), and route tables whose link ends agree and whose activation edge inputs match the enabled feeder programs. Validation ends within the 64 descriptor beats. A descriptor holds one of four slots until its layer has drained and then moves into a tail entry for its store, semaphore write and record, so up to eight descriptors are in flight. They retire in order and pass through the buffer hazard scoreboard.
 - Semaphore wait and signal, and a younger load that waits for an older store's last write response.
-- Precise faults for AXI read and write errors (SLVERR and DECERR), illegal descriptors and abort, with a drain and no reset.
+- Precise faults for AXI read and write errors (SLVERR and DECERR), illegal descriptors and abort, with a drain and no reset. A read error on the descriptor fetch is recorded as the read fault with the burst address, ahead of any verdict that the decoder reached on the errored beats.
 - AXI4 manager with 32 read and 16 write tags sharing one slot-table design, read data landing by tag in any order, 4-D strided tile loads with edge padding and tile stores. Weight reads queue in a lane of their own, so a weight read that waits for space in the weight ring holds back no tile load, descriptor fetch or semaphore read.
 - Global buffer of 8 banks with the region bank swizzle, per-bank round-robin arbitration and per-bank sleep.
 - Error correction on every buffer word: a (72,64) SECDED code in spare bits of the bank macros, encoded in the cycle of the macro write and decoded in a stage of its own, so that every buffer read takes 4 cycles. After every reset the buffer writes zero to all its rows in 2,048 cycles, with every bank held awake, and grants no request until then. A corrected error updates a saturating count, a capture of the first error and an interrupt cause. An uncorrectable word faults the descriptor that owns the layer that reads it (`FAULT_GB_ECC`, with bank and row) with the usual precise drain, but only where a feeder, reload, residual, parameter or store read uses it for a live layer, and a store sends the bad word and the rest of its burst with strobes low. An injection register flips one or two chosen bits of the next write to a chosen bank.
