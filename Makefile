@@ -58,6 +58,11 @@ PNR_UNIT_cmd := hn_cmd MESH_DIM=2
 PNR_UNIT_psum := hn_psum MESH_DIM=2
 PNR_UNIT_post := hn_post MESH_DIM=2
 PNR_UNITS_TABLE := $(BUILD_DIR)/pnr/units.txt
+# The merged GDS is checked with KLayout. The fake macros have no GDS of their own (GDS_ALLOW_EMPTY
+# in syn/config.mk), so their cells may be empty.
+KLAYOUT ?= klayout
+PNR_GDS_CHECK := syn/gds_check.py
+PNR_GDS_EMPTY_CELLS := fake.*
 # The equivalence check holds every x of the reference to all its values (held), except in the
 # units named here (any). Held, the proof of the feeders ends without an answer, because it finds
 # no relation between the registers; it did so both before and after the register file stopped
@@ -429,19 +434,25 @@ synth:
 	@awk '$$1 == "worst_setup_slack_ps" && $$2 < 0 { exit 1 }' $(SYNTH_DIR)/summary.txt \
 		|| { echo "synth: negative setup slack, paths in $(SYNTH_DIR)/setup_paths.rpt"; exit 1; }
 
-# Layout of one build or unit to routing at both corners, then the sign-off report
+# Layout of one build or unit through the flow's finish stage and its GDS merge at both corners,
+# then the check of the merged GDS and the sign-off report
 pnr:
 	@$(SYNTH_CHECK)
 	@$(PNR_CHECK)
-	@$(call need_files,$(PNR_FILE_LISTS) $(SYNTH_SDC) $(PNR_CONFIG) $(PNR_REPORT),pnr)
+	@command -v $(KLAYOUT) >/dev/null 2>&1 || { echo "pnr: $(KLAYOUT) not found on PATH"; exit 1; }
+	@$(call need_files,$(PNR_FILE_LISTS) $(SYNTH_SDC) $(PNR_CONFIG) $(PNR_REPORT) $(PNR_GDS_CHECK),pnr)
 	@echo "pnr: synthesis of $(PNR_NAME) ($(PNR_TOP) $(PNR_PARAMS))"
-	@rm -f $(PNR_REPORTS)/hn_signoff.txt
+	@rm -f $(PNR_REPORTS)/hn_signoff.txt $(PNR_REPORTS)/hn_gds.txt $(PNR_RESULTS)/6_final.gds
 	$(call synth_run,$(PNR_TOP),$(PNR_PARAMS),$(PNR_FILE_LISTS),$(PNR_DIR)/synth)
 	@cat $(PNR_DIR)/synth/summary.txt
 	@cmp -s $(PNR_DIR)/synth/$(PNR_TOP).v $(PNR_NETLIST) || cp $(PNR_DIR)/synth/$(PNR_TOP).v $(PNR_NETLIST)
-	@echo "pnr: layout of $(PNR_NAME) to routing, log in $(PNR_DIR)/flow.log"
-	$(call pnr_flow,$(PNR_CONFIG),$(PNR_DIR)/flow,$(PNR_TOP),$(PNR_NETLIST),route) \
+	@echo "pnr: layout of $(PNR_NAME) to the merged GDS, log in $(PNR_DIR)/flow.log"
+	$(call pnr_flow,$(PNR_CONFIG),$(PNR_DIR)/flow,$(PNR_TOP),$(PNR_NETLIST),finish) \
 		> $(abspath $(PNR_DIR))/flow.log 2>&1 || { tail -n 40 $(abspath $(PNR_DIR))/flow.log; echo "pnr: layout failed"; exit 1; }
+	@echo "pnr: check of the merged GDS, log in $(PNR_DIR)/gds.log"
+	@$(KLAYOUT) -b -rd gds_file=$(abspath $(PNR_RESULTS))/6_final.gds -rd top_name=$(PNR_TOP) \
+		-rd allow_empty='$(PNR_GDS_EMPTY_CELLS)' -rd out_file=$(abspath $(PNR_REPORTS))/hn_gds.txt -r $(PNR_GDS_CHECK) \
+		> $(PNR_DIR)/gds.log 2>&1 || { tail -n 5 $(PNR_DIR)/gds.log; echo "pnr: the merged GDS is missing or empty"; }
 	@echo "pnr: sign-off report"
 	$(call pnr_flow,$(PNR_CONFIG),$(PNR_DIR)/flow,$(PNR_TOP),$(PNR_NETLIST),run RUN_SCRIPT=$(abspath $(PNR_REPORT))) \
 		> $(abspath $(PNR_DIR))/report.log 2>&1 || { tail -n 40 $(abspath $(PNR_DIR))/report.log; echo "pnr: sign-off failed"; exit 1; }
@@ -457,17 +468,19 @@ equiv:
 	@echo "equivalent" > $(PNR_DIR)/equiv.txt
 
 # One row of the unit table from a sign-off summary; a missing line leaves a dash and fails the row
-PNR_ROW_FORMAT := %-12s %-10s %8s %10s %13s %5s %8s %8s %8s %8s %8s %8s %8s %8s %10s %6s\n
+PNR_ROW_FORMAT := %-12s %-10s %8s %10s %13s %5s %8s %8s %8s %8s %8s %8s %8s %8s %7s %10s %6s\n
 PNR_ROW_AWK := $$1 == "cells" { cells = $$2 } $$1 == "area_um2" { area = $$2 } \
 	$$1 == "signal_nets" { nets = $$2 } $$1 == "routed_nets" { routed = $$2 } $$1 == "drc_violations" { drc = $$2 } \
 	$$1 == "corner" { setup[$$2] = $$4; hold[$$2] = $$6; recovery[$$2] = $$8; removal[$$2] = $$10 } \
 	$$1 == "result" { result = $$2 } \
+	$$1 == "gds" { gds = ($$2 == "missing" || $$0 !~ / empty_masters 0 /) ? "no" : sprintf("%.1f", $$4 / 1e6) } \
 	END { row = (result == "pass" && status == 0 && proof == "equivalent") ? "pass" : "fail"; \
 	if (cells == "" || area == "" || routed == "" || drc == "") row = "fail"; \
 	if (recovery["WC"] == "" || removal["WC"] == "" || recovery["BC"] == "" || removal["BC"] == "") row = "fail"; \
+	if (gds == "" || gds == "no") row = "fail"; \
 	printf "$(PNR_ROW_FORMAT)", unit, top, d(cells), d(area), d(routed) "/" d(nets), d(drc), d(setup["WC"]), \
 	d(hold["WC"]), d(recovery["WC"]), d(removal["WC"]), d(setup["BC"]), d(hold["BC"]), d(recovery["BC"]), \
-	d(removal["BC"]), proof, row } \
+	d(removal["BC"]), d(gds), proof, row } \
 	function d(value) { return value == "" ? "-" : value }
 
 # Layout and equivalence of one unit: make pnr-unit-LABEL, with LABEL from PNR_UNITS. The unit's
@@ -503,7 +516,7 @@ pnr-units:
 # Table of the rows written so far
 pnr-table:
 	@{ printf '$(PNR_ROW_FORMAT)' unit top cells area_um2 routed drc setup_wc hold_wc recov_wc remov_wc \
-		setup_bc hold_bc recov_bc remov_bc equiv result; \
+		setup_bc hold_bc recov_bc remov_bc gds_mb equiv result; \
 		for unit in $(PNR_UNITS); do \
 			cat $(BUILD_DIR)/pnr/$$unit/row.txt 2>/dev/null || printf '%-12s no layout\n' $$unit; \
 		done; } | tee $(PNR_UNITS_TABLE)

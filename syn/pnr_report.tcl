@@ -217,6 +217,18 @@ if {[llength $untimed_async_pins] > 0} {
     [lindex $untimed_async_pins 0]"
 }
 
+# Read the check of the merged GDS that the finish stage streamed out
+set gds_report $reports_dir/hn_gds.txt
+set gds_line "gds missing"
+if {[file exists $gds_report]} {
+  set channel [open $gds_report r]
+  set gds_line [string trim [gets $channel]]
+  close $channel
+}
+if {![regexp {^gds \S+ bytes [1-9][0-9]* top \S+ instances [1-9][0-9]* empty_masters 0 } $gds_line]} {
+  lappend failures "merged GDS missing or empty: $gds_line"
+}
+
 # Write the summary
 set channel [open $summary_file w]
 puts $channel "design $::env(DESIGN_NAME)"
@@ -232,6 +244,7 @@ puts $channel "async_pins_untimed [llength $untimed_async_pins]"
 foreach line $corner_lines {
   puts $channel $line
 }
+puts $channel $gds_line
 puts $channel "result [expr {[llength $failures] == 0 ? "pass" : "fail"}]"
 close $channel
 
