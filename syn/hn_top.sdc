@@ -99,7 +99,7 @@ set unit_port_budgets {
   {hn_cmd      in  {_cmd_(done|ecc|ecc_valid)$}        0.40 {}}
   {hn_cmd      out {^cmd_feeder_cfg$}                  0.75 {feeds the feeders' 56% paths into their shadow window registers}}
   {hn_cmd      out {^cmd_flush_next$}                  0.25 {the requesters register it at once}}
-  {hn_cmd      out {^cmd_(flush|sources_stop)$}        0.70 {feeds paths of up to 49% in the feeders, post-processing and weight path}}
+  {hn_cmd      out {^cmd_(flush|sources_stop)$}        0.75 {feeds the feeders' 54% paths into their loop indexes}}
   {hn_cmd      out {^cmd_}                             0.60 {}}
 
   {hn_dma      in  {^m_axi_}                           0.40 {block port}}
@@ -133,7 +133,7 @@ set unit_port_budgets {
   {hn_feeders  out {^feeder_cmd_cfg_ready$}            0.50 {configuration ready}}
   {hn_feeders  out {^feeder_cmd_}                      0.60 {}}
   {hn_feeders  in  {^cmd_flush_next$}                  0.75 {registered at once}}
-  {hn_feeders  in  {^cmd_(flush|sources_stop)$}        0.30 {flush}}
+  {hn_feeders  in  {^cmd_(flush|sources_stop)$}        0.25 {the loop indexes take 54% from the flush}}
   {hn_feeders  out {^feeder_gbuf_}                     0.75 {buffer request}}
   {hn_feeders  in  {^gbuf_feeder_ready$}               0.60 {buffer ready}}
   {hn_feeders  in  {^gbuf_feeder_rsp_}                 0.40 {}}
