@@ -73,6 +73,15 @@ Tests
        no layer in the units and reports during a fault sequence charge
        nothing. A store whose burst read an uncorrectable word is charged
        with its location, ahead of an SLVERR, DECERR or OKAY response.
+       Stores and semaphore writes wait for the write response of every
+       older record, with 300-cycle write responses and behind a record
+       held by a full completion queue of one entry. A fault that needs a
+       record entry behind two held records is recorded once entries are
+       freed. A ring read paused before beat 56 and answered SLVERR or
+       DECERR after the verdict of its garbage, on each of its four bursts,
+       is recorded as the read fault, and so is one whose weight read also
+       fails. An illegal verdict keeps its field before, in the cycle of
+       and after its OKAY answer, and against an earlier weight read error.
      - passes
    * - ``test-cmd-rules``
      - The decoder's validation against a model of the legality rules
@@ -135,7 +144,17 @@ Tests
        answer carries ``ecc_error`` with the first word's location),
        single-bit errors in data and check bits (corrected and not
        reported), and an uncorrectable word read for a store that is
-       cancelled before the word's beat leaves (not reported).
+       cancelled before the word's beat leaves (not reported). Its last
+       case stores 240 loaded words as 80 runs of 24 bytes at a 64-byte
+       stride while the memory raises AWREADY in 10% of the cycles and
+       keeps WREADY high, so write data runs up to two bursts ahead of its
+       addresses. The bursts must arrive one per run in address order and
+       the stored bytes must be exact. The DMA checker pairs the n-th write
+       burst with the n-th accepted write address, whichever comes first,
+       and checks WLAST against that address's AWLEN, at each beat once the
+       address is taken, or when the address arrives for a burst that has
+       already ended. Note that it sees burst lengths only, so a swap of two
+       bursts of equal length is caught by the memory comparison instead.
      - passes
    * - ``test-gbuf``
      - Bank swizzle, per-bank arbitration of every requester port, read
@@ -831,8 +850,10 @@ The targets are 90% of the lines and 90% of the branches of the block. The
 step prints each figure against its target and fails when one is missed,
 when a bin is not hit, or when a figure cannot be computed. A missed target
 or an unhit bin is a known issue only while ``dv/known_failing.txt`` has a
-line for it, with the key ``coverage-lines``, ``coverage-branches`` or
-``coverage-bins`` and its reason.
+line for it with the key ``coverage-lines``, ``coverage-branches`` or
+``coverage-bins``, the miss line that the step prints (for example
+``coverage: lines below the 90% target`` or ``coverage: bins not hit``) and
+its reason.
 
 Coverage figures
 ----------------
@@ -1117,6 +1138,17 @@ taken off the activation readies at the top level, made every new top-level
 bind and every new unit check fail in the reset at the start of
 ``test-top-2x2-1x1``.
 
+The feeders and post-processing mask their buffer requests with copies of
+the flush that they load a cycle ahead from the command processor's early
+flush (Requesters and arbitration in the block specification). The command
+processor's port checker asserts ``a_flush_next``, that the flush equals
+the early flush of the cycle before, and ``a_flush_reset``, that both are
+low at each edge of a reset after its first. The checkers of the feeders
+and post-processing assert ``a_request_flush``, that every copy equals the
+flush in every cycle out of reset. These run in the unit tests and in every
+top-level test, and ``test-cmd-units`` also compares the two signals of the
+fault sequence in every cycle.
+
 ``make lint`` runs Verilator with ``-Wall`` and slang on both builds, and
 ``make elab`` runs the synthesis linter on the whole design. Both run their
 passes side by side, one per core.
@@ -1151,12 +1183,13 @@ along with the property. Both engines give unbounded proofs. No proof in
 the table is bounded.
 
 A proof that fails, ends undecided, stops on an error or runs past
-``FORMAL_TIMEOUT`` seconds (600 by default) fails the target, unless
-``dv/known_failing.txt`` lists it as ``formal-NAME`` with its reason. Such a
-proof is still run and reported. A proof with several tasks shares its
-limit among them and passes only when every task passes. The runner prints
-one line per proof and ends with ``N passed, N failed, N failed as known
-issues``. You run one proof with ``bash dv/formal/run.sh NAME``.
+``FORMAL_TIMEOUT`` seconds (600 by default) fails the target. The one
+exception is a proof that ended undecided or ran past the limit while
+``dv/known_failing.txt`` lists it as ``formal-NAME`` with the failure
+``undecided`` and its reason. Such a proof is still run and reported. A
+proof with several tasks shares its limit among them and passes only when
+every task passes. The runner prints one line per proof and ends with ``N
+passed, N failed, N failed as known issues``. You run one proof with ``bash dv/formal/run.sh NAME``.
 
 .. list-table:: Proofs
    :header-rows: 1

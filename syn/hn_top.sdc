@@ -98,7 +98,7 @@ set unit_port_budgets {
   {hn_cmd      in  {_cmd_cfg_ready$}                   0.50 {psum and post-processing pass the flush to their configuration ready}}
   {hn_cmd      in  {_cmd_(done|ecc|ecc_valid)$}        0.40 {}}
   {hn_cmd      out {^cmd_feeder_cfg$}                  0.75 {feeds the feeders' 56% paths into their shadow window registers}}
-  {hn_cmd      out {^cmd_flush_next$}                  0.25 {the requesters register it at once}}
+  {hn_cmd      out {^cmd_flush_next$}                  0.25 {the feeders and post-processing load it at once into their copies of the flush}}
   {hn_cmd      out {^cmd_(flush|sources_stop)$}        0.75 {feeds the feeders' 54% paths into their loop indexes}}
   {hn_cmd      out {^cmd_}                             0.60 {}}
 
@@ -107,7 +107,7 @@ set unit_port_budgets {
   {hn_dma      in  {^cmd_dma_}                         0.40 {}}
   {hn_dma      out {^dma_cmd_write_ready$}             0.60 {}}
   {hn_dma      out {^dma_cmd_}                         0.70 {feeds the command processor's 50% descriptor slot paths}}
-  {hn_dma      out {^dma_gbuf_}                        0.75 {buffer request}}
+  {hn_dma      out {^dma_gbuf_}                        0.75 {buffer request, from the read-pointer skids of u_land.u_beat_queue and u_wdata.g_read_queue}}
   {hn_dma      in  {^gbuf_dma_(write|read)_ready$}     0.60 {buffer ready}}
   {hn_dma      in  {^gbuf_dma_read_data}               0.40 {}}
   {hn_dma      out {^dma_wpath_}                       0.70 {the weight path feeds the reserve beats through to its reserve ready}}
@@ -132,9 +132,9 @@ set unit_port_budgets {
   {hn_feeders  in  {^cmd_feeder_cfg_valid$}            0.40 {}}
   {hn_feeders  out {^feeder_cmd_cfg_ready$}            0.50 {configuration ready}}
   {hn_feeders  out {^feeder_cmd_}                      0.60 {}}
-  {hn_feeders  in  {^cmd_flush_next$}                  0.75 {registered at once}}
+  {hn_feeders  in  {^cmd_flush_next$}                  0.75 {loads request_flush_q at once}}
   {hn_feeders  in  {^cmd_(flush|sources_stop)$}        0.25 {the loop indexes take 54% from the flush}}
-  {hn_feeders  out {^feeder_gbuf_}                     0.75 {buffer request}}
+  {hn_feeders  out {^feeder_gbuf_}                     0.75 {buffer request, from u_issue_queue, its counters and request_flush_q}}
   {hn_feeders  in  {^gbuf_feeder_ready$}               0.60 {buffer ready}}
   {hn_feeders  in  {^gbuf_feeder_rsp_}                 0.40 {}}
   {hn_feeders  out {^feeder_mesh_}                     0.50 {mesh ingress}}
@@ -164,23 +164,23 @@ set unit_port_budgets {
   {hn_psum     in  {^cmd_psum_cfg}                     0.40 {}}
   {hn_psum     out {^psum_cmd_cfg_ready$}              0.50 {the flush passes through to the configuration ready}}
   {hn_psum     out {^psum_cmd_}                        0.60 {}}
-  {hn_psum     in  {^cmd_flush_next$}                  0.75 {registered at once}}
+  {hn_psum     in  {^cmd_flush_next$}                  0.75 {loads a register at once}}
   {hn_psum     in  {^cmd_flush$}                       0.30 {flush}}
   {hn_psum     in  {^cluster_psum_}                    0.40 {}}
   {hn_psum     out {^psum_cluster_spill_ready$}        0.60 {}}
   {hn_psum     out {^psum_cluster_reload}              0.50 {the reload word leaves a wide read mux 33% into the period}}
-  {hn_psum     out {^(spill|reload)_gbuf_}             0.75 {buffer request}}
+  {hn_psum     out {^(spill|reload)_gbuf_}             0.75 {buffer request, from the read-pointer skids u_req_skid}}
   {hn_psum     in  {^gbuf_(spill|reload)_ready$}       0.60 {buffer ready}}
   {hn_psum     in  {^gbuf_reload_rsp_}                 0.40 {}}
 
   {hn_post     in  {^cmd_post_cfg}                     0.40 {}}
   {hn_post     out {^post_cmd_cfg_ready$}              0.50 {the flush passes through to the configuration ready}}
   {hn_post     out {^post_cmd_}                        0.60 {}}
-  {hn_post     in  {^cmd_flush_next$}                  0.75 {registered at once}}
+  {hn_post     in  {^cmd_flush_next$}                  0.75 {loads request_flush_q at once}}
   {hn_post     in  {^cmd_flush$}                       0.30 {flush}}
   {hn_post     in  {^cluster_post_}                    0.40 {}}
   {hn_post     out {^post_cluster_ready$}              0.60 {}}
-  {hn_post     out {^post_gbuf_}                       0.75 {buffer request}}
+  {hn_post     out {^post_gbuf_}                       0.75 {buffer request, from u_read_slot, the request register of u_write_port and request_flush_q}}
   {hn_post     in  {^gbuf_post_(write|read)_ready$}    0.60 {buffer ready}}
   {hn_post     in  {^gbuf_post_rsp_}                   0.40 {}}
 

@@ -67,7 +67,7 @@ The top-level tests run 1x1, strided and padded depthwise, three-channel first l
 | `make pnr-units`, `make pnr-table` | Layout and equivalence check of each unit of the 2x2 build in turn, and the table of their results |
 | `make gate-sim` | Synthesis of the 2x2 build and the gate test on its netlist, started from unknown values (release step, not in CI) |
 
-`make test` runs the targets side by side (`TEST_JOBS`, the core count by default), longest first, and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default, 300 for the three row-stationary generator tests), which then counts as failed. Every target prints the CPU time it used, and the generated C++ of every testbench is compiled through ccache, with its cache in `build/ccache`. Tests listed in `dv/known_failing.txt` are run and reported but do not fail the step. The simulator builds count coverage, so `make coverage` reads the runs of `make test` instead of running the suite again. The unit builds and the 2x2 top-level build count lines, branches and covergroup bins, and the 4x4 top-level build counts covergroup bins only, because line points in its 256 PEs made a quarter of its generated C++. To keep the builds short, the simulator unrolls no loop whose body holds more than 300 statements (the psum testbench keeps the default), and the testbenches that simulate for only seconds (`VSIM_QUICK_TARGETS` in the Makefile) compile their generated C++ without optimization. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
+`make test` runs the targets side by side (`TEST_JOBS`, the core count by default), longest first, and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default, 300 for the three row-stationary generator tests), which then counts as failed. Every target prints the CPU time it used, and the generated C++ of every testbench is compiled through ccache, with its cache in `build/ccache`. Each line of `dv/known_failing.txt` holds a target, the one failure line that its test prints for the known check, and the reason, separated by tabs, and such a target does not fail the step while that line is its only failure. Any other failure in its log (a `FAIL` or `ERROR` line, a simulator error or assertion, a watchdog, a crash, a recompute mismatch), a run without its summary or a timeout fails the target as usual, and `dv/scripts/known_failure.py` holds the forms it looks for. The simulator builds count coverage, so `make coverage` reads the runs of `make test` instead of running the suite again. The unit builds and the 2x2 top-level build count lines, branches and covergroup bins, and the 4x4 top-level build counts covergroup bins only, because line points in its 256 PEs made a quarter of its generated C++. To keep the builds short, the simulator unrolls no loop whose body holds more than 300 statements (the psum testbench keeps the default), and the testbenches that simulate for only seconds (`VSIM_QUICK_TARGETS` in the Makefile) compile their generated C++ without optimization. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
 
 On this revision's RTL, `.ci/run` on a clean clone with an empty HOME, pinned to six cores, passed in 33 minutes (lint 1, test 26, coverage and elaboration under a minute each, formal 3, mutants 3): `make test` reported 70 targets passed and 2 failed as known issues, `make coverage` 99.8% of lines and 99.8% of branches with every bin hit, `make formal` all 8 proofs passed, and `make mutants` 34 rows killed and 2 proved equivalent. Pinned to two cores while the six-core run used the other six, `.ci/run` took 56 minutes (lint 1.5, test 43.5, coverage and elaboration under a minute each, formal 2.5, mutants 8.5), and its processes used about 107 CPU-minutes. That two-core run was taken one commit earlier, before the decoder checker's assertion on the early wake was added, so mutant row 44 survived in it and the run failed at `make mutants`; every other step passed. The two commits after the six-core run change the README only. `make mutants` runs as many rows at once as the cores, the free memory and the free disk allow (1,000 MB of each per row).
 
@@ -77,8 +77,8 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| MAC-active, 28x28 pointwise, 64 to 128 channels, input resident | at least 75% | 93.9% (13,362 cycles from the first feeder read to the last output word written to the buffer); 76.9% over the whole job from doorbell to interrupt (16,302 cycles), which adds the descriptor, the first weight load and the store of the three output tiles to memory | `make test-top-pointwise-perf` |
-| MAC-active, 28x28x64 depthwise 3x3, stride 1, padding 1, tensors resident | at least 40% (2,205 cycles) | 32.5% (2,716 cycles from the first feeder read to the last output word) with the write ports' bank queues; 26.3% (3,351 cycles) with the old write path | `make test-top-depthwise-perf` |
+| MAC-active, 28x28 pointwise, 64 to 128 channels, input resident, 2- to 5-cycle read latency | at least 75% | 93.9% (13,362 cycles from the first feeder read to the last output word written to the buffer); 76.9% over the whole job from doorbell to interrupt (16,302 cycles), which adds the descriptor, the first weight load and the store of the three output tiles to memory | `make test-top-pointwise-perf` |
+| MAC-active, 28x28x64 depthwise 3x3, stride 1, padding 1, tensors resident, 2- to 5-cycle read latency | at least 40% (2,205 cycles) | 32.5% (2,716 cycles from the first feeder read to the last output word) with the write ports' bank queues; 26.3% (3,351 cycles) with the old write path | `make test-top-depthwise-perf` |
 | Buffer accesses per MAC, 14x14 3x3, 64 to 64 | at most 0.1 | 0.0069 (50,078 accesses over 7,225,344 products, folded over four channel passes with chains, spill and reload) | `make test-top-conv-access` |
 | Doorbell to first MAC, after sleep, input resident, 64-cycle read latency | at most 200 cycles | 199 cycles (205 before the streamed decoder) | `make test-top-wake` |
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
@@ -109,7 +109,7 @@ The synthesis figures are the synthesis tool's own estimate before placement. Th
 
 ### Layout
 
-The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The rows of the power manager, registers, weight path, both meshes, feeders, global buffer, psum unit and cluster were measured on this revision's RTL with `make pnr-unit-<label>` for each, and in those layouts the recovery and removal checks of the asynchronous reset are on from placement to the sign-off. The rows of the DMA, command processor and post-processing were measured on the RTL of the previous release, with the recovery and removal checks off at every stage, so their reset release is not timed. This revision changed the RTL of those three units (error reports, the registers of the error correction, readies held low in reset, the descriptor tail entries and decoder streams, and the write ports' bank queues), and they have not been laid out again on their final RTL. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros. The setup and hold figures are the worst of all maximum-delay and minimum-delay checks, so they include recovery and removal where those are timed.
+The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The rows of the power manager, registers, weight path, both meshes, feeders, global buffer, psum unit and cluster were measured on this revision's RTL with `make pnr-unit-<label>` for each, and in those layouts the recovery and removal checks of the asynchronous reset are on from placement to the sign-off. The rows of the DMA, command processor and post-processing were measured on the RTL of the previous release, with the recovery and removal checks off at every stage, so their reset release is not timed. This revision changed the RTL of those three units (error reports, the registers of the error correction, readies held low in reset, the descriptor tail entries and decoder streams, and the write ports' bank queues), and they have not been laid out again on their final RTL. The feeders' row also predates the registered flush mask, with which the feeders and post-processing load their own copies of the flush from the command processor's early flush (one input and one register per feeder more in the feeders), and the feeders have not been laid out again since. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros. The setup and hold figures are the worst of all maximum-delay and minimum-delay checks, so they include recovery and removal where those are timed.
 
 | Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Recovery / removal, slow | Setup / hold, fast | Recovery / removal, fast | Equivalent | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
