@@ -164,7 +164,6 @@ set unit_port_budgets {
   {hn_psum     in  {^cmd_psum_cfg}                     0.40 {}}
   {hn_psum     out {^psum_cmd_cfg_ready$}              0.50 {the flush passes through to the configuration ready}}
   {hn_psum     out {^psum_cmd_}                        0.60 {}}
-  {hn_psum     in  {^cmd_flush_next$}                  0.75 {loads a register at once}}
   {hn_psum     in  {^cmd_flush$}                       0.30 {flush}}
   {hn_psum     in  {^cluster_psum_}                    0.40 {}}
   {hn_psum     out {^psum_cluster_spill_ready$}        0.60 {}}
