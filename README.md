@@ -63,7 +63,7 @@ The top-level tests run 1x1, strided and padded depthwise, three-channel first l
 | `make model` | The Murphi protocol models in `model/` (not in CI) |
 | `make synth` | Synthesis and timing of the full 4x4 build at the slow corner (not in CI); with `SYNTH_KEEP_MODULES=1` it also writes a netlist from which `tools/unit_cells.sh` counts the cells of each unit |
 | `make synth-units` | Synthesis and timing of each unit on its own (not in CI) |
-| `make pnr`, `make equiv` | Layout of the 2x2 build, or of one unit with `PNR_TOP`, `PNR_PARAMS` and `PNR_NAME`, and its equivalence check (release steps, not in CI) |
+| `make pnr`, `make equiv` | Layout of the 2x2 build to a merged GDS, or of one unit with `PNR_TOP`, `PNR_PARAMS` and `PNR_NAME`, and its equivalence check (release steps, not in CI) |
 | `make pnr-units`, `make pnr-table` | Layout and equivalence check of each unit of the 2x2 build in turn, and the table of their results |
 | `make gate-sim` | Synthesis of the 2x2 build and the gate test on its netlist, started from unknown values (release step, not in CI) |
 
@@ -84,8 +84,8 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
 | Clusters that a mapping leaves out | gated for the whole layer | gated within 20 cycles of the doorbell and held low until the interrupt, in a one-layer and a two-layer job | `make test-top-idle-unused` |
 | Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack -100.9 ps, 258 failing endpoints (3,621,250 cells, 750,204 flops, 584,642 um2) two revisions before this one, whose post-processing paths have changed since; not run on this revision or the one before it | `make synth` |
-| Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold, reset recovery and removal | all twelve units route clean and meet setup and hold at both corners. The power manager, registers, weight path, both meshes, feeders, global buffer, psum unit and cluster, laid out on this revision's RTL, also meet recovery and removal at both corners (least removal slack +19.6 ps, power manager, slow corner) and have a least setup slack of +81.8 ps (global buffer, slow corner). The DMA, command processor and post-processing were laid out on the RTL of the previous release with recovery and removal not timed, and their RTL has changed since. The least hold slack is +2.6 ps (power manager, fast corner; see the layout table) | `make pnr-unit-<label>`, `make pnr-table` |
-| Routed unit netlists equal to their RTL | every routed netlist | all twelve units proved equivalent, nine on this revision's RTL and the DMA, command processor and post-processing on the previous release's, the feeders with the reference's unknown values free | `make equiv` (in `make pnr-units`) |
+| Clock, units of the 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold, reset recovery and removal | all twelve units, laid out on this revision's RTL with the port budgets of `syn/hn_top.sdc`, route clean, meet setup, hold, recovery and removal at both corners and reach a merged GDS. The least setup slack is +58.5 ps (global buffer, slow corner, from a request to its ready) and the least hold slack +2.8 ps (power manager, fast corner; see the layout table) | `make pnr-unit-<label>`, `make pnr-table` |
+| Routed unit netlists equal to their RTL | every routed netlist | all twelve units proved equivalent on this revision's RTL, the feeders with the reference's unknown values free | `make equiv` (in `make pnr-unit-<label>`) |
 | Gate-level test of the synthesized 2x2 netlist from unknown values | passes, control outputs known after reset | passes (17 checks, both layers bit-exact) on the previous release's netlist; not run on this revision | `make gate-sim` |
 
 The synthesis figures are the synthesis tool's own estimate before placement. The cells of each unit, counted by `tools/unit_cells.sh` from a full synthesis (`make synth SYNTH_KEEP_MODULES=1`) of an earlier revision, before this revision's timing changes, are:
@@ -109,28 +109,30 @@ The synthesis figures are the synthesis tool's own estimate before placement. Th
 
 ### Layout
 
-The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`), each routed netlist then checked against its RTL (`make equiv`). The rows of the power manager, registers, weight path, both meshes, feeders, global buffer, psum unit and cluster were measured on this revision's RTL with `make pnr-unit-<label>` for each, and in those layouts the recovery and removal checks of the asynchronous reset are on from placement to the sign-off. The rows of the DMA, command processor and post-processing were measured on the RTL of the previous release, with the recovery and removal checks off at every stage, so their reset release is not timed. This revision changed the RTL of those three units (error reports, the registers of the error correction, readies held low in reset, the descriptor tail entries and decoder streams, and the write ports' bank queues), and they have not been laid out again on their final RTL. The feeders' row also predates the registered flush mask, with which the feeders and post-processing load their own copies of the flush from the command processor's early flush (one input and one register per feeder more in the feeders), and the feeders have not been laid out again since. Every unit of the 2x2 build has been laid out on its own, one cluster standing for the four; the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, and area includes the macros. The setup and hold figures are the worst of all maximum-delay and minimum-delay checks, so they include recovery and removal where those are timed.
+The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`). Each layout runs through the flow's finish stage, whose GDS merge writes the unit's `6_final.gds`, and each routed netlist is then checked against its RTL (`make equiv`). Every row below was measured with `make pnr-unit-<label>` on this revision's RTL and port budgets, one unit at a time with `NPROC=3`, and each of the twelve layouts reached a merged GDS that passed its check. The first eight rows (power manager, registers, weight path, both meshes, global buffer, DMA and cluster) were run before the registered flush mask was merged, which changed neither their RTL nor their rows of the budget table. The recovery and removal checks of the asynchronous reset are on from placement to the sign-off in every layout. One cluster stands for the four, and the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, area includes the macros, and GDS is the size of the merged file. The setup and hold figures are the worst of all maximum-delay and minimum-delay checks, so they include recovery and removal. Time is the wall time of `make pnr-unit-<label>`, with synthesis and the equivalence check, and memory the largest resident size of any of its processes.
 
-| Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Recovery / removal, slow | Setup / hold, fast | Recovery / removal, fast | Equivalent | Result |
-|---|---|---|---|---|---|---|---|---|---|---|
-| Power manager | 355 | 47.0 | 403 of 403 | 0 | +97.4 / +4.4 | +1,339.7 / +19.6 | +167.3 / +2.6 | +1,385.0 / +20.3 | yes | pass |
-| Registers | 3,556 | 514.1 | 3,799 of 3,799 | 0 | +298.8 / +12.7 | +1,320.7 / +61.2 | +386.5 / +13.6 | +1,373.0 / +41.5 | yes | pass |
-| Weight path (8 register-file macros) | 8,836 | 3,554.3 | 9,551 of 9,551 | 0 | +143.5 / +26.7 | +1,267.0 / +26.7 | +309.6 / +16.5 | +1,343.8 / +24.3 | yes | pass |
-| Weight mesh | 10,121 | 1,366.8 | 10,510 of 10,510 | 0 | +752.1 / +31.8 | +1,342.3 / +40.4 | +1,076.7 / +18.8 | +1,392.1 / +29.8 | yes | pass |
-| Activation mesh | 11,018 | 1,481.3 | 11,424 of 11,424 | 0 | +753.9 / +31.7 | +1,422.4 / +53.9 | +1,077.0 / +19.1 | +1,431.4 / +33.7 | yes | pass |
-| Feeders (4 register-file macros) | 32,119 | 5,783.0 | 34,553 of 34,553 | 0 | +294.2 / +26.3 | +1,132.3 / +136.7 | +380.2 / +19.0 | +1,292.5 / +85.1 | yes, unknowns as any value | pass |
-| DMA | 47,568 | 6,803.1 | 49,265 of 49,265 | 0 | +539.1 / +24.6 | not timed | +982.5 / +16.7 | not timed | yes | pass |
-| Global buffer (16 SRAM macros) | 35,339 | 58,777.9 | 37,545 of 37,545 | 0 | +81.8 / +29.2 | +1,235.9 / +210.5 | +466.4 / +23.5 | +1,362.5 / +114.7 | yes | pass |
-| Psum unit | 21,815 | 3,059.8 | 22,586 of 22,586 | 0 | +335.3 / +32.8 | +1,289.8 / +38.6 | +402.0 / +21.9 | +1,362.5 / +32.0 | yes | pass |
-| Command processor (4 register-file macros) | 223,550 | 30,659.0 | 236,700 of 236,700 | 0 | +281.4 / +26.5 | not timed | +885.7 / +18.5 | not timed | yes | pass |
-| Cluster | 172,444 | 24,483.8 | 178,555 of 178,555 | 0 | +497.5 / +29.3 | +944.9 / +53.9 | +976.2 / +20.4 | +1,213.7 / +36.4 | yes | pass |
-| Post-processing (2x2 build, 8 lanes) | 157,382 | 22,148.7 | 171,347 of 171,347 | 0 | +238.3 / +31.4 | not timed | +347.8 / +20.2 | not timed | yes | pass |
+| Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Recovery / removal, slow | Setup / hold, fast | Recovery / removal, fast | GDS (MB) | Equivalent | Result | Time (min:s) | Memory (GB) |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| Power manager | 351 | 47.0 | 399 of 399 | 0 | +161.3 / +4.7 | +1,290.1 / +17.1 | +201.2 / +2.8 | +1,355.7 / +20.0 | 0.6 | yes | pass | 0:39 | 0.4 |
+| Registers | 3,547 | 513.8 | 3,790 of 3,790 | 0 | +163.3 / +10.2 | +1,145.2 / +38.2 | +266.0 / +12.8 | +1,281.8 / +26.9 | 4.5 | yes | pass | 0:49 | 0.4 |
+| Weight path (8 register-file macros) | 9,049 | 3,567.2 | 9,764 of 9,764 | 0 | +175.3 / +36.1 | +1,045.0 / +41.6 | +322.2 / +9.7 | +1,238.5 / +32.4 | 13.5 | yes | pass | 1:07 | 0.4 |
+| Weight mesh | 10,058 | 1,363.8 | 10,447 of 10,447 | 0 | +706.0 / +29.2 | +1,203.4 / +57.8 | +830.9 / +17.5 | +1,302.4 / +36.7 | 12.5 | yes | pass | 1:05 | 0.4 |
+| Activation mesh | 11,028 | 1,477.2 | 11,433 of 11,433 | 0 | +696.2 / +32.8 | +1,220.9 / +34.4 | +827.2 / +19.4 | +1,318.0 / +24.8 | 14.1 | yes | pass | 0:39 | 0.4 |
+| Feeders (4 register-file macros) | 32,262 | 5,783.5 | 34,697 of 34,697 | 0 | +213.8 / +23.1 | +675.2 / +91.0 | +410.1 / +15.0 | +1,047.6 / +53.5 | 39.0 | yes, unknowns as any value | pass | 1:13 | 0.9 |
+| DMA | 48,705 | 6,976.3 | 50,432 of 50,432 | 0 | +246.4 / +28.9 | +1,013.0 / +82.8 | +414.7 / +16.8 | +1,224.8 / +49.0 | 55.6 | yes | pass | 2:24 | 1.2 |
+| Global buffer (16 SRAM macros) | 38,738 | 59,043.8 | 40,944 of 40,944 | 0 | +58.5 / +55.9 | +594.8 / +394.8 | +437.6 / +24.3 | +1,007.5 / +191.3 | 105.5 | yes | pass | 2:54 | 1.4 |
+| Psum unit | 21,772 | 3,057.6 | 22,543 of 22,543 | 0 | +256.2 / +30.8 | +991.2 / +76.5 | +389.6 / +19.4 | +1,208.4 / +41.4 | 25.2 | yes | pass | 0:58 | 0.6 |
+| Command processor (4 register-file macros) | 226,066 | 31,452.5 | 239,284 of 239,284 | 0 | +115.5 / +33.6 | +652.6 / +97.9 | +347.3 / +18.4 | +1,048.2 / +45.3 | 285.6 | yes | pass | 6:12 | 4.5 |
+| Cluster | 172,053 | 24,522.8 | 178,237 of 178,237 | 0 | +432.2 / +23.7 | +807.3 / +154.5 | +696.6 / +18.0 | +1,121.2 / +88.9 | 220.5 | yes | pass | 6:03 | 4.0 |
+| Post-processing (2x2 build, 8 lanes) | 167,550 | 23,593.2 | 181,546 of 181,546 | 0 | +244.0 / +30.4 | +888.2 / +91.9 | +352.7 / +17.3 | +1,156.9 / +53.3 | 191.9 | yes | pass | 3:41 | 4.3 |
 
-A unit layout counts the minimum delays of its inputs and outputs from the clock at one of its own registers on the ungated clock: an input changes no earlier than 21 ps after it, and an output must not change earlier. The figure is the fast corner's least register clock-to-output delay less 10 ps for skew, because a register of a neighbouring unit on the same clock tree drives or reads every unit port. Maximum delays still count from the clock edge, the block's own ports keep 2% and 40% of the period, and a full build has no unit ports. Counted from the clock edge, the minimum budget lay below the command processor's insertion delay of 361 to 375 ps, and hold repair added 7,656 buffers, 6,883 of them on input paths. Now it adds 362, none on an input path.
+Every unit port has a maximum delay from the table of unit ports in `syn/hn_top.sdc`, given as a share of the period, and the table is written so that for every net between two units the driving unit's output share and the receiving unit's input share add up to at least one. A path across a boundary then fits one period whenever both unit layouts meet their budgets. Inputs take 40% and outputs 60% unless a row of the table gives a reason for another share. The exceptions come from the units' synthesized netlists, timed with ideal wires from register to port and from port to register and port. The command processor takes the registers' doorbell and ring outputs at 15% and the DMA's done words and read ready at 30%, the feeders take their configuration and the flush at 25%, the buffer takes its requests and the power manager's sleep requests at 25% and returns its ready at 60%, and the meshes' local outputs and the psum unit's reload words reach the clusters at 60% and 50%. A port that passes a unit from an input to an output has both of its shares and its own path within one period. These are the buffer's request and sleep request to its ready, the power manager's awake bits from the buffer to the registers, the weight path's reserve ready from the reserve beats, the flush and the source stop, and the flush into the configuration ready of the psum unit and post-processing. The feeders and post-processing mask their buffer requests with their own copies of the flush, loaded from the command processor's early flush (`cmd_flush_next`), so every buffer request starts at a register of the requesting unit. The constraints stop with an error when a unit port matches no row.
 
-The recovery and removal checks of the asynchronous reset are off in the floorplan and macro placement only, where the reset is still one unbuffered net to every register (`syn/pre_place.tcl`), and on from placement on (`syn/post_floorplan.tcl`). The reset tree that placement's repair builds is then timed, and the repair steps after the clock tree and global routing see its checks. The sign-off report times the recovery and removal of every register's asynchronous pin that a signal drives, and it fails a layout with negative recovery or removal slack at either corner, with no timed recovery or removal path, or with a driven pin that no check reaches. The reset input has the budgets of a data input, so removal is checked against a reset that is released 21 ps after the clock reaches the reference register. A layout of the registers on this revision's RTL with the checks off at every stage (`make pnr` on the scripts before this change, timed by this revision's sign-off report) also met them at sign-off (+1,225.1 / +90.4 ps at the slow corner, +1,331.7 / +52.0 ps at the fast one), and its setup slack at the slow corner was +330.2 ps, against +298.8 ps with the checks on from placement.
+Both the maximum and the minimum delays of a unit's ports count from the clock at one of its own registers on the ungated clock, as in a full build whose tree balances the units, so both sides of a boundary count from the same edge and a large unit's insertion delay neither pads its input paths nor is charged to its outputs. An input changes no earlier than 21 ps after that clock, and an output must not change earlier. The figure is the fast corner's least register clock-to-output delay less 10 ps for skew, because a register of a neighbouring unit on the same clock tree drives or reads every unit port. The block's own ports keep 2% and 40% of the period from the clock edge, and a full build has no unit ports.
 
-The global buffer's request and bank sleep request inputs have a quarter of the period in its unit layout, because registers of the requesting units drive them through a mux or a few gates; the reason and the driving registers are written in `syn/hn_top.sdc`. Each macro is moved by at most 72 nm after placement so that its metal-4 pins lie between the metal-3 and metal-5 tracks, which removed the spacing violations of the feeders and the weight path.
+The recovery and removal checks of the asynchronous reset are off in the floorplan and macro placement only, where the reset is still one unbuffered net to every register (`syn/pre_place.tcl`), and on from placement on (`syn/post_floorplan.tcl`). The reset tree that placement's repair builds is then timed, and the repair steps after the clock tree and global routing see its checks. The sign-off report times the recovery and removal of every register's asynchronous pin that a signal drives, and it fails a layout with negative recovery or removal slack at either corner, with no timed recovery or removal path, or with a driven pin that no check reaches. The reset input has the budgets of a data input with 40% of the period, so removal is checked against a reset that is released 21 ps after the clock reaches the reference register.
+
+The sign-off checks run on the routed design. The finish stage adds no metal fill, so the design that it streams out is the routed one with its power connections. Each macro is moved by at most 72 nm after placement so that its metal-4 pins lie between the metal-3 and metal-5 tracks, which removed the spacing violations of the feeders and the weight path.
 
 ### Coverage
 
@@ -161,7 +163,7 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 
 - A trial that made the lane-result FIFO a parameter of the common FIFO (and bound its body checks to every FIFO) passed lint, but `test-common` then failed on its fixed seed 1 in the SRAM wrapper's sleep check ("sleep acknowledged after 0 cycles, expected 3", "awake after 7 cycles, expected 5"). The fault was in the testbench, which read each latency one clock edge before the latency of that handshake was stored, and so checked the last handshake of the random phase, whose request may have changed level during the entry. The check now waits for its own handshake, compares awake and sleep_ack in every cycle with a model of the handshake under sleep requests that change level during entries and wakes, and asserts reset on a falling edge. Without that edge, a run whose reset started low left the wrapper unreset at the first clock edge, and a write that the testbench had recorded was lost on some seeds with random initial values. `test-common` passes seeds 1 to 200 with initial values of zero, of ones and random. The trial was not kept, and the lane-result FIFO remains a near copy of the common FIFO.
 - Runs of the random top-level tests on seeds other than the fixed ones (2 to 146 on the 2x2 random test, 2 to 39 on the others) found no design fault. Every failure was a testbench fault: the reset checks fired at the first clock edge on about a third of the seeds, where the simulator gives `$past` a random value, and the mutate test's rule model did not accept the feeder edge and link rules that validation may name; both are fixed. The row-stationary generator missed a required layer kind on seed 22 of `test-top-rs-random` (no fully connected layer, with every layer bit-exact). A run now adds up to three jobs, each planned to hold the kinds that its three steered jobs left out, and holds each planned kind through the generator's retries. The steered jobs draw the same layers as before, so the fixed seeds keep their mode changes: the fixed seed of `test-top-2x2-rs-random` added no job and reached the grouped-to-interleaved activation change. On this revision `test-top-2x2-rs-random` passed seeds 1 to 50 (none of them needed an added job), and the generator test passed seeds 1 to 40 with three jobs a configuration without a missing kind. Run with one job a configuration, so that every run added jobs, it never missed a kind, but 18 of 40 seeds failed its delivery mode check or its check for a layer 14 pixels wide. The delivery modes remain soft requests, and the generator test missed one on seed 7 with three jobs, so a row-stationary random run can still fail its mode check on an unlucky seed. The 4x4 targets (`test-top-rs-random`, `test-top-folds-random`) were not run on this revision, because no simulator slot was free for their build, so their fixed seeds and the coverage of `make coverage` are not confirmed. The testbench's rule model takes the rules of `FIELD_ROUTE` from the mapping model and the feeder rule from the validation table's bound, and `test-top-mutate` expects the exact field of every refusal. Validation names any one of several broken fields, so a mutation that breaks more than one rule is drawn again. `test-top-mutate` passed seeds 1 to 20 (516 refusals, each with the predicted field, 84 legal changes run bit-exact, and 69 draws with several broken fields drawn again), and `test-top-faults-fields` passed seeds 1 to 20 on the 4x4 and on the 2x2 build. The 4x4 seed runs of these two tests were made on a build whose row-stationary generator differed from this revision's, which neither test uses.
-- The full 4x4 build missed the 425 MHz clock in synthesis (`make synth`) by 100.9 ps with 258 failing endpoints on the revision before this one: 256 of them were the residual word register of one post-processing pair (group 3, pair 3) reached from its pooling register, and the other two a transfer check and the feeder range check of the command processor's decoder. The full synthesis has not been run on this revision, so the clock is not shown to be met. In this revision each pair's residual words sit in a FIFO whose entries are written by the write pointer alone, the residual hold register loads while a new word waits at the head, each lane picks its residual byte before the choice between the new and the held word, and the lane results queue in a FIFO whose body is written on every accepted word, so the pop that follows the gather's ready reaches only head registers and pointers. In a synthesis of post-processing alone (`make synth-units SYNTH_UNITS=post`) the residual word registers are no longer reachable from the pooling register, and the unit meets the clock by 90.8 ps (it missed by 23.2 ps before, from the flush port into the front's input skid). With the write ports' bank queues the same synthesis meets the clock by 33.4 ps. Its worst path now runs from the flush port, with its 40% input budget, through a write port's bank and packer turns into a bank queue's data register. The first version of the queues, with one turn over all packers, met the clock by 65.2 ps and had no write-port path among the 500 worst. The pooling register still reaches the result head register and the pointers through the gather's compare of its open entries. The two decoder paths were not changed. That lane-result FIFO is the common FIFO with one enable changed (proved equal at its ports at depths 4 and 10 by a check that is not part of the repository); the common FIFO keeps its enable, because writing the body on every push would add writes to the many FIFOs that pass words straight to their head. A synthesis of the feeders alone, with 40% of the period on each port, misses by 199.2 ps from the flush and configuration ports into the shadow window registers; in the full build these paths meet the clock. A full synthesis uses about 23 GB of memory at its peak.
+- The full 4x4 build missed the 425 MHz clock in synthesis (`make synth`) by 100.9 ps with 258 failing endpoints on the revision before this one: 256 of them were the residual word register of one post-processing pair (group 3, pair 3) reached from its pooling register, and the other two a transfer check and the feeder range check of the command processor's decoder. The full synthesis has not been run on this revision, so the clock is not shown to be met. In this revision each pair's residual words sit in a FIFO whose entries are written by the write pointer alone, the residual hold register loads while a new word waits at the head, each lane picks its residual byte before the choice between the new and the held word, and the lane results queue in a FIFO whose body is written on every accepted word, so the pop that follows the gather's ready reaches only head registers and pointers. In a synthesis of post-processing alone (`make synth-units SYNTH_UNITS=post`) the residual word registers are no longer reachable from the pooling register, and the unit meets the clock by 90.8 ps (it missed by 23.2 ps before, from the flush port into the front's input skid). With the write ports' bank queues the same synthesis meets the clock by 33.4 ps. Its worst path now runs from the flush port, with its 40% input budget, through a write port's bank and packer turns into a bank queue's data register. The first version of the queues, with one turn over all packers, met the clock by 65.2 ps and had no write-port path among the 500 worst. The pooling register still reaches the result head register and the pointers through the gather's compare of its open entries. The two decoder paths were not changed. That lane-result FIFO is the common FIFO with one enable changed (proved equal at its ports at depths 4 and 10 by a check that is not part of the repository); the common FIFO keeps its enable, because writing the body on every push would add writes to the many FIFOs that pass words straight to their head. With the port budgets of the unit table, a synthesis of the feeders alone (`make synth-units`, 4x4 parameters) meets the clock by 29.0 ps, and one of post-processing misses by 122.0 ps at 113 endpoints from the flush input, which has 70% of the period, into the gather's head registers and the write ports' request registers; the 2x2 post-processing meets its budgets after layout. A full synthesis uses about 23 GB of memory at its peak.
 - The depthwise MAC-active figure is 32.5% (2,716 cycles; 2,742 before the packers took turns per bank queue), short of the 40% target (`test-top-depthwise-perf`, listed as a known issue). Each post-processing write port now keeps two words per buffer bank and prefers a slot bank that no other row owns in that cycle (the specification's Write ports section). With the old write path the layer took 3,351 cycles. The specification's section on the depthwise cycles gives the new table: of the 1,174 cycles above the 1,568-cycle floor of the output stages, a cluster spends on average 376 held by the write ports, 178 at pass changes, 240 without a pair inside passes, 115 held by the lanes during the first pass's parameter fill, 139 in the fill and 126 in the drain. The write-port share fell almost wholly on the clusters in columns 1 and 3, because one round-robin turn over a row's four packers skipped a packer whenever its bank queue was full. The packers now take turns per bank queue; that change passes `test-post` and the 2x2 top-level tests run on it (random, ECC single, double and review, 1x1, modes), and the 4x4 depthwise, pointwise (93.9%, 13,356 cycles), conv-access, tiny, random, faults-abort and pool tests were run on it, all passing but for the depthwise figure; the specification's table comes from the run before it. The change from pass 2 to pass 3 waits about 99 cycles for its last weights. The parameters are read once per layer, and 216 of the 504 parameter reads fetch a block that the layer never uses. Once the write ports stop limiting, the input banks' 1,740-cycle floor, the fill and the drain come to about 2,000 cycles, so the target leaves little margin. The first parameter block per cluster in the post-processing configuration, which would start the parameter fill early, has not been built.
 - Doorbell to first MAC meets its target by one cycle (199 against 200, `test-top-wake`, seed 1 with interleaved read bursts). In that run the layer sections' last beat lands last, and the verdict follows it by 30 cycles. A return order with the first burst last would start the weight read about 50 cycles later. It was not measured, and by estimate the weight stream alone then puts the first lane past 200 cycles.
 - `test-top-modes` (4x4) now passes: every one of the six layer switches starts feeding before the layer ahead has written its last output word, with 6 to 106 idle feeder cycles between layers (106 before layer 4). A descriptor slot is freed when its layer has drained, and the store, semaphore write and record wait in a tail entry, so the fifth descriptor is fetched once the first layer has drained. The feeders' part of a committed layer waits in a two-entry queue and post-processing's part in a one-entry hold, and compute starts are counted, so the next descriptor is validated and loaded while a layer waits for its compute start; `test-top-2x2-modes` passes too.
@@ -170,10 +172,10 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - The tail entries keep the semaphore signal address and value in flops (72 bits each), which the descriptor's reserved rows could hold instead.
 - The move of a drained descriptor from its slot into its tail entry is checked by the scoreboard proof of `make formal` and by assertions, but the Murphi models of `make model` follow descriptors in program order and do not model the move, no test sweeps an abort or an error across the cycle of the move, and no test puts a sleeping bank under a store that waits in a tail entry. The next job's first descriptor is fetched only after the previous job's last descriptor has retired, which keeps a fault of one job from reaching a job that has already started; no assertion checks that order. None of the new command-processor paths (the decoder's four streams, the tail entries and the scoreboard's compares against them) has been through synthesis.
 - Every port between units is asserted closed in reset and made to take an access offered in the first cycle after it, but no top-level test offers a cluster, buffer or data-stream port anything in that first cycle, so the second rule is exercised only at the ports whose ready does not wait for a valid and by `test-psum`'s configuration offer.
-- A synthesis of the global buffer alone (`make synth-units SYNTH_UNITS=gbuf`), run before its bank sleep requests got the quarter-period input budget, estimated -6.2 ps at 2 endpoints on the path from a request or a sleep request to the port's ready, which is the arbitration path and not the error correction (the encoder and decoder paths had +384 ps or more). The buffer's layout on this revision's RTL and constraints meets setup by 81.8 ps.
+- A synthesis of the global buffer alone on the 4x4 parameters (`make synth-units`, 28 ports) estimates -24.2 ps at 8 endpoints, all on the path from a request to the port's ready, which has the 35% of the period between the requests' 25% and the ready's 60%. The encoder and decoder paths are not among them. The 2x2 build's buffer (16 ports) meets setup by 58.5 ps on that path after layout. The same unit synthesis of the command processor misses by 142.2 ps at 109 endpoints: the decoder's checks, the slot table's fault words from the DMA's done words (-49.4 ps with the done words at 30%) and the job queue limit from the doorbell tail (-42.8 ps with the doorbell at 15%).
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
-- Layout has been run unit by unit (`make pnr-units`); see the layout table above. The whole 2x2 build has not been laid out as one, and one cluster stands for the four. The unit ports' minimum budget uses the fast corner's clock-to-output delay at both corners, so the slow corner's hold checks are pessimistic, and its 10 ps skew allowance comes from the command processor's clock tree; without a layout of the whole 2x2 build the skew between units is not confirmed. Recovery and removal of the asynchronous reset are not timed in the layouts of the DMA, command processor and post-processing. Those three were run when the checks were off at every stage and have not been run again, so their reset release is not timed. The other nine unit layouts time it. A unit layout gives its reset input 40% of the period, which assumes that the block's reset tree from the synchronizer to each unit takes no longer; without a layout of the whole 2x2 build that tree is not timed. The power manager's feed-through from the buffer's awake bits to the registers meets hold at the fast corner by 2.6 ps, because both of its ends have the same 21 ps budget. The feeders' equivalence check lets the reference's unknown values take any value: held, the check ends without an answer.
-- `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 15 s of simulation, on the netlist of the previous release; it has not been run on this revision) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed. That synthesis of the 2x2 build (1,087,397 cells) missed the clock by 21.5 ps at 4 endpoints, all in the command processor's decoder: the transfer check's word product (-21.5 ps), the fold check's pixel pairs from its chain ends (-12.7 and -5.9 ps) and the feeder check's lowest pass row (-2.4 ps). These are the synthesis tool's estimates before placement; the layout of the command processor alone meets setup by 281.4 ps at the slow corner.
+- Layout has been run unit by unit (`make pnr-units`); see the layout table above. The whole 2x2 build has not been laid out as one, and one cluster stands for the four, so no run times a path across a unit boundary from register to register. The port budgets rest on the unit table and on each unit meeting its own budgets. The top adds one gate of the cluster clock enable on every cluster port and the clusters run on the gated clocks, and neither the gate nor the clock gate's insertion delay is in a unit's budget. The unit ports' minimum budget uses the fast corner's clock-to-output delay at both corners, so the slow corner's hold checks are pessimistic, and its 10 ps skew allowance comes from the command processor's clock tree; without a layout of the whole 2x2 build the skew between units is not confirmed. A unit layout gives its reset input 40% of the period, which assumes that the block's reset tree from the synchronizer to each unit takes no longer; without a layout of the whole 2x2 build that tree is not timed. The power manager's feed-through from the buffer's awake bits to the registers meets hold at the fast corner by 2.8 ps, because both of its ends have the same 21 ps budget. The feeders' equivalence check lets the reference's unknown values take any value: held, the check ends without an answer.
+- `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 15 s of simulation, on the netlist of the previous release; it has not been run on this revision) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed. That synthesis of the 2x2 build (1,087,397 cells) missed the clock by 21.5 ps at 4 endpoints, all in the command processor's decoder: the transfer check's word product (-21.5 ps), the fold check's pixel pairs from its chain ends (-12.7 and -5.9 ps) and the feeder check's lowest pass row (-2.4 ps). These are the synthesis tool's estimates before placement; the layout of the command processor alone meets setup by 115.5 ps at the slow corner.
 - The lines and branches that an earlier coverage run left uncovered are sorted in the test plan's coverage section: those that a stimulus can reach now have tests (`test-cmd-units`, `test-cmd-timestamp`, `test-cluster-seq`), default arms of state machines whose states fill their register have been removed, and constant functions that run only at elaboration, a default arm that makes a three-state case full and two `return` arms that the simulator cannot count are excluded with their reasons. The 8 lines and 9 branches of the command processor that the previous revision's run left uncovered, and the cover property of a compute start in the cycle of a copy into the feeder queue, now have tests (`test-cmd-units`, `test-cmd-rules`, `test-cmd-flow`). The flush input of the skid buffer is tied low at every instance, so its flush arms are reached only by the unit test of the common blocks.
 - `make formal` proves delivery through each router of the 2x2 mesh by k-induction (the whole-mesh property follows by a composition argument in the test plan, which rests on the two route rules that validation enforces), that a head free to pass leaves each router within 2 cycles when every output is ready at least once in 2 cycles (`router_progress`), the hazard scoreboard's ordering rule, the ownership rules of the DMA slot table, that a PE takes no weight flit and runs no layer before its first configuration (`pe_fill`), and spill before reload on the 2x2 psum unit (`psum_order`, unbounded, k-induction at depth 1 with invariants). The spill-before-reload proof limits a layer to 3 spill words, 4 passes and 4 channel passes to stay within the CI limit, and lets each cluster reload only its own spill, so the reload of the chain end below is not covered. The progress proof on the whole 2x2 mesh (`mesh_progress`) shows that a flit reaches every port of its set within 30 cycles of entering the mesh, with every local port ready at least once every 2 cycles, layers of at most 2 flits per feeder, and feeders and configuration in the layer order of the specification (unbounded, k-induction in two tasks). Its harness follows only two route tables, one per layer parity, and the 30-cycle figure is derived by hand for those parameters. It takes about 200 s on one core, so each proof's limit is 600 s. The scoreboard proof assumes the phase engine's insert, query and retire behaviour, and the DMA proof leaves out the AXI tag table of the read engine.
 - The synthesis linter in `make elab` warns that the gated cluster clocks drive flops that read registers of the ungated clock on the same edge. The warning does not fail the step and is left for a layout of the cluster to confirm with real clock skew.
