@@ -109,21 +109,21 @@ The synthesis figures are the synthesis tool's own estimate before placement. Th
 
 ### Layout
 
-The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`). Each layout runs through the flow's finish stage, whose GDS merge writes the unit's `6_final.gds`, and each routed netlist is then checked against its RTL (`make equiv`). Every row below was measured with `make pnr-unit-<label>` on this revision's RTL and port budgets, one unit at a time with `NPROC=3`, and each of the twelve layouts reached a merged GDS that passed its check. The first eight rows (power manager, registers, weight path, both meshes, global buffer, DMA and cluster) were run before the registered flush mask was merged, which changed neither their RTL nor their rows of the budget table. The recovery and removal checks of the asynchronous reset are on from placement to the sign-off in every layout. One cluster stands for the four, and the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, area includes the macros, and GDS is the size of the merged file. The setup and hold figures are the worst of all maximum-delay and minimum-delay checks, so they include recovery and removal. Time is the wall time of `make pnr-unit-<label>`, with synthesis and the equivalence check, and memory the largest resident size of any of its processes.
+The 2x2 build is far past 40,000 cells, so its units are laid out one at a time from the one configuration and constraints (`make pnr-units`, table from `make pnr-table`). Each layout runs through the flow's finish stage, whose GDS merge writes the unit's `6_final.gds`, and each routed netlist is then checked against its RTL (`make equiv`). Every row below was measured with `make pnr-unit-<label>` on this revision's RTL and port budgets, one unit at a time with `NPROC=3`, and each of the twelve layouts reached a merged GDS that passed its check. The power manager, registers, weight path, both meshes, global buffer, DMA and cluster were also laid out before the registered flush mask was merged, which changed neither their RTL nor their rows of the budget table, and gave the same figures. The recovery and removal checks of the asynchronous reset are on from placement to the sign-off in every layout. One cluster stands for the four, and the whole 2x2 build has not been laid out as one. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, area includes the macros, and GDS is the size of the merged file. The setup and hold figures are the worst of all maximum-delay and minimum-delay checks, so they include recovery and removal. Time is the wall time of `make pnr-unit-<label>`, with synthesis and the equivalence check, and memory the largest resident size of any of its processes.
 
 | Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Recovery / removal, slow | Setup / hold, fast | Recovery / removal, fast | GDS (MB) | Equivalent | Result | Time (min:s) | Memory (GB) |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| Power manager | 351 | 47.0 | 399 of 399 | 0 | +161.3 / +4.7 | +1,290.1 / +17.1 | +201.2 / +2.8 | +1,355.7 / +20.0 | 0.6 | yes | pass | 0:39 | 0.4 |
-| Registers | 3,547 | 513.8 | 3,790 of 3,790 | 0 | +163.3 / +10.2 | +1,145.2 / +38.2 | +266.0 / +12.8 | +1,281.8 / +26.9 | 4.5 | yes | pass | 0:49 | 0.4 |
-| Weight path (8 register-file macros) | 9,049 | 3,567.2 | 9,764 of 9,764 | 0 | +175.3 / +36.1 | +1,045.0 / +41.6 | +322.2 / +9.7 | +1,238.5 / +32.4 | 13.5 | yes | pass | 1:07 | 0.4 |
-| Weight mesh | 10,058 | 1,363.8 | 10,447 of 10,447 | 0 | +706.0 / +29.2 | +1,203.4 / +57.8 | +830.9 / +17.5 | +1,302.4 / +36.7 | 12.5 | yes | pass | 1:05 | 0.4 |
-| Activation mesh | 11,028 | 1,477.2 | 11,433 of 11,433 | 0 | +696.2 / +32.8 | +1,220.9 / +34.4 | +827.2 / +19.4 | +1,318.0 / +24.8 | 14.1 | yes | pass | 0:39 | 0.4 |
+| Power manager | 351 | 47.0 | 399 of 399 | 0 | +161.3 / +4.7 | +1,290.1 / +17.1 | +201.2 / +2.8 | +1,355.7 / +20.0 | 0.6 | yes | pass | 0:34 | 0.4 |
+| Registers | 3,547 | 513.8 | 3,790 of 3,790 | 0 | +163.3 / +10.2 | +1,145.2 / +38.2 | +266.0 / +12.8 | +1,281.8 / +26.9 | 4.5 | yes | pass | 0:35 | 0.4 |
+| Weight path (8 register-file macros) | 9,049 | 3,567.2 | 9,764 of 9,764 | 0 | +175.3 / +36.1 | +1,045.0 / +41.6 | +322.2 / +9.7 | +1,238.5 / +32.4 | 13.5 | yes | pass | 0:48 | 0.4 |
+| Weight mesh | 10,058 | 1,363.8 | 10,447 of 10,447 | 0 | +706.0 / +29.2 | +1,203.4 / +57.8 | +830.9 / +17.5 | +1,302.4 / +36.7 | 12.5 | yes | pass | 0:49 | 0.4 |
+| Activation mesh | 11,028 | 1,477.2 | 11,433 of 11,433 | 0 | +696.2 / +32.8 | +1,220.9 / +34.4 | +827.2 / +19.4 | +1,318.0 / +24.8 | 14.1 | yes | pass | 0:55 | 0.4 |
 | Feeders (4 register-file macros) | 32,262 | 5,783.5 | 34,697 of 34,697 | 0 | +213.8 / +23.1 | +675.2 / +91.0 | +410.1 / +15.0 | +1,047.6 / +53.5 | 39.0 | yes, unknowns as any value | pass | 1:13 | 0.9 |
-| DMA | 48,705 | 6,976.3 | 50,432 of 50,432 | 0 | +246.4 / +28.9 | +1,013.0 / +82.8 | +414.7 / +16.8 | +1,224.8 / +49.0 | 55.6 | yes | pass | 2:24 | 1.2 |
-| Global buffer (16 SRAM macros) | 38,738 | 59,043.8 | 40,944 of 40,944 | 0 | +58.5 / +55.9 | +594.8 / +394.8 | +437.6 / +24.3 | +1,007.5 / +191.3 | 105.5 | yes | pass | 2:54 | 1.4 |
+| DMA | 48,705 | 6,976.3 | 50,432 of 50,432 | 0 | +246.4 / +28.9 | +1,013.0 / +82.8 | +414.7 / +16.8 | +1,224.8 / +49.0 | 55.6 | yes | pass | 1:32 | 1.3 |
+| Global buffer (16 SRAM macros) | 38,738 | 59,043.8 | 40,944 of 40,944 | 0 | +58.5 / +55.9 | +594.8 / +394.8 | +437.6 / +24.3 | +1,007.5 / +191.3 | 105.5 | yes | pass | 2:14 | 1.4 |
 | Psum unit | 21,772 | 3,057.6 | 22,543 of 22,543 | 0 | +256.2 / +30.8 | +991.2 / +76.5 | +389.6 / +19.4 | +1,208.4 / +41.4 | 25.2 | yes | pass | 0:58 | 0.6 |
 | Command processor (4 register-file macros) | 226,066 | 31,452.5 | 239,284 of 239,284 | 0 | +115.5 / +33.6 | +652.6 / +97.9 | +347.3 / +18.4 | +1,048.2 / +45.3 | 285.6 | yes | pass | 6:12 | 4.5 |
-| Cluster | 172,053 | 24,522.8 | 178,237 of 178,237 | 0 | +432.2 / +23.7 | +807.3 / +154.5 | +696.6 / +18.0 | +1,121.2 / +88.9 | 220.5 | yes | pass | 6:03 | 4.0 |
+| Cluster | 172,053 | 24,522.8 | 178,237 of 178,237 | 0 | +432.2 / +23.7 | +807.3 / +154.5 | +696.6 / +18.0 | +1,121.2 / +88.9 | 220.5 | yes | pass | 6:04 | 3.9 |
 | Post-processing (2x2 build, 8 lanes) | 167,550 | 23,593.2 | 181,546 of 181,546 | 0 | +244.0 / +30.4 | +888.2 / +91.9 | +352.7 / +17.3 | +1,156.9 / +53.3 | 191.9 | yes | pass | 3:41 | 4.3 |
 
 Every unit port has a maximum delay from the table of unit ports in `syn/hn_top.sdc`, given as a share of the period, and the table is written so that for every net between two units the driving unit's output share and the receiving unit's input share add up to at least one. A path across a boundary then fits one period whenever both unit layouts meet their budgets. Inputs take 40% and outputs 60% unless a row of the table gives a reason for another share. The exceptions come from the units' synthesized netlists, timed with ideal wires from register to port and from port to register and port. The command processor takes the registers' doorbell and ring outputs at 15% and the DMA's done words and read ready at 30%, the feeders take their configuration and the flush at 25%, the buffer takes its requests and the power manager's sleep requests at 25% and returns its ready at 60%, and the meshes' local outputs and the psum unit's reload words reach the clusters at 60% and 50%. A port that passes a unit from an input to an output has both of its shares and its own path within one period. These are the buffer's request and sleep request to its ready, the power manager's awake bits from the buffer to the registers, the weight path's reserve ready from the reserve beats, the flush and the source stop, and the flush into the configuration ready of the psum unit and post-processing. The feeders and post-processing mask their buffer requests with their own copies of the flush, loaded from the command processor's early flush (`cmd_flush_next`), so every buffer request starts at a register of the requesting unit. The constraints stop with an error when a unit port matches no row.
