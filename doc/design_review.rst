@@ -706,7 +706,7 @@ the specification alone, without reading the RTL.
        once per requester port from its registered request. The write is
        never delayed.
      - No simulation test. The encoder sits after arbitration, and the
-       buffer's unit layout (``make pnr-unit-gbuf``) meets setup by 81.8 ps
+       buffer's unit layout (``make pnr-unit-gbuf``) meets setup by 58.5 ps
        at the slow corner. The full synthesis has not been run on this
        RTL.
 

@@ -2004,9 +2004,12 @@ which it offers the burst's first beat.
      - 425 MHz
      - Setup and hold at the slow and fast ASAP7 corners after synthesis and
        layout, with separate minimum and maximum delays on every port. A
-       unit layout counts the minimum delays of its ports from the clock at
-       one of its own registers, because a register of a neighbouring unit
-       on the same clock tree drives or reads every unit port. The layout
+       unit layout counts the minimum and maximum delays of its ports from
+       the clock at one of its own registers, because a register of a
+       neighbouring unit on the same clock tree drives or reads every unit
+       port. The maximum delays of the two ends of every net between units
+       add up to at least one period (the unit table of the constraints).
+       The layout
        also times the release of the asynchronous reset (recovery and
        removal) at both corners from placement on, and every driven reset
        pin must be reached by a check.
