@@ -69,7 +69,7 @@ The top-level tests run 1x1, strided and padded depthwise, three-channel first l
 
 `make test` runs the targets side by side (`TEST_JOBS`, the core count by default), longest first, and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default, 300 for the three row-stationary generator tests), which then counts as failed. Every target prints the CPU time it used, and the generated C++ of every testbench is compiled through ccache, with its cache in `build/ccache`. Each line of `dv/known_failing.txt` holds a target, the one failure line that its test prints for the known check, and the reason, separated by tabs, and such a target does not fail the step while that line is its only failure. Any other failure in its log (a `FAIL` or `ERROR` line, a simulator error or assertion, a watchdog, a crash, a recompute mismatch), a run without its summary or a timeout fails the target as usual, and `dv/scripts/known_failure.py` holds the forms it looks for. The simulator builds count coverage, so `make coverage` reads the runs of `make test` instead of running the suite again. The unit builds and the 2x2 top-level build count lines, branches and covergroup bins, and the 4x4 top-level build counts covergroup bins only, because line points in its 256 PEs made a quarter of its generated C++. To keep the builds short, the simulator unrolls no loop whose body holds more than 300 statements (the psum testbench keeps the default), and the testbenches that simulate for only seconds (`VSIM_QUICK_TARGETS` in the Makefile) compile their generated C++ without optimization. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
 
-On this revision's RTL, `.ci/run` on a clean clone with an empty HOME, pinned to six cores, passed in 33 minutes (lint 1, test 26, coverage and elaboration under a minute each, formal 3, mutants 3): `make test` reported 70 targets passed and 2 failed as known issues, `make coverage` 99.8% of lines and 99.8% of branches with every bin hit, `make formal` all 8 proofs passed, and `make mutants` 34 rows killed and 2 proved equivalent. Pinned to two cores while the six-core run used the other six, `.ci/run` took 56 minutes (lint 1.5, test 43.5, coverage and elaboration under a minute each, formal 2.5, mutants 8.5), and its processes used about 107 CPU-minutes. That two-core run was taken one commit earlier, before the decoder checker's assertion on the early wake was added, so mutant row 44 survived in it and the run failed at `make mutants`; every other step passed. The two commits after the six-core run change the README only. `make mutants` runs as many rows at once as the cores, the free memory and the free disk allow (1,000 MB of each per row).
+On this revision's RTL, `.ci/run` on a clean clone with an empty HOME, pinned to six cores, passed in 43 minutes (lint 2, test 34, coverage and elaboration under a minute each, formal 2, mutants 5): `make test` reported 74 targets passed and 2 failed as known issues, `make coverage` 99.8% of lines and 99.8% of branches with all 130 bins hit, `make formal` all 8 proofs passed, and `make mutants` 34 rows killed and 2 proved equivalent. Pinned to two cores while the six-core run used the other six, the same revision's `.ci/run` passed in 70 minutes (test 52, mutants 13). The commits after those runs change the README, the documents and the layout flow (`syn/`, `tools/`, the Makefile's layout targets), which CI does not run. `make mutants` runs as many rows at once as the cores, the free memory and the free disk allow (1,000 MB of each per row).
 
 ## Measured results
 
@@ -77,8 +77,8 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| MAC-active, 28x28 pointwise, 64 to 128 channels, input resident, 2- to 5-cycle read latency | at least 75% | 93.9% (13,362 cycles from the first feeder read to the last output word written to the buffer); 76.9% over the whole job from doorbell to interrupt (16,302 cycles), which adds the descriptor, the first weight load and the store of the three output tiles to memory | `make test-top-pointwise-perf` |
-| MAC-active, 28x28x64 depthwise 3x3, stride 1, padding 1, tensors resident, 2- to 5-cycle read latency | at least 40% (2,205 cycles) | 32.5% (2,716 cycles from the first feeder read to the last output word) with the write ports' bank queues; 26.3% (3,351 cycles) with the old write path | `make test-top-depthwise-perf` |
+| MAC-active, 28x28 pointwise, 64 to 128 channels, input resident, 2- to 5-cycle read latency | at least 75% | 94.7% (13,240 cycles from the first feeder read to the last output word written to the buffer); 79.1% over the whole job from doorbell to interrupt (15,857 cycles), which adds the descriptor, the first weight load and the store of the three output tiles to memory | `make test-top-pointwise-perf` |
+| MAC-active, 28x28x64 depthwise 3x3, stride 1, padding 1, tensors resident, 2- to 5-cycle read latency | at least 40% (2,205 cycles) | 31.2% (2,826 cycles from the first feeder read to the last output word) | `make test-top-depthwise-perf` |
 | Buffer accesses per MAC, 14x14 3x3, 64 to 64 | at most 0.1 | 0.0069 (50,078 accesses over 7,225,344 products, folded over four channel passes with chains, spill and reload) | `make test-top-conv-access` |
 | Doorbell to first MAC, after sleep, input resident, 64-cycle read latency | at most 200 cycles | 199 cycles (205 before the streamed decoder) | `make test-top-wake` |
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
@@ -164,11 +164,13 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - A trial that made the lane-result FIFO a parameter of the common FIFO (and bound its body checks to every FIFO) passed lint, but `test-common` then failed on its fixed seed 1 in the SRAM wrapper's sleep check ("sleep acknowledged after 0 cycles, expected 3", "awake after 7 cycles, expected 5"). The fault was in the testbench, which read each latency one clock edge before the latency of that handshake was stored, and so checked the last handshake of the random phase, whose request may have changed level during the entry. The check now waits for its own handshake, compares awake and sleep_ack in every cycle with a model of the handshake under sleep requests that change level during entries and wakes, and asserts reset on a falling edge. Without that edge, a run whose reset started low left the wrapper unreset at the first clock edge, and a write that the testbench had recorded was lost on some seeds with random initial values. `test-common` passes seeds 1 to 200 with initial values of zero, of ones and random. The trial was not kept, and the lane-result FIFO remains a near copy of the common FIFO.
 - Runs of the random top-level tests on seeds other than the fixed ones (2 to 146 on the 2x2 random test, 2 to 39 on the others) found no design fault. Every failure was a testbench fault: the reset checks fired at the first clock edge on about a third of the seeds, where the simulator gives `$past` a random value, and the mutate test's rule model did not accept the feeder edge and link rules that validation may name; both are fixed. The row-stationary generator missed a required layer kind on seed 22 of `test-top-rs-random` (no fully connected layer, with every layer bit-exact). A run now adds up to three jobs, each planned to hold the kinds that its three steered jobs left out, and holds each planned kind through the generator's retries. The steered jobs draw the same layers as before, so the fixed seeds keep their mode changes: the fixed seed of `test-top-2x2-rs-random` added no job and reached the grouped-to-interleaved activation change. On this revision `test-top-2x2-rs-random` passed seeds 1 to 50 (none of them needed an added job), and the generator test passed seeds 1 to 40 with three jobs a configuration without a missing kind. Run with one job a configuration, so that every run added jobs, it never missed a kind, but 18 of 40 seeds failed its delivery mode check or its check for a layer 14 pixels wide. The delivery modes remain soft requests, and the generator test missed one on seed 7 with three jobs, so a row-stationary random run can still fail its mode check on an unlucky seed. The 4x4 targets (`test-top-rs-random`, `test-top-folds-random`) were not run on this revision, because no simulator slot was free for their build, so their fixed seeds and the coverage of `make coverage` are not confirmed. The testbench's rule model takes the rules of `FIELD_ROUTE` from the mapping model and the feeder rule from the validation table's bound, and `test-top-mutate` expects the exact field of every refusal. Validation names any one of several broken fields, so a mutation that breaks more than one rule is drawn again. `test-top-mutate` passed seeds 1 to 20 (516 refusals, each with the predicted field, 84 legal changes run bit-exact, and 69 draws with several broken fields drawn again), and `test-top-faults-fields` passed seeds 1 to 20 on the 4x4 and on the 2x2 build. The 4x4 seed runs of these two tests were made on a build whose row-stationary generator differed from this revision's, which neither test uses.
 - The full 4x4 build missed the 425 MHz clock in synthesis (`make synth`) by 100.9 ps with 258 failing endpoints on the revision before this one: 256 of them were the residual word register of one post-processing pair (group 3, pair 3) reached from its pooling register, and the other two a transfer check and the feeder range check of the command processor's decoder. The full synthesis has not been run on this revision, so the clock is not shown to be met. In this revision each pair's residual words sit in a FIFO whose entries are written by the write pointer alone, the residual hold register loads while a new word waits at the head, each lane picks its residual byte before the choice between the new and the held word, and the lane results queue in a FIFO whose body is written on every accepted word, so the pop that follows the gather's ready reaches only head registers and pointers. In a synthesis of post-processing alone (`make synth-units SYNTH_UNITS=post`) the residual word registers are no longer reachable from the pooling register, and the unit meets the clock by 90.8 ps (it missed by 23.2 ps before, from the flush port into the front's input skid). With the write ports' bank queues the same synthesis meets the clock by 33.4 ps. Its worst path now runs from the flush port, with its 40% input budget, through a write port's bank and packer turns into a bank queue's data register. The first version of the queues, with one turn over all packers, met the clock by 65.2 ps and had no write-port path among the 500 worst. The pooling register still reaches the result head register and the pointers through the gather's compare of its open entries. The two decoder paths were not changed. That lane-result FIFO is the common FIFO with one enable changed (proved equal at its ports at depths 4 and 10 by a check that is not part of the repository); the common FIFO keeps its enable, because writing the body on every push would add writes to the many FIFOs that pass words straight to their head. With the port budgets of the unit table, a synthesis of the feeders alone (`make synth-units`, 4x4 parameters) meets the clock by 29.0 ps, and one of post-processing misses by 122.0 ps at 113 endpoints from the flush input, which has 70% of the period, into the gather's head registers and the write ports' request registers; the 2x2 post-processing meets its budgets after layout. A full synthesis uses about 23 GB of memory at its peak.
-- The depthwise MAC-active figure is 32.5% (2,716 cycles; 2,742 before the packers took turns per bank queue), short of the 40% target (`test-top-depthwise-perf`, listed as a known issue). Each post-processing write port now keeps two words per buffer bank and prefers a slot bank that no other row owns in that cycle (the specification's Write ports section). With the old write path the layer took 3,351 cycles. The specification's section on the depthwise cycles gives the new table: of the 1,174 cycles above the 1,568-cycle floor of the output stages, a cluster spends on average 376 held by the write ports, 178 at pass changes, 240 without a pair inside passes, 115 held by the lanes during the first pass's parameter fill, 139 in the fill and 126 in the drain. The write-port share fell almost wholly on the clusters in columns 1 and 3, because one round-robin turn over a row's four packers skipped a packer whenever its bank queue was full. The packers now take turns per bank queue; that change passes `test-post` and the 2x2 top-level tests run on it (random, ECC single, double and review, 1x1, modes), and the 4x4 depthwise, pointwise (93.9%, 13,356 cycles), conv-access, tiny, random, faults-abort and pool tests were run on it, all passing but for the depthwise figure; the specification's table comes from the run before it. The change from pass 2 to pass 3 waits about 99 cycles for its last weights. The parameters are read once per layer, and 216 of the 504 parameter reads fetch a block that the layer never uses. Once the write ports stop limiting, the input banks' 1,740-cycle floor, the fill and the drain come to about 2,000 cycles, so the target leaves little margin. The first parameter block per cluster in the post-processing configuration, which would start the parameter fill early, has not been built.
+- The depthwise MAC-active figure is 31.2% (2,826 cycles in the `.ci/run` of this revision; an earlier run of the same RTL reported 2,716), short of the 40% target (`test-top-depthwise-perf`, listed as a known issue). Each post-processing write port now keeps two words per buffer bank and prefers a slot bank that no other row owns in that cycle (the specification's Write ports section). With the old write path the layer took 3,351 cycles. The specification's section on the depthwise cycles gives the new table: of the 1,174 cycles above the 1,568-cycle floor of the output stages, a cluster spends on average 376 held by the write ports, 178 at pass changes, 240 without a pair inside passes, 115 held by the lanes during the first pass's parameter fill, 139 in the fill and 126 in the drain. The write-port share fell almost wholly on the clusters in columns 1 and 3, because one round-robin turn over a row's four packers skipped a packer whenever its bank queue was full. The packers now take turns per bank queue; that change passes `test-post` and the 2x2 top-level tests run on it (random, ECC single, double and review, 1x1, modes), and the 4x4 depthwise, pointwise (93.9%, 13,356 cycles), conv-access, tiny, random, faults-abort and pool tests were run on it, all passing but for the depthwise figure; the specification's table comes from the run before it. The change from pass 2 to pass 3 waits about 99 cycles for its last weights. The parameters are read once per layer, and 216 of the 504 parameter reads fetch a block that the layer never uses. Once the write ports stop limiting, the input banks' 1,740-cycle floor, the fill and the drain come to about 2,000 cycles, so the target leaves little margin. The first parameter block per cluster in the post-processing configuration, which would start the parameter fill early, has not been built.
 - Doorbell to first MAC meets its target by one cycle (199 against 200, `test-top-wake`, seed 1 with interleaved read bursts). In that run the layer sections' last beat lands last, and the verdict follows it by 30 cycles. A return order with the first burst last would start the weight read about 50 cycles later. It was not measured, and by estimate the weight stream alone then puts the first lane past 200 cycles.
 - `test-top-modes` (4x4) now passes: every one of the six layer switches starts feeding before the layer ahead has written its last output word, with 6 to 106 idle feeder cycles between layers (106 before layer 4). A descriptor slot is freed when its layer has drained, and the store, semaphore write and record wait in a tail entry, so the fifth descriptor is fetched once the first layer has drained. The feeders' part of a committed layer waits in a two-entry queue and post-processing's part in a one-entry hold, and compute starts are counted, so the next descriptor is validated and loaded while a layer waits for its compute start; `test-top-2x2-modes` passes too.
 - The command processor refuses feeder programs that can break the look-ahead rule between PEs (`FIELD_LOOK_AHEAD`) by a sufficient condition. The condition counts every PE that a program serves, although only the PEs of one cluster or chain wait for each other, so it refuses some legal programs (the specification names them). No route rule ties the weight path to the west input of router (0, 0), so a weight table with no listener at all is refused only if another rule refuses it.
 - The shared-word part of `FIELD_OUTPUT_GROUP` is evaluated for the first output pass and does not drop words outside the tile, so it can refuse an unusual legal mapping. The pooling check takes up to 256 cycles for a pooled layer with four fmaps. The feeder bound treats columns, rows and passes as independent, so it can refuse an unusual program that moves its tile window between passes without moving its address.
+- The descriptor's early weight read leaves as soon as beat 0 lands, before the fetch is answered, so an errored beat 0 can send a weight read to an address taken from its garbage. Its data and its error are dropped, and the record names the fetch's read fault, but the read itself reaches memory, because the descriptor beats from the DMA carry no response. A legal verdict that comes before the fetch's answer also commits the layer's configuration, which a later read error flushes.
+- `make format-check` fails on testbench files (`dv/model/hn_ecc_model_pkg.sv`, `dv/tb/hn_tb_axi_mem.sv`, `dv/top/tb_hn_top.sv`, `dv/top/tb_hn_top_cmd.svh`) that are not in Verible's format; the RTL files pass it.
 - The tail entries keep the semaphore signal address and value in flops (72 bits each), which the descriptor's reserved rows could hold instead.
 - The move of a drained descriptor from its slot into its tail entry is checked by the scoreboard proof of `make formal` and by assertions, but the Murphi models of `make model` follow descriptors in program order and do not model the move, no test sweeps an abort or an error across the cycle of the move, and no test puts a sleeping bank under a store that waits in a tail entry. The next job's first descriptor is fetched only after the previous job's last descriptor has retired, which keeps a fault of one job from reaching a job that has already started; no assertion checks that order. None of the new command-processor paths (the decoder's four streams, the tail entries and the scoreboard's compares against them) has been through synthesis.
 - Every port between units is asserted closed in reset and made to take an access offered in the first cycle after it, but no top-level test offers a cluster, buffer or data-stream port anything in that first cycle, so the second rule is exercised only at the ports whose ready does not wait for a valid and by `test-psum`'s configuration offer.
