@@ -1067,7 +1067,8 @@ cases of ``test-cmd-flow``, and the record-order, ring-read and
 weight-read cases among them failed on the RTL before the changes. On this
 revision the command processor's unit tests, ``make lint`` and the 2x2
 top-level tests ``test-top-2x2-1x1``, ``test-top-2x2-faults-fields`` and
-``test-top-2x2-random`` pass. The 4x4 top-level tests were not run.
+``test-top-2x2-random`` pass, and so does the whole of ``make test`` with
+the top-level tests of both faults.
 
 .. list-table:: Review findings, record order and fetch errors
    :header-rows: 1
