@@ -511,7 +511,7 @@ module hn_dma_read
     8'(item_beats(issue_address[3], issue_words) - 1'b1)
   };
 
-  hn_skid #(
+  hn_pointer_skid #(
       .WIDTH(ArW)
   ) u_ar_skid (
       .clk      (clk),
@@ -542,8 +542,10 @@ module hn_dma_read
     end
   end
 
+  // Load the beat whenever ready, so that the port valid reaches no enable. A word loaded with the
+  // valid low is read by nothing, because every use of it is qualified by r_valid_q.
   always_ff @(posedge clk) begin
-    if (m_axi_rready && m_axi_rvalid) begin
+    if (m_axi_rready) begin
       r_tag_q  <= TagW'(m_axi_rid);
       r_data_q <= m_axi_rdata;
       r_resp_q <= axi_resp_e'(m_axi_rresp);

@@ -313,7 +313,7 @@ module hn_dma_wdata
   assign ecc_slot = beat_out.slot;
   assign ecc_location = word_flagged[0] ? data_out[0].location : data_out[1].location;
 
-  hn_skid #(
+  hn_pointer_skid #(
       .WIDTH(WOutW)
   ) u_w_skid (
       .clk      (clk),

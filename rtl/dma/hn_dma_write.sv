@@ -291,7 +291,7 @@ module hn_dma_write
     8'(item_beats(item.address[3], item.words) - 1'b1)
   };
 
-  hn_skid #(
+  hn_pointer_skid #(
       .WIDTH(AwW)
   ) u_aw_skid (
       .clk      (clk),
@@ -318,8 +318,10 @@ module hn_dma_write
     end
   end
 
+  // Load the response whenever ready, so that the port valid reaches no enable. A response loaded
+  // with the valid low is read by nothing, because every use of it is qualified by b_valid_q.
   always_ff @(posedge clk) begin
-    if (m_axi_bvalid && m_axi_bready) begin
+    if (m_axi_bready) begin
       b_tag_q  <= TagW'(m_axi_bid);
       b_resp_q <= axi_resp_e'(m_axi_bresp);
     end
