@@ -255,8 +255,9 @@ abandoned.
 AXI4-Lite subordinate
 ---------------------
 
-Reads and writes are handled one at a time. Address bits 1:0 are ignored,
-so each access addresses a whole 32-bit register. A write updates only the
+Reads and writes are handled one at a time, and a ready rises no earlier
+than the cycle after its valid. Address bits 1:0 are ignored, so each
+access addresses a whole 32-bit register. A write updates only the
 bytes whose strobe is set. An unmapped address answers SLVERR, and a read of
 it returns 0. A write to a read-only register is ignored and answered OKAY.
 A read of a write-only register returns 0 with OKAY.

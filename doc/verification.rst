@@ -123,7 +123,9 @@ Tests
      - Reset values and access types of every register, SLVERR on unmapped
        addresses, write-one-to-clear interrupt status, the 64-bit counters
        with their atomic reads, and an access in the first cycle after
-       reset, under random AXI4-Lite backpressure. The buffer ECC registers:
+       reset, under random AXI4-Lite backpressure. Requests raised in the
+       cycle after each handshake, with every response taken at once, are
+       each taken exactly once. The buffer ECC registers:
        the enable, the capture of the first error, the count with its
        saturation, both clears, the injection with its take, the clear
        status bit and the two ECC interrupt causes. Each of the three ECC

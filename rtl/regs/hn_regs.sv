@@ -70,18 +70,30 @@ module hn_regs
   localparam int CqBaseAlign = 5;
   localparam int RingBaseAlign = 10;
 
-  typedef enum logic [1:0] {
-    BUS_RESET,
-    BUS_IDLE,
-    BUS_WRITE_RESPONSE,
-    BUS_READ_RESPONSE
-  } bus_state_e;
+  localparam int WordAddrWidth = AXIL_ADDR_W - 2;
+  localparam int StrobeWidth = DataWidth / 8;
 
-  bus_state_e bus_state_q;
+  typedef struct packed {
+    logic                     write_address_valid;
+    logic [WordAddrWidth-1:0] write_address;
+    logic                     write_data_valid;
+    logic [DataWidth-1:0]     write_data;
+    logic [StrobeWidth-1:0]   write_strobes;
+    logic                     read_address_valid;
+    logic [WordAddrWidth-1:0] read_address;
+  } bus_request_t;
+
+  bus_request_t bus_request;
+  bus_request_t bus_request_q;
+  logic write_response_q;
+  logic read_response_q;
+  logic bus_idle;
+  logic write_offered;
 
   logic write_accept;
   logic read_accept;
   logic [AXIL_ADDR_W-1:0] write_addr;
+  logic [DataWidth-1:0] write_data;
   logic [DataWidth-1:0] write_mask;
   logic [DataWidth-1:0] write_data_masked;
   logic write_decoded;
@@ -92,56 +104,73 @@ module hn_regs
   logic [1:0] rresp_q;
   logic [DataWidth-1:0] rdata_q;
 
-  // Bus handshake
-  assign write_accept = (bus_state_q == BUS_IDLE) & s_axil_awvalid & s_axil_wvalid;
-  assign read_accept = (bus_state_q == BUS_IDLE) & s_axil_arvalid & ~(s_axil_awvalid & s_axil_wvalid);
+  // Sample the requests in flops with no logic in front, because the port paths carry the hold
+  // buffers of the late internal clock. A manager holds a request until its handshake, so the
+  // sample equals the port in the cycle in which a ready is raised.
+  always_comb begin
+    bus_request = '{
+        write_address_valid: s_axil_awvalid,
+        write_address: s_axil_awaddr[AXIL_ADDR_W-1:2],
+        write_data_valid: s_axil_wvalid,
+        write_data: s_axil_wdata,
+        write_strobes: s_axil_wstrb,
+        read_address_valid: s_axil_arvalid,
+        read_address: s_axil_araddr[AXIL_ADDR_W-1:2]
+    };
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_request_q <= '0;
+    end else begin
+      bus_request_q <= bus_request;
+    end
+  end
+
+  // Accept a write, or a read when no write is offered
+  assign bus_idle = !write_response_q && !read_response_q;
+  assign write_offered = bus_request_q.write_address_valid && bus_request_q.write_data_valid;
+  assign write_accept = bus_idle && write_offered;
+  assign read_accept = bus_idle && bus_request_q.read_address_valid && !write_offered;
   assign s_axil_awready = write_accept;
   assign s_axil_wready = write_accept;
   assign s_axil_arready = read_accept;
-  assign s_axil_bvalid = (bus_state_q == BUS_WRITE_RESPONSE);
-  assign s_axil_rvalid = (bus_state_q == BUS_READ_RESPONSE);
+  assign s_axil_bvalid = write_response_q;
+  assign s_axil_rvalid = read_response_q;
   assign s_axil_bresp = bresp_q;
   assign s_axil_rresp = rresp_q;
   assign s_axil_rdata = rdata_q;
 
-  // Leave the reset state one cycle after reset, so no ready rises during reset
+  // Hold each response until it is taken. A response lasts at least the cycle after its
+  // handshake, in which the sampled valid still belongs to the access just taken.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bus_state_q <= BUS_RESET;
-    end else begin
-      case (bus_state_q)
-        BUS_RESET: bus_state_q <= BUS_IDLE;
-        BUS_IDLE: begin
-          if (write_accept) begin
-            bus_state_q <= BUS_WRITE_RESPONSE;
-          end else if (read_accept) begin
-            bus_state_q <= BUS_READ_RESPONSE;
-          end
-        end
-        BUS_WRITE_RESPONSE: begin
-          if (s_axil_bready) begin
-            bus_state_q <= BUS_IDLE;
-          end
-        end
-        BUS_READ_RESPONSE: begin
-          if (s_axil_rready) begin
-            bus_state_q <= BUS_IDLE;
-          end
-        end
-      endcase
+      write_response_q <= 1'b0;
+    end else if (write_accept || s_axil_bready) begin
+      write_response_q <= write_accept;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_response_q <= 1'b0;
+    end else if (read_accept || s_axil_rready) begin
+      read_response_q <= read_accept;
+    end
+  end
+
+  // Take the write from the sample
+  assign write_addr = {bus_request_q.write_address, 2'b00};
+  assign write_data = bus_request_q.write_data;
 
   // Expand the byte strobes
-  assign write_addr = {s_axil_awaddr[AXIL_ADDR_W-1:2], 2'b00};
-
   always_comb begin
-    for (int lane = 0; lane < 4; lane++) begin
-      write_mask[lane*8+:8] = {8{s_axil_wstrb[lane]}};
+    for (int lane = 0; lane < StrobeWidth; lane++) begin
+      write_mask[lane*8+:8] = {8{bus_request_q.write_strobes[lane]}};
     end
   end
 
-  assign write_data_masked = s_axil_wdata & write_mask;
+  assign write_data_masked = write_data & write_mask;
 
   // Writable registers
   logic ctrl_enable_q;
@@ -242,37 +271,33 @@ module hn_regs
   logic [DataWidth-1:0] ctrl_next;
   logic [DataWidth-1:0] counter_ctrl_next;
 
-  assign ring_base_lo_next = merge(ring_base_q[31:0], s_axil_wdata, write_mask);
+  assign ring_base_lo_next = merge(ring_base_q[31:0], write_data, write_mask);
   assign ring_base_hi_next = merge(
       {
         {(DataWidth - (AXI_ADDR_W - 32)) {1'b0}}, ring_base_q[AXI_ADDR_W-1:32]
       },
-      s_axil_wdata,
+      write_data,
       write_mask
   );
-  assign cq_base_lo_next = merge(cq_base_q[31:0], s_axil_wdata, write_mask);
+  assign cq_base_lo_next = merge(cq_base_q[31:0], write_data, write_mask);
   assign cq_base_hi_next = merge(
-      {
-        {(DataWidth - (AXI_ADDR_W - 32)) {1'b0}}, cq_base_q[AXI_ADDR_W-1:32]
-      },
-      s_axil_wdata,
-      write_mask
+      {{(DataWidth - (AXI_ADDR_W - 32)) {1'b0}}, cq_base_q[AXI_ADDR_W-1:32]}, write_data, write_mask
   );
   assign ring_size_next = merge(
-      {{(DataWidth - RING_INDEX_W) {1'b0}}, ring_size_q}, s_axil_wdata, write_mask
+      {{(DataWidth - RING_INDEX_W) {1'b0}}, ring_size_q}, write_data, write_mask
   );
   assign cq_size_next = merge(
-      {{(DataWidth - RING_INDEX_W) {1'b0}}, cq_size_q}, s_axil_wdata, write_mask
+      {{(DataWidth - RING_INDEX_W) {1'b0}}, cq_size_q}, write_data, write_mask
   );
   assign cq_head_next = merge(
-      {{(DataWidth - RING_INDEX_W) {1'b0}}, cq_head_q}, s_axil_wdata, write_mask
+      {{(DataWidth - RING_INDEX_W) {1'b0}}, cq_head_q}, write_data, write_mask
   );
   assign irq_enable_next = merge(
-      {{(DataWidth - IRQ_CAUSES) {1'b0}}, irq_enable_q}, s_axil_wdata, write_mask
+      {{(DataWidth - IRQ_CAUSES) {1'b0}}, irq_enable_q}, write_data, write_mask
   );
-  assign ctrl_next = merge({{(DataWidth - 1) {1'b0}}, ctrl_enable_q}, s_axil_wdata, write_mask);
+  assign ctrl_next = merge({{(DataWidth - 1) {1'b0}}, ctrl_enable_q}, write_data, write_mask);
   assign counter_ctrl_next = merge(
-      {{(DataWidth - 2) {1'b0}}, counter_freeze_q, 1'b0}, s_axil_wdata, write_mask
+      {{(DataWidth - 2) {1'b0}}, counter_freeze_q, 1'b0}, write_data, write_mask
   );
 
   // Control registers
@@ -358,7 +383,7 @@ module hn_regs
       .ctrl_write            (write_accept && write_ecc_ctrl),
       .clear_write           (write_accept && write_ecc_clear),
       .inject_write          (write_accept && write_ecc_inject),
-      .write_data            (s_axil_wdata),
+      .write_data            (write_data),
       .write_mask            (write_mask),
       .gbuf_regs_ecc_event   (gbuf_regs_ecc_event),
       .gbuf_regs_inject_taken(gbuf_regs_inject_taken),
@@ -590,7 +615,7 @@ module hn_regs
   logic [  DataWidth-1:0] status_word;
   logic [  DataWidth-1:0] power_word;
 
-  assign read_addr = {s_axil_araddr[AXIL_ADDR_W-1:2], 2'b00};
+  assign read_addr = {bus_request_q.read_address, 2'b00};
 
   always_comb begin
     status_word = '0;

@@ -349,6 +349,18 @@ module tb_hn_regs;
     rready <= 1'b0;
   endtask
 
+  // Raise one request and drop the other channels, for back-to-back traffic
+  task automatic raise_request(input bit write, input logic [AXIL_ADDR_W-1:0] address,
+                               input logic [31:0] data);
+    awvalid <= write;
+    awaddr  <= address;
+    wvalid  <= write;
+    wdata   <= data;
+    wstrb   <= 4'hf;
+    arvalid <= !write;
+    araddr  <= address;
+  endtask
+
   task automatic expect_read(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] expected,
                              input string name);
     logic [31:0] data;
@@ -440,15 +452,11 @@ module tb_hn_regs;
     @(negedge clk);
     rst_n = 1'b1;
     count = 0;
-    while (!(awready && wready)) begin
+    do begin
       @(posedge clk);
       count++;
-      check(count < 4, "write accepted within four cycles after reset");
-      if (count >= 4) begin
-        break;
-      end
-    end
-    @(posedge clk);
+    end while (!(awready && wready) && (count < 4));
+    check(awready && wready, "write accepted within four cycles after reset");
     awvalid <= 1'b0;
     wvalid  <= 1'b0;
     bready  <= 1'b1;
@@ -917,6 +925,84 @@ module tb_hn_regs;
         bready <= 1'b0;
         rready <= 1'b0;
       end
+    end
+
+    // Requests raised in the cycle after each handshake, with every response taken at once, so
+    // that each request meets the response of the one before it. Every access must be taken
+    // exactly once.
+    $display("tb_hn_regs: requests right after a handshake");
+    begin
+      localparam int Requests = 9;
+      bit request_write[Requests];
+      logic [AXIL_ADDR_W-1:0] request_address[Requests];
+      logic [31:0] request_data[Requests];
+      logic [15:0] head;
+      int next;
+      int responses;
+      head = 16'($urandom);
+      request_write = '{1, 1, 1, 0, 0, 1, 0, 1, 0};
+      request_address = '{
+          REG_DOORBELL,
+          REG_DOORBELL,
+          REG_CQ_HEAD,
+          REG_CQ_HEAD,
+          REG_ID,
+          REG_DOORBELL,
+          REG_CQ_HEAD,
+          REG_CQ_HEAD,
+          REG_CQ_HEAD
+      };
+      request_data = '{
+          32'h11,
+          32'h22,
+          32'(head),
+          32'(head),
+          HN_ID_VALUE,
+          32'h33,
+          32'(head),
+          32'h0,
+          32'h0
+      };
+      count = doorbells;
+      next = 0;
+      responses = 0;
+      @(posedge clk);
+      bready <= 1'b1;
+      rready <= 1'b1;
+      raise_request(request_write[0], request_address[0], request_data[0]);
+      while (responses < Requests) begin
+        @(posedge clk);
+        if ((awvalid && awready) || (arvalid && arready)) begin
+          check(next == responses, $sformatf(
+                "request %0d taken before the response of the last", next));
+          next++;
+          if (next < Requests) begin
+            raise_request(request_write[next], request_address[next], request_data[next]);
+          end else begin
+            awvalid <= 1'b0;
+            wvalid  <= 1'b0;
+            arvalid <= 1'b0;
+          end
+        end
+        if (bvalid) begin
+          check(request_write[responses] && (bresp == AXI_RESP_OKAY), $sformatf(
+                "back-to-back write response %0d", responses));
+          responses++;
+        end else if (rvalid) begin
+          check(!request_write[responses] && (rresp == AXI_RESP_OKAY), $sformatf(
+                "back-to-back read response %0d", responses));
+          check(rdata == request_data[responses], $sformatf(
+                "back-to-back read %0d returned 0x%08x", responses, rdata));
+          responses++;
+        end
+      end
+      bready <= 1'b0;
+      rready <= 1'b0;
+      wait_cycles(3);
+      check(next == Requests, "every back-to-back request taken once");
+      check(doorbells == count + 3, $sformatf(
+            "back-to-back doorbells %0d, expected 3", doorbells - count));
+      check(last_tail == 16'h33, "tail of the last back-to-back doorbell");
     end
 
     // Random traffic to the RW registers against a shadow copy, with backpressure

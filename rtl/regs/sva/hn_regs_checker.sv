@@ -7,13 +7,17 @@ module hn_regs_checker
     input logic                   rst_n,
     input logic                   s_axil_awvalid,
     input logic                   s_axil_awready,
+    input logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
     input logic                   s_axil_wvalid,
     input logic                   s_axil_wready,
+    input logic [AXIL_DATA_W-1:0] s_axil_wdata,
+    input logic [            3:0] s_axil_wstrb,
     input logic                   s_axil_bvalid,
     input logic                   s_axil_bready,
     input logic [            1:0] s_axil_bresp,
     input logic                   s_axil_arvalid,
     input logic                   s_axil_arready,
+    input logic [AXIL_ADDR_W-1:0] s_axil_araddr,
     input logic                   s_axil_rvalid,
     input logic                   s_axil_rready,
     input logic [AXIL_DATA_W-1:0] s_axil_rdata,
@@ -68,10 +72,44 @@ module hn_regs_checker
   assert property (disable iff (!rst_n) s_axil_awready |-> s_axil_awvalid && s_axil_wvalid)
   else $error("hn_regs: write taken without address and data");
 
-  // A write arriving with a read goes first
+  // A write arriving with a read goes first. The block decides from the requests of the cycle
+  // before, so a write offered in the cycle of a read handshake waits.
   a_write_first :
-  assert property (disable iff (!rst_n) s_axil_arready |-> !(s_axil_awvalid && s_axil_wvalid))
+  assert property (disable iff (!rst_n) s_axil_arready |-> !$past(s_axil_awvalid && s_axil_wvalid))
   else $error("hn_regs: read taken ahead of a write");
+
+  // A ready rises no earlier than the cycle after its valid
+  a_write_ready_late :
+  assert property (disable iff (!rst_n) s_axil_awready |-> $past(s_axil_awvalid && s_axil_wvalid))
+  else $error("hn_regs: write taken in the cycle its valids rose");
+
+  a_read_ready_late :
+  assert property (disable iff (!rst_n) s_axil_arready |-> $past(s_axil_arvalid))
+  else $error("hn_regs: read taken in the cycle its valid rose");
+
+  // The manager holds a request until it is taken, which the sampled requests rely on
+  a_aw_held :
+  assert property (disable iff (!rst_n) s_axil_awvalid && !s_axil_awready |=>
+                   s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ))
+  else $error("hn_regs: write address withdrawn or changed before it was taken");
+
+  a_w_held :
+  assert property (disable iff (!rst_n) s_axil_wvalid && !s_axil_wready |=>
+                   s_axil_wvalid && $stable(
+      s_axil_wdata
+  ) && $stable(
+      s_axil_wstrb
+  ))
+  else $error("hn_regs: write data withdrawn or changed before it was taken");
+
+  a_ar_held :
+  assert property (disable iff (!rst_n) s_axil_arvalid && !s_axil_arready |=>
+                   s_axil_arvalid && $stable(
+      s_axil_araddr
+  ))
+  else $error("hn_regs: read address withdrawn or changed before it was taken");
 
   a_response_follows :
   assert property (disable iff (!rst_n) s_axil_awready |=> s_axil_bvalid)
@@ -79,5 +117,13 @@ module hn_regs_checker
 
   c_write_read_together :
   cover property (disable iff (!rst_n) s_axil_awvalid && s_axil_wvalid && s_axil_arvalid);
+
+  // A new request in the cycle after a handshake, with the response taken at once
+  c_write_after_write :
+  cover property (disable iff (!rst_n) s_axil_awready ##1 s_axil_awvalid && s_axil_wvalid &&
+                  s_axil_bready);
+
+  c_read_after_write :
+  cover property (disable iff (!rst_n) s_axil_awready ##1 s_axil_arvalid && s_axil_bready);
 
 endmodule
