@@ -994,10 +994,11 @@ conditional operator).
      - ``default`` of a case that lists all eight values of a 3-bit state.
    * - ``cmd/hn_cmd_feeder_check.sv``
      - 79-80
-     - excluded
-     - Reached by ``test-cmd-units`` (feeder programs whose pass walk
-       reaches the capped shift product). The simulator generates no
-       counter for an ``if`` arm that ends in a ``return``.
+     - test
+     - ``test-cmd-units``, feeder programs whose pass walk reaches the
+       capped shift product. The arm ended in a ``return``, for which the
+       simulator generates no counter. The capped shift is now chosen by a
+       ``?:`` in the stage of the bounds, which the simulator counts.
    * - ``cmd/hn_cmd_feeder_check.sv``
      - 279, 386 and 411 ``?:``
      - test

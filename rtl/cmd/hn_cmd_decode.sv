@@ -301,7 +301,6 @@ module hn_cmd_decode
   hn_desc_flags_t data_flags;
   logic [63:0] data_weight_address;
   logic [31:0] data_weight_bytes;
-  logic [AXI_ADDR_W:0] data_weight_end;
   // Only the alignment and the bits past the address space are checked
   /* verilator lint_off UNUSEDSIGNAL */
   logic [63:0] data_sem_address;
@@ -310,8 +309,6 @@ module hn_cmd_decode
   assign data_flags = beat_data_q[DESC_OFF_FLAGS*8+:32];
   assign data_weight_address = beat_data_q[DESC_OFF_WEIGHT_ADDR*8+:64];
   assign data_weight_bytes = beat_data_q[DESC_OFF_WEIGHT_BYTES*8+:32];
-  assign data_weight_end = (AXI_ADDR_W + 1)'(data_weight_address[AXI_ADDR_W-1:0]) +
-      (AXI_ADDR_W + 1)'(data_weight_bytes);
   assign data_sem_address = beat_data_q[63:0];
 
   always_ff @(posedge clk) begin
@@ -556,8 +553,15 @@ module hn_cmd_decode
     end
   end
 
-  // Take the weight stream end one cycle after beat 0, out of the wide add
-  logic [AXI_ADDR_W:0] weight_end_q;
+  // Take the weight stream end one cycle after beat 0, out of the wide add: the low half and its
+  // carry are registered with beat 0, and the high half is added in the cycle of the check
+  localparam int WeightLowW = AXI_ADDR_W / 2;
+  localparam int WeightHighW = AXI_ADDR_W - WeightLowW;
+
+  logic [WeightLowW:0] weight_end_low_q;
+  logic [WeightHighW-1:0] weight_address_high_q;
+  logic [WeightHighW-1:0] weight_bytes_high_q;
+  logic [WeightHighW:0] weight_end_high;
   logic weight_end_check_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -572,9 +576,15 @@ module hn_cmd_decode
 
   always_ff @(posedge clk) begin
     if (data_valid && (data_beat == DESC_BEAT_W'(0))) begin
-      weight_end_q <= data_weight_end;
+      weight_end_low_q <= (WeightLowW + 1)'(data_weight_address[WeightLowW-1:0]) +
+          (WeightLowW + 1)'(data_weight_bytes[WeightLowW-1:0]);
+      weight_address_high_q <= data_weight_address[AXI_ADDR_W-1:WeightLowW];
+      weight_bytes_high_q <= WeightHighW'(data_weight_bytes[31:WeightLowW]);
     end
   end
+
+  assign weight_end_high = (WeightHighW + 1)'(weight_address_high_q) +
+      (WeightHighW + 1)'(weight_bytes_high_q) + (WeightHighW + 1)'(weight_end_low_q[WeightLowW]);
 
   // Route tables against the tree and listener rules
   logic route_beat_fail;
@@ -660,7 +670,8 @@ module hn_cmd_decode
     beat_fail[FailLookAhead] = lookahead_fail;
     if (weight_end_check_q && flags_q.weights) begin
       beat_fail[FailWeightStream] = beat_fail[FailWeightStream] ||
-          (weight_end_q[AXI_ADDR_W] && (weight_end_q[AXI_ADDR_W-1:0] != '0));
+          (weight_end_high[WeightHighW] &&
+           ((weight_end_high[WeightHighW-1:0] != '0) || (weight_end_low_q[WeightLowW-1:0] != '0)));
     end
   end
 

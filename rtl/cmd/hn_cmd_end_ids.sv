@@ -37,14 +37,19 @@ module hn_cmd_end_ids
   assign formulas[FormulaRow] = mapping.out_row;
   assign formulas[FormulaCol] = mapping.out_col;
 
-  // Shift and mask the logical positions of each formula
+  // Shift and mask the logical positions of each formula, and copy the multipliers, so that
+  // the products do not load the mapping registers
   logic [Formulas-1:0][PE_DIM-1:0][7:0] row_term_q;
   logic [Formulas-1:0][PE_DIM-1:0][7:0] col_term_q;
+  logic [Formulas-1:0][7:0] row_mult_q;
+  logic [Formulas-1:0][7:0] col_mult_q;
   logic [Pes-1:0] active_terms_q;
 
   always_ff @(posedge clk) begin
     if (terms_enable) begin
       for (int formula = 0; formula < Formulas; formula++) begin
+        row_mult_q[formula] <= formulas[formula].row_mult;
+        col_mult_q[formula] <= formulas[formula].col_mult;
         for (int position = 0; position < PE_DIM; position++) begin
           row_term_q[formula][position] <=
               ((lrow + 8'(position)) >> formulas[formula].row_shift[2:0]) &
@@ -61,19 +66,41 @@ module hn_cmd_end_ids
     end
   end
 
-  // Multiply the terms
-  logic [Formulas-1:0][PE_DIM-1:0][ValueW-1:0] row_product_q;
-  logic [Formulas-1:0][PE_DIM-1:0][ValueW-1:0] col_product_q;
+  // Multiply the terms by each half of the multiplier. Two ends of a chain share the
+  // multipliers, so their bits drive many products and each product is kept short.
+  localparam int NibbleW = 4;
+  localparam int PartialW = 8 + NibbleW;
+
+  typedef struct packed {
+    logic [PartialW-1:0] high;
+    logic [PartialW-1:0] low;
+  } partials_t;
+
+  function automatic partials_t term_products(logic [7:0] term, logic [7:0] mult);
+    partials_t partials;
+    partials.high = PartialW'(term) * PartialW'(mult[7:NibbleW]);
+    partials.low  = PartialW'(term) * PartialW'(mult[NibbleW-1:0]);
+    return partials;
+  endfunction
+
+  function automatic logic [ValueW-1:0] term_sum(partials_t partials);
+    return (ValueW'(partials.high) << NibbleW) + ValueW'(partials.low);
+  endfunction
+
+  partials_t [Formulas-1:0][PE_DIM-1:0] row_product_q;
+  partials_t [Formulas-1:0][PE_DIM-1:0] col_product_q;
   logic [Pes-1:0] active_products_q;
 
   always_ff @(posedge clk) begin
     if (products_enable) begin
       for (int formula = 0; formula < Formulas; formula++) begin
         for (int position = 0; position < PE_DIM; position++) begin
-          row_product_q[formula][position] <=
-              ValueW'(row_term_q[formula][position] * formulas[formula].row_mult);
-          col_product_q[formula][position] <=
-              ValueW'(col_term_q[formula][position] * formulas[formula].col_mult);
+          row_product_q[formula][position] <= term_products(
+              row_term_q[formula][position], row_mult_q[formula]
+          );
+          col_product_q[formula][position] <= term_products(
+              col_term_q[formula][position], col_mult_q[formula]
+          );
         end
       end
       active_products_q <= active_terms_q;
@@ -84,12 +111,14 @@ module hn_cmd_end_ids
   always_ff @(posedge clk) begin
     if (ids_enable) begin
       for (int pe = 0; pe < Pes; pe++) begin
-        channel[pe] <= row_product_q[FormulaChannel][pe/PE_DIM] +
-            col_product_q[FormulaChannel][pe%PE_DIM] + formulas[FormulaChannel].offset;
-        row[pe] <= row_product_q[FormulaRow][pe/PE_DIM] +
-            col_product_q[FormulaRow][pe%PE_DIM] + formulas[FormulaRow].offset;
-        col[pe] <= row_product_q[FormulaCol][pe/PE_DIM] +
-            col_product_q[FormulaCol][pe%PE_DIM] + formulas[FormulaCol].offset;
+        logic [Formulas-1:0][ValueW-1:0] ids;
+        for (int formula = 0; formula < Formulas; formula++) begin
+          ids[formula] = term_sum(row_product_q[formula][pe/PE_DIM]) +
+              term_sum(col_product_q[formula][pe%PE_DIM]) + formulas[formula].offset;
+        end
+        channel[pe] <= ids[FormulaChannel];
+        row[pe] <= ids[FormulaRow];
+        col[pe] <= ids[FormulaCol];
       end
       active <= active_products_q;
     end

@@ -40,7 +40,6 @@ module hn_cmd_feeder_check
   localparam int EndW = FieldW + 2;
 
   // The pass stride is exact, because its products can cancel
-  localparam int PartialW = FieldW + ByteW;
   localparam int ProductW = 2 * FieldW;
   localparam int PassW = ProductW + 2;
 
@@ -53,12 +52,21 @@ module hn_cmd_feeder_check
   typedef logic signed [FieldW-1:0] field_t;
   typedef logic signed [CoordW-1:0] coord_t;
 
-  // Capped product of a pass count and a coordinate step, in two cycles
+  // Capped product of a pass count and a coordinate step, in three cycles: the operands are
+  // sorted, then multiplied by bytes, and the byte products are added into the coordinate bounds
   typedef struct packed {
     logic big;
     logic [ShiftNarrowW-1:0] narrow;
     logic [FieldW-1:0] wide;
   } shift_operands_t;
+
+  localparam int ShiftPartialW = ShiftNarrowW + ByteW;
+
+  typedef struct packed {
+    logic big;
+    logic [ShiftPartialW-1:0] high;
+    logic [ShiftPartialW-1:0] low;
+  } shift_partials_t;
 
   function automatic shift_operands_t shift_operands(logic [FieldW-1:0] left,
                                                      logic [FieldW-1:0] right);
@@ -73,13 +81,60 @@ module hn_cmd_feeder_check
     return operands;
   endfunction
 
-  function automatic logic [ShiftW-1:0] shift_product(shift_operands_t operands);
-    logic [ShiftNarrowW+FieldW-1:0] product;
-    product = (ShiftNarrowW + FieldW)'(operands.narrow) * (ShiftNarrowW + FieldW)'(operands.wide);
-    if (operands.big || (product[ShiftNarrowW+FieldW-1:ShiftCapW] != '0)) begin
-      return ShiftW'(1) << ShiftCapW;
-    end
-    return ShiftW'(product);
+  function automatic shift_partials_t shift_partials(shift_operands_t operands);
+    shift_partials_t partials;
+    partials.big = operands.big;
+    partials.high = ShiftPartialW'(operands.narrow) * ShiftPartialW'(operands.wide[FieldW-1:ByteW]);
+    partials.low = ShiftPartialW'(operands.narrow) * ShiftPartialW'(operands.wide[ByteW-1:0]);
+    return partials;
+  endfunction
+
+  // Bound moved down or up by a shift. The two byte products enter the sum as terms of their
+  // own, and the capped shift replaces them once the product passes 2^17.
+  function automatic logic shift_capped(shift_partials_t partials);
+    logic [ShiftW-1:0] sum;
+    sum = (ShiftW'(partials.high[ShiftCapW-ByteW-1:0]) << ByteW) + ShiftW'(partials.low);
+    return partials.big || (partials.high[ShiftPartialW-1:ShiftCapW-ByteW] != '0) || sum[ShiftCapW];
+  endfunction
+
+  function automatic coord_t shift_down(coord_t base, shift_partials_t partials);
+    coord_t high;
+    coord_t low;
+    high = coord_t'(partials.high[ShiftCapW-ByteW-1:0]) <<< ByteW;
+    low  = coord_t'(partials.low);
+    return shift_capped(partials) ? (base - (coord_t'(1) <<< ShiftCapW)) : (base - high - low);
+  endfunction
+
+  function automatic coord_t shift_up(coord_t base, shift_partials_t partials);
+    coord_t high;
+    coord_t low;
+    high = coord_t'(partials.high[ShiftCapW-ByteW-1:0]) <<< ByteW;
+    low  = coord_t'(partials.low);
+    return shift_capped(partials) ? (base + (coord_t'(1) <<< ShiftCapW)) : (base + high + low);
+  endfunction
+
+  // Signed product of a pass step and a stride, as four byte products: the high bytes are
+  // signed, the low ones not
+  typedef struct packed {
+    logic signed [FieldW-1:0] high_high;
+    logic signed [FieldW-1:0] high_low;
+    logic signed [FieldW-1:0] low_high;
+    logic [FieldW-1:0] low_low;
+  } pass_products_t;
+
+  function automatic pass_products_t pass_products(field_t step, field_t stride);
+    pass_products_t products;
+    products.high_high = FieldW'($signed(step[FieldW-1:ByteW]) * $signed(stride[FieldW-1:ByteW]));
+    products.high_low = FieldW'($signed(step[FieldW-1:ByteW]) * $signed({1'b0, stride[ByteW-1:0]}));
+    products.low_high = FieldW'($signed({1'b0, step[ByteW-1:0]}) * $signed(stride[FieldW-1:ByteW]));
+    products.low_low = FieldW'(step[ByteW-1:0] * stride[ByteW-1:0]);
+    return products;
+  endfunction
+
+  function automatic logic signed [ProductW-1:0] pass_sum(pass_products_t products);
+    return (ProductW'($signed(products.high_high)) <<< FieldW) +
+        (ProductW'($signed(products.high_low)) <<< ByteW) +
+        (ProductW'($signed(products.low_high)) <<< ByteW) + ProductW'(products.low_low);
   endfunction
 
   function automatic logic [FieldW-1:0] magnitude(logic [FieldW-1:0] value);
@@ -210,35 +265,32 @@ module hn_cmd_feeder_check
     end
   end
 
-  // Stage 2: pass shifts, byte products of the pass strides, and the low words of the origin
-  logic [ShiftW-1:0] x_shift_q;
-  logic [ShiftW-1:0] y_shift_q;
+  // Stage 2: byte products of the pass shifts and of the pass strides, and the low words of the
+  // origin
+  shift_partials_t x_shift_q;
+  shift_partials_t y_shift_q;
   logic signed [EndW-1:0] x_end_q;
   logic signed [EndW-1:0] y_end_q;
-  logic signed [PartialW-1:0] x_pass_high_q;
-  logic signed [PartialW-1:0] x_pass_low_q;
-  logic signed [PartialW-1:0] y_pass_high_q;
-  logic signed [PartialW-1:0] y_pass_low_q;
+  pass_products_t x_pass_q;
+  pass_products_t y_pass_q;
   logic [FieldW-1:0] x_origin_word_q;
   logic [FieldW-1:0] y_origin_word_q;
   logic [FieldW-1:0] channel_word_q;
-  hn_cmd_sat_operands_t channel_operands_q;
+  hn_cmd_sat_partials_t channel_partials_q;
   stage2_t s2_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      x_shift_q <= shift_product(s1_q.x_shift_operands);
-      y_shift_q <= shift_product(s1_q.y_shift_operands);
+      x_shift_q <= shift_partials(s1_q.x_shift_operands);
+      y_shift_q <= shift_partials(s1_q.y_shift_operands);
       x_end_q <= EndW'(s1_q.x_start) + $signed(EndW'(s1_q.last_col));
       y_end_q <= EndW'(s1_q.y_start) + $signed(EndW'(s1_q.last_row));
-      x_pass_high_q <= PartialW'(s1_q.x_pass_step * $signed(s1_q.carry.stride1[FieldW-1:ByteW]));
-      x_pass_low_q <= PartialW'(s1_q.x_pass_step * $signed({1'b0, s1_q.carry.stride1[ByteW-1:0]}));
-      y_pass_high_q <= PartialW'(s1_q.y_pass_step * $signed(s1_q.carry.stride2[FieldW-1:ByteW]));
-      y_pass_low_q <= PartialW'(s1_q.y_pass_step * $signed({1'b0, s1_q.carry.stride2[ByteW-1:0]}));
+      x_pass_q <= pass_products(s1_q.x_pass_step, s1_q.carry.stride1);
+      y_pass_q <= pass_products(s1_q.y_pass_step, s1_q.carry.stride2);
       x_origin_word_q <= low_product(s1_q.x_start, s1_q.carry.stride1);
       y_origin_word_q <= low_product(s1_q.y_start, s1_q.carry.stride2);
       channel_word_q <= low_product(s1_q.last_channel, s1_q.stride0);
-      channel_operands_q <= sat_operands(
+      channel_partials_q <= sat_partials(
           SAT_OPERAND_W'(s1_q.last_channel), SAT_OPERAND_W'(s1_q.stride0_magnitude)
       );
       s2_q.carry <= s1_q.carry;
@@ -265,19 +317,19 @@ module hn_cmd_feeder_check
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      coord_t x_shift;
-      coord_t y_shift;
-      x_shift = coord_t'(x_shift_q);
-      y_shift = coord_t'(y_shift_q);
-      x_low_q <= CoordW'(s2_q.x_start) - (s2_q.x_step_negative ? x_shift : coord_t'(0));
-      x_high_q <= CoordW'(x_end_q) + (s2_q.x_step_negative ? coord_t'(0) : x_shift);
-      y_low_q <= CoordW'(s2_q.y_start) - (s2_q.y_step_negative ? y_shift : coord_t'(0));
-      y_high_q <= CoordW'(y_end_q) + (s2_q.y_step_negative ? coord_t'(0) : y_shift);
-      x_pass_words_q <= (ProductW'(x_pass_high_q) <<< ByteW) + ProductW'(x_pass_low_q);
-      y_pass_words_q <= (ProductW'(y_pass_high_q) <<< ByteW) + ProductW'(y_pass_low_q);
+      coord_t x_start;
+      coord_t y_start;
+      x_start = CoordW'(s2_q.x_start);
+      y_start = CoordW'(s2_q.y_start);
+      x_low_q <= s2_q.x_step_negative ? shift_down(x_start, x_shift_q) : x_start;
+      x_high_q <= s2_q.x_step_negative ? CoordW'(x_end_q) : shift_up(CoordW'(x_end_q), x_shift_q);
+      y_low_q <= s2_q.y_step_negative ? shift_down(y_start, y_shift_q) : y_start;
+      y_high_q <= s2_q.y_step_negative ? CoordW'(y_end_q) : shift_up(CoordW'(y_end_q), y_shift_q);
+      x_pass_words_q <= pass_sum(x_pass_q);
+      y_pass_words_q <= pass_sum(y_pass_q);
       origin_word_q <= s2_q.base - x_origin_word_q - y_origin_word_q;
       channel_least_q <= s2_q.stride0_negative ? channel_word_q : '0;
-      channel_range_q <= sat_product(channel_operands_q);
+      channel_range_q <= sat_total(channel_partials_q);
       s3_q <= s2_q.carry;
     end
   end
@@ -343,9 +395,9 @@ module hn_cmd_feeder_check
     end
   end
 
-  // Stage 6: operands of the column and row ranges, their lower words, the pass stride size
-  hn_cmd_sat_operands_t x_range_operands_q;
-  hn_cmd_sat_operands_t y_range_operands_q;
+  // Stage 6: byte products of the column and row ranges, their lower words, the pass stride size
+  hn_cmd_sat_partials_t x_range_partials_q;
+  hn_cmd_sat_partials_t y_range_partials_q;
   logic [FieldW-1:0] x_least_word_q;
   logic [FieldW-1:0] y_least_word_q;
   logic pass_negative_q;
@@ -373,10 +425,10 @@ module hn_cmd_feeder_check
       end else begin
         big = |pass_stride_q[PassW-1:FieldW];
       end
-      x_range_operands_q <= sat_operands(
+      x_range_partials_q <= sat_partials(
           SAT_OPERAND_W'(x_width_q), SAT_OPERAND_W'(s5_q.stride1_magnitude)
       );
-      y_range_operands_q <= sat_operands(
+      y_range_partials_q <= sat_partials(
           SAT_OPERAND_W'(y_width_q), SAT_OPERAND_W'(s5_q.stride2_magnitude)
       );
       x_least_word_q <= low_product(x_least_q, s5_q.stride1);
@@ -393,10 +445,10 @@ module hn_cmd_feeder_check
     end
   end
 
-  // Stage 7: column and row ranges, the pass range operands, the lower word of the passes
+  // Stage 7: column and row ranges, byte products of the pass range, the lower word of the passes
   logic [TermW-1:0] x_range_q;
   logic [TermW-1:0] y_range_q;
-  hn_cmd_sat_operands_t pass_range_operands_q;
+  hn_cmd_sat_partials_t pass_range_partials_q;
   logic [FieldW-1:0] pass_least_word_q;
   logic [FieldW-1:0] low_partial_q;
   logic reads7_q;
@@ -405,9 +457,9 @@ module hn_cmd_feeder_check
 
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
-      x_range_q <= sat_product(x_range_operands_q);
-      y_range_q <= sat_product(y_range_operands_q);
-      pass_range_operands_q <= sat_operands(SAT_OPERAND_W'(last_pass6_q), pass_magnitude_q);
+      x_range_q <= sat_total(x_range_partials_q);
+      y_range_q <= sat_total(y_range_partials_q);
+      pass_range_partials_q <= sat_partials(SAT_OPERAND_W'(last_pass6_q), pass_magnitude_q);
       pass_least_word_q <= pass_negative_q ? low_product(last_pass6_q, pass_stride_word_q) : '0;
       low_partial_q <= fixed_word6_q + x_least_word_q + y_least_word_q;
       reads7_q <= reads6_q;
@@ -425,7 +477,7 @@ module hn_cmd_feeder_check
 
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
-      pass_range_q <= sat_product(pass_range_operands_q);
+      pass_range_q <= sat_total(pass_range_partials_q);
       span_partial_q <= SpanW'(channel_range7_q) + SpanW'(x_range_q) + SpanW'(y_range_q);
       low_word_q <= low_partial_q + pass_least_word_q;
       reads8_q <= reads7_q;

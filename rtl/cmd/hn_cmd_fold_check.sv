@@ -28,6 +28,7 @@ module hn_cmd_fold_check
   localparam int EndsW = $clog2(PES_PER_CLUSTER + 1);
   localparam int PairsW = 13;
   localparam int CapacityW = SAT_WORDS_W + ClusterW + 1;
+  localparam int SpillPartialW = ClusterW + 1 + 8;
 
   localparam logic [MAX_CLUSTERS-1:0] BuildClusters = build_clusters(MESH_DIM);
 
@@ -149,15 +150,19 @@ module hn_cmd_fold_check
     pair_count = 8'((9'(filters) + 9'd1) >> 1);
   end
 
-  // Stage 1: placement verdicts and the factors of the pair count
-  logic valid1_q;
+  // Stage 1: placement verdicts and the factors of the pair count. The later stages end long
+  // before the division, which sets the cycle of the verdict.
+  localparam int Stages = 7;
+
+  logic [Stages-2:0] valid_q;
   logic uses_spill_q;
   logic psum_route_bad_q;
   logic region_legal_q;
   logic [ClusterW:0] spill_clusters_q;
-  logic [EndsW*2-1:0] ends_q;
+  logic [EndsW-1:0] ends_q;
   logic [7:0] pair_count_q;
   logic [7:0] fmaps_q;
+  logic [PassW-1:0] divisor_q;
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -166,76 +171,86 @@ module hn_cmd_fold_check
           (((to_spill | reload_in) != '0) && (channel_passes < PassW'(2)));
       region_legal_q <= region_legal(layer.spill_region);
       spill_clusters_q <= spill_clusters;
-      ends_q <= end_columns * end_rows;
+      ends_q <= EndsW'(end_columns * end_rows);
       pair_count_q <= pair_count;
       fmaps_q <= mapping.fmaps;
+      divisor_q <= channel_passes;
     end
   end
 
-  // Stage 2: pairs per output pixel
-  logic [PairsW+8-1:0] pixel_pairs_q;
+  // Stage 2: pairs per output pixel of one fmap
+  logic [PairsW-1:0] fmap_pairs_q;
 
   always_ff @(posedge clk) begin
-    if (valid1_q) begin
-      pixel_pairs_q <= (PairsW + 8)'(ends_q) * (PairsW + 8)'(pair_count_q) * (PairsW + 8)'(fmaps_q);
+    if (valid_q[0]) begin
+      fmap_pairs_q <= PairsW'(ends_q) * PairsW'(pair_count_q);
     end
   end
 
-  // Stage 3: operands of the pass total and of the region need
-  logic valid2_q;
-  logic valid3_q;
-  hn_cmd_sat_operands_t pass_pairs_operands_q;
+  // Stage 3: byte products of the pixel pairs and of the region need
+  hn_cmd_sat_partials_t pixel_pairs_partials_q;
+  logic [SpillPartialW-1:0] need_high_q;
+  logic [SpillPartialW-1:0] need_low_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      pixel_pairs_partials_q <= sat_partials(SAT_OPERAND_W'(fmap_pairs_q), SAT_OPERAND_W'(fmaps_q));
+      need_high_q <= SpillPartialW'(spill_clusters_q) * SpillPartialW'(mapping.spill_words[15:8]);
+      need_low_q <= SpillPartialW'(spill_clusters_q) * SpillPartialW'(mapping.spill_words[7:0]);
+    end
+  end
+
+  // Stage 4: pairs per output pixel, and the region need
+  logic [SAT_WORDS_W:0] pixel_pairs_q;
   logic [CapacityW-1:0] spill_need_q;
 
   always_ff @(posedge clk) begin
-    if (valid2_q) begin
-      pass_pairs_operands_q <= sat_operands(
-          (pixel_pairs_q >= (PairsW + 8)'(1 << SAT_OPERAND_W)) ? '1 : SAT_OPERAND_W'(pixel_pairs_q),
-          SAT_OPERAND_W'(mapping.outputs_per_pass)
-      );
-      spill_need_q <= CapacityW'(spill_clusters_q) * CapacityW'(mapping.spill_words);
+    if (valid_q[2]) begin
+      pixel_pairs_q <= sat_total(pixel_pairs_partials_q);
+      spill_need_q  <= (CapacityW'(need_high_q) << 8) + CapacityW'(need_low_q);
     end
   end
 
-  // Stage 4: pairs of a pass, and the spill region against its need
-  logic valid4_q;
-  hn_cmd_sat_product_t pass_pairs_q;
+  // Stage 5: byte products of the pass total, and the region against its need
+  hn_cmd_sat_partials_t pass_pairs_partials_q;
   logic spill_need_bad_q;
 
   always_ff @(posedge clk) begin
-    if (valid3_q) begin
-      pass_pairs_q <= sat_multiply(pass_pairs_operands_q);
+    if (valid_q[3]) begin
+      pass_pairs_partials_q <= sat_partials(
+          SAT_OPERAND_W'(pixel_pairs_q), SAT_OPERAND_W'(mapping.outputs_per_pass)
+      );
       spill_need_bad_q <= spill_need_q > CapacityW'(region_words(layer.spill_region));
     end
   end
 
-  // Stage 5: spill words against the pass total
+  // Stage 6: pairs of a pass
+  logic [SAT_WORDS_W:0] pass_pairs_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      pass_pairs_q <= sat_total(pass_pairs_partials_q);
+    end
+  end
+
+  // Stage 7: spill words against the pass total
   logic spill_region_bad_q;
 
   always_ff @(posedge clk) begin
-    if (valid4_q) begin
+    if (valid_q[5]) begin
       spill_region_bad_q <= uses_spill_q &&
           (!region_legal_q || spill_need_bad_q ||
-           (sat_cap(pass_pairs_q) != (SAT_WORDS_W + 1)'(mapping.spill_words)));
+           (pass_pairs_q != (SAT_WORDS_W + 1)'(mapping.spill_words)));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid1_q <= 1'b0;
-      valid2_q <= 1'b0;
-      valid3_q <= 1'b0;
-      valid4_q <= 1'b0;
+      valid_q <= '0;
     end else if (clear) begin
-      valid1_q <= 1'b0;
-      valid2_q <= 1'b0;
-      valid3_q <= 1'b0;
-      valid4_q <= 1'b0;
+      valid_q <= '0;
     end else begin
-      valid1_q <= start;
-      valid2_q <= valid1_q;
-      valid3_q <= valid2_q;
-      valid4_q <= valid3_q;
+      valid_q <= {valid_q[Stages-3:0], start};
     end
   end
 
@@ -282,8 +297,8 @@ module hn_cmd_fold_check
       remainder_q <= '0;
     end else if (dividing_q) begin
       dividend_q <= dividend_q << 1;
-      if (remainder_shifted >= (PassW + 1)'(channel_passes)) begin
-        remainder_q <= remainder_shifted - (PassW + 1)'(channel_passes);
+      if (remainder_shifted >= (PassW + 1)'(divisor_q)) begin
+        remainder_q <= remainder_shifted - (PassW + 1)'(divisor_q);
       end else begin
         remainder_q <= remainder_shifted;
       end

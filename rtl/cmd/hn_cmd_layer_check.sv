@@ -53,9 +53,9 @@ module hn_cmd_layer_check
   logic shape_bad_q;
   logic unsupported_build_q;
   logic scratch_simple_bad_q;
-  hn_cmd_sat_operands_t in_pixels_operands_q;
-  hn_cmd_sat_operands_t out_pixels_operands_q;
-  hn_cmd_sat_operands_t pooled_pixels_operands_q;
+  hn_cmd_sat_partials_t in_pixels_partials_q;
+  hn_cmd_sat_partials_t out_pixels_partials_q;
+  hn_cmd_sat_partials_t pooled_pixels_partials_q;
   logic [12:0] in_groups_q;
   logic [12:0] out_groups_q;
   logic [7:0] window_q;
@@ -97,13 +97,13 @@ module hn_cmd_layer_check
           (!depthwise && ((mapping.filters == '0) || (mapping.filters > 8'd16))) ||
           (mapping.pe_row_enable[7:4] != '0) || (mapping.pe_col_enable[7:4] != '0) ||
           (mapping.chain_start_rows[7:4] != '0) || (mapping.chain_end_rows[7:4] != '0);
-      in_pixels_operands_q <= sat_operands(
+      in_pixels_partials_q <= sat_partials(
           SAT_OPERAND_W'(layer.in_height), SAT_OPERAND_W'(layer.in_width)
       );
-      out_pixels_operands_q <= sat_operands(
+      out_pixels_partials_q <= sat_partials(
           SAT_OPERAND_W'(layer.out_height), SAT_OPERAND_W'(layer.out_width)
       );
-      pooled_pixels_operands_q <= sat_operands(
+      pooled_pixels_partials_q <= sat_partials(
           SAT_OPERAND_W'(layer.out_height >> 1), SAT_OPERAND_W'(layer.out_width >> 1)
       );
       in_groups_q <= 13'((17'(layer.in_channels) + 17'd7) >> 3);
@@ -138,9 +138,9 @@ module hn_cmd_layer_check
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      in_pixels_q <= sat_product(in_pixels_operands_q);
-      out_pixels_q <= sat_product(out_pixels_operands_q);
-      pooled_pixels_q <= sat_product(pooled_pixels_operands_q);
+      in_pixels_q <= sat_total(in_pixels_partials_q);
+      out_pixels_q <= sat_total(out_pixels_partials_q);
+      pooled_pixels_q <= sat_total(pooled_pixels_partials_q);
       param_words_q <= saturate(64'(out_groups_q) << 4);
       weight_units_q <= 13'(window_q) * 13'(weight_filters_q);
       scratch_bad2_q <= scratch_simple_bad_q ||
@@ -149,44 +149,39 @@ module hn_cmd_layer_check
     end
   end
 
-  // Stage 3: operands of the word counts
-  hn_cmd_sat_operands_t in_words_operands_q;
-  hn_cmd_sat_operands_t out_words_operands_q;
-  hn_cmd_sat_operands_t pooled_words_operands_q;
+  // Stage 3: byte products of the word counts
+  hn_cmd_sat_partials_t in_words_partials_q;
+  hn_cmd_sat_partials_t out_words_partials_q;
+  hn_cmd_sat_partials_t pooled_words_partials_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      in_words_operands_q <= sat_operands(SAT_OPERAND_W'(in_pixels_q), SAT_OPERAND_W'(in_groups_q));
-      out_words_operands_q <= sat_operands(
+      in_words_partials_q <= sat_partials(SAT_OPERAND_W'(in_pixels_q), SAT_OPERAND_W'(in_groups_q));
+      out_words_partials_q <= sat_partials(
           SAT_OPERAND_W'(out_pixels_q), SAT_OPERAND_W'(out_groups_q)
       );
-      pooled_words_operands_q <= sat_operands(
+      pooled_words_partials_q <= sat_partials(
           SAT_OPERAND_W'(pooled_pixels_q), SAT_OPERAND_W'(out_groups_q)
       );
     end
   end
 
-  // Stage 4: words each region needs. The multiplies fill the stage, so the counts are capped
-  // in the next stage.
-  hn_cmd_sat_product_t in_words_q;
-  hn_cmd_sat_product_t out_words_q;
-  hn_cmd_sat_product_t pooled_words_q;
+  // Stage 4: words each region needs
+  logic [WordsW:0] in_words_q;
+  logic [WordsW:0] out_words_q;
+  logic [WordsW:0] pooled_words_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      in_words_q <= sat_multiply(in_words_operands_q);
-      out_words_q <= sat_multiply(out_words_operands_q);
-      pooled_words_q <= sat_multiply(pooled_words_operands_q);
+      in_words_q <= sat_total(in_words_partials_q);
+      out_words_q <= sat_total(out_words_partials_q);
+      pooled_words_q <= sat_total(pooled_words_partials_q);
     end
   end
 
   // Size the output region for the tile after pooling; the residual is added before it
-  logic [WordsW:0] in_words;
-  logic [WordsW:0] out_words;
   logic [WordsW:0] store_words;
-  assign in_words = sat_cap(in_words_q);
-  assign out_words = sat_cap(out_words_q);
-  assign store_words = (layer.pool_mode == POOL_NONE) ? out_words : sat_cap(pooled_words_q);
+  assign store_words = (layer.pool_mode == POOL_NONE) ? out_words_q : pooled_words_q;
 
   // Stage 5: compare against capacities
   logic region_bad_q;
@@ -194,13 +189,13 @@ module hn_cmd_layer_check
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      region_bad_q <= !region_legal_q || (17'(in_words) > 17'(region_words(
+      region_bad_q <= !region_legal_q || (17'(in_words_q) > 17'(region_words(
           layer.input_region
       ))) || (17'(store_words) > 17'(region_words(
           layer.output_region
       ))) || (17'(param_words_q) > 17'(region_words(
           layer.param_region
-      ))) || (layer.residual_enable[0] && (17'(out_words) > 17'(region_words(
+      ))) || (layer.residual_enable[0] && (17'(out_words_q) > 17'(region_words(
           layer.residual_region
       ))));
       scratch_bad3_q <= scratch_bad2_q ||

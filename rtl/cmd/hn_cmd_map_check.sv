@@ -65,20 +65,39 @@ module hn_cmd_map_check
   );
 
   // Output passes present: a later residue of the channel step is checked only when the layer
-  // has that many output passes, which is the passes over the channel passes
-  logic [ValueW-1:0] channel_passes;
+  // has that many output passes, which is the passes over the channel passes. The pass counts
+  // are copied a cycle after the start and the residues judged a cycle later, well before the
+  // verdict stage reads them. Synthesis joins registers that always hold the same value, so a
+  // copy taken at the start would load the channel passes of the other checks.
+  logic [1:0] residues_q;
+  logic [ValueW-1:0] channel_passes_q;
+  logic [ValueW-1:0] passes_q;
   logic [Residues-1:0] residue_used_q;
   logic [SpanW-1:0] group_ceiling_q;
 
-  assign channel_passes = (mapping.channel_passes == '0) ? ValueW'(1) : mapping.channel_passes;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      residues_q <= '0;
+    end else if (clear) begin
+      residues_q <= '0;
+    end else begin
+      residues_q <= {residues_q[0], start};
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (start) begin
-      for (int residue = 0; residue < Residues; residue++) begin
-        residue_used_q[residue] <= (21'(mapping.passes) >= 21'(channel_passes) * 21'(residue + 1));
-      end
       group_ceiling_q <= (SpanW'(layer.out_channels) + SpanW'(GroupChannels - 1)) &
           ~SpanW'(GroupChannels - 1);
+    end
+    if (residues_q[0]) begin
+      channel_passes_q <= (mapping.channel_passes == '0) ? ValueW'(1) : mapping.channel_passes;
+      passes_q <= mapping.passes;
+    end
+    if (residues_q[1]) begin
+      for (int residue = 0; residue < Residues; residue++) begin
+        residue_used_q[residue] <= (21'(passes_q) >= 21'(channel_passes_q) * 21'(residue + 1));
+      end
     end
   end
 

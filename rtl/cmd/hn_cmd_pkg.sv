@@ -246,57 +246,54 @@ package hn_cmd_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Saturating word counts, capped at 2^16 words, which exceeds every region.
-  // A product is taken in two cycles: the operands are sorted first, and when both
-  // pass eight bits the product is known to reach the cap without a multiply.
+  // Saturating word counts, capped at 2^16 words, which exceeds every region. A product is
+  // taken in two cycles: the byte products of the low halves first, then their sum and the cap.
+  // The bits of an operand at 2^16 and above only decide the cap, and so does the product of the
+  // two high bytes, which is nonzero only past the cap.
   localparam int SAT_WORDS_W = 16;
   localparam int SAT_OPERAND_W = 18;
-  localparam int SAT_NARROW_W = 8;
+  localparam int SAT_BYTE_W = 8;
+  localparam int SAT_SUM_W = SAT_WORDS_W + 2;
   localparam logic [SAT_WORDS_W:0] SAT_WORDS_CAP = (SAT_WORDS_W + 1)'(1) << SAT_WORDS_W;
 
   typedef struct packed {
-    logic big;
-    logic [SAT_NARROW_W-1:0] narrow;
-    logic [SAT_OPERAND_W-1:0] wide;
-  } hn_cmd_sat_operands_t;
+    logic over;
+    logic [SAT_WORDS_W-1:0] high_low;
+    logic [SAT_WORDS_W-1:0] low_high;
+    logic [SAT_WORDS_W-1:0] low_low;
+  } hn_cmd_sat_partials_t;
 
-  function automatic hn_cmd_sat_operands_t sat_operands(logic [SAT_OPERAND_W-1:0] left,
+  function automatic hn_cmd_sat_partials_t sat_partials(logic [SAT_OPERAND_W-1:0] left,
                                                         logic [SAT_OPERAND_W-1:0] right);
-    hn_cmd_sat_operands_t operands;
-    logic left_big;
-    logic right_big;
-    left_big = (left[SAT_OPERAND_W-1:SAT_NARROW_W] != '0);
-    right_big = (right[SAT_OPERAND_W-1:SAT_NARROW_W] != '0);
-    operands.big = left_big && right_big;
-    operands.narrow = left_big ? right[SAT_NARROW_W-1:0] : left[SAT_NARROW_W-1:0];
-    operands.wide = left_big ? left : right;
-    return operands;
+    hn_cmd_sat_partials_t partials;
+    logic [SAT_BYTE_W-1:0] left_high;
+    logic [SAT_BYTE_W-1:0] left_low;
+    logic [SAT_BYTE_W-1:0] right_high;
+    logic [SAT_BYTE_W-1:0] right_low;
+    left_high = left[SAT_WORDS_W-1:SAT_BYTE_W];
+    left_low = left[SAT_BYTE_W-1:0];
+    right_high = right[SAT_WORDS_W-1:SAT_BYTE_W];
+    right_low = right[SAT_BYTE_W-1:0];
+    partials.over = ((left[SAT_OPERAND_W-1:SAT_WORDS_W] != '0) && (right != '0)) ||
+        ((right[SAT_OPERAND_W-1:SAT_WORDS_W] != '0) && (left != '0)) ||
+        ((left_high != '0) && (right_high != '0));
+    partials.high_low = SAT_WORDS_W'(left_high) * SAT_WORDS_W'(right_low);
+    partials.low_high = SAT_WORDS_W'(left_low) * SAT_WORDS_W'(right_high);
+    partials.low_low = SAT_WORDS_W'(left_low) * SAT_WORDS_W'(right_low);
+    return partials;
   endfunction
 
-  localparam int SAT_PRODUCT_W = SAT_OPERAND_W + SAT_NARROW_W;
-
-  typedef struct packed {
-    logic big;
-    logic [SAT_PRODUCT_W-1:0] product;
-  } hn_cmd_sat_product_t;
-
-  // Where the multiply fills its stage, the cap is applied in the next stage
-  function automatic hn_cmd_sat_product_t sat_multiply(hn_cmd_sat_operands_t operands);
-    hn_cmd_sat_product_t result;
-    result.big = operands.big;
-    result.product = SAT_PRODUCT_W'(operands.narrow) * SAT_PRODUCT_W'(operands.wide);
-    return result;
-  endfunction
-
-  function automatic logic [SAT_WORDS_W:0] sat_cap(hn_cmd_sat_product_t result);
-    if (result.big || (result.product[SAT_PRODUCT_W-1:SAT_WORDS_W] != '0)) begin
-      return SAT_WORDS_CAP;
-    end
-    return (SAT_WORDS_W + 1)'(result.product);
-  endfunction
-
-  function automatic logic [SAT_WORDS_W:0] sat_product(hn_cmd_sat_operands_t operands);
-    return sat_cap(sat_multiply(operands));
+  // Each cross product reaches the cap alone once its high byte is set
+  function automatic logic [SAT_WORDS_W:0] sat_total(hn_cmd_sat_partials_t partials);
+    logic [SAT_SUM_W-1:0] sum;
+    logic capped;
+    sum = (SAT_SUM_W'(partials.high_low[SAT_BYTE_W-1:0]) << SAT_BYTE_W) +
+        (SAT_SUM_W'(partials.low_high[SAT_BYTE_W-1:0]) << SAT_BYTE_W) +
+        SAT_SUM_W'(partials.low_low);
+    capped = partials.over || (partials.high_low[SAT_WORDS_W-1:SAT_BYTE_W] != '0) ||
+        (partials.low_high[SAT_WORDS_W-1:SAT_BYTE_W] != '0) ||
+        (sum[SAT_SUM_W-1:SAT_WORDS_W] != '0);
+    return capped ? SAT_WORDS_CAP : (SAT_WORDS_W + 1)'(sum[SAT_WORDS_W-1:0]);
   endfunction
 
 endpackage

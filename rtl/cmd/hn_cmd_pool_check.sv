@@ -38,8 +38,13 @@ module hn_cmd_pool_check
   localparam int ClusterWordsW = $clog2(Fmaps * Pes * Groups + 1);
   localparam int ExtentW = 2 * ValueW + 3;
   localparam int LimitW = ExtentW + 1;
-  localparam int ByteW = 8;
-  localparam int RowPartialW = RowW + ByteW;
+  localparam int NibbleW = 4;
+  localparam int Nibbles = ValueW / NibbleW;
+  localparam int NibbleProductW = ValueW + NibbleW;
+  localparam int ProductW = 2 * ValueW;
+  localparam int HalfW = ValueW + 1;
+  localparam int HighW = LimitW - ValueW;
+  localparam int LimitStages = 6;
   localparam int GatherWords = 8;
   localparam int Quads = Pes / 4;
 
@@ -127,34 +132,59 @@ module hn_cmd_pool_check
 
   // Work out the limits of the scaled last row and column while the walk runs: the tile less the
   // shift of the last output pass, and for columns also the pixels after the first. Each product
-  // is taken as two byte products and summed a cycle later.
-  typedef struct packed {
-    logic [RowPartialW-1:0] high;
-    logic [RowPartialW-1:0] low;
-  } partial_t;
+  // is taken as four nibble products and summed a cycle later, and each difference takes its low
+  // half and borrow a cycle before its high half. The limits are ready long before the walk ends.
+  // The extents at the end of the walk take their own copy of the channel passes, a cycle after
+  // the start, because synthesis joins registers that always hold the same value and the limits
+  // would then share their operand with the extents.
+  typedef logic [Nibbles-1:0][NibbleProductW-1:0] nibbles_t;
 
-  function automatic partial_t byte_products(logic [ValueW-1:0] left, logic [ValueW-1:0] right);
-    partial_t partial;
-    partial.high = RowPartialW'(left) * RowPartialW'(right[ValueW-1:ByteW]);
-    partial.low  = RowPartialW'(left) * RowPartialW'(right[ByteW-1:0]);
-    return partial;
+  function automatic nibbles_t nibble_products(logic [ValueW-1:0] left, logic [ValueW-1:0] right);
+    nibbles_t products;
+    for (int part = 0; part < Nibbles; part++) begin
+      products[part] = NibbleProductW'(left) * NibbleProductW'(right[NibbleW*part+:NibbleW]);
+    end
+    return products;
   endfunction
 
-  function automatic logic [ExtentW-1:0] partial_sum(partial_t partial);
-    return (ExtentW'(partial.high) << ByteW) + ExtentW'(partial.low);
+  function automatic logic [ProductW-1:0] nibble_sum(nibbles_t products);
+    logic [ProductW-1:0] sum;
+    sum = '0;
+    for (int part = 0; part < Nibbles; part++) begin
+      sum += ProductW'(products[part]) << (NibbleW * part);
+    end
+    return sum;
   endfunction
 
-  logic [3:0] limits_q;
-  partial_t row_shift_partial_q;
-  partial_t col_shift_partial_q;
-  partial_t tile_rows_partial_q;
-  partial_t tile_cols_partial_q;
-  partial_t col_pixels_partial_q;
-  logic [ExtentW-1:0] row_shift_q;
-  logic [ExtentW-1:0] col_shift_q;
-  logic [ExtentW-1:0] tile_rows_q;
-  logic [ExtentW-1:0] tile_cols_q;
-  logic [ExtentW-1:0] col_pixels_q;
+  // Low half of a difference, with the borrow in its top bit
+  function automatic logic [HalfW-1:0] low_difference(logic [ValueW-1:0] left,
+                                                      logic [ValueW-1:0] right);
+    return HalfW'(left) - HalfW'(right);
+  endfunction
+
+  // High half of a difference less the borrow of the low half, joined to that low half
+  function automatic logic [LimitW-1:0] join_difference(
+      logic [HighW-1:0] left, logic [HighW-1:0] right, logic [HalfW-1:0] low);
+    logic [HighW-1:0] high;
+    high = left - right - HighW'(low[ValueW]);
+    return {high, low[ValueW-1:0]};
+  endfunction
+
+  logic [LimitStages-1:0] limits_q;
+  logic [ValueW-1:0] extent_passes_q;
+  nibbles_t row_shift_nibbles_q;
+  nibbles_t col_shift_nibbles_q;
+  nibbles_t tile_rows_nibbles_q;
+  nibbles_t tile_cols_nibbles_q;
+  nibbles_t col_pixels_nibbles_q;
+  logic [ProductW-1:0] row_shift_q;
+  logic [ProductW-1:0] col_shift_q;
+  logic [ProductW-1:0] tile_rows_q;
+  logic [ProductW-1:0] tile_cols_q;
+  logic [ProductW-1:0] col_pixels_q;
+  logic [HalfW-1:0] row_limit_low_q;
+  logic [HalfW-1:0] col_room_low_q;
+  logic [HalfW-1:0] col_limit_low_q;
   logic signed [LimitW-1:0] row_limit_q;
   logic signed [LimitW-1:0] col_room_q;
   logic signed [LimitW-1:0] col_limit_q;
@@ -165,31 +195,48 @@ module hn_cmd_pool_check
     end else if (clear) begin
       limits_q <= '0;
     end else begin
-      limits_q <= {limits_q[2:0], start};
+      limits_q <= {limits_q[LimitStages-2:0], start};
     end
   end
 
   always_ff @(posedge clk) begin
     if (limits_q[0]) begin
-      row_shift_partial_q  <= byte_products(later_passes_q, row_pass_step_q);
-      col_shift_partial_q  <= byte_products(later_passes_q, col_pass_step_q);
-      tile_rows_partial_q  <= byte_products(channel_passes_q, out_height_q);
-      tile_cols_partial_q  <= byte_products(channel_passes_q, out_width_q);
-      col_pixels_partial_q <= byte_products(channel_passes_q, outputs_less_one_q);
+      extent_passes_q      <= channel_passes_q;
+      row_shift_nibbles_q  <= nibble_products(later_passes_q, row_pass_step_q);
+      col_shift_nibbles_q  <= nibble_products(later_passes_q, col_pass_step_q);
+      tile_rows_nibbles_q  <= nibble_products(channel_passes_q, out_height_q);
+      tile_cols_nibbles_q  <= nibble_products(channel_passes_q, out_width_q);
+      col_pixels_nibbles_q <= nibble_products(channel_passes_q, outputs_less_one_q);
     end
     if (limits_q[1]) begin
-      row_shift_q  <= partial_sum(row_shift_partial_q);
-      col_shift_q  <= partial_sum(col_shift_partial_q);
-      tile_rows_q  <= partial_sum(tile_rows_partial_q);
-      tile_cols_q  <= partial_sum(tile_cols_partial_q);
-      col_pixels_q <= partial_sum(col_pixels_partial_q);
+      row_shift_q  <= nibble_sum(row_shift_nibbles_q);
+      col_shift_q  <= nibble_sum(col_shift_nibbles_q);
+      tile_rows_q  <= nibble_sum(tile_rows_nibbles_q);
+      tile_cols_q  <= nibble_sum(tile_cols_nibbles_q);
+      col_pixels_q <= nibble_sum(col_pixels_nibbles_q);
     end
     if (limits_q[2]) begin
-      row_limit_q <= $signed(LimitW'(tile_rows_q)) - $signed(LimitW'(row_shift_q));
-      col_room_q  <= $signed(LimitW'(tile_cols_q)) - $signed(LimitW'(col_shift_q));
+      row_limit_low_q <= low_difference(tile_rows_q[ValueW-1:0], row_shift_q[ValueW-1:0]);
+      col_room_low_q  <= low_difference(tile_cols_q[ValueW-1:0], col_shift_q[ValueW-1:0]);
     end
     if (limits_q[3]) begin
-      col_limit_q <= col_room_q - $signed(LimitW'(col_pixels_q));
+      row_limit_q <= join_difference(
+          HighW'(tile_rows_q[ProductW-1:ValueW]),
+          HighW'(row_shift_q[ProductW-1:ValueW]),
+          row_limit_low_q
+      );
+      col_room_q <= join_difference(
+          HighW'(tile_cols_q[ProductW-1:ValueW]),
+          HighW'(col_shift_q[ProductW-1:ValueW]),
+          col_room_low_q
+      );
+    end
+    if (limits_q[4]) begin
+      col_limit_low_q <= low_difference(col_room_q[ValueW-1:0], col_pixels_q[ValueW-1:0]);
+    end
+    if (limits_q[5]) begin
+      col_limit_q <= join_difference(col_room_q[LimitW-1:ValueW],
+                                     HighW'(col_pixels_q[ProductW-1:ValueW]), col_limit_low_q);
     end
   end
 
@@ -366,12 +413,42 @@ module hn_cmd_pool_check
   logic [Quads-1:0][ValueW-1:0] col_most_q;
   logic any_active_q;
 
-  function automatic logic [RowW-1:0] row_max(logic [RowW-1:0] left, logic [RowW-1:0] right);
-    return (right > left) ? right : left;
+  // Largest of five values: every pair is compared at once, and the first of the largest is
+  // taken, so that no compare waits for another
+  function automatic logic [RowW-1:0] row_largest(logic [Quads:0][RowW-1:0] values);
+    logic [RowW-1:0] largest;
+    largest = '0;
+    for (int index = 0; index <= Quads; index++) begin
+      logic first;
+      first = 1'b1;
+      for (int other = 0; other <= Quads; other++) begin
+        if (other < index) begin
+          first &= (values[index] > values[other]);
+        end else if (other > index) begin
+          first &= (values[index] >= values[other]);
+        end
+      end
+      largest |= first ? values[index] : '0;
+    end
+    return largest;
   endfunction
 
-  function automatic logic [ValueW-1:0] col_max(logic [ValueW-1:0] left, logic [ValueW-1:0] right);
-    return (right > left) ? right : left;
+  function automatic logic [ValueW-1:0] col_largest(logic [Quads:0][ValueW-1:0] values);
+    logic [ValueW-1:0] largest;
+    largest = '0;
+    for (int index = 0; index <= Quads; index++) begin
+      logic first;
+      first = 1'b1;
+      for (int other = 0; other <= Quads; other++) begin
+        if (other < index) begin
+          first &= (values[index] > values[other]);
+        end else if (other > index) begin
+          first &= (values[index] >= values[other]);
+        end
+      end
+      largest |= first ? values[index] : '0;
+    end
+    return largest;
   endfunction
 
   function automatic logic [Groups-1:0] groups_of(logic [BlockChannels-1:0] lanes);
@@ -427,14 +504,10 @@ module hn_cmd_pool_check
         cols[pe] = active_rows_q[pe] ? col_rows_q[pe] : '0;
       end
 
-      // Take the largest row and column of each group of four PEs as a tree
+      // Take the largest row and column of each group of four PEs
       for (int quad = 0; quad < Quads; quad++) begin
-        row_most_q[quad] <= row_max(
-            row_max(rows[4*quad], rows[4*quad+1]), row_max(rows[4*quad+2], rows[4*quad+3])
-        );
-        col_most_q[quad] <= col_max(
-            col_max(cols[4*quad], cols[4*quad+1]), col_max(cols[4*quad+2], cols[4*quad+3])
-        );
+        row_most_q[quad] <= row_largest({rows[4*quad+:4], RowW'(0)});
+        col_most_q[quad] <= col_largest({cols[4*quad+:4], ValueW'(0)});
       end
       any_active_q <= (active_rows_q != '0);
     end
@@ -496,19 +569,9 @@ module hn_cmd_pool_check
       col_highest_q <= '0;
       any_q <= 1'b0;
     end else if (valid_q[StageCompare] && (gather_step.fmap_b == '0) && any_active_q) begin
-      logic [  RowW-1:0] row_most;
-      logic [ValueW-1:0] col_most;
-      row_most =
-          row_max(row_max(row_most_q[0], row_most_q[1]), row_max(row_most_q[2], row_most_q[3]));
-      col_most =
-          col_max(col_max(col_most_q[0], col_most_q[1]), col_max(col_most_q[2], col_most_q[3]));
       any_q <= 1'b1;
-      if (row_most > row_highest_q) begin
-        row_highest_q <= row_most;
-      end
-      if (col_most > col_highest_q) begin
-        col_highest_q <= col_most;
-      end
+      row_highest_q <= row_largest({row_most_q, row_highest_q});
+      col_highest_q <= col_largest({col_most_q, col_highest_q});
     end
   end
 
@@ -518,17 +581,30 @@ module hn_cmd_pool_check
   logic [Fmaps-1:0][EntryWordsW-1:0] fmap_words_q;
   logic judged_q;
 
-  function automatic logic [1:0] count_groups(logic [Groups-1:0] bits);
-    return 2'(bits[0]) + 2'(bits[1]);
+  // Count the words as a tree of pair sums, so that the adds do not form one chain
+  localparam int CountBits = Pes * Groups;
+  localparam int CountLevels = $clog2(CountBits);
+
+  function automatic logic [EntryWordsW-1:0] count_words(logic [CountBits-1:0] bits);
+    logic [CountBits-1:0][EntryWordsW-1:0] sums;
+    for (int index = 0; index < CountBits; index++) begin
+      sums[index] = EntryWordsW'(bits[index]);
+    end
+    for (int level = 0; level < CountLevels; level++) begin
+      for (int index = 0; index < (CountBits >> (level + 1)); index++) begin
+        sums[index] = sums[2*index] + sums[2*index+1];
+      end
+    end
+    return sums[0];
   endfunction
 
   always_ff @(posedge clk) begin
     if (gathered_q) begin
       for (int fmap = 0; fmap < Fmaps; fmap++) begin
         logic bad;
-        logic [EntryWordsW-1:0] words;
-        bad   = 1'b0;
-        words = '0;
+        logic [Pes-1:0][Groups-1:0] counted;
+        bad = 1'b0;
+        counted = '0;
         for (int pe = 0; pe < Pes; pe++) begin
           pool_entry_t entry;
           entry = entries_q[fmap][pe];
@@ -536,15 +612,14 @@ module hn_cmd_pool_check
             bad |= entry.column_bad ||
                 (entry.kept && ((entry.lanes & ~partners_q[fmap][pe]) != '0));
             if (entry.kept && pooled_q) begin
-              words += EntryWordsW'(count_groups(entry.groups & ~earliers_q[fmap][pe]));
+              counted[pe] = entry.groups & ~earliers_q[fmap][pe];
             end else if (entry.kept) begin
-              words += EntryWordsW
-                  '(count_groups(entry.groups & ~earliers_q[fmap][pe] & shareds_q[fmap][pe]));
+              counted[pe] = entry.groups & ~earliers_q[fmap][pe] & shareds_q[fmap][pe];
             end
           end
         end
         fmap_window_bad_q[fmap] <= bad;
-        fmap_words_q[fmap] <= words;
+        fmap_words_q[fmap] <= count_words(counted);
       end
     end
   end
@@ -587,9 +662,9 @@ module hn_cmd_pool_check
   // Check the last pass against the tile: scale the highest row and column by the channel
   // passes, then compare them with the limits
   logic [2:0] final_q;
-  partial_t row_extent_partial_q;
+  nibbles_t row_nibbles_q;
   logic [RowW-1:0] row_extent_top_q;
-  partial_t col_extent_partial_q;
+  nibbles_t col_nibbles_q;
   logic [ExtentW-1:0] row_extent_q;
   logic [ExtentW-1:0] col_extent_q;
   logic outside_q;
@@ -606,15 +681,14 @@ module hn_cmd_pool_check
 
   always_ff @(posedge clk) begin
     if (gathered_end_q) begin
-      // Take the row bits above the low 16 as a product of their own, so that every product
-      // multiplies by at most a byte
-      row_extent_partial_q <= byte_products(channel_passes_q, row_highest_q[ValueW-1:0]);
-      row_extent_top_q <= RowW'(channel_passes_q) * RowW'(row_highest_q[RowW-1:ValueW]);
-      col_extent_partial_q <= byte_products(channel_passes_q, col_highest_q);
+      // Take the row bits above the low 16 as a product of their own
+      row_nibbles_q <= nibble_products(extent_passes_q, row_highest_q[ValueW-1:0]);
+      row_extent_top_q <= RowW'(extent_passes_q) * RowW'(row_highest_q[RowW-1:ValueW]);
+      col_nibbles_q <= nibble_products(extent_passes_q, col_highest_q);
     end
     if (final_q[0]) begin
-      row_extent_q <= partial_sum(row_extent_partial_q) + (ExtentW'(row_extent_top_q) << ValueW);
-      col_extent_q <= partial_sum(col_extent_partial_q);
+      row_extent_q <= ExtentW'(nibble_sum(row_nibbles_q)) + (ExtentW'(row_extent_top_q) << ValueW);
+      col_extent_q <= ExtentW'(nibble_sum(col_nibbles_q));
     end
     if (final_q[1]) begin
       outside_q <= any_q && (($signed(LimitW'(row_extent_q)) >= row_limit_q) ||

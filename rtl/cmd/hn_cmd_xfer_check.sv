@@ -20,8 +20,8 @@ module hn_cmd_xfer_check
 
   localparam int IndexW = $clog2(XFERS);
   localparam int Terms = 3;
-  localparam int StrideBytes = 4;
-  localparam int PartialW = 24;
+  localparam int StrideNibbles = 8;
+  localparam int NibbleProductW = 20;
   localparam int HalfW = 32;
   localparam int HalfShift = 16;
   localparam int TermW = 48;
@@ -90,8 +90,8 @@ module hn_cmd_xfer_check
     end
   end
 
-  // Stage 2: byte partial products of the strides, and the padded counts
-  logic [Terms-1:0][StrideBytes-1:0][PartialW-1:0] partial_q;
+  // Stage 2: nibble products of the strides, and the padded counts
+  logic [Terms-1:0][StrideNibbles-1:0][NibbleProductW-1:0] partial_q;
   logic [PadCountW-1:0] span2_q;
   logic [PadCountW-1:0] span1_q;
   logic [WordsW:0] run_words_q;
@@ -109,8 +109,9 @@ module hn_cmd_xfer_check
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       for (int term = 0; term < Terms; term++) begin
-        for (int part = 0; part < StrideBytes; part++) begin
-          partial_q[term][part] <= PartialW'(steps_q[term]) * PartialW'(strides[term][part*8+:8]);
+        for (int part = 0; part < StrideNibbles; part++) begin
+          partial_q[term][part] <= NibbleProductW'(steps_q[term]) *
+              NibbleProductW'(strides[term][part*4+:4]);
         end
       end
       span2_q <= PadCountW'(xfer_q.count2) + PadCountW'(xfer_q.pad_before2) +
@@ -126,11 +127,22 @@ module hn_cmd_xfer_check
     end
   end
 
-  // Stage 3: low and high halves of the stride terms, and the word product operands
+  // Sum the nibble products of one half of a stride
+  function automatic logic [HalfW-1:0] nibble_sum(
+      logic [StrideNibbles/2-1:0][NibbleProductW-1:0] partials);
+    logic [HalfW-1:0] sum;
+    sum = '0;
+    for (int part = 0; part < StrideNibbles / 2; part++) begin
+      sum += HalfW'(partials[part]) << (4 * part);
+    end
+    return sum;
+  endfunction
+
+  // Stage 3: low and high halves of the stride terms, and byte products of the word counts
   logic [Terms-1:0][HalfW-1:0] half_low_q;
   logic [Terms-1:0][HalfW-1:0] half_high_q;
-  hn_cmd_sat_operands_t words_a_operands_q;
-  hn_cmd_sat_operands_t words_b_operands_q;
+  hn_cmd_sat_partials_t words_a_partials_q;
+  hn_cmd_sat_partials_t words_b_partials_q;
   logic simple_ok3_q;
   logic [AXI_ADDR_W-1:0] address3_q;
   logic [15:0] run_bytes3_q;
@@ -139,11 +151,11 @@ module hn_cmd_xfer_check
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int term = 0; term < Terms; term++) begin
-        half_low_q[term]  <= HalfW'(partial_q[term][0]) + (HalfW'(partial_q[term][1]) << 8);
-        half_high_q[term] <= HalfW'(partial_q[term][2]) + (HalfW'(partial_q[term][3]) << 8);
+        half_low_q[term]  <= nibble_sum(partial_q[term][3:0]);
+        half_high_q[term] <= nibble_sum(partial_q[term][7:4]);
       end
-      words_a_operands_q <= sat_operands(SAT_OPERAND_W'(count3_2_q), SAT_OPERAND_W'(run_words_q));
-      words_b_operands_q <= sat_operands(SAT_OPERAND_W'(span2_q), SAT_OPERAND_W'(span1_q));
+      words_a_partials_q <= sat_partials(SAT_OPERAND_W'(count3_2_q), SAT_OPERAND_W'(run_words_q));
+      words_b_partials_q <= sat_partials(SAT_OPERAND_W'(span2_q), SAT_OPERAND_W'(span1_q));
       simple_ok3_q <= simple_ok2_q;
       address3_q <= address2_q;
       run_bytes3_q <= run_bytes2_q;
@@ -151,12 +163,12 @@ module hn_cmd_xfer_check
     end
   end
 
-  // Stage 4: low halves of the stride terms, and the two word products before their cap
+  // Stage 4: low halves of the stride terms, and the two word products
   logic [Terms-1:0][LowW:0] term_low_q;
   logic [Terms-1:0][HalfW-LowW-1:0] half_low_top_q;
   logic [Terms-1:0][HighTopW-1:0] half_high_top_q;
-  hn_cmd_sat_product_t words_a_q;
-  hn_cmd_sat_product_t words_b_q;
+  logic [WordsW:0] words_a_q;
+  logic [WordsW:0] words_b_q;
   logic simple_ok4_q;
   logic [AXI_ADDR_W-1:0] address4_q;
   logic [15:0] run_bytes4_q;
@@ -170,8 +182,8 @@ module hn_cmd_xfer_check
         half_low_top_q[term] <= half_low_q[term][HalfW-1:LowW];
         half_high_top_q[term] <= half_high_q[term][HalfW-1:LowW-HalfShift];
       end
-      words_a_q <= sat_multiply(words_a_operands_q);
-      words_b_q <= sat_multiply(words_b_operands_q);
+      words_a_q <= sat_total(words_a_partials_q);
+      words_b_q <= sat_total(words_b_partials_q);
       simple_ok4_q <= simple_ok3_q;
       address4_q <= address3_q;
       run_bytes4_q <= run_bytes3_q;
@@ -179,11 +191,11 @@ module hn_cmd_xfer_check
     end
   end
 
-  // Stage 5: high halves of the terms, low halves of the partial sums
+  // Stage 5: high halves of the terms, low halves of the partial sums, byte products of the words
   logic [Terms-1:0][TermHighW-1:0] term_high_q;
   logic [LowW:0] sum_a_low_q;
   logic [LowW:0] sum_b_low_q;
-  hn_cmd_sat_operands_t words_operands_q;
+  hn_cmd_sat_partials_t words_partials_q;
   logic simple_ok5_q;
   logic [AXI_ADDR_W-1:0] address5_q;
   logic [GB_INDEX_W:0] capacity5_q;
@@ -196,9 +208,7 @@ module hn_cmd_xfer_check
       end
       sum_a_low_q <= (LowW + 1)'(term_low_q[0][LowW-1:0]) + (LowW + 1)'(term_low_q[1][LowW-1:0]);
       sum_b_low_q <= (LowW + 1)'(term_low_q[2][LowW-1:0]) + (LowW + 1)'(run_bytes4_q);
-      words_operands_q <= sat_operands(
-          SAT_OPERAND_W'(sat_cap(words_a_q)), SAT_OPERAND_W'(sat_cap(words_b_q))
-      );
+      words_partials_q <= sat_partials(SAT_OPERAND_W'(words_a_q), SAT_OPERAND_W'(words_b_q));
       simple_ok5_q <= simple_ok4_q;
       address5_q <= address4_q;
       capacity5_q <= capacity4_q;
@@ -209,7 +219,7 @@ module hn_cmd_xfer_check
   logic [SumHighW-1:0] sum_a_high_q;
   logic [SumHighW-1:0] sum_b_high_q;
   logic [LowW:0] extent_low_q;
-  hn_cmd_sat_product_t words_q;
+  logic [WordsW:0] words_q;
   logic simple_ok6_q;
   logic [AXI_ADDR_W-1:0] address6_q;
   logic [GB_INDEX_W:0] capacity6_q;
@@ -220,7 +230,7 @@ module hn_cmd_xfer_check
           SumHighW'(sum_a_low_q[LowW]);
       sum_b_high_q <= SumHighW'(term_high_q[2]) + SumHighW'(sum_b_low_q[LowW]);
       extent_low_q <= (LowW + 1)'(sum_a_low_q[LowW-1:0]) + (LowW + 1)'(sum_b_low_q[LowW-1:0]);
-      words_q <= sat_multiply(words_operands_q);
+      words_q <= sat_total(words_partials_q);
       simple_ok6_q <= simple_ok5_q;
       address6_q <= address5_q;
       capacity6_q <= capacity5_q;
@@ -238,7 +248,7 @@ module hn_cmd_xfer_check
     if (valid_q[5]) begin
       extent_high_q <= sum_a_high_q + sum_b_high_q + SumHighW'(extent_low_q[LowW]);
       end_low_q <= (LowW + 1)'(address6_q[LowW-1:0]) + (LowW + 1)'(extent_low_q[LowW-1:0]);
-      fits_q <= ((WordsW + 1)'(sat_cap(words_q)) <= (WordsW + 1)'(capacity6_q));
+      fits_q <= ((WordsW + 1)'(words_q) <= (WordsW + 1)'(capacity6_q));
       simple_ok7_q <= simple_ok6_q;
       address7_q <= address6_q;
     end
