@@ -405,7 +405,10 @@ Tests
    * - ``test-top-wake``
      - Doorbell to the first active lane after sleep against the 200-cycle
        target, with the input and parameters resident and a fixed read
-       latency of 64 cycles. A doorbell into a block whose clusters are all
+       latency of 64 cycles. The memory model's random stream restarts from
+       the run's seed at the edge that accepts the doorbell write, so the
+       order of the returned beats does not depend on the cycles before the
+       doorbell. A doorbell into a block whose clusters are all
        gated and banks all asleep must raise every cluster clock enable
        by the third cycle after the accepted doorbell write. A memory stall
        of 400 cycles in the middle of a two-pass layer must not gate a used

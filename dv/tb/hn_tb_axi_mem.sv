@@ -74,13 +74,24 @@ module hn_tb_axi_mem
   int response_current;
   longint cycle;
   hn_tb_rng rng;
+  longint unsigned restart_seed;
+  bit restart_armed;
+  longint restart_edge;
 
   bit trace;
 
   initial begin
-    rng   = new(64'h5EED_0A11);
+    rng = new(64'h5EED_0A11);
+    restart_armed = 1'b0;
+    restart_edge = -1;
     trace = $test$plusargs("axi_trace");
   end
+
+  // Start the random stream afresh from a seed at the next rising edge, ahead of its draws
+  function automatic void restart(longint unsigned seed);
+    restart_seed  = seed;
+    restart_armed = 1'b1;
+  endfunction
 
   function automatic void protocol_error(string text);
     hn_tb_globals::knobs.protocol_errors++;
@@ -174,6 +185,13 @@ module hn_tb_axi_mem
       bit b_free;
       knobs = hn_tb_globals::knobs;
       cycle++;
+
+      // Restart the random stream
+      if (restart_armed) begin
+        rng = new(restart_seed);
+        restart_armed = 1'b0;
+        restart_edge = hn_tb_edge();
+      end
 
       // Accept a read burst
       if (arvalid && arready) begin

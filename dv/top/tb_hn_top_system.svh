@@ -355,6 +355,22 @@ function automatic void sys_wake_steps(longint doorbell_edge);
            hn_tb_globals::first_lane_edge - doorbell_edge);
 endfunction
 
+// Restart the memory model's random stream at the edge that accepts the next doorbell write. The
+// handshake is sampled at the falling edge and the memory applies the restart at its next rising
+// edge, because a restart from a rising-edge thread would race the memory's own process.
+task automatic sys_restart_at_doorbell();
+  bit address_done;
+  bit data_done;
+  address_done = 1'b0;
+  data_done = 1'b0;
+  while (!(address_done && data_done)) begin
+    @(negedge clk);
+    if (axil.awvalid && axil.awready && axil.awaddr == REG_DOORBELL) address_done = 1'b1;
+    if (axil.wvalid && axil.wready) data_done = 1'b1;
+  end
+  u_memory.restart(env.seed);
+endtask
+
 // Test: doorbell to first MAC after sleep, doorbell into a gated block, a long memory stall
 task automatic test_wake();
   hn_tb_conv_case layer_case;
@@ -403,8 +419,16 @@ task automatic test_wake();
   env.mark_counters();
   hn_tb_globals::first_lane_edge = -1;
   hn_tb_globals::arm_steps();
-  env.doorbell();
+  fork
+    sys_restart_at_doorbell();
+    env.doorbell();
+  join
   doorbell_edge = env.axil.write_accept_edge;
+  env.check(u_memory.restart_edge == doorbell_edge, $sformatf(
+            "wake: memory stream restarted at the doorbell accept edge (%0d, accept %0d)",
+            u_memory.restart_edge,
+            doorbell_edge
+            ));
   expected.push_back(env.completion(env.next_job, env.ring_tail - 1, 1));
   env.next_job++;
   sys_finish(expected, 60000, "wake first MAC");
