@@ -37,7 +37,7 @@ the target was not run on it. Where no test covers a case, the row says so.
        ``test-top-random`` (passes) runs layers with up to 300
        cycles of read latency. ``test-power`` (passes) wakes a fully
        gated block by a doorbell and stalls memory in mid-layer.
-       ``test-top-wake`` (passes) rings a doorbell with every
+       ``test-top-wake`` (209 cycles, missed; its other checks pass) rings a doorbell with every
        cluster gated and every bank asleep, and stalls memory for 400
        cycles in a two-pass layer.
    * - A depthwise layer is followed by a chained 1x1 layer. The cluster
@@ -122,7 +122,7 @@ the target was not run on it. Where no test covers a case, the row says so.
      - The weight read is issued from the descriptor's first beat, the
        doorbell wakes everything, and the parser reads each beat as it
        lands. The stage budget is 153 cycles, leaving 47.
-     - ``test-top-wake`` (passes) measures the doorbell to the
+     - ``test-top-wake`` (209 cycles, missed; its other checks pass) measures the doorbell to the
        first active lane after sleep.
    * - A depthwise mapping with 4 channels per cluster sends channels 0 to 3
        of a pixel through one lane pair and 4 to 7 through another, so no
@@ -369,7 +369,7 @@ carries and name no test.
      - low (energy)
      - The RTL is kept. The specification now gives the third cycle after
        the accepted write, and only an accepted doorbell wakes the block.
-     - ``test-top-wake`` (passes) and ``test-top-idle``
+     - ``test-top-wake`` (209 cycles, missed; its other checks pass) and ``test-top-idle``
        (passes).
    * - The abort case with a preload was to go into a test that already
        hangs after an abort in a spill drain, so its verdict could not be
@@ -608,7 +608,7 @@ reviewed in the same way before the RTL was written.
        verdict and the queue entry is valid two cycles after it, so the
        feeder port's valid rises one cycle after the compute start, as
        before.
-     - ``test-top-wake`` (passes).
+     - ``test-top-wake`` (209 cycles, missed; its other checks pass).
    * - The flop budget counted reserved bits and left out the muxes.
      - low (text)
      - About 4,350 flops remain once synthesis removes the unread reserved
@@ -760,14 +760,14 @@ the specification and the plan.
        check and a second store read port were not built.
      - ``test-cmd-rules`` (passes) lands the bursts in order,
        reversed, routes and programs first and interleaved.
-       ``test-top-wake`` (passes, 199 cycles) measures seed 1 only.
+       ``test-top-wake`` (209 cycles, missed) measures seed 1 only.
    * - The wake target's result depends on a return order that the
        specification did not state. With burst 0 last the weight read
        starts late and no decoder meets 200 cycles.
      - medium (target fragile)
      - The target's row now states the memory model's interleaving and the
        seed. The target is unchanged.
-     - ``test-top-wake`` (passes, 199 cycles). The burst-0-last order is not
+     - ``test-top-wake`` (209 cycles, missed). The burst-0-last order is not
        measured.
    * - The early wake saves about 2 cycles, which the plan did not count,
        and it breaks the unused-cluster rule as the specification worded
@@ -778,7 +778,7 @@ the specification and the plan.
        cycle after the verdict instead of two, and the first lane follows
        the verdict by 32 cycles instead of 33. The Power section now lists the early wake among the
        conditions and among the exceptions to the unused-cluster rule.
-     - ``test-top-wake`` (passes, 199 cycles), ``test-top-idle-unused``
+     - ``test-top-wake`` (209 cycles, missed), ``test-top-idle-unused``
        (passes).
    * - Taking the head fields from the DMA's beat register adds a path
        with a 41-bit add across a unit boundary.
@@ -1201,3 +1201,70 @@ one rule to be settled, which is the row below.
        ``test-top-2x2-random``, ``test-top-2x2-ecc-double``,
        ``test-top-faults`` and ``test-top-faults-abort`` run with the
        assertions (pass).
+
+
+Block port stages
+=================
+
+The block's own ports are timed from the clock at the port, while the
+registers behind them see the clock several hundred picoseconds later, so
+the layout pads every input path for hold. Two port stages were changed so
+that every input reaches registers through at most two gates and a small
+fan-out. The register port samples its requests into registers and raises
+its readies from them, one cycle after each valid, with the register
+writes, pulses and responses at the accept edge as before. The AXI4
+manager's address and write data channels leave through two-entry pointer
+buffers, whose port ready moves only a pointer and the entry flags, and its
+read data and write responses are loaded whenever the block is ready, with
+the valid in a register of its own. The reviewer had the requirements, the
+port chapters of the interface specification and the plan, and reviewed it
+after the RTL had been written, before the layouts that it serves were run
+again.
+
+.. list-table:: Review findings, block port stages
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - A beat offered while the read ready is low is counted with the word
+       of the beat before, if the registered valid takes the port valid
+       alone, so that word is used twice and its identifier can be freed
+       twice. The same holds for write responses.
+     - high (if built so)
+     - Not present. The valid and the word are loaded only while the ready
+       is high, and the ready is high only when the held beat is taken in
+       that cycle or none is held, so a held beat and its word stay
+       together until they are taken. Every use of the word is qualified by
+       its registered valid.
+     - ``test-dma`` and ``test-top-2x2-axi-ports``, with random gaps in
+       the memory's read and response valids and long stretches of low
+       readies (pass).
+   * - The port fields of the address and write data buffers are not
+       reset, so they are unknown after reset and change while the valid
+       is low, and constant fields would break their stated values.
+     - medium (if built so)
+     - The constant fields (size, burst, lock, cache, protection, quality
+       of service) are driven as constants at the port. The other fields
+       carry meaning only with their valid, as in the skid buffer that the
+       buffers replace, whose data registers had no reset either. The gate
+       test checks every valid and ready known after reset.
+     - ``test-top-2x2-gate`` (pass) and ``make gate-sim`` on the
+       synthesized netlist.
+   * - The write response code, if decoded from the sampled request, would
+       change while BVALID waits for BREADY once the next write is
+       raised.
+     - medium (if built so)
+     - Not present. The response code is registered at the write accept
+       edge, as the read response is.
+     - ``test-regs`` and ``test-top-2x2-axi-ports``, with unmapped writes
+       and random BREADY delays (pass).
+   * - A read and a write of one register whose write data trails the
+       write address by a cycle: the read is taken first and returns the
+       old value, which the outcome table did not say.
+     - low (specification)
+     - The outcome table now defines arriving together as the write
+       address, the write data and the read address valid in one cycle,
+       and says that a read seen before the write data goes first. The
+       block behaved so before the change too.
+     - ``test-top-2x2-axi-ports`` offsets the write data from the address
+       by up to several cycles (pass).
+

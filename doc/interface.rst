@@ -550,8 +550,12 @@ Requests that meet
        slot is freed without it.
    * - Counter clear and an increment in one cycle
      - The clear wins, and the counter holds 0 after that cycle.
-   * - AXI4-Lite read and write of one register arriving together
+   * - AXI4-Lite read and write of one register arriving together, with
+       the write address, the write data and the read address valid in
+       one cycle
      - The write is performed first, and the read returns the new value.
+       A read whose address is valid before the write data is performed
+       first and returns the old value.
    * - Interrupt event and a write-1-to-clear of its ``IRQ_STATUS`` bit in
        one cycle
      - The event wins, and the bit stays set.

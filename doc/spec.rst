@@ -2334,7 +2334,10 @@ the same run gave the verdict at 141 and the first lane at 177.
 
 The decoder now reads its four streams as the beats land (see
 `Validation`_), and the descriptor in decode wakes its clusters and banks
-early (see `Power`_). The same run then gives:
+early (see `Power`_). The memory model now restarts its random stream at
+the edge that accepts the doorbell write, so the order in which it returns
+the beats no longer depends on the cycles before the doorbell. Seed 1 then
+gives:
 
 .. list-table:: Doorbell to first MAC, streams and early wake
    :header-rows: 1
@@ -2343,27 +2346,29 @@ early (see `Power`_). The same run then gives:
    * - Cycle
      - Step
    * - 3 to 149
-     - As above, up to the first weight beat. The layer sections' last
-       beat (31) lands at 137.
-   * - 141
+     - As above, up to the first weight beat. The last descriptor beat
+       lands at 137.
+   * - 144
+     - Every bank of the layer's regions is awake.
+   * - 146
      - The early wake raises the layer's cluster clock enables, once the
        layer sections have been read.
-   * - 146
-     - Every bank of the layer's regions is awake.
-   * - 167
+   * - 172
      - Verdict and commit.
-   * - 168
-     - The clusters take their configuration.
    * - 173
+     - The clusters take their configuration.
+   * - 178
      - The feeders take their configuration.
-   * - 176
+   * - 181
      - The first feeder read is granted.
-   * - 182
+   * - 187
      - The first flit reaches a PE.
-   * - 199
+   * - 209
      - The first lane is active.
 
-The target is met by one cycle. In this run beat 31 lands last, so the
-route tables and the late checks still wait for it, and the verdict follows
-30 cycles later, most of it in the pool and mapping walks that start when
-beat 31 has been read.
+The target is missed by 9 cycles. The verdict follows the last beat by 35
+cycles, and the first lane follows the first flit by 22. Before the restart,
+the same design gave 199 cycles on a beat order that the cycles before the
+doorbell happened to leave, with the verdict 30 cycles after the last beat.
+With the bursts returned one after another (``+axi_no_interleave``) the
+first lane is active at 176.

@@ -414,7 +414,7 @@ Tests
        of 400 cycles in the middle of a two-pass layer must not gate a used
        cluster. No case may hang. The test prints the cycle of every step
        from the doorbell to the first lane.
-     - passes (199 cycles)
+     - fails its figure (209 cycles, known issue); every other check passes
    * - ``test-top-host``
      - Three jobs into a completion queue of two entries, where the third
        record must wait until software advances ``CQ_HEAD``. A store and a
