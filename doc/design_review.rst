@@ -1235,9 +1235,9 @@ again.
        that cycle or none is held, so a held beat and its word stay
        together until they are taken. Every use of the word is qualified by
        its registered valid.
-     - ``test-dma`` and ``test-top-2x2-axi-ports``, with random gaps in
-       the memory's read and response valids and long stretches of low
-       readies (pass).
+     - ``test-dma``, ``test-top-2x2-random`` and
+       ``test-top-2x2-dma-wdata-first`` under the memory model's read and
+       response backpressure (pass).
    * - The port fields of the address and write data buffers are not
        reset, so they are unknown after reset and change while the valid
        is low, and constant fields would break their stated values.
@@ -1255,8 +1255,8 @@ again.
      - medium (if built so)
      - Not present. The response code is registered at the write accept
        edge, as the read response is.
-     - ``test-regs`` and ``test-top-2x2-axi-ports``, with unmapped writes
-       and random BREADY delays (pass).
+     - ``test-regs`` (pass). No test holds BREADY low across a following
+       unmapped and mapped write pair.
    * - A read and a write of one register whose write data trails the
        write address by a cycle: the read is taken first and returns the
        old value, which the outcome table did not say.
@@ -1265,6 +1265,6 @@ again.
        address, the write data and the read address valid in one cycle,
        and says that a read seen before the write data goes first. The
        block behaved so before the change too.
-     - ``test-top-2x2-axi-ports`` offsets the write data from the address
-       by up to several cycles (pass).
+     - None. No test offsets the write data from its address with a read
+       of the same register pending.
 
