@@ -83,7 +83,7 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 | Doorbell to first MAC, after sleep, input resident, 64-cycle read latency | at most 200 cycles | 209 cycles, missed (the memory's random stream restarts at the doorbell accept edge; the previous revision gives the same 209 cycles under that stimulus) | `make test-top-wake` |
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
 | Clusters that a mapping leaves out | gated for the whole layer | gated within 20 cycles of the doorbell and held low until the interrupt, in a one-layer and a two-layer job | `make test-top-idle-unused` |
-| Clock, full 4x4 build after synthesis, slow corner | 425 MHz | worst setup slack -100.9 ps, 258 failing endpoints (3,621,250 cells, 750,204 flops, 584,642 um2) two revisions before this one, whose post-processing paths have changed since; not run on this revision or the one before it | `make synth` |
+| Clock, full 4x4 build after synthesis, slow corner | 425 MHz | missed: worst setup slack -39.9 ps, 35 failing endpoints, all in one of the 256 PEs (3,680,917 cells, 764,583 flops, 593,415 um2); the 2x2 build's synthesis in `make pnr` meets by 45.0 ps | `make synth` |
 | Clock, whole 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold, reset recovery and removal | 1,218,029 cells and 32 macros, 1,268,226 of 1,268,226 nets routed, no DRC violation, setup +168.8 / +701.3 ps, hold +33.8 / +12.0 ps, recovery +540.4 / +1,049.9 ps, removal +439.3 / +223.9 ps (slow / fast corner), merged GDS checked | `make pnr` |
 | Clock, units of the 2x2 build laid out alone | 425 MHz, setup and hold, reset recovery and removal | see the unit table below | `make pnr-unit-<label>`, `make pnr-table` |
 | Routed netlists equal to their RTL | every routed netlist | the unit layouts' netlists, see the unit table; the routed netlist of the whole 2x2 build gave no answer (see the known issues) | `make equiv` |
@@ -177,10 +177,11 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - The tail entries keep the semaphore signal address and value in flops (72 bits each), which the descriptor's reserved rows could hold instead.
 - The move of a drained descriptor from its slot into its tail entry is checked by the scoreboard proof of `make formal` and by assertions, but the Murphi models of `make model` follow descriptors in program order and do not model the move, no test sweeps an abort or an error across the cycle of the move, and no test puts a sleeping bank under a store that waits in a tail entry. The next job's first descriptor is fetched only after the previous job's last descriptor has retired, which keeps a fault of one job from reaching a job that has already started; no assertion checks that order. None of the new command-processor paths (the decoder's four streams, the tail entries and the scoreboard's compares against them) has been through synthesis.
 - Every port between units is asserted closed in reset and made to take an access offered in the first cycle after it, but no top-level test offers a cluster, buffer or data-stream port anything in that first cycle, so the second rule is exercised only at the ports whose ready does not wait for a valid and by `test-psum`'s configuration offer.
+- `make synth` fails: the full 4x4 build misses 425 MHz by 39.9 ps at 35 endpoints by the synthesis tool's estimate before placement (ideal clocks, wires by fan-out). Every one is the activation register of the fetch stage of one PE (cluster 1, PE 15), reached from that PE's configuration register through 22 gates, behind a flop that drives 57 loads; the other 255 copies of the same RTL meet. The previous revision missed by 6.2 ps at 9 endpoints. On this revision the decoder checks of the command processor, which held every failing endpoint of the 2x2 build's synthesis (-43.6 ps), were split into shorter stages, and the 2x2 build's synthesis now meets by 45.0 ps. No change was made to the PE's path after this run, and the full synthesis was run once on this revision.
 - Unit syntheses on the 4x4 parameters (`make synth-units`) time each unit's ports against the budgets of `syn/hn_top.sdc`. The global buffer alone (28 ports) estimated -24.2 ps at 8 endpoints on the previous revision, all on the path from a request to the port's ready, which has the 35% of the period between the requests' 25% and the ready's 60%; it was not run again. The command processor alone now estimates -53.5 ps at 179 endpoints (-142.2 ps at 109 before the decoder checks were split): 172 of them are the slot table's fault words from the DMA's done words, which enter at 30% of the period, and 5 the scoreboard's load ranges. None of these is a path of a full build, whose syntheses and layout meet setup.
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
 - The routed netlist of the whole 2x2 build (`make pnr`) has not been proved equal to its RTL: `make equiv` on it ended after 28 minutes with no answer (the checker found no relation between the registers with the reference's unknown values held, and left out the synthesis stages for time and memory). An earlier try was stopped at 12 GB to leave memory for other work. Each unit's own layout is proved instead (`make pnr-unit-<label>`), the feeders with the reference's unknown values free. The unit layouts time their ports against the budgets of the unit table; the whole 2x2 build times every path across a unit boundary from register to register, with the cluster clock gates and the reset tree. The power manager's feed-through from the buffer's awake bits to the registers meets hold at the fast corner by 2.8 ps in its unit layout, because both of its ends have the same 21 ps budget.
-- `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 15 s of simulation, on the netlist of the previous release; it has not been run on this revision) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed. That synthesis of the 2x2 build (1,087,397 cells) missed the clock by 21.5 ps at 4 endpoints, all in the command processor's decoder: the transfer check's word product (-21.5 ps), the fold check's pixel pairs from its chain ends (-12.7 and -5.9 ps) and the feeder check's lowest pass row (-2.4 ps). These are the synthesis tool's estimates before placement; the layout of the command processor alone meets setup by 115.5 ps at the slow corner.
+- `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 15 s of simulation, on the netlist of the previous release; it has not been run on this revision) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed. The synthesis of the 2x2 build on this revision meets the clock by 45.0 ps (in `make pnr`), but the gate test has not been run on its netlist.
 - The lines and branches that an earlier coverage run left uncovered are sorted in the test plan's coverage section: those that a stimulus can reach now have tests (`test-cmd-units`, `test-cmd-timestamp`, `test-cluster-seq`), default arms of state machines whose states fill their register have been removed, and constant functions that run only at elaboration, a default arm that makes a three-state case full and a `return` arm that the simulator cannot count are excluded with their reasons. The 8 lines and 9 branches of the command processor that the previous revision's run left uncovered, and the cover property of a compute start in the cycle of a copy into the feeder queue, now have tests (`test-cmd-units`, `test-cmd-rules`, `test-cmd-flow`). The flush input of the skid buffer is tied low at every instance, so its flush arms are reached only by the unit test of the common blocks.
 - `make formal` proves delivery through each router of the 2x2 mesh by k-induction (the whole-mesh property follows by a composition argument in the test plan, which rests on the two route rules that validation enforces), that a head free to pass leaves each router within 2 cycles when every output is ready at least once in 2 cycles (`router_progress`), the hazard scoreboard's ordering rule, the ownership rules of the DMA slot table, that a PE takes no weight flit and runs no layer before its first configuration (`pe_fill`), and spill before reload on the 2x2 psum unit (`psum_order`, unbounded, k-induction at depth 1 with invariants). The spill-before-reload proof limits a layer to 3 spill words, 4 passes and 4 channel passes to stay within the CI limit, and lets each cluster reload only its own spill, so the reload of the chain end below is not covered. The progress proof on the whole 2x2 mesh (`mesh_progress`) shows that a flit reaches every port of its set within 30 cycles of entering the mesh, with every local port ready at least once every 2 cycles, layers of at most 2 flits per feeder, and feeders and configuration in the layer order of the specification (unbounded, k-induction in two tasks). Its harness follows only two route tables, one per layer parity, and the 30-cycle figure is derived by hand for those parameters. It takes about 200 s on one core, so each proof's limit is 600 s. The scoreboard proof assumes the phase engine's insert, query and retire behaviour, and the DMA proof leaves out the AXI tag table of the read engine.
 - The synthesis linter in `make elab` warns that the gated cluster clocks drive flops that read registers of the ungated clock on the same edge. The warning does not fail the step and is left for a layout of the cluster to confirm with real clock skew.
