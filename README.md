@@ -112,20 +112,20 @@ The synthesis figures are the synthesis tool's own estimate before placement. Th
 
 The full 4x4 build (about 3.7 million cells) is synthesized and timed by `make synth`. The layout runs on the 2x2 build, from the one configuration (`syn/config.mk`) and constraints (`syn/hn_top.sdc`): `make pnr` lays out the whole 2x2 build, with its four clusters and one copy of every other unit, through the flow's finish stage, whose GDS merge writes `6_final.gds`, then checks the merged GDS and runs the sign-off report, and it fails when a net is unrouted, the router leaves a DRC violation, setup, hold, recovery or removal slack is negative at either corner, a reset pin goes untimed or the GDS is missing. On this revision it passes in 30 minutes on eight cores, with at most about 12 GB. The block's own ports are timed from the clock at the port pin, with input and output delays of 2% and 40% of the period, while the registers behind them see the clock 370 to 710 ps later at the slow corner (read from the clock latency report of an earlier layout of this build), so the layout pads every input path for hold. Every block input therefore reaches registers through at most two gates and a small fan-out: the register port samples its requests before it decodes them, and the AXI4 manager's readies move only buffer pointers and flags.
 
-Each unit can also be laid out alone (`make pnr-units`, table from `make pnr-table`), and each unit's routed netlist is then checked against its RTL (`make equiv`). The rows below were measured with `make pnr-unit-<label>`, one unit at a time with `NPROC=3`, and each of the twelve layouts reached a merged GDS that passed its check. The rows of the registers, the DMA and the command processor were measured on the previous revision, before their port and decoder changes, and were not measured again; the RTL of the other nine units has not changed since their rows were measured. The recovery and removal checks of the asynchronous reset are on from placement to the sign-off in every layout. One cluster stands for the four. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, area includes the macros, and GDS is the size of the merged file. The setup and hold figures are the worst of all maximum-delay and minimum-delay checks, so they include recovery and removal. Time is the wall time of `make pnr-unit-<label>`, with synthesis and the equivalence check, and memory the largest resident size of any of its processes.
+Each unit can also be laid out alone (`make pnr-units`, table from `make pnr-table`), and each unit's routed netlist is then checked against its RTL (`make equiv`). The rows below were measured with `make pnr-unit-<label>`, one unit at a time with `NPROC=3`, and each of the twelve layouts reached a merged GDS that passed its check. The rows of the registers, the DMA and the command processor were measured on this revision's RTL while `.ci/run` used the same cores, so their times are longer and their memory was not recorded. The RTL of the other nine units has not changed since their rows were measured. The recovery and removal checks of the asynchronous reset are on from placement to the sign-off in every layout. One cluster stands for the four. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, area includes the macros, and GDS is the size of the merged file. The setup and hold figures are the worst of all maximum-delay and minimum-delay checks, so they include recovery and removal. Time is the wall time of `make pnr-unit-<label>`, with synthesis and the equivalence check, and memory the largest resident size of any of its processes.
 
 | Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Recovery / removal, slow | Setup / hold, fast | Recovery / removal, fast | GDS (MB) | Equivalent | Result | Time (min:s) | Memory (GB) |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | Power manager | 351 | 47.0 | 399 of 399 | 0 | +161.3 / +4.7 | +1,290.1 / +17.1 | +201.2 / +2.8 | +1,355.7 / +20.0 | 0.6 | yes | pass | 0:34 | 0.4 |
-| Registers | 3,547 | 513.8 | 3,790 of 3,790 | 0 | +163.3 / +10.2 | +1,145.2 / +38.2 | +266.0 / +12.8 | +1,281.8 / +26.9 | 4.5 | yes | pass | 0:35 | 0.4 |
+| Registers | 3,599 | 536.9 | 3,842 of 3,842 | 0 | +168.2 / +9.8 | +1,260.2 / +11.7 | +269.2 / +12.6 | +1,322.3 / +12.6 | 4.6 | yes | pass | 0:54 | not recorded |
 | Weight path (8 register-file macros) | 9,049 | 3,567.2 | 9,764 of 9,764 | 0 | +175.3 / +36.1 | +1,045.0 / +41.6 | +322.2 / +9.7 | +1,238.5 / +32.4 | 13.5 | yes | pass | 0:48 | 0.4 |
 | Weight mesh | 10,058 | 1,363.8 | 10,447 of 10,447 | 0 | +706.0 / +29.2 | +1,203.4 / +57.8 | +830.9 / +17.5 | +1,302.4 / +36.7 | 12.5 | yes | pass | 0:49 | 0.4 |
 | Activation mesh | 11,028 | 1,477.2 | 11,433 of 11,433 | 0 | +696.2 / +32.8 | +1,220.9 / +34.4 | +827.2 / +19.4 | +1,318.0 / +24.8 | 14.1 | yes | pass | 0:55 | 0.4 |
 | Feeders (4 register-file macros) | 32,262 | 5,783.5 | 34,697 of 34,697 | 0 | +213.8 / +23.1 | +675.2 / +91.0 | +410.1 / +15.0 | +1,047.6 / +53.5 | 39.0 | yes, unknowns as any value | pass | 1:13 | 0.9 |
-| DMA | 48,705 | 6,976.3 | 50,432 of 50,432 | 0 | +246.4 / +28.9 | +1,013.0 / +82.8 | +414.7 / +16.8 | +1,224.8 / +49.0 | 55.6 | yes | pass | 1:32 | 1.3 |
+| DMA | 49,009 | 7,011.6 | 50,736 of 50,736 | 0 | +218.0 / +27.3 | +969.4 / +96.3 | +404.7 / +15.7 | +1,194.9 / +55.1 | 55.1 | yes | pass | 3:49 | not recorded |
 | Global buffer (16 SRAM macros) | 38,738 | 59,043.8 | 40,944 of 40,944 | 0 | +58.5 / +55.9 | +594.8 / +394.8 | +437.6 / +24.3 | +1,007.5 / +191.3 | 105.5 | yes | pass | 2:14 | 1.4 |
 | Psum unit | 21,772 | 3,057.6 | 22,543 of 22,543 | 0 | +256.2 / +30.8 | +991.2 / +76.5 | +389.6 / +19.4 | +1,208.4 / +41.4 | 25.2 | yes | pass | 0:58 | 0.6 |
-| Command processor (4 register-file macros) | 226,066 | 31,452.5 | 239,284 of 239,284 | 0 | +115.5 / +33.6 | +652.6 / +97.9 | +347.3 / +18.4 | +1,048.2 / +45.3 | 285.6 | yes | pass | 6:12 | 4.5 |
+| Command processor (4 register-file macros) | 236,139 | 32,950.3 | 250,581 of 250,581 | 0 | +54.1 / +18.8 | +725.0 / +21.7 | +321.3 / +9.4 | +1,061.7 / +20.1 | 291.3 | yes | pass | 17:30 | not recorded |
 | Cluster | 172,053 | 24,522.8 | 178,237 of 178,237 | 0 | +432.2 / +23.7 | +807.3 / +154.5 | +696.6 / +18.0 | +1,121.2 / +88.9 | 220.5 | yes | pass | 6:04 | 3.9 |
 | Post-processing (2x2 build, 8 lanes) | 167,550 | 23,593.2 | 181,546 of 181,546 | 0 | +244.0 / +30.4 | +888.2 / +91.9 | +352.7 / +17.3 | +1,156.9 / +53.3 | 191.9 | yes | pass | 3:41 | 4.3 |
 
