@@ -537,8 +537,9 @@ Tests
        weight packets). The feed of each layer must start before the layer
        ahead writes its last output word, and the flit scoreboard checks
        every flit at every PE.
-     - ``test-top-modes`` and
-       ``test-top-2x2-modes`` pass
+     - ``test-top-2x2-modes`` passes. ``test-top-modes`` fails one check
+       (layer 4 starts feeding 34 cycles after layer 3's last output word,
+       known issue); its outputs are bit-exact and its flits all arrive
    * - ``test-top-corners``
      - Two column tiles of a stride-2 depthwise layer of odd width, the left
        tile padded by the DMA and the right tile's edge by the feeders, a

@@ -169,7 +169,7 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - The full 4x4 build missed the 425 MHz clock in synthesis (`make synth`) by 100.9 ps with 258 failing endpoints on the revision before this one: 256 of them were the residual word register of one post-processing pair (group 3, pair 3) reached from its pooling register, and the other two a transfer check and the feeder range check of the command processor's decoder. The full synthesis has not been run on this revision, so the clock is not shown to be met. In this revision each pair's residual words sit in a FIFO whose entries are written by the write pointer alone, the residual hold register loads while a new word waits at the head, each lane picks its residual byte before the choice between the new and the held word, and the lane results queue in a FIFO whose body is written on every accepted word, so the pop that follows the gather's ready reaches only head registers and pointers. In a synthesis of post-processing alone (`make synth-units SYNTH_UNITS=post`) the residual word registers are no longer reachable from the pooling register, and the unit meets the clock by 90.8 ps (it missed by 23.2 ps before, from the flush port into the front's input skid). With the write ports' bank queues the same synthesis meets the clock by 33.4 ps. Its worst path now runs from the flush port, with its 40% input budget, through a write port's bank and packer turns into a bank queue's data register. The first version of the queues, with one turn over all packers, met the clock by 65.2 ps and had no write-port path among the 500 worst. The pooling register still reaches the result head register and the pointers through the gather's compare of its open entries. The two decoder paths were not changed. That lane-result FIFO is the common FIFO with one enable changed (proved equal at its ports at depths 4 and 10 by a check that is not part of the repository); the common FIFO keeps its enable, because writing the body on every push would add writes to the many FIFOs that pass words straight to their head. With the port budgets of the unit table, a synthesis of the feeders alone (`make synth-units`, 4x4 parameters) meets the clock by 29.0 ps, and one of post-processing misses by 122.0 ps at 113 endpoints from the flush input, which has 70% of the period, into the gather's head registers and the write ports' request registers; the 2x2 post-processing meets its budgets after layout. A full synthesis uses about 23 GB of memory at its peak.
 - The depthwise MAC-active figure is 31.2% (2,826 cycles in the `.ci/run` of this revision; an earlier run of the same RTL reported 2,716), short of the 40% target (`test-top-depthwise-perf`, listed as a known issue). Each post-processing write port now keeps two words per buffer bank and prefers a slot bank that no other row owns in that cycle (the specification's Write ports section). With the old write path the layer took 3,351 cycles. The specification's section on the depthwise cycles gives the new table: of the 1,174 cycles above the 1,568-cycle floor of the output stages, a cluster spends on average 376 held by the write ports, 178 at pass changes, 240 without a pair inside passes, 115 held by the lanes during the first pass's parameter fill, 139 in the fill and 126 in the drain. The write-port share fell almost wholly on the clusters in columns 1 and 3, because one round-robin turn over a row's four packers skipped a packer whenever its bank queue was full. The packers now take turns per bank queue; that change passes `test-post` and the 2x2 top-level tests run on it (random, ECC single, double and review, 1x1, modes), and the 4x4 depthwise, pointwise (93.9%, 13,356 cycles), conv-access, tiny, random, faults-abort and pool tests were run on it, all passing but for the depthwise figure; the specification's table comes from the run before it. The change from pass 2 to pass 3 waits about 99 cycles for its last weights. The parameters are read once per layer, and 216 of the 504 parameter reads fetch a block that the layer never uses. Once the write ports stop limiting, the input banks' 1,740-cycle floor, the fill and the drain come to about 2,000 cycles, so the target leaves little margin. The first parameter block per cluster in the post-processing configuration, which would start the parameter fill early, has not been built.
 - Doorbell to first MAC misses its target: 209 cycles against 200 (`test-top-wake`, listed in `dv/known_failing.txt`). The test's memory now restarts its random stream at the edge that accepts the doorbell write, so the order of the returned beats no longer depends on the cycles before the doorbell, and under that stimulus the previous revision gives the same 209 cycles, step for step. The test passed at 199 cycles before, on the order that the earlier cycles happened to leave; the register port's sampled requests add a cycle to every register access before the doorbell, which changed that order. Over seeds 1 to 6 without the restart, the previous revision gave 187 to 200 cycles and this one 178 to 211, and with the bursts returned in order both give 176 on seed 1. The verdict follows the last descriptor beat by 35 cycles and the first lane follows the first flit by 22, and neither was shortened.
-- `test-top-modes` (4x4) now passes: every one of the six layer switches starts feeding before the layer ahead has written its last output word, with 6 to 106 idle feeder cycles between layers (106 before layer 4). A descriptor slot is freed when its layer has drained, and the store, semaphore write and record wait in a tail entry, so the fifth descriptor is fetched once the first layer has drained. The feeders' part of a committed layer waits in a two-entry queue and post-processing's part in a one-entry hold, and compute starts are counted, so the next descriptor is validated and loaded while a layer waits for its compute start; `test-top-2x2-modes` passes too.
+- `test-top-modes` (4x4) fails one check on this revision, listed in `dv/known_failing.txt`: layer 4 (high reuse, the fifth descriptor) starts feeding at cycle 4,062, 34 cycles after layer 3 writes its last output word, where the test asks for it to start before. It passed on the previous revision, with 6 to 106 idle feeder cycles between layers (106 before layer 4). All seven layers are bit-exact, the flit scoreboard finds no error, and `test-top-2x2-modes` passes. The cause has not been established: the register port's sampled requests add a cycle to every register access before the job, which moves the memory model's random stream and so the order of the descriptor beats, and the decoder checks were split into shorter stages with their verdict cycles kept, which was checked by the unit tests but not on this test. A descriptor slot is freed when its layer has drained, so the fifth descriptor is fetched only once the first layer has drained, and the feeders' part of a committed layer waits in a two-entry queue and post-processing's part in a one-entry hold.
 - The command processor refuses feeder programs that can break the look-ahead rule between PEs (`FIELD_LOOK_AHEAD`) by a sufficient condition. The condition counts every PE that a program serves, although only the PEs of one cluster or chain wait for each other, so it refuses some legal programs (the specification names them). No route rule ties the weight path to the west input of router (0, 0), so a weight table with no listener at all is refused only if another rule refuses it.
 - The shared-word part of `FIELD_OUTPUT_GROUP` is evaluated for the first output pass and does not drop words outside the tile, so it can refuse an unusual legal mapping. The pooling check takes up to 256 cycles for a pooled layer with four fmaps. The feeder bound treats columns, rows and passes as independent, so it can refuse an unusual program that moves its tile window between passes without moving its address.
 - The descriptor's early weight read leaves as soon as beat 0 lands, before the fetch is answered, so an errored beat 0 can send a weight read to an address taken from its garbage. Its data and its error are dropped, and the record names the fetch's read fault, but the read itself reaches memory, because the descriptor beats from the DMA carry no response. A legal verdict that comes before the fetch's answer also commits the layer's configuration, which a later read error flushes.
