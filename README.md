@@ -69,7 +69,7 @@ The top-level tests run 1x1, strided and padded depthwise, three-channel first l
 
 `make test` runs the targets side by side (`TEST_JOBS`, the core count by default), longest first, and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default, 300 for the three row-stationary generator tests), which then counts as failed. Every target prints the CPU time it used, and the generated C++ of every testbench is compiled through ccache, with its cache in `build/ccache`. Each line of `dv/known_failing.txt` holds a target, the one failure line that its test prints for the known check, and the reason, separated by tabs, and such a target does not fail the step while that line is its only failure. Any other failure in its log (a `FAIL` or `ERROR` line, a simulator error or assertion, a watchdog, a crash, a recompute mismatch), a run without its summary or a timeout fails the target as usual, and `dv/scripts/known_failure.py` holds the forms it looks for. The simulator builds count coverage, so `make coverage` reads the runs of `make test` instead of running the suite again. The unit builds and the 2x2 top-level build count lines, branches and covergroup bins, and the 4x4 top-level build counts covergroup bins only, because line points in its 256 PEs made a quarter of its generated C++. To keep the builds short, the simulator unrolls no loop whose body holds more than 300 statements (the psum testbench keeps the default), and the testbenches that simulate for only seconds (`VSIM_QUICK_TARGETS` in the Makefile) compile their generated C++ without optimization. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
 
-On this revision's RTL, `.ci/run` on a clean clone with an empty HOME, pinned to six cores while a second run and two unit layouts used the machine, took 66 minutes (lint 2, test 54, coverage and elaboration under a minute each, formal 4, mutants 8): `make test` reported 72 targets passed, 3 failed as known issues and `test-top-modes` failed, which was then added to `dv/known_failing.txt` (its log was checked against the new entry with `dv/scripts/known_failure.py`, and the run was not repeated); `make coverage` gave 99.8% of lines and of branches with all 130 bins hit, `make formal` all 8 proofs passed, and `make mutants` 34 rows killed and 2 proved equivalent. The run pinned to the other two cores had not finished its tests after an hour. `make mutants` runs as many rows at once as the cores, the free memory and the free disk allow (1,000 MB of each per row).
+On this revision's RTL, `.ci/run` on a clean clone with an empty HOME, pinned to six cores while a second run and two unit layouts used the machine, took 66 minutes (lint 2, test 52, coverage and elaboration under a minute each, formal 4, mutants 8): `make test` reported 72 targets passed, 3 failed as known issues and `test-top-modes` failed, which was then added to `dv/known_failing.txt` (its log was checked against the new entry with `dv/scripts/known_failure.py`, and the run was not repeated); `make coverage` gave 99.8% of lines and of branches with all 130 bins hit, `make formal` all 8 proofs passed, and `make mutants` 34 rows killed and 2 proved equivalent. The run pinned to the other two cores had not finished its tests after an hour. `make mutants` runs as many rows at once as the cores, the free memory and the free disk allow (1,000 MB of each per row).
 
 ## Measured results
 
