@@ -654,11 +654,13 @@ module hn_cmd_phase
     end
   end
 
-  // Abort charges the oldest unretired descriptor of the active job
+  // Abort charges the oldest unretired descriptor of the active job. Hold it through the retire of
+  // the oldest tail entry, so that it falls on the next descriptor or job and not on the freed entry.
   logic abort_pending_q;
   logic abort_apply;
 
-  assign abort_apply = abort_pending_q && (tail_waiting || slot_used[head_q]) && !fault_active;
+  assign abort_apply = abort_pending_q && !fault_active &&
+      (tail_waiting ? !retire : slot_used[head_q]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
