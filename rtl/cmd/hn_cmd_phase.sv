@@ -654,13 +654,40 @@ module hn_cmd_phase
     end
   end
 
-  // Abort charges the oldest unretired descriptor of the active job. Hold it through the retire of
-  // the oldest tail entry, so that it falls on the next descriptor or job and not on the freed entry.
+  // Abort charges the oldest unretired descriptor of the active job. While the oldest tail entry
+  // retires, the abort falls on the descriptor behind it, because a fault written into the entry
+  // that the retire frees would be lost. Past a job's last descriptor it waits for the next job.
   logic abort_pending_q;
   logic abort_apply;
+  logic abort_due;
+  logic abort_on_tail;
+  logic abort_on_slot;
+  logic [SLOT_W-1:0] abort_tail;
+  logic [SLOT_W-1:0] tail_next;
 
-  assign abort_apply = abort_pending_q && !fault_active &&
-      (tail_waiting ? !retire : slot_used[head_q]);
+  assign abort_due = abort_pending_q && !fault_active;
+  assign tail_next = tail_head_q + 1'b1;
+
+  // Choose the abort's entry
+  always_comb begin
+    abort_on_tail = 1'b0;
+    abort_on_slot = 1'b0;
+    abort_tail = tail_head_q;
+    if (!tail_waiting) begin
+      abort_on_slot = slot_used[head_q];
+    end else if (!retire) begin
+      abort_on_tail = 1'b1;
+    end else if (!tail_head_entry.last) begin
+      if (tail_used[tail_next]) begin
+        abort_on_tail = 1'b1;
+        abort_tail = tail_next;
+      end else begin
+        abort_on_slot = slot_used[head_q];
+      end
+    end
+  end
+
+  assign abort_apply = abort_due && (abort_on_tail || abort_on_slot);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -756,7 +783,7 @@ module hn_cmd_phase
       .psum_event        (psum_event),
       .psum_slot         (psum_target[SLOT_W-1:0]),
       .handoff           (handoff),
-      .abort_apply       (abort_apply && !tail_waiting),
+      .abort_apply       (abort_due && abort_on_slot),
       .verdict_legal     (verdict_legal),
       .verdict_field     (verdict_field),
       .read_error        (read_error),
@@ -810,7 +837,8 @@ module hn_cmd_phase
       .signal_done_event (signal_done_event),
       .write_tail        (write_tail),
       .retire            (retire),
-      .abort_apply       (abort_apply && tail_waiting),
+      .abort_apply       (abort_due && abort_on_tail),
+      .abort_tail        (abort_tail),
       .write_error       (write_error),
       .write_resp        (dma_cmd_write_done.resp),
       .write_address     (dma_cmd_write_done.address),

@@ -27,6 +27,7 @@ module hn_cmd_tails
 
     // Fault sources
     input logic                             abort_apply,
+    input logic            [    SLOT_W-1:0] abort_tail,
     input logic                             write_error,
     input axi_resp_e                        write_resp,
     input logic            [AXI_ADDR_W-1:0] write_address,
@@ -64,7 +65,7 @@ module hn_cmd_tails
     fault_set = '0;
     fault_new = '0;
     for (int tail = 0; tail < SLOTS; tail++) begin
-      if (abort_apply && (head_q == SLOT_W'(tail))) begin
+      if (abort_apply && (abort_tail == SLOT_W'(tail))) begin
         fault_set[tail] = 1'b1;
         fault_new[tail] = '{code: FAULT_ABORT, detail: '0, detail_hi: '0};
       end
