@@ -540,10 +540,17 @@ Requests that meet
      - They cannot meet in one cycle, because AXI4-Lite writes are handled
        one at a time. Bus order decides. A doorbell handled before the
        clear is refused, and one handled after it is treated normally.
-   * - Abort and a job retiring in the same cycle
-     - The abort applies to the oldest unretired job in the cycle it is
-       seen. If that job retires in that cycle, the abort applies to the
-       next job if there is one and is ignored otherwise.
+   * - Abort and a descriptor retiring in the same cycle
+     - The abort is taken in the second cycle after the edge that accepts
+       the write. A descriptor that retires in that cycle is not charged.
+       The abort goes to the next descriptor of the same job, or, after
+       the job's last descriptor, to the next queued job's first
+       descriptor, and it is ignored when no job is queued.
+   * - Abort and another fault charged to one descriptor in the same cycle
+     - The other fault is kept and recorded.
+   * - Abort and a fault sequence
+     - An abort taken while a fault sequence runs, up to and including the
+       cycle in which its fault record is accepted, is ignored.
    * - Abort or a fault charged to the oldest slot in the cycle in which it
        moves into its tail entry
      - The fault moves into the tail entry with the descriptor, and the

@@ -1827,10 +1827,21 @@ the faulted descriptors that waits for ring space at the flush is therefore
 withdrawn by the cancel and never holds ring slots that no data will fill.
 
 Writing 1 to ``ABORT`` raises a fault for the oldest unretired job, charged
-to its oldest unretired descriptor. The abort applies to the job that is
-oldest in the cycle in which the write is seen. If that job retires in the
-same cycle, the abort applies to the next job if there is one and is
-ignored otherwise. An abort with no active job is ignored.
+to its oldest unretired descriptor. The command processor takes the abort
+in the second cycle after the clock edge that accepts the write, and the
+abort applies to the job that is oldest in that cycle. A descriptor that
+retires in that cycle is not charged. The abort then goes to the next
+descriptor of its job, or, if the retiring descriptor is its job's last, to
+the first descriptor of the next job if one is queued, and it is ignored
+otherwise. An abort with no active job is ignored, and so is an abort taken
+while a fault sequence runs, up to the cycle in which its fault record is
+accepted, because the oldest job already has its fault. When an abort and
+another fault are charged to one descriptor in the same cycle, the other
+fault is kept.
+
+A retire is not seen at the ports. A descriptor with a record retires
+before its record's write address is issued, so an abort accepted after
+that address is never charged to it.
 
 Power
 =====
