@@ -6,6 +6,8 @@ bind hn_cmd_jobs hn_cmd_jobs_checker u_checker (.*);
 
 bind hn_cmd_phase hn_cmd_phase_checker u_checker (.*);
 
+bind hn_cmd_tails hn_cmd_tails_checker u_checker (.*);
+
 bind hn_cmd_slots hn_cmd_slots_checker u_checker (.*);
 
 bind hn_cmd_decode hn_cmd_decode_checker u_checker (.*);

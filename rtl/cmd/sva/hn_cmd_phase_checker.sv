@@ -33,7 +33,15 @@ module hn_cmd_phase_checker
     input hn_desc_flags_t     [ SLOTS-1:0] flags_q,
     input logic               [ SLOTS-1:0] handed_q,
     input logic               [  SLOT_W:0] compute_candidate,
-    input logic                            verdict_accept
+    input logic                            verdict_accept,
+    input hn_cmd_fault_t      [ SLOTS-1:0] fault_new,
+    input logic               [ SLOTS-1:0] fault_q,
+    input logic               [ SLOTS-1:0] tail_used,
+    input hn_cmd_tail_fault_t [ SLOTS-1:0] tail_fault_info_q,
+    input logic                            tail_waiting,
+    input logic                            job_valid,
+    input logic                            abort_pending_q,
+    input logic                            abort_apply
 );
 
   default clocking @(posedge clk);
@@ -78,10 +86,46 @@ module hn_cmd_phase_checker
   assert property ((tail_state_q[tail_head_q] == TAIL_FREE) |-> (tail_state_q == '0))
   else $error("hn_cmd_phase: busy tail entry behind a free tail head");
 
-  // A fault found in the handoff cycle moves into the tail entry with its descriptor
+  // A fault found in the handoff cycle moves into the tail entry with its descriptor and code
+  logic [SLOT_W-1:0] handoff_slot_q;
+  hn_fault_code_e handoff_code_q;
+
+  always_ff @(posedge clk) begin
+    handoff_slot_q <= head_q;
+    handoff_code_q <= fault_new[head_q].code;
+  end
+
   a_handoff_fault :
-  assert property (handoff && fault_set[head_q] && !clear |=> tail_fault_q[$past(head_q)])
-  else $error("hn_cmd_phase: fault of slot %0d lost at its handoff", $past(head_q));
+  assert property (handoff && fault_set[head_q] && !clear |=> tail_fault_q[handoff_slot_q] &&
+                   (tail_fault_info_q[handoff_slot_q].code == handoff_code_q))
+  else $error("hn_cmd_phase: fault of slot %0d lost at its handoff", handoff_slot_q);
+
+  // Keep a pending abort through the retire of the oldest tail entry. The retire is decided from
+  // the registered fault, so an abort written into the entry in that cycle leaves with it.
+  a_abort_not_retiring :
+  assert property (abort_pending_q && retire |-> !abort_apply)
+  else $error("hn_cmd_phase: abort applied to tail %0d as it retires", tail_head_q);
+
+  a_abort_kept_at_retire :
+  assert property (abort_pending_q && retire && job_valid && !clear |=> abort_pending_q)
+  else
+    $error("hn_cmd_phase: abort pending at the retire of tail %0d was dropped", $past(tail_head_q));
+
+  // An applied abort leaves a fault on a live entry: the oldest tail entry, or the oldest slot,
+  // which can move into its tail entry in the same cycle
+  logic abort_tail_q;
+  logic [SLOT_W-1:0] abort_entry_q;
+
+  always_ff @(posedge clk) begin
+    abort_tail_q  <= tail_waiting;
+    abort_entry_q <= tail_waiting ? tail_head_q : head_q;
+  end
+
+  a_abort_lands :
+  assert property (abort_apply && !clear |=> (tail_used[abort_entry_q] &&
+                   tail_fault_q[abort_entry_q]) || (!abort_tail_q && slot_used[abort_entry_q] &&
+                   fault_q[abort_entry_q]))
+  else $error("hn_cmd_phase: abort applied to entry %0d, which holds no fault", abort_entry_q);
 
   // Phases start only with the scoreboard's consent
   a_compute_consent :
@@ -168,5 +212,17 @@ module hn_cmd_phase_checker
 
   c_fetch_behind_store :
   cover property (state_q[head_q] != SLOT_FREE && tail_state_q[head_q] == TAIL_STORE);
+
+  c_abort_held_at_retire :
+  cover property (abort_pending_q && retire && job_valid);
+
+  c_abort_to_tail :
+  cover property (abort_apply && tail_waiting);
+
+  c_abort_to_slot :
+  cover property (abort_apply && !tail_waiting);
+
+  c_abort_at_handoff :
+  cover property (abort_apply && !tail_waiting && handoff);
 
 endmodule
