@@ -2039,6 +2039,319 @@ module tb_hn_cmd_flow;
     flow_ring_index += 3;
   endtask
 
+  // Abort pulses swept across the retire of a job's first descriptor with a layer behind it,
+  // of a job's last descriptor with a job queued behind it, and of a job's last descriptor alone
+  typedef enum int {
+    RETIRE_FIRST,
+    RETIRE_LAST_QUEUED,
+    RETIRE_LAST_ALONE
+  } retire_shape_e;
+
+  typedef enum int {
+    ABORT_NONE,
+    ABORT_RETIRING,
+    ABORT_NEXT,
+    ABORT_WRONG
+  } abort_outcome_e;
+
+  localparam longint AbortLoad = 64'h2_8000;
+  localparam longint AbortStoreFirst = 64'h7_e000;
+  localparam longint AbortStoreSecond = 64'h7_f000;
+  localparam int AbortSweepFirst = -4;
+  localparam int AbortSweepLast = 3;
+
+  // Handoffs of the oldest slot, and aborts applied to that slot in its handoff cycle
+  longint slot_handoff_cycles[$];
+  int aborts_at_handoff;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.slot_handoff) begin
+      slot_handoff_cycles.push_back(cycle);
+      if (u_dut.u_phase.abort_apply && !u_dut.u_phase.tail_waiting) aborts_at_handoff++;
+    end
+  end
+
+  // Load-and-store step with its own store area
+  function automatic desc_bits_t abort_step_desc(longint address, bit record);
+    desc_bits_t bits;
+    hn_desc_flags_t flags;
+    bits = load_store_desc(address);
+    flags = bits[DESC_OFF_FLAGS*8+:32];
+    flags.record = record;
+    bits[DESC_OFF_FLAGS*8+:32] = flags;
+    return bits;
+  endfunction
+
+  // Records as text, so that a run's records compare with each allowed outcome at once
+  function automatic string record_text(hn_record_type_e kind, hn_fault_code_e code, int job,
+                                        int ring_index, int descriptors);
+    string name;
+    name = (kind == RECORD_COMPLETION) ? "completion" : $sformatf("fault %0d", code);
+    return $sformatf(
+        " [%s job %0d ring %0d descriptors %0d]", name, job % 65536, ring_index % 65536, descriptors
+    );
+  endfunction
+
+  function automatic string done_text(int job, int ring_index, int descriptors);
+    return record_text(RECORD_COMPLETION, FAULT_NONE, job, ring_index, descriptors);
+  endfunction
+
+  function automatic string abort_text(int job, int ring_index, int descriptors);
+    return record_text(RECORD_FAULT, FAULT_ABORT, job, ring_index, descriptors);
+  endfunction
+
+  function automatic string records_from(int first);
+    string text;
+    text = "";
+    for (int number = first; number < records.size(); number++) begin
+      text = {
+        text,
+        record_text(
+            records[number].kind,
+            records[number].code,
+            int'(records[number].job),
+            int'(records[number].ring_index),
+            int'(records[number].descriptors)
+        )
+      };
+    end
+    return text;
+  endfunction
+
+  function automatic longint first_read(int kind, longint address);
+    foreach (issued[index]) begin
+      if (issued[index].is_read && (issued[index].kind == kind) &&
+          (issued[index].address == address)) begin
+        return issued[index].cycle;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic string shape_name(retire_shape_e shape);
+    case (shape)
+      RETIRE_FIRST: return "first descriptor, layer behind it";
+      RETIRE_LAST_QUEUED: return "last descriptor, job queued behind it";
+      default: return "last descriptor, no job queued";
+    endcase
+  endfunction
+
+  // Run one job shape with an abort pulse at the given offset from the retire of its first
+  // descriptor (or from its handoff), or with none, and name the outcome from the records. The
+  // retire is timed from the first step's store command and the handoff from its load command,
+  // by the gap that the run without an abort measures.
+  task automatic abort_retire_run(retire_shape_e shape, bit with_abort, int offset, longint gap,
+                                  bit at_handoff, output abort_outcome_e outcome,
+                                  output longint anchor_cycle, output longint event_cycle);
+    string name;
+    int first_record;
+    int job;
+    int index;
+    longint start;
+    longint pulse_cycle;
+    string seen;
+    string clean;
+    string retiring;
+    string next;
+    name = shape_name(shape);
+    first_record = records.size();
+    job = (first_record > 0) ? int'(records[first_record-1].job) + 1 : 0;
+    index = flow_ring_index;
+    issued.delete();
+    retire_cycles.delete();
+    slot_handoff_cycles.delete();
+    feeder_taken.delete();
+    put_desc(index % 16, abort_step_desc(AbortStoreFirst, shape == RETIRE_FIRST));
+    if (shape == RETIRE_FIRST) begin
+      put_desc((index + 1) % 16, flow_desc(1, 1'b0));
+    end else begin
+      put_desc((index + 1) % 16, abort_step_desc(AbortStoreSecond, 1'b0));
+    end
+
+    // Hold the layer behind the first step in the feeders until well after that step retires
+    @(negedge clk);
+    start = cycle;
+    if (shape == RETIRE_FIRST) begin
+      feeder_ready_from = start + 400;
+      ring(index + 2);
+    end else begin
+      ring(index + 1);
+      if (shape == RETIRE_LAST_QUEUED) ring(index + 2);
+    end
+
+    // Pulse the abort for one cycle, timed from the first step's load or store command
+    anchor_cycle = -1;
+    while ((anchor_cycle < 0) && (cycle < start + 2000)) begin
+      @(negedge clk);
+      anchor_cycle = at_handoff ? first_read(int'(DMA_READ_TILE), AbortLoad) :
+          first_write(int'(DMA_WRITE_TILE), AbortStoreFirst);
+    end
+    check(anchor_cycle >= 0, $sformatf("%s: first step's command issued", name));
+    if (with_abort && (anchor_cycle >= 0)) begin
+      pulse_cycle = anchor_cycle + gap + longint'(offset);
+      while (cycle < pulse_cycle) @(negedge clk);
+      check(cycle == pulse_cycle, $sformatf(
+            "%s: abort pulse at %0d, planned for %0d", name, cycle, pulse_cycle));
+      abort = 1'b1;
+      @(negedge clk);
+      abort = 1'b0;
+    end
+    wait_idle();
+    feeder_ready_from = 0;
+
+    // Run the next job after a lone job, which must complete whatever the abort did
+    if (shape == RETIRE_LAST_ALONE) begin
+      ring(index + 2);
+      wait_idle();
+    end
+    if (at_handoff) begin
+      event_cycle = (slot_handoff_cycles.size() > 0) ? slot_handoff_cycles[0] : -1;
+    end else begin
+      event_cycle = (retire_cycles.size() > 0) ? retire_cycles[0] : -1;
+    end
+
+    // Records of a clean run and of the two outcomes that the abort rules allow. With no job
+    // left after the retire, the abort is ignored and the run looks clean.
+    case (shape)
+      RETIRE_FIRST: begin
+        clean = {done_text(job, index, 1), done_text(job, index + 1, 2)};
+        retiring = abort_text(job, index, 0);
+        next = {done_text(job, index, 1), abort_text(job, index + 1, 1)};
+      end
+      RETIRE_LAST_QUEUED: begin
+        clean = {done_text(job, index, 1), done_text(job + 1, index + 1, 1)};
+        retiring = {abort_text(job, index, 0), done_text(job + 1, index + 1, 1)};
+        next = {done_text(job, index, 1), abort_text(job + 1, index + 1, 0)};
+      end
+      default: begin
+        clean = {done_text(job, index, 1), done_text(job + 1, index + 1, 1)};
+        retiring = {abort_text(job, index, 0), done_text(job + 1, index + 1, 1)};
+        next = clean;
+      end
+    endcase
+
+    // Name the outcome
+    seen = records_from(first_record);
+    if (!with_abort) begin
+      outcome = (seen == clean) ? ABORT_NONE : ABORT_WRONG;
+    end else if (seen == retiring) begin
+      outcome = ABORT_RETIRING;
+    end else if (seen == next) begin
+      outcome = ABORT_NEXT;
+    end else begin
+      outcome = ABORT_WRONG;
+    end
+    if (outcome == ABORT_WRONG) begin
+      $display("tb_hn_cmd_flow: %s, offset %0d: records%s", name, offset, seen);
+      $display("tb_hn_cmd_flow: %s, offset %0d: allowed%s or%s", name, offset,
+               with_abort ? retiring : clean, with_abort ? next : "");
+    end
+    flow_ring_index += 2;
+  endtask
+
+  // Sweep the abort cycle by cycle across the retire of one shape. Every offset must give one of
+  // the outcomes that the abort rules allow, the first step aborted before the offsets where the
+  // step retires and the next one takes the abort, and the sweep must show both.
+  task automatic abort_retire_sweep(retire_shape_e shape);
+    string name;
+    string next_text;
+    string result;
+    abort_outcome_e outcome;
+    longint store_cycle;
+    longint retire_cycle;
+    longint gap;
+    int aborted;
+    int passed_on;
+    bit in_order;
+    name = shape_name(shape);
+    case (shape)
+      RETIRE_FIRST: next_text = "it retires, next descriptor aborted";
+      RETIRE_LAST_QUEUED: next_text = "it retires, next job aborted";
+      default: next_text = "it retires, abort ignored";
+    endcase
+
+    // Measure the retire against the store command without an abort
+    abort_retire_run(shape, 1'b0, 0, 0, 1'b0, outcome, store_cycle, retire_cycle);
+    gap = retire_cycle - store_cycle;
+    check(outcome == ABORT_NONE, $sformatf("%s: job completes without an abort", name));
+    check((store_cycle >= 0) && (retire_cycle > store_cycle), $sformatf(
+          "%s: retire at %0d after the store command at %0d", name, retire_cycle, store_cycle));
+    $display("tb_hn_cmd_flow: %s: retire %0d cycles after the store command", name, gap);
+    if (shape == RETIRE_FIRST) begin
+      check(feeder_taken.size() == 1, "the layer behind the first step ran after the release");
+    end
+
+    // Sweep the pulse
+    aborted   = 0;
+    passed_on = 0;
+    in_order  = 1;
+    for (int offset = AbortSweepFirst; offset <= AbortSweepLast; offset++) begin
+      abort_retire_run(shape, 1'b1, offset, gap, 1'b0, outcome, store_cycle, retire_cycle);
+      case (outcome)
+        ABORT_RETIRING: result = "retiring descriptor aborted";
+        ABORT_NEXT: result = next_text;
+        default: result = "records that no rule allows";
+      endcase
+      $display("tb_hn_cmd_flow: %s, abort at offset %0d: %s", name, offset, result);
+      check((outcome == ABORT_RETIRING) || (outcome == ABORT_NEXT), $sformatf(
+            "%s, abort at offset %0d from the retire: allowed outcome", name, offset));
+      if (outcome == ABORT_RETIRING) begin
+        aborted++;
+        if (passed_on > 0) in_order = 0;
+      end
+      if (outcome == ABORT_NEXT) begin
+        passed_on++;
+        check(retire_cycle == store_cycle + gap, $sformatf(
+              "%s, offset %0d: retire %0d cycles after the store command, expected %0d",
+              name,
+              offset,
+              retire_cycle - store_cycle,
+              gap
+              ));
+      end
+    end
+    check(in_order, $sformatf("%s: no descriptor aborted at an offset after one passed on", name));
+    check((aborted > 0) && (passed_on > 0), $sformatf(
+          "%s: sweep shows both outcomes, %0d aborted and %0d passed on", name, aborted, passed_on
+          ));
+  endtask
+
+  // Sweep the abort across the handoff of a lone job's only descriptor from its slot into its
+  // tail entry. The descriptor is aborted at every offset, in its slot or in its tail entry, and
+  // one offset must apply the abort to the slot in the handoff cycle itself.
+  task automatic abort_handoff_sweep();
+    string name;
+    string result;
+    abort_outcome_e outcome;
+    longint load_cycle;
+    longint handoff_cycle;
+    longint gap;
+    name = shape_name(RETIRE_LAST_ALONE);
+
+    // Measure the handoff against the load command without an abort
+    abort_retire_run(RETIRE_LAST_ALONE, 1'b0, 0, 0, 1'b1, outcome, load_cycle, handoff_cycle);
+    gap = handoff_cycle - load_cycle;
+    check(outcome == ABORT_NONE, $sformatf("%s: job completes without an abort", name));
+    check((load_cycle >= 0) && (handoff_cycle > load_cycle), $sformatf(
+          "%s: handoff at %0d after the load command at %0d", name, handoff_cycle, load_cycle));
+    $display("tb_hn_cmd_flow: %s: handoff %0d cycles after the load command", name, gap);
+
+    // Sweep the pulse
+    aborts_at_handoff = 0;
+    for (int offset = -3; offset <= 2; offset++) begin
+      abort_retire_run(RETIRE_LAST_ALONE, 1'b1, offset, gap, 1'b1, outcome, load_cycle,
+                       handoff_cycle);
+      if (outcome == ABORT_RETIRING) result = "descriptor aborted";
+      else result = "records that no rule allows";
+      $display("tb_hn_cmd_flow: %s, abort at offset %0d from the handoff: %s", name, offset,
+               result);
+      check(outcome == ABORT_RETIRING, $sformatf(
+            "%s, abort at offset %0d from the handoff: descriptor aborted", name, offset));
+    end
+    check(aborts_at_handoff > 0, $sformatf(
+          "%s: %0d aborts applied to the slot in its handoff cycle", name, aborts_at_handoff));
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -2356,6 +2669,12 @@ module tb_hn_cmd_flow;
 
     $display("tb_hn_cmd_flow: ring read error behind two held records");
     fault_behind_records_case(0);
+
+    $display("tb_hn_cmd_flow: abort pulses across the retire of a descriptor");
+    abort_retire_sweep(RETIRE_FIRST);
+    abort_retire_sweep(RETIRE_LAST_QUEUED);
+    abort_retire_sweep(RETIRE_LAST_ALONE);
+    abort_handoff_sweep();
 
     // Leave the last job queued behind a disabled ring, so that the case can end the test
     $display("tb_hn_cmd_flow: doorbells past the ring size or behind the tail");
