@@ -38,10 +38,18 @@ module hn_cmd_phase_checker
     input logic               [ SLOTS-1:0] fault_q,
     input logic               [ SLOTS-1:0] tail_used,
     input hn_cmd_tail_fault_t [ SLOTS-1:0] tail_fault_info_q,
-    input logic                            tail_waiting,
     input logic                            job_valid,
     input logic                            abort_pending_q,
-    input logic                            abort_apply
+    input logic                            abort_apply,
+    input logic                            abort_due,
+    input logic                            abort_on_tail,
+    input logic                            abort_on_slot,
+    input logic               [SLOT_W-1:0] abort_tail,
+    input logic               [SLOT_W-1:0] tail_next,
+    // Only the last flag of the oldest tail entry is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hn_cmd_tail_t                    tail_head_entry
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   default clocking @(posedge clk);
@@ -100,25 +108,35 @@ module hn_cmd_phase_checker
                    (tail_fault_info_q[handoff_slot_q].code == handoff_code_q))
   else $error("hn_cmd_phase: fault of slot %0d lost at its handoff", handoff_slot_q);
 
-  // Keep a pending abort through the retire of the oldest tail entry. The retire is decided from
-  // the registered fault, so an abort written into the entry in that cycle leaves with it.
+  // Never charge the retiring tail entry: the retire is decided from the registered fault, so an
+  // abort written into the entry in that cycle would leave with it
   a_abort_not_retiring :
-  assert property (abort_pending_q && retire |-> !abort_apply)
+  assert property (abort_apply && retire |-> !(abort_on_tail && (abort_tail == tail_head_q)))
   else $error("hn_cmd_phase: abort applied to tail %0d as it retires", tail_head_q);
 
-  a_abort_kept_at_retire :
-  assert property (abort_pending_q && retire && job_valid && !clear |=> abort_pending_q)
+  // Charge the descriptor behind a retiring one that is not its job's last, once it holds an entry
+  a_abort_behind_retire :
+  assert property (abort_due && retire && !tail_head_entry.last &&
+                   (tail_used[tail_next] || slot_used[head_q]) |-> abort_apply)
   else
-    $error("hn_cmd_phase: abort pending at the retire of tail %0d was dropped", $past(tail_head_q));
+    $error(
+        "hn_cmd_phase: abort held at the retire of tail %0d with a descriptor behind it",
+        tail_head_q
+    );
 
-  // An applied abort leaves a fault on a live entry: the oldest tail entry, or the oldest slot,
+  // Keep an abort that is not applied while its job is active
+  a_abort_kept :
+  assert property (abort_pending_q && !abort_apply && job_valid && !clear |=> abort_pending_q)
+  else $error("hn_cmd_phase: pending abort dropped while a job is active");
+
+  // An applied abort leaves a fault on a live entry: the chosen tail entry, or the oldest slot,
   // which can move into its tail entry in the same cycle
   logic abort_tail_q;
   logic [SLOT_W-1:0] abort_entry_q;
 
   always_ff @(posedge clk) begin
-    abort_tail_q  <= tail_waiting;
-    abort_entry_q <= tail_waiting ? tail_head_q : head_q;
+    abort_tail_q  <= abort_on_tail;
+    abort_entry_q <= abort_on_tail ? abort_tail : head_q;
   end
 
   a_abort_lands :
@@ -213,16 +231,22 @@ module hn_cmd_phase_checker
   c_fetch_behind_store :
   cover property (state_q[head_q] != SLOT_FREE && tail_state_q[head_q] == TAIL_STORE);
 
-  c_abort_held_at_retire :
-  cover property (abort_pending_q && retire && job_valid);
+  c_abort_behind_retire :
+  cover property (abort_apply && retire && abort_on_tail);
+
+  c_abort_slot_behind_retire :
+  cover property (abort_apply && retire && abort_on_slot);
+
+  c_abort_held_at_last_retire :
+  cover property (abort_due && retire && tail_head_entry.last && job_valid);
 
   c_abort_to_tail :
-  cover property (abort_apply && tail_waiting);
+  cover property (abort_apply && abort_on_tail);
 
   c_abort_to_slot :
-  cover property (abort_apply && !tail_waiting);
+  cover property (abort_apply && abort_on_slot);
 
   c_abort_at_handoff :
-  cover property (abort_apply && !tail_waiting && handoff);
+  cover property (abort_apply && abort_on_slot && handoff);
 
 endmodule

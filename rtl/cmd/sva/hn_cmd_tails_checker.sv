@@ -9,6 +9,7 @@ module hn_cmd_tails_checker
     input logic              retire,
     input logic [SLOT_W-1:0] head_q,
     input logic              abort_apply,
+    input logic [SLOT_W-1:0] abort_tail,
     input logic [ SLOTS-1:0] ecc_fault_set,
     input logic              write_error,
     input logic [SLOT_W-1:0] write_tail,
@@ -28,7 +29,7 @@ module hn_cmd_tails_checker
     $error(
         "hn_cmd_tails: fault set into tail %0d as it retires (abort %0d, buffer %0d, write %0d)",
         head_q,
-        abort_apply,
+        abort_apply && (abort_tail == head_q),
         ecc_fault_set[head_q],
         write_error && (write_tail == head_q)
     );
