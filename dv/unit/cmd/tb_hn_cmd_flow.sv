@@ -2352,6 +2352,251 @@ module tb_hn_cmd_flow;
           "%s: %0d aborts applied to the slot in its handoff cycle", name, aborts_at_handoff));
   endtask
 
+  // Abort pulses swept across retires in consecutive cycles. The job's first step waits for its
+  // store while load-only steps drain into the tail entries behind it, so that they retire one a
+  // cycle when the store ends. The run reaches the job's last step with a job queued behind it or
+  // with none, or stops short of the last step, which waits for a store of its own.
+  typedef enum int {
+    RUN_TO_LAST_QUEUED,
+    RUN_TO_LAST_ALONE,
+    RUN_SHORT_OF_LAST
+  } retire_run_e;
+
+  localparam int RunSteps = 4;
+  localparam longint RunMargin = 2;
+  // Answer the job's commands 300 cycles late. The drained steps' loads then leave before the first
+  // step's store and end before it, whatever the ring reads and the build of each command take.
+  localparam longint RunLatency = 300;
+
+  // Transfer step of the run: a load into its own rows, and a store when an address is given
+  function automatic desc_bits_t run_step_desc(int step, longint store_address);
+    desc_bits_t bits;
+    bits = (store_address < 0) ? load_only_desc(1'b0) : load_store_desc(store_address);
+    bits[DESC_OFF_XFER_INPUT*8+:DESC_XFER_BYTES*8] =
+        xfer(64'h2_8000, region(0, 3, 320 + 20 * step, 8), 8, 4, 4);
+    return bits;
+  endfunction
+
+  function automatic string run_name(retire_run_e shape);
+    case (shape)
+      RUN_TO_LAST_QUEUED: return "run to the last step, job queued";
+      RUN_TO_LAST_ALONE: return "run to the last step, no job queued";
+      default: return "run short of the last step";
+    endcase
+  endfunction
+
+  // A charge is a step of the job, the next job's first step (RunSteps), or none (-1)
+  function automatic string charge_text(int charge);
+    if (charge < 0) return "none";
+    if (charge == RunSteps) return "next job's first step";
+    return $sformatf("step %0d", charge);
+  endfunction
+
+  // Records of the job and of the job behind it for a given charge
+  function automatic string run_records(retire_run_e shape, int job, int index, int charge);
+    string text;
+    if ((charge >= 0) && (charge < RunSteps)) begin
+      text = abort_text(job, index + charge, charge);
+    end else begin
+      text = done_text(job, index + RunSteps - 1, RunSteps);
+    end
+    if (charge == RunSteps) begin
+      text = {text, abort_text(job + 1, index + RunSteps, 0)};
+    end else if (shape != RUN_SHORT_OF_LAST) begin
+      text = {text, done_text(job + 1, index + RunSteps, 1)};
+    end
+    return text;
+  endfunction
+
+  // Ring one run with an abort taken the given number of cycles after the first step's store
+  // command, or with none. Return that command's cycle, the retire and handoff cycles counted from
+  // it, the job and its first ring index, its records and the charge that they name.
+  task automatic retire_run(retire_run_e shape, bit with_abort, longint take,
+                            output longint anchor_cycle, output longint retires[$],
+                            output longint handoffs[$], output int job, output int index,
+                            output string seen, output int charge);
+    string name;
+    int first_record;
+    longint saved_latency;
+    longint start;
+    longint pulse_cycle;
+    name = run_name(shape);
+    saved_latency = Latency;
+    first_record = records.size();
+    job = (first_record > 0) ? int'(records[first_record-1].job) + 1 : 0;
+    index = flow_ring_index;
+    issued.delete();
+    retire_cycles.delete();
+    slot_handoff_cycles.delete();
+
+    // Put the job's steps and the next job
+    put_desc(index % 16, run_step_desc(0, AbortStoreFirst));
+    for (int step = 1; step < RunSteps; step++) begin
+      longint store_address;
+      store_address = -1;
+      if ((shape == RUN_SHORT_OF_LAST) && (step == RunSteps - 1)) store_address = AbortStoreSecond;
+      put_desc((index + step) % 16, run_step_desc(step, store_address));
+    end
+    put_desc((index + RunSteps) % 16, run_step_desc(RunSteps, AbortStoreSecond));
+
+    // Ring with late answers
+    Latency = RunLatency;
+    @(negedge clk);
+    start = cycle;
+    ring(index + RunSteps);
+    if (shape == RUN_TO_LAST_QUEUED) ring(index + RunSteps + 1);
+
+    // Find the first step's store command, and answer later commands at the usual latency
+    anchor_cycle = -1;
+    while ((anchor_cycle < 0) && (cycle < start + 4000)) begin
+      @(negedge clk);
+      anchor_cycle = first_write(int'(DMA_WRITE_TILE), AbortStoreFirst);
+    end
+    Latency = saved_latency;
+    check(anchor_cycle >= 0, $sformatf("%s: first step's store issued", name));
+
+    // Pulse the abort in the cycle before the one in which it is taken
+    if (with_abort && (anchor_cycle >= 0)) begin
+      pulse_cycle = anchor_cycle + take - 1;
+      while (cycle < pulse_cycle) @(negedge clk);
+      check(cycle == pulse_cycle, $sformatf(
+            "%s: abort pulse at %0d, planned for %0d", name, cycle, pulse_cycle));
+      abort = 1'b1;
+      @(negedge clk);
+      abort = 1'b0;
+    end
+    wait_idle();
+
+    // Ring a job after a lone job, which must complete whatever the abort did
+    if (shape == RUN_TO_LAST_ALONE) begin
+      ring(index + RunSteps + 1);
+      wait_idle();
+    end
+
+    // Collect the cycles, the records and the abort record's step
+    retires.delete();
+    handoffs.delete();
+    foreach (retire_cycles[number]) retires.push_back(retire_cycles[number] - anchor_cycle);
+    foreach (slot_handoff_cycles[number]) begin
+      handoffs.push_back(slot_handoff_cycles[number] - anchor_cycle);
+    end
+    seen   = records_from(first_record);
+    charge = -1;
+    for (int number = records.size() - 1; number >= first_record; number--) begin
+      if ((records[number].kind == RECORD_FAULT) && (records[number].code == FAULT_ABORT)) begin
+        charge = int'(records[number].ring_index) - (index % 65536);
+      end
+    end
+    flow_ring_index += (shape == RUN_SHORT_OF_LAST) ? RunSteps : RunSteps + 1;
+  endtask
+
+  // Sweep the cycle in which the abort is taken from two cycles before the run to two after it.
+  // The charge follows from the retire cycles of the run without an abort: the oldest step that
+  // has not retired by the end of that cycle, after the job's last step the next job's first, and
+  // with no job queued none.
+  task automatic retire_run_sweep(retire_run_e shape);
+    string name;
+    string seen;
+    string expected;
+    string what;
+    string charged;
+    string due;
+    string retired;
+    longint anchor_cycle;
+    longint last_take;
+    longint offset;
+    longint reference[$];
+    longint handoffs[$];
+    longint retires[$];
+    int length;
+    int job;
+    int index;
+    int charge;
+    int expected_charge;
+    int retiring;
+    bit shaped;
+    bit ahead_same;
+    name   = run_name(shape);
+    length = (shape == RUN_SHORT_OF_LAST) ? RunSteps - 1 : RunSteps;
+
+    // Measure the run without an abort
+    retire_run(shape, 1'b0, 0, anchor_cycle, reference, handoffs, job, index, seen, charge);
+    expected = run_records(shape, job, index, -1);
+    check(seen == expected, $sformatf(
+          "%s: records without an abort%s, expected%s", name, seen, expected));
+    $display("tb_hn_cmd_flow: %s: from the store command, handoffs at%s, retires at%s", name,
+             relative(handoffs, 0), relative(reference, 0));
+    shaped = (reference.size() >= RunSteps) && (handoffs.size() >= RunSteps);
+    for (int step = 1; shaped && (step < length); step++) begin
+      shaped = (reference[step] == reference[0] + longint'(step));
+      shaped = shaped && (handoffs[step] < reference[0]);
+    end
+    if (shaped && (length < RunSteps)) shaped = reference[length] > reference[length-1] + 1;
+    check(shaped, $sformatf(
+          "%s: steps 0 to %0d retire one a cycle, each in a tail entry before step 0 retires",
+          name,
+          length - 1
+          ));
+    if (!shaped) return;
+
+    // Sweep the abort
+    last_take = reference[length-1] + RunMargin;
+    for (longint take = reference[0] - RunMargin; take <= last_take; take++) begin
+      retiring = -1;
+      expected_charge = (shape == RUN_TO_LAST_QUEUED) ? RunSteps : -1;
+      for (int step = RunSteps - 1; step >= 0; step--) begin
+        if (reference[step] > take) expected_charge = step;
+        if (reference[step] == take) retiring = step;
+      end
+      retire_run(shape, 1'b1, take, anchor_cycle, retires, handoffs, job, index, seen, charge);
+      expected = run_records(shape, job, index, expected_charge);
+      what = (retiring < 0) ? "no step retires" : $sformatf("step %0d retires", retiring);
+      charged = charge_text(charge);
+      due = charge_text(expected_charge);
+      offset = take - reference[0];
+      $display("tb_hn_cmd_flow: %s, abort taken at offset %0d (%s): charged %s, expected %s", name,
+               offset, what, charged, due);
+
+      // Check the charge against the step that retires in the take cycle
+      if ((retiring >= 0) && (retiring < RunSteps - 1)) begin
+        check(charge == expected_charge, $sformatf(
+              "%s, abort taken as step %0d retires: charged %s, expected the step behind it",
+              name,
+              retiring,
+              charged
+              ));
+      end else if (retiring == RunSteps - 1) begin
+        check(charge == expected_charge, $sformatf(
+              "%s, abort taken as the job's last step retires: charged %s, expected %s",
+              name,
+              charged,
+              due
+              ));
+      end else begin
+        check(charge == expected_charge, $sformatf(
+              "%s, abort taken at offset %0d: charged %s, expected %s", name, offset, charged, due
+              ));
+      end
+      check(seen == expected, $sformatf(
+            "%s, abort taken at offset %0d: records%s, expected%s", name, offset, seen, expected));
+
+      // Check that the steps ahead of the charge retire as they did without an abort
+      ahead_same = 1;
+      retired = relative(retires, 0);
+      for (int step = 0; step < RunSteps; step++) begin
+        if ((expected_charge < 0) || (step < expected_charge)) begin
+          if ((retires.size() <= step) || (retires[step] != reference[step])) ahead_same = 0;
+        end
+      end
+      check(ahead_same, $sformatf(
+            "%s, abort taken at offset %0d: retires at%s, as without an abort up to the charge",
+            name,
+            offset,
+            retired
+            ));
+    end
+  endtask
+
   initial begin
     passed = 0;
     failed = 0;
@@ -2675,6 +2920,11 @@ module tb_hn_cmd_flow;
     abort_retire_sweep(RETIRE_LAST_QUEUED);
     abort_retire_sweep(RETIRE_LAST_ALONE);
     abort_handoff_sweep();
+
+    $display("tb_hn_cmd_flow: abort pulses across retires in consecutive cycles");
+    retire_run_sweep(RUN_TO_LAST_QUEUED);
+    retire_run_sweep(RUN_TO_LAST_ALONE);
+    retire_run_sweep(RUN_SHORT_OF_LAST);
 
     // Leave the last job queued behind a disabled ring, so that the case can end the test
     $display("tb_hn_cmd_flow: doorbells past the ring size or behind the tail");
