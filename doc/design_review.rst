@@ -8,8 +8,11 @@ concrete cases through it step by step and recomputed its budgets. A second
 review of the revised plan found five more cases. The change that lets the
 next layers validate and load while a layer waits for its compute start
 (the configuration queues of Phases and ordering) was reviewed the same way,
-twice, and its cases are the last rows. The fixes below are part of the
-block specification.
+twice. The later changes to the register and AXI4 manager ports and to the
+abort rule at a retire were reviewed in the same way, and their rows come
+last, in that order. The abort rows also hold the cases that a reading of
+the command processor's RTL found for the abort change. The fixes below are
+part of the block specification.
 
 The last column names the test or run that covers each case, with its
 result in the last run of that target on this revision, or "not run" where
@@ -1267,4 +1270,69 @@ again.
        block behaved so before the change too.
      - None. No test offsets the write data from its address with a read
        of the same register pending.
-
+   * - An abort that becomes due in a cycle in which the oldest tail entry
+       retires is held for one cycle, as first planned. Drained descriptors
+       with no store, semaphore write or record retire in the cycles after
+       it, so the abort is held through each of them and falls on the next
+       job, or is dropped when no job is queued, although its own job had
+       not retired.
+     - high (abort lost or charged to another job)
+     - In a cycle in which the oldest tail entry retires, the abort goes to
+       the tail entry behind it, or to the oldest slot when no other tail
+       entry is in use. Only the retire of a job's last descriptor keeps
+       the abort pending, for the next job's first descriptor.
+     - ``test-cmd-flow`` sweeps the abort cycle by cycle across runs of
+       three and four retires in consecutive cycles, and across the retire
+       of a job's first and last descriptor, and checks the charged
+       descriptor of every offset. The phase checker asserts that the
+       retiring entry is never charged and that the descriptor behind it
+       is, in every simulation. {TOP}
+   * - An abort written in the cycles before a fault sequence starts stays
+       pending through the sequence and then aborts the next job.
+     - high (if built so)
+     - Not present. The pending abort is cleared at the sequence's clear
+       step, and no abort is taken while a sequence runs.
+     - None in the suite. The case was run in a scratch copy of the flow
+       testbench during the review.
+   * - An abort and another fault charged to one descriptor in the same
+       cycle: the outcome table gave no outcome.
+     - low (specification)
+     - The other fault is kept and recorded, and the outcome table says
+       so.
+     - None. No test charges both in one cycle.
+   * - An uncorrectable buffer word reported for a tail entry in the cycle
+       in which that entry retires would be written into the freed entry
+       and lost.
+     - low
+     - None. No unit reports a word of a layer that late: the feeders and
+       post-processing report before their layer's end, and a spilling
+       layer's reloads end before post-processing does. The buffer error
+       checker and the tail entry checker assert in every simulation that
+       no fault is set into a retiring entry.
+     - Every top-level ECC test (pass) runs with both assertions.
+   * - The specification tied the abort to "the cycle in which the write is
+       seen", which names no port event. Read as the cycle of the write's
+       handshake, the charge falls one descriptor later than the
+       specification asks.
+     - low (specification)
+     - The specification now says that the abort is taken in the second
+       cycle after the edge that accepts the write, and which descriptor
+       is charged when one retires in that cycle.
+     - ``test-cmd-flow`` checks the charged descriptor of each offset from
+       the cycle in which the abort is taken. {TOP2}
+   * - An abort taken in the cycle in which a faulted job's record is
+       accepted and the job leaves is ignored, while an abort taken as a
+       job's last descriptor retires goes to the next job.
+     - low (specification)
+     - None in the design. An abort taken while a fault sequence runs,
+       including its last cycle, would apply to the faulted job, which
+       already has its fault, and the specification now says that it is
+       ignored.
+     - None. No test places an abort in that cycle.
+   * - A spilling layer's last reload read can report an uncorrectable word
+       after the psum unit has taken the next layer of the same parity,
+       and the buffer error charge then falls on that younger descriptor.
+     - medium (the fault record names the wrong descriptor)
+     - None yet. Listed among the known issues.
+     - None in the suite. Shown in scratch copies of the flow and psum
+       testbenches during the review.

@@ -82,6 +82,14 @@ Tests
        is recorded as the read fault, and so is one whose weight read also
        fails. An illegal verdict keeps its field before, in the cycle of
        and after its OKAY answer, and against an earlier weight read error.
+       An abort is swept cycle by cycle across the retire of a job's first
+       descriptor with a layer behind it, of a job's last descriptor with
+       and without a job queued, across runs of three and four retires in
+       consecutive cycles that end at, or short of, the job's last
+       descriptor, and across a slot's move into its tail entry. Every
+       offset is checked for the charged descriptor, its ring index and
+       its descriptors count, counted from the cycle in which the abort is
+       taken.
      - passes
    * - ``test-cmd-rules``
      - The decoder's validation against a model of the legality rules
