@@ -84,7 +84,7 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
 | Clusters that a mapping leaves out | gated for the whole layer | gated within 20 cycles of the doorbell and held low until the interrupt, in a one-layer and a two-layer job | `make test-top-idle-unused` |
 | Clock, full 4x4 build after synthesis, slow corner | 425 MHz | missed: worst setup slack -39.9 ps, 35 failing endpoints, all in one of the 256 PEs (3,680,917 cells, 764,583 flops, 593,415 um2); the 2x2 build's synthesis in `make pnr` meets by 45.0 ps | `make synth` |
-| Clock, whole 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold, reset recovery and removal | 1,218,029 cells and 32 macros, 1,268,226 of 1,268,226 nets routed, no DRC violation, setup +168.8 / +701.3 ps, hold +33.8 / +12.0 ps, recovery +540.4 / +1,049.9 ps, removal +439.3 / +223.9 ps (slow / fast corner), merged GDS checked | `make pnr` |
+| Clock, whole 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold, reset recovery and removal | 1,221,280 cells and 32 macros, 1,271,490 of 1,271,490 nets routed, no DRC violation, setup +119.1 / +723.4 ps, hold +27.6 / +15.8 ps, recovery +642.1 / +1,139.9 ps, removal +166.5 / +76.1 ps (slow / fast corner), merged GDS checked | `make pnr` |
 | Clock, units of the 2x2 build laid out alone | 425 MHz, setup and hold, reset recovery and removal | see the unit table below | `make pnr-unit-<label>`, `make pnr-table` |
 | Routed netlists equal to their RTL | every routed netlist | the unit layouts' netlists, see the unit table; the routed netlist of the whole 2x2 build gave no answer (see the known issues) | `make equiv` |
 | Gate-level test of the synthesized 2x2 netlist from unknown values | passes, control outputs known after reset | passes (17 checks, both layers bit-exact) on the previous release's netlist; not run on this revision | `make gate-sim` |
@@ -110,9 +110,9 @@ The synthesis figures are the synthesis tool's own estimate before placement. Th
 
 ### Layout
 
-The full 4x4 build (about 3.7 million cells) is synthesized and timed by `make synth`. The layout runs on the 2x2 build, from the one configuration (`syn/config.mk`) and constraints (`syn/hn_top.sdc`): `make pnr` lays out the whole 2x2 build, with its four clusters and one copy of every other unit, through the flow's finish stage, whose GDS merge writes `6_final.gds`, then checks the merged GDS and runs the sign-off report, and it fails when a net is unrouted, the router leaves a DRC violation, setup, hold, recovery or removal slack is negative at either corner, a reset pin goes untimed or the GDS is missing. On this revision it passes in 30 minutes on eight cores, with at most about 12 GB. The block's own ports are timed from the clock at the port pin, with input and output delays of 2% and 40% of the period, while the registers behind them see the clock 370 to 710 ps later at the slow corner (read from the clock latency report of an earlier layout of this build), so the layout pads every input path for hold. Every block input therefore reaches registers through at most two gates and a small fan-out: the register port samples its requests before it decodes them, and the AXI4 manager's readies move only buffer pointers and flags.
+The full 4x4 build (about 3.7 million cells) is synthesized and timed by `make synth`. The layout runs on the 2x2 build, from the one configuration (`syn/config.mk`) and constraints (`syn/hn_top.sdc`): `make pnr` lays out the whole 2x2 build, with its four clusters and one copy of every other unit, through the flow's finish stage, whose GDS merge writes `6_final.gds`, then checks the merged GDS and runs the sign-off report, and it fails when a net is unrouted, the router leaves a DRC violation, setup, hold, recovery or removal slack is negative at either corner, a reset pin goes untimed or the GDS is missing. On this revision it passes in 16 minutes on eight cores, with at most 14.6 GB resident in one process. The block's own ports are timed from the clock at the port pin, with input and output delays of 2% and 40% of the period, while the registers behind them see the clock 370 to 710 ps later at the slow corner (read from the clock latency report of an earlier layout of this build), so the layout pads every input path for hold. Every block input therefore reaches registers through at most two gates and a small fan-out: the register port samples its requests before it decodes them, and the AXI4 manager's readies move only buffer pointers and flags.
 
-Each unit can also be laid out alone (`make pnr-units`, table from `make pnr-table`), and each unit's routed netlist is then checked against its RTL (`make equiv`). The rows below were measured with `make pnr-unit-<label>`, one unit at a time with `NPROC=3`, and each of the twelve layouts reached a merged GDS that passed its check. The rows of the registers, the DMA and the command processor were measured on this revision's RTL while `.ci/run` used the same cores, so their times are longer and their memory was not recorded. The RTL of the other nine units has not changed since their rows were measured. The recovery and removal checks of the asynchronous reset are on from placement to the sign-off in every layout. One cluster stands for the four. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, area includes the macros, and GDS is the size of the merged file. The setup and hold figures are the worst of all maximum-delay and minimum-delay checks, so they include recovery and removal. Time is the wall time of `make pnr-unit-<label>`, with synthesis and the equivalence check, and memory the largest resident size of any of its processes.
+Each unit can also be laid out alone (`make pnr-units`, table from `make pnr-table`), and each unit's routed netlist is then checked against its RTL (`make equiv`). The rows below were measured with `make pnr-unit-<label>`, one unit at a time, and each of the twelve layouts reached a merged GDS that passed its check. The command processor's row was measured on this revision's RTL on eight cores, while the equivalence check of the whole 2x2 build and simulator builds used the same machine. The other rows were measured with `NPROC=3`, those of the registers and the DMA while `.ci/run` used the same cores, so their times are longer and their memory was not recorded. The RTL of the other eleven units has not changed since their rows were measured. The recovery and removal checks of the asynchronous reset are on from placement to the sign-off in every layout. One cluster stands for the four. The equivalence check holds every unknown value of the reference to all its values, except for the feeders, where it lets them take any value (see the known issues). Slack is in picoseconds, cells leave out fill and tap cells, area includes the macros, and GDS is the size of the merged file. The setup and hold figures are the worst of all maximum-delay and minimum-delay checks, so they include recovery and removal. Time is the wall time of `make pnr-unit-<label>`, with synthesis and the equivalence check, and memory the largest resident size of any of its processes.
 
 | Unit | Cells | Area (um2) | Routed nets | DRC violations | Setup / hold, slow | Recovery / removal, slow | Setup / hold, fast | Recovery / removal, fast | GDS (MB) | Equivalent | Result | Time (min:s) | Memory (GB) |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -125,7 +125,7 @@ Each unit can also be laid out alone (`make pnr-units`, table from `make pnr-tab
 | DMA | 49,009 | 7,011.6 | 50,736 of 50,736 | 0 | +218.0 / +27.3 | +969.4 / +96.3 | +404.7 / +15.7 | +1,194.9 / +55.1 | 55.1 | yes | pass | 3:49 | not recorded |
 | Global buffer (16 SRAM macros) | 38,738 | 59,043.8 | 40,944 of 40,944 | 0 | +58.5 / +55.9 | +594.8 / +394.8 | +437.6 / +24.3 | +1,007.5 / +191.3 | 105.5 | yes | pass | 2:14 | 1.4 |
 | Psum unit | 21,772 | 3,057.6 | 22,543 of 22,543 | 0 | +256.2 / +30.8 | +991.2 / +76.5 | +389.6 / +19.4 | +1,208.4 / +41.4 | 25.2 | yes | pass | 0:58 | 0.6 |
-| Command processor (4 register-file macros) | 236,139 | 32,950.3 | 250,581 of 250,581 | 0 | +54.1 / +18.8 | +725.0 / +21.7 | +321.3 / +9.4 | +1,061.7 / +20.1 | 291.3 | yes | pass | 17:30 | not recorded |
+| Command processor (4 register-file macros) | 237,008 | 33,055.9 | 251,451 of 251,451 | 0 | +102.0 / +23.4 | +578.5 / +41.3 | +352.2 / +16.5 | +993.3 / +23.0 | 294.6 | yes | pass | 5:36 | 4.8 |
 | Cluster | 172,053 | 24,522.8 | 178,237 of 178,237 | 0 | +432.2 / +23.7 | +807.3 / +154.5 | +696.6 / +18.0 | +1,121.2 / +88.9 | 220.5 | yes | pass | 6:04 | 3.9 |
 | Post-processing (2x2 build, 8 lanes) | 167,550 | 23,593.2 | 181,546 of 181,546 | 0 | +244.0 / +30.4 | +888.2 / +91.9 | +352.7 / +17.3 | +1,156.9 / +53.3 | 191.9 | yes | pass | 3:41 | 4.3 |
 
@@ -164,7 +164,7 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 
 ## Known issues
 
-- A trial that made the lane-result FIFO a parameter of the common FIFO (and bound its body checks to every FIFO) passed lint, but `test-common` then failed on its fixed seed 1 in the SRAM wrapper's sleep check ("sleep acknowledged after 0 cycles, expected 3", "awake after 7 cycles, expected 5"). The fault was in the testbench, which read each latency one clock edge before the latency of that handshake was stored, and so checked the last handshake of the random phase, whose request may have changed level during the entry. The check now waits for its own handshake, compares awake and sleep_ack in every cycle with a model of the handshake under sleep requests that change level during entries and wakes, and asserts reset on a falling edge. Without that edge, a run whose reset started low left the wrapper unreset at the first clock edge, and a write that the testbench had recorded was lost on some seeds with random initial values. `test-common` passes seeds 1 to 200 with initial values of zero, of ones and random. The trial was not kept, and the lane-result FIFO remains a near copy of the common FIFO.
+- A trial that made the lane-result FIFO a parameter of the common FIFO (and bound its body checks to every FIFO) passed lint, but `test-common` then failed on its fixed seed 1 in the SRAM wrapper's sleep check ("sleep acknowledged after 0 cycles, expected 3", "awake after 7 cycles, expected 5"). The fault was in the testbench, which read each latency one clock edge before the latency of that handshake was stored, and so checked the last handshake of the random phase, whose request may have changed level during the entry. The check now waits for its own handshake, compares awake and sleep_ack in every cycle with a model of the handshake under sleep requests that change level during entries and wakes, and asserts reset on a falling edge. Without that edge, a run whose reset started low left the wrapper unreset at the first clock edge, and a write that the testbench had recorded was lost on some seeds with random initial values. `test-common` passes seeds 1 to 200 with initial values of zero, of ones and random. The trial was not kept, and the lane-result FIFO remains a near copy of the common FIFO. It differs from the common FIFO in one enable: its body is written at the write pointer on every accepted word, so that the pop that follows the gather's ready drives only the head register and the pointers. The two were proved equal at their ports at depths 4 and 10 by a check that is not part of the repository. The common FIFO keeps its enable, because writing the body on every push would add writes to the many FIFOs that pass words straight to their head.
 - Runs of the random top-level tests on seeds other than the fixed ones (2 to 146 on the 2x2 random test, 2 to 39 on the others) found no design fault. Every failure was a testbench fault: the reset checks fired at the first clock edge on about a third of the seeds, where the simulator gives `$past` a random value, and the mutate test's rule model did not accept the feeder edge and link rules that validation may name; both are fixed. The row-stationary generator missed a required layer kind on seed 22 of `test-top-rs-random` (no fully connected layer, with every layer bit-exact). A run now adds up to three jobs, each planned to hold the kinds that its three steered jobs left out, and holds each planned kind through the generator's retries. The steered jobs draw the same layers as before, so the fixed seeds keep their mode changes: the fixed seed of `test-top-2x2-rs-random` added no job and reached the grouped-to-interleaved activation change. On this revision `test-top-2x2-rs-random` passed seeds 1 to 50 (none of them needed an added job), and the generator test passed seeds 1 to 40 with three jobs a configuration without a missing kind. Run with one job a configuration, so that every run added jobs, it never missed a kind, but 18 of 40 seeds failed its delivery mode check or its check for a layer 14 pixels wide. The delivery modes remain soft requests, and the generator test missed one on seed 7 with three jobs, so a row-stationary random run can still fail its mode check on an unlucky seed. The 4x4 targets (`test-top-rs-random`, `test-top-folds-random`) were not run on this revision, because no simulator slot was free for their build, so their fixed seeds and the coverage of `make coverage` are not confirmed. The testbench's rule model takes the rules of `FIELD_ROUTE` from the mapping model and the feeder rule from the validation table's bound, and `test-top-mutate` expects the exact field of every refusal. Validation names any one of several broken fields, so a mutation that breaks more than one rule is drawn again. `test-top-mutate` passed seeds 1 to 20 (516 refusals, each with the predicted field, 84 legal changes run bit-exact, and 69 draws with several broken fields drawn again), and `test-top-faults-fields` passed seeds 1 to 20 on the 4x4 and on the 2x2 build. The 4x4 seed runs of these two tests were made on a build whose row-stationary generator differed from this revision's, which neither test uses.
 - The depthwise MAC-active figure is 31.2% (2,826 cycles in the `.ci/run` of this revision; an earlier run of the same RTL reported 2,716), short of the 40% target (`test-top-depthwise-perf`, listed as a known issue). Each post-processing write port now keeps two words per buffer bank and prefers a slot bank that no other row owns in that cycle (the specification's Write ports section). With the old write path the layer took 3,351 cycles. The specification's section on the depthwise cycles gives the new table: of the 1,174 cycles above the 1,568-cycle floor of the output stages, a cluster spends on average 376 held by the write ports, 178 at pass changes, 240 without a pair inside passes, 115 held by the lanes during the first pass's parameter fill, 139 in the fill and 126 in the drain. The write-port share fell almost wholly on the clusters in columns 1 and 3, because one round-robin turn over a row's four packers skipped a packer whenever its bank queue was full. The packers now take turns per bank queue; that change passes `test-post` and the 2x2 top-level tests run on it (random, ECC single, double and review, 1x1, modes), and the 4x4 depthwise, pointwise (93.9%, 13,356 cycles), conv-access, tiny, random, faults-abort and pool tests were run on it, all passing but for the depthwise figure; the specification's table comes from the run before it. The change from pass 2 to pass 3 waits about 99 cycles for its last weights. The parameters are read once per layer, and 216 of the 504 parameter reads fetch a block that the layer never uses. Once the write ports stop limiting, the input banks' 1,740-cycle floor, the fill and the drain come to about 2,000 cycles, so the target leaves little margin. The first parameter block per cluster in the post-processing configuration, which would start the parameter fill early, has not been built.
 - Doorbell to first MAC misses its target: 209 cycles against 200 (`test-top-wake`, listed in `dv/known_failing.txt`). The test's memory now restarts its random stream at the edge that accepts the doorbell write, so the order of the returned beats no longer depends on the cycles before the doorbell, and under that stimulus the previous revision gives the same 209 cycles, step for step. The test passed at 199 cycles before, on the order that the earlier cycles happened to leave; the register port's sampled requests add a cycle to every register access before the doorbell, which changed that order. Over seeds 1 to 6 without the restart, the previous revision gave 187 to 200 cycles and this one 178 to 211, and with the bursts returned in order both give 176 on seed 1. The verdict follows the last descriptor beat by 35 cycles and the first lane follows the first flit by 22, and neither was shortened.
@@ -174,12 +174,13 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - The descriptor's early weight read leaves as soon as beat 0 lands, before the fetch is answered, so an errored beat 0 can send a weight read to an address taken from its garbage. Its data and its error are dropped, and the record names the fetch's read fault, but the read itself reaches memory, because the descriptor beats from the DMA carry no response. A legal verdict that comes before the fetch's answer also commits the layer's configuration, which a later read error flushes.
 - `make format-check` fails on testbench files (`dv/model/hn_ecc_model_pkg.sv`, `dv/tb/hn_tb_axi_mem.sv`, `dv/top/tb_hn_top.sv`, `dv/top/tb_hn_top_cmd.svh`) that are not in Verible's format; the RTL files pass it.
 - The tail entries keep the semaphore signal address and value in flops (72 bits each), which the descriptor's reserved rows could hold instead.
-- The move of a drained descriptor from its slot into its tail entry is checked by the scoreboard proof of `make formal` and by assertions, but the Murphi models of `make model` follow descriptors in program order and do not model the move, no test sweeps an abort or an error across the cycle of the move, and no test puts a sleeping bank under a store that waits in a tail entry. The next job's first descriptor is fetched only after the previous job's last descriptor has retired, which keeps a fault of one job from reaching a job that has already started; no assertion checks that order. None of the new command-processor paths (the decoder's four streams, the tail entries and the scoreboard's compares against them) has been through synthesis.
+- The move of a drained descriptor from its slot into its tail entry is checked by the scoreboard proof of `make formal` and by assertions, but the Murphi models of `make model` follow descriptors in program order and do not model the move, an abort is swept across the cycle of the move only in the command processor's unit test (`test-cmd-flow`), no test sweeps an error across it, and no test puts a sleeping bank under a store that waits in a tail entry. The next job's first descriptor is fetched only after the previous job's last descriptor has retired, which keeps a fault of one job from reaching a job that has already started; no assertion checks that order. None of the new command-processor paths (the decoder's four streams, the tail entries and the scoreboard's compares against them) has been through synthesis.
+- A spilling layer's last reload reads can report an uncorrectable buffer word after the psum unit has taken the next layer of the same parity, and the command processor then charges `FAULT_GB_ECC` to that younger descriptor, so the fault record names a later descriptor than the one whose layer read the word. In a run of the psum unit alone on 16 seeds, 11 of 580 reports came after such a take, two or three cycles after the unit's layer end. This was shown in scratch copies of the flow and psum testbenches; no test in the suite places such a report. The charge of a buffer error to a tail entry up to its retire also rests on no unit reporting a word in the cycle of that retire, which the buffer error and tail entry checkers assert in every simulation but the specification does not bound.
 - Every port between units is asserted closed in reset and made to take an access offered in the first cycle after it, but no top-level test offers a cluster, buffer or data-stream port anything in that first cycle, so the second rule is exercised only at the ports whose ready does not wait for a valid and by `test-psum`'s configuration offer.
-- The full 4x4 build misses 425 MHz in synthesis (`make synth`) by 39.9 ps at 35 endpoints, by the synthesis tool's estimate before placement (ideal clocks, wires by fan-out). Every one is the activation register of the fetch stage of one PE (cluster 1, PE 15), reached from that PE's configuration register through 22 gates, behind a flop that drives 57 loads, and the other 255 copies of the same RTL meet. A full synthesis uses about 23 GB of memory at its peak. With the port budgets of the unit table, a synthesis of the feeders alone (`make synth-units`, 4x4 parameters) meets the clock by 29.0 ps. The same synthesis of post-processing misses by 122.0 ps at 113 endpoints from the flush input, which has 70% of the period, into the gather's head registers and the write ports' request registers, and the 2x2 post-processing meets its budgets after layout. Each post-processing pair queues its lane results in a FIFO whose body is written at the write pointer on every accepted word, so that the pop that follows the gather's ready drives only the head register and the pointers. That lane-result FIFO is the common FIFO with one enable changed (proved equal at its ports at depths 4 and 10 by a check that is not part of the repository). The common FIFO keeps its enable, because writing the body on every push would add writes to the many FIFOs that pass words straight to their head.
-- Unit syntheses on the 4x4 parameters (`make synth-units`) time each unit's ports against the budgets of `syn/hn_top.sdc`. The global buffer alone (28 ports) estimates -24.2 ps at 8 endpoints, all on the path from a request to the port's ready, which has the 35% of the period between the requests' 25% and the ready's 60%. The command processor alone estimates -53.5 ps at 179 endpoints. Of these, 172 are the slot table's fault words from the DMA's done words, which enter at 30% of the period, and 5 are the scoreboard's load ranges. None of these paths fails in the synthesis or the layout of the whole 2x2 build.
+- The full 4x4 build misses 425 MHz in synthesis (`make synth`) by 39.9 ps at 35 endpoints, by the synthesis tool's estimate before placement (ideal clocks, wires by fan-out). Every one is the activation register of the fetch stage of one PE (cluster 1, PE 15), reached from that PE's configuration register through 22 gates, behind a flop that drives 57 loads, and the other 255 copies of the same RTL meet. A full synthesis uses about 23 GB of memory at its peak.
+- Unit syntheses on the 4x4 parameters (`make synth-units`) time each unit's ports against the budgets of `syn/hn_top.sdc`. The global buffer alone (28 ports) estimates -24.2 ps at 8 endpoints, all on the path from a request to the port's ready, which has the 35% of the period between the requests' 25% and the ready's 60%. The command processor alone estimates -53.5 ps at 179 endpoints. Of these, 172 are the slot table's fault words from the DMA's done words, which enter at 30% of the period, and 5 are the scoreboard's load ranges. Post-processing alone misses by 122.0 ps at 113 endpoints from the flush input, which has 70% of the period, into the gather's head registers and the write ports' request registers, and the feeders alone meet the clock by 29.0 ps. None of these paths fails in the synthesis or the layout of the whole 2x2 build.
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
-- The routed netlist of the whole 2x2 build (`make pnr`) has not been proved equal to its RTL: `make equiv` on it ended after 28 minutes with no answer (the checker found no relation between the registers with the reference's unknown values held, and left out the synthesis stages for time and memory). An earlier try was stopped at 12 GB to leave memory for other work. Each unit's own layout is proved instead (`make pnr-unit-<label>`), the feeders with the reference's unknown values free. The unit layouts time their ports against the budgets of the unit table; the whole 2x2 build times every path across a unit boundary from register to register, with the cluster clock gates and the reset tree. The power manager's feed-through from the buffer's awake bits to the registers meets hold at the fast corner by 2.8 ps in its unit layout, because both of its ends have the same 21 ps budget.
+- The routed netlist of the whole 2x2 build (`make pnr`) has not been proved equal to its RTL: `make equiv` on it, with its time budget set to 30 minutes, ended after 26 minutes and 10 GB with no answer: the checker found no relation between the registers with the reference's unknown values held, and left out the synthesis stages for time and memory. Each unit's own layout is proved instead (`make pnr-unit-<label>`), the feeders with the reference's unknown values free. The unit layouts time their ports against the budgets of the unit table; the whole 2x2 build times every path across a unit boundary from register to register, with the cluster clock gates and the reset tree. The power manager's feed-through from the buffer's awake bits to the registers meets hold at the fast corner by 2.8 ps in its unit layout, because both of its ends have the same 21 ps budget.
 - `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 15 s of simulation, on the netlist of the previous release; it has not been run on this revision) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed. The synthesis of the 2x2 build on this revision meets the clock by 45.0 ps (in `make pnr`), but the gate test has not been run on its netlist.
 - The lines and branches that an earlier coverage run left uncovered are sorted in the test plan's coverage section: those that a stimulus can reach now have tests (`test-cmd-units`, `test-cmd-timestamp`, `test-cluster-seq`), default arms of state machines whose states fill their register have been removed, and constant functions that run only at elaboration, a default arm that makes a three-state case full and a `return` arm that the simulator cannot count are excluded with their reasons. The 8 lines and 9 branches of the command processor that the previous revision's run left uncovered, and the cover property of a compute start in the cycle of a copy into the feeder queue, now have tests (`test-cmd-units`, `test-cmd-rules`, `test-cmd-flow`). The flush input of the skid buffer is tied low at every instance, so its flush arms are reached only by the unit test of the common blocks.
 - `make formal` proves delivery through each router of the 2x2 mesh by k-induction (the whole-mesh property follows by a composition argument in the test plan, which rests on the two route rules that validation enforces), that a head free to pass leaves each router within 2 cycles when every output is ready at least once in 2 cycles (`router_progress`), the hazard scoreboard's ordering rule, the ownership rules of the DMA slot table, that a PE takes no weight flit and runs no layer before its first configuration (`pe_fill`), and spill before reload on the 2x2 psum unit (`psum_order`, unbounded, k-induction at depth 1 with invariants). The spill-before-reload proof limits a layer to 3 spill words, 4 passes and 4 channel passes to stay within the CI limit, and lets each cluster reload only its own spill, so the reload of the chain end below is not covered. The progress proof on the whole 2x2 mesh (`mesh_progress`) shows that a flit reaches every port of its set within 30 cycles of entering the mesh, with every local port ready at least once every 2 cycles, layers of at most 2 flits per feeder, and feeders and configuration in the layer order of the specification (unbounded, k-induction in two tasks). Its harness follows only two route tables, one per layer parity, and the 30-cycle figure is derived by hand for those parameters. It takes about 200 s on one core, so each proof's limit is 600 s. The scoreboard proof assumes the phase engine's insert, query and retire behaviour, and the DMA proof leaves out the AXI tag table of the read engine.
