@@ -1614,15 +1614,19 @@ module tb_hn_cmd_flow;
     return bits;
   endfunction
 
-  // Cycle of the first write of a kind to an address, or -1
-  function automatic longint first_write(int kind, longint address);
+  // Cycle of the first read or write of a kind to an address, or -1
+  function automatic longint first_issue(bit is_read, int kind, longint address);
     foreach (issued[index]) begin
-      if (!issued[index].is_read && (issued[index].kind == kind) &&
+      if ((issued[index].is_read == is_read) && (issued[index].kind == kind) &&
           (issued[index].address == address)) begin
         return issued[index].cycle;
       end
     end
     return -1;
+  endfunction
+
+  function automatic longint first_write(int kind, longint address);
+    return first_issue(1'b0, kind, address);
   endfunction
 
   // Cycle of the write response of the record of a ring index, or -1
@@ -2119,13 +2123,7 @@ module tb_hn_cmd_flow;
   endfunction
 
   function automatic longint first_read(int kind, longint address);
-    foreach (issued[index]) begin
-      if (issued[index].is_read && (issued[index].kind == kind) &&
-          (issued[index].address == address)) begin
-        return issued[index].cycle;
-      end
-    end
-    return -1;
+    return first_issue(1'b1, kind, address);
   endfunction
 
   function automatic string shape_name(retire_shape_e shape);
