@@ -83,7 +83,7 @@ Each figure below was measured on seed 1 at the stated make target, on the RTL o
 | Doorbell to first MAC, after sleep, input resident, 64-cycle read latency | at most 200 cycles | 209 cycles, missed (the memory's random stream restarts at the doorbell accept edge; the previous revision gives the same 209 cycles under that stimulus) | `make test-top-wake` |
 | Cluster clock enables low after the last completion record | within 64 cycles | every one of the 16 enables low within 64 cycles of the record's write response | `make test-top-idle` |
 | Clusters that a mapping leaves out | gated for the whole layer | gated within 20 cycles of the doorbell and held low until the interrupt, in a one-layer and a two-layer job | `make test-top-idle-unused` |
-| Clock, full 4x4 build after synthesis, slow corner | 425 MHz | missed: worst setup slack -39.9 ps, 35 failing endpoints, all in one of the 256 PEs (3,680,917 cells, 764,583 flops, 593,415 um2); the 2x2 build's synthesis in `make pnr` meets by 45.0 ps | `make synth` |
+| Clock, full 4x4 build after synthesis, slow corner | 425 MHz | missed: worst setup slack -80.5 ps, 34 failing endpoints, in one PE's fetch stage and between the DMA's write-data queue and the buffer's bank grants (3,680,389 cells, 764,583 flops, 593,316 um2); the 2x2 build's synthesis in `make pnr` meets by 39.1 ps | `make synth` |
 | Clock, whole 2x2 build after layout, slow and fast corners | 425 MHz, setup and hold, reset recovery and removal | 1,221,280 cells and 32 macros, 1,271,490 of 1,271,490 nets routed, no DRC violation, setup +119.1 / +723.4 ps, hold +27.6 / +15.8 ps, recovery +642.1 / +1,139.9 ps, removal +166.5 / +76.1 ps (slow / fast corner), merged GDS checked | `make pnr` |
 | Clock, units of the 2x2 build laid out alone | 425 MHz, setup and hold, reset recovery and removal | see the unit table below | `make pnr-unit-<label>`, `make pnr-table` |
 | Routed netlists equal to their RTL | every routed netlist | the unit layouts' netlists, see the unit table; the routed netlist of the whole 2x2 build gave no answer (see the known issues) | `make equiv` |
@@ -177,11 +177,11 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - The move of a drained descriptor from its slot into its tail entry is checked by the scoreboard proof of `make formal` and by assertions, but the Murphi models of `make model` follow descriptors in program order and do not model the move, an abort is swept across the cycle of the move only in the command processor's unit test (`test-cmd-flow`), no test sweeps an error across it, and no test puts a sleeping bank under a store that waits in a tail entry. The next job's first descriptor is fetched only after the previous job's last descriptor has retired, which keeps a fault of one job from reaching a job that has already started; no assertion checks that order. None of the new command-processor paths (the decoder's four streams, the tail entries and the scoreboard's compares against them) has been through synthesis.
 - A spilling layer's last reload reads can report an uncorrectable buffer word after the psum unit has taken the next layer of the same parity, and the command processor then charges `FAULT_GB_ECC` to that younger descriptor, so the fault record names a later descriptor than the one whose layer read the word. In a run of the psum unit alone on 16 seeds, 11 of 580 reports came after such a take, two or three cycles after the unit's layer end. This was shown in scratch copies of the flow and psum testbenches; no test in the suite places such a report. The charge of a buffer error to a tail entry up to its retire also rests on no unit reporting a word in the cycle of that retire, which the buffer error and tail entry checkers assert in every simulation but the specification does not bound.
 - Every port between units is asserted closed in reset and made to take an access offered in the first cycle after it, but no top-level test offers a cluster, buffer or data-stream port anything in that first cycle, so the second rule is exercised only at the ports whose ready does not wait for a valid and by `test-psum`'s configuration offer.
-- The full 4x4 build misses 425 MHz in synthesis (`make synth`) by 39.9 ps at 35 endpoints, by the synthesis tool's estimate before placement (ideal clocks, wires by fan-out). Every one is the activation register of the fetch stage of one PE (cluster 1, PE 15), reached from that PE's configuration register through 22 gates, behind a flop that drives 57 loads, and the other 255 copies of the same RTL meet. A full synthesis uses about 23 GB of memory at its peak.
+- The full 4x4 build misses 425 MHz in synthesis (`make synth`) by 80.5 ps at 34 endpoints, by the synthesis tool's estimate before placement (ideal clocks, wires by fan-out). Eleven of them are activation registers of the fetch stage of one PE (cluster 7, PE 3), reached through 35 gates from a configuration register that synthesis shares with PE 15 of the same cluster, and the other 255 copies of the PE meet. The other 23 are bank grant registers of the global buffer (20) and credit counters of one feeder (3), reached through about 21 gates from the read pointer of the DMA's write-data queue. The same RTL meets the clock in the synthesis of the 2x2 build (+39.1 ps, in `make pnr`). A full synthesis takes about 6 minutes on eight cores and 21.6 GB of memory at its peak, so it must run alone on a 24 GB machine.
 - Unit syntheses on the 4x4 parameters (`make synth-units`) time each unit's ports against the budgets of `syn/hn_top.sdc`. The global buffer alone (28 ports) estimates -24.2 ps at 8 endpoints, all on the path from a request to the port's ready, which has the 35% of the period between the requests' 25% and the ready's 60%. The command processor alone estimates -53.5 ps at 179 endpoints. Of these, 172 are the slot table's fault words from the DMA's done words, which enter at 30% of the period, and 5 are the scoreboard's load ranges. Post-processing alone misses by 122.0 ps at 113 endpoints from the flush input, which has 70% of the period, into the gather's head registers and the write ports' request registers, and the feeders alone meet the clock by 29.0 ps. None of these paths fails in the synthesis or the layout of the whole 2x2 build.
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
 - The routed netlist of the whole 2x2 build (`make pnr`) has not been proved equal to its RTL: `make equiv` on it, with its time budget set to 30 minutes, ended after 26 minutes and 10 GB with no answer: the checker found no relation between the registers with the reference's unknown values held, and left out the synthesis stages for time and memory. Each unit's own layout is proved instead (`make pnr-unit-<label>`), the feeders with the reference's unknown values free. The unit layouts time their ports against the budgets of the unit table; the whole 2x2 build times every path across a unit boundary from register to register, with the cluster clock gates and the reset tree. The power manager's feed-through from the buffer's awake bits to the registers meets hold at the fast corner by 2.8 ps in its unit layout, because both of its ends have the same 21 ps budget.
-- `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 15 s of simulation, on the netlist of the previous release; it has not been run on this revision) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed. The synthesis of the 2x2 build on this revision meets the clock by 45.0 ps (in `make pnr`), but the gate test has not been run on its netlist.
+- `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 15 s of simulation, on the netlist of the previous release; it has not been run on this revision) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed. The synthesis of the 2x2 build on this revision meets the clock by 39.1 ps (in `make pnr`), but the gate test has not been run on its netlist.
 - The lines and branches that an earlier coverage run left uncovered are sorted in the test plan's coverage section: those that a stimulus can reach now have tests (`test-cmd-units`, `test-cmd-timestamp`, `test-cluster-seq`), default arms of state machines whose states fill their register have been removed, and constant functions that run only at elaboration, a default arm that makes a three-state case full and a `return` arm that the simulator cannot count are excluded with their reasons. The 8 lines and 9 branches of the command processor that the previous revision's run left uncovered, and the cover property of a compute start in the cycle of a copy into the feeder queue, now have tests (`test-cmd-units`, `test-cmd-rules`, `test-cmd-flow`). The flush input of the skid buffer is tied low at every instance, so its flush arms are reached only by the unit test of the common blocks.
 - `make formal` proves delivery through each router of the 2x2 mesh by k-induction (the whole-mesh property follows by a composition argument in the test plan, which rests on the two route rules that validation enforces), that a head free to pass leaves each router within 2 cycles when every output is ready at least once in 2 cycles (`router_progress`), the hazard scoreboard's ordering rule, the ownership rules of the DMA slot table, that a PE takes no weight flit and runs no layer before its first configuration (`pe_fill`), and spill before reload on the 2x2 psum unit (`psum_order`, unbounded, k-induction at depth 1 with invariants). The spill-before-reload proof limits a layer to 3 spill words, 4 passes and 4 channel passes to stay within the CI limit, and lets each cluster reload only its own spill, so the reload of the chain end below is not covered. The progress proof on the whole 2x2 mesh (`mesh_progress`) shows that a flit reaches every port of its set within 30 cycles of entering the mesh, with every local port ready at least once every 2 cycles, layers of at most 2 flits per feeder, and feeders and configuration in the layer order of the specification (unbounded, k-induction in two tasks). Its harness follows only two route tables, one per layer parity, and the 30-cycle figure is derived by hand for those parameters. It takes about 200 s on one core, so each proof's limit is 600 s. The scoreboard proof assumes the phase engine's insert, query and retire behaviour, and the DMA proof leaves out the AXI tag table of the read engine.
 - The synthesis linter in `make elab` warns that the gated cluster clocks drive flops that read registers of the ungated clock on the same edge. The warning does not fail the step and is left for a layout of the cluster to confirm with real clock skew.
