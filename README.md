@@ -178,7 +178,7 @@ The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two
 - A spilling layer's last reload reads can report an uncorrectable buffer word after the psum unit has taken the next layer of the same parity, and the command processor then charges `FAULT_GB_ECC` to that younger descriptor, so the fault record names a later descriptor than the one whose layer read the word. In a run of the psum unit alone on 16 seeds, 11 of 580 reports came after such a take, two or three cycles after the unit's layer end. This was shown in scratch copies of the flow and psum testbenches; no test in the suite places such a report. The charge of a buffer error to a tail entry up to its retire also rests on no unit reporting a word in the cycle of that retire, which the buffer error and tail entry checkers assert in every simulation but the specification does not bound.
 - Every port between units is asserted closed in reset and made to take an access offered in the first cycle after it, but no top-level test offers a cluster, buffer or data-stream port anything in that first cycle, so the second rule is exercised only at the ports whose ready does not wait for a valid and by `test-psum`'s configuration offer.
 - The full 4x4 build misses 425 MHz in synthesis (`make synth`) by 80.5 ps at 34 endpoints, by the synthesis tool's estimate before placement (ideal clocks, wires by fan-out). Eleven of them are activation registers of the fetch stage of one PE (cluster 7, PE 3), reached through 35 gates from a configuration register that synthesis shares with PE 15 of the same cluster, and the other 255 copies of the PE meet. The other 23 are bank grant registers of the global buffer (20) and credit counters of one feeder (3), reached through about 21 gates from the read pointer of the DMA's write-data queue. The same RTL meets the clock in the synthesis of the 2x2 build (+39.1 ps, in `make pnr`). A full synthesis takes about 6 minutes on eight cores and 21.6 GB of memory at its peak, so it must run alone on a 24 GB machine.
-- Unit syntheses on the 4x4 parameters (`make synth-units`) time each unit's ports against the budgets of `syn/hn_top.sdc`. The global buffer alone (28 ports) estimates -24.2 ps at 8 endpoints, all on the path from a request to the port's ready, which has the 35% of the period between the requests' 25% and the ready's 60%. The command processor alone estimates -53.5 ps at 179 endpoints. Of these, 172 are the slot table's fault words from the DMA's done words, which enter at 30% of the period, and 5 are the scoreboard's load ranges. Post-processing alone misses by 122.0 ps at 113 endpoints from the flush input, which has 70% of the period, into the gather's head registers and the write ports' request registers, and the feeders alone meet the clock by 29.0 ps. None of these paths fails in the synthesis or the layout of the whole 2x2 build.
+- Unit syntheses on the 4x4 parameters (`make synth-units`) time each unit's ports against the budgets of `syn/hn_top.sdc`. The global buffer alone (28 ports) estimates -24.2 ps at 8 endpoints, all on the path from a request to the port's ready, which has the 35% of the period between the requests' 25% and the ready's 60%. The command processor alone estimates -181.8 ps at 5 endpoints, all of them bits of the job queue's limit register, reached from the registers' doorbell tail, which enters at 15% of the period, through the limit's adder. Post-processing alone misses by 122.0 ps at 113 endpoints from the flush input, which has 70% of the period, into the gather's head registers and the write ports' request registers, and the feeders alone meet the clock by 29.0 ps. None of these paths fails in the synthesis or the layout of the whole 2x2 build.
 - Post-processing (577,744 cells) is larger than its 32 lanes need, and each PE selects its own copy of the layer configuration from a wide vector, so the clusters hold 70.5% of the block's cells.
 - The routed netlist of the whole 2x2 build (`make pnr`) has not been proved equal to its RTL: `make equiv` on it, with its time budget set to 30 minutes, ended after 26 minutes and 10 GB with no answer: the checker found no relation between the registers with the reference's unknown values held, and left out the synthesis stages for time and memory. Each unit's own layout is proved instead (`make pnr-unit-<label>`), the feeders with the reference's unknown values free. The unit layouts time their ports against the budgets of the unit table; the whole 2x2 build times every path across a unit boundary from register to register, with the cluster clock gates and the reset tree. The power manager's feed-through from the buffer's awake bits to the registers meets hold at the fast corner by 2.8 ps in its unit layout, because both of its ends have the same 21 ps budget.
 - `make gate-sim` passes on the synthesized 2x2 netlist (17 checks, the same 1,121-cycle job as in RTL, 15 s of simulation, on the netlist of the previous release; it has not been run on this revision) from unknown values, with every control output checked known after reset. The flit scoreboard is left out of the gate-level build, because its monitors sit inside the PEs. The test checks ports only, so a register left unreset whose unknown value never reaches a port is not caught; one such fault, planted in a copy of the netlist, passed. The synthesis of the 2x2 build on this revision meets the clock by 39.1 ps (in `make pnr`), but the gate test has not been run on its netlist.
