@@ -1115,6 +1115,7 @@ module tb_hn_top;
   `include "tb_hn_top_gate.svh"
   `include "tb_hn_top_ecc.svh"
   `include "tb_hn_top_cmd.svh"
+  `include "tb_hn_top_abort.svh"
   `include "tb_hn_top_dma.svh"
 
   initial begin
@@ -1169,6 +1170,7 @@ module tb_hn_top;
       "cmd_record_hold": cycle_limit = 100000;
       "cmd_record_order": cycle_limit = 300000;
       "cmd_fetch_error": cycle_limit = 200000;
+      "cmd_abort_retire": cycle_limit = 400000;
       "dma_wdata_first": cycle_limit = 100000;
       default: cycle_limit = 100000;
     endcase
@@ -1237,6 +1239,7 @@ module tb_hn_top;
       "cmd_record_hold": test_cmd_record_hold();
       "cmd_record_order": test_cmd_record_order();
       "cmd_fetch_error": test_cmd_fetch_error();
+      "cmd_abort_retire": test_cmd_abort_retire();
       "dma_wdata_first": test_dma_wdata_first();
 `ifndef HN_GATE_SIM
       "ecc_single": test_ecc_single();

@@ -17,7 +17,7 @@ TOP_TESTS := model mapping fold-mapping tiny tiny-pair 1x1 random jobs reset fau
 
 # Command processor tests of the descriptor flow
 TOP_TESTS += cmd-desc-order cmd-refused-wake cmd-unused-wake cmd-drain-doorbell cmd-younger-fault \
-	cmd-younger-abort cmd-weight-backlog
+	cmd-younger-abort cmd-weight-backlog cmd-abort-retire
 TOP_TESTS_2X2 := 1x1 random modes rs-random faults-fields gate
 
 # Buffer ECC tests, on the 2x2 build because none needs the full array
@@ -26,6 +26,10 @@ TOP_TESTS_2X2 += ecc-single ecc-double ecc-review ecc-prefetch
 # Write order, descriptor fetch errors and write data ahead of its address. None needs the full
 # array, so they run on the 2x2 build.
 TOP_TESTS_2X2 += cmd-record-hold cmd-record-order cmd-fetch-error dma-wdata-first
+
+# The abort sweep runs on both builds, because its trials are transfer descriptors and cost
+# little on either
+TOP_TESTS_2X2 += cmd-abort-retire
 
 # Lint owns warnings, so a warning does not stop the simulation build
 $(TOP_DIR)/sim_top $(SIM_DIR)/top2x2/sim_top2x2: VSIM_WARN = -Wno-fatal
