@@ -499,6 +499,28 @@ Tests
        fetches and loads pass the first layer's weight read, and no read
        may hang. Every output must be bit-exact and every record correct.
      - passes
+   * - ``test-top-cmd-abort-retire``, ``test-top-2x2-cmd-abort-retire``
+     - An ``ABORT`` write whose accept edge is swept one cycle at a time
+       from 16 cycles before to 6 cycles after the address of the record
+       that retires a descriptor. The memory answers reads 6 cycles after
+       the address and writes 4 cycles after the last beat, without
+       backpressure, and restarts its random stream at each doorbell, so
+       two runs without an abort must put that address at the same cycle
+       after the doorbell. In a job of two transfer descriptors, where D0
+       (256 bytes, ``record`` set) retires while D1 still loads 8 KiB,
+       either D0 must end the job with a ``FAULT_ABORT`` record and no
+       retired descriptor, or D0's completion record must be followed by a
+       ``FAULT_ABORT`` record for D1 with one retired. With job A of one
+       descriptor and job B queued behind it, either A is aborted and B
+       completes, or A completes and B is aborted. A lone job is either
+       aborted or completes with the abort ignored. In every case the
+       outcome must change exactly once across the window, from the first
+       to the second, and an abort accepted at or after the record address
+       must take the second. Each trial checks the records,
+       ``IRQ_STATUS``, ``CQ_TAIL``, the stored bytes, the write order and
+       stray writes, and is followed by a job of four transfers and a
+       layer, both bit-exact with no fault record.
+     - passes
    * - ``test-top-mutate``
      - Thirty descriptors with one field changed at random. A change must
        break the rule of exactly one field in the testbench's rule model, and
