@@ -1286,7 +1286,10 @@ again.
        of a job's first and last descriptor, and checks the charged
        descriptor of every offset. The phase checker asserts that the
        retiring entry is never charged and that the descriptor behind it
-       is, in every simulation. {TOP}
+       is, in every simulation. ``test-top-cmd-abort-retire`` and
+       ``test-top-2x2-cmd-abort-retire`` sweep the abort across the retire
+       of a job's first and last descriptor at the ports, but not across
+       a run of consecutive retires.
    * - An abort written in the cycles before a fault sequence starts stays
        pending through the sequence and then aborts the next job.
      - high (if built so)
@@ -1319,7 +1322,9 @@ again.
        cycle after the edge that accepts the write, and which descriptor
        is charged when one retires in that cycle.
      - ``test-cmd-flow`` checks the charged descriptor of each offset from
-       the cycle in which the abort is taken. {TOP2}
+       the cycle in which the abort is taken. The top-level abort sweeps check that an abort
+       accepted at or after a record's write address is never charged to
+       that record's descriptor.
    * - An abort taken in the cycle in which a faulted job's record is
        accepted and the job leaves is ignored, while an abort taken as a
        job's last descriptor retires goes to the next job.

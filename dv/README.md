@@ -25,6 +25,7 @@ Every top-level test is a make target that runs one simulator binary with `+test
 | `test-top-cmd-refused-wake`, `test-top-cmd-unused-wake` | Clock enables and bank sleep after a refused descriptor in an idle block, and clusters of a queued layer kept gated while the running layers leave them out |
 | `test-top-cmd-drain-doorbell` | The next job's doorbell while the last layer of a job drains or stores, with the next job's loads after the last store response |
 | `test-top-cmd-younger-fault`, `test-top-cmd-younger-abort` | SLVERR on a younger descriptor's weights or input, and aborts, while an older descriptor's store is outstanding and after it has retired |
+| `test-top-cmd-abort-retire`, `test-top-2x2-cmd-abort-retire` | An `ABORT` write swept one cycle at a time across the retire of a job's first descriptor with a second still loading, of a job's last descriptor with a job queued behind it and of a lone job, each outcome checked against the two that the specification allows |
 | `test-top-cmd-weight-backlog` | Weight-heavy layers, two more than the descriptors in flight, under slow memory, with weight reads waiting for ring space |
 | `test-top-mutate` | Thirty descriptors with one field changed at random, each refused with the one field that the rule model finds broken or run bit-exact |
 | `test-top-depthwise-perf`, `test-top-conv-access` | The depthwise MAC-active and the buffer-access targets of the specification |
