@@ -49,7 +49,7 @@ These work today and are exercised by `make test`:
 - Cluster clock gating with idle hysteresis, bank sleep, and buffer contents kept through sleep. A layer's configuration is offered only to the clusters it uses, so clusters that a mapping leaves out stay gated for the whole layer.
 - Register file with the 64-bit cycle, MAC-active, stall and buffer-access counters. No stall cycle is counted while an aborted layer drains.
 
-The top-level tests run 1x1, strided and padded depthwise, three-channel first layers, fully connected layers folded over two channel passes, a 3x3 convolution folded over four channel passes with chains, spill and reload, chains down a mesh column followed at once by a layer on other routes, max and average pooled layers, and the pooled layer at the gather-table limit, each bit-exact to the reference model and recomputed by ConvInteger and NumPy. The constrained-random generator solves each layer and its mapping in one `randomize()` call on the tensor that the previous layer left in the buffer, and runs three jobs of three to six chained layers on both builds, with and without channel folds, under AXI backpressure, interleaved read data and up to 300 cycles of read latency. The delivery-mode job changes mode on both networks between seven back-to-back layers and finishes bit-exact on both builds. Two tests show the next layer's weights reaching the PEs before the layer switch, over three pointwise row tiles followed at once by a folded 3x3 convolution, and while a layer waits for its input or its store. The counters are checked exactly against the testbench's own counts around the jobs of the system tests. The 1x1 test also runs on both builds with every variable starting at zero and at all ones. The buffer ECC tests flip each of the 72 stored bits through the SRAM model's backdoor in a running layer's input, residual, parameter and spill regions and check every output, the count and the capture, break words with two flipped bits on a feeder, residual, reload and store read and check the fault record, the drain, the store strobes and the next job, and run a one-bank job right after reset, a read of every row after the clear, the injection armed during the clear, a reset in the middle of the clear, a doorbell during it, bank sleep with stored check bits, and the enable bit. On the 2x2 build, a record held by a full one-entry completion queue must hold back every write of the next descriptor until `CQ_HEAD` moves, a write order monitor checks every store, semaphore write and record against the older records under write responses 150 to 400 cycles late, each of the four descriptor fetch bursts is answered with SLVERR or DECERR and random data in three return orders, and a store runs into a memory that takes write data ahead of its address. Every port between units, configuration, request and data stream alike, is checked closed while its unit is in reset. The gate test runs a depthwise and a 3x3 layer on the 2x2 build with every control output checked to be known from the end of reset on, both in RTL and on the synthesized netlist (`make gate-sim`).
+The top-level tests run 1x1, strided and padded depthwise, three-channel first layers, fully connected layers folded over two channel passes, a 3x3 convolution folded over four channel passes with chains, spill and reload, chains down a mesh column followed at once by a layer on other routes, max and average pooled layers, and the pooled layer at the gather-table limit, each bit-exact to the reference model and recomputed by ConvInteger and NumPy. The constrained-random generator solves each layer and its mapping in one `randomize()` call on the tensor that the previous layer left in the buffer, and runs three jobs of three to six chained layers on both builds, with and without channel folds, under AXI backpressure, interleaved read data and up to 300 cycles of read latency. The delivery-mode job changes mode on both networks between seven back-to-back layers and finishes bit-exact on both builds. Two tests show the next layer's weights reaching the PEs before the layer switch, over three pointwise row tiles followed at once by a folded 3x3 convolution, and while a layer waits for its input or its store. The counters are checked exactly against the testbench's own counts around the jobs of the system tests. The 1x1 test also runs on both builds with every variable starting at zero and at all ones. The buffer ECC tests flip each of the 72 stored bits through the SRAM model's backdoor in a running layer's input, residual, parameter and spill regions and check every output, the count and the capture, break words with two flipped bits on a feeder, residual, reload and store read and check the fault record, the drain, the store strobes and the next job, and run a one-bank job right after reset, a read of every row after the clear, the injection armed during the clear, a reset in the middle of the clear, a doorbell during it, bank sleep with stored check bits, and the enable bit. On the 2x2 build, a record held by a full one-entry completion queue must hold back every write of the next descriptor until `CQ_HEAD` moves, a write order monitor checks every store, semaphore write and record against the older records under write responses 150 to 400 cycles late, each of the four descriptor fetch bursts is answered with SLVERR or DECERR and random data in three return orders, and a store runs into a memory that takes write data ahead of its address. On both builds an `ABORT` write is swept one cycle at a time across the retire of a job's first descriptor, of its last descriptor with a job queued behind it and of a lone job, and the command processor's unit test sweeps it across runs of retires in consecutive cycles and across a slot's move into its tail entry, with the charged descriptor of every offset checked. Every port between units, configuration, request and data stream alike, is checked closed while its unit is in reset. The gate test runs a depthwise and a 3x3 layer on the 2x2 build with every control output checked to be known from the end of reset on, both in RTL and on the synthesized netlist (`make gate-sim`).
 
 ## Running
 
