@@ -881,10 +881,13 @@ These cover points are planned and not yet written:
 * -8 weights against -128 activations over the longest legal 24-bit run
 * a layer with fewer channels than the array
 * job queue full, completion queue full, overflow refused and cleared
-* abort in the cycle a job retires
 * doorbell while gated and asleep
 * counter clear in a cycle with an increment, and a read and write of one
   register arriving together
+
+An abort taken in the cycle in which a job's last descriptor retires is
+counted by the phase checker's cover property ``c_abort_held_at_last_retire``
+instead of a covergroup bin, and ``test-cmd-flow`` hits it.
 
 Coverage
 ========
