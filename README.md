@@ -69,7 +69,7 @@ The top-level tests run 1x1, strided and padded depthwise, three-channel first l
 
 `make test` runs the targets side by side (`TEST_JOBS`, the core count by default), longest first, and stops any target that runs longer than `TEST_TIMEOUT` seconds (1,800 by default, 300 for the three row-stationary generator tests), which then counts as failed. Every target prints the CPU time it used, and the generated C++ of every testbench is compiled through ccache, with its cache in `build/ccache`. Each line of `dv/known_failing.txt` holds a target, the one failure line that its test prints for the known check, and the reason, separated by tabs, and such a target does not fail the step while that line is its only failure. Any other failure in its log (a `FAIL` or `ERROR` line, a simulator error or assertion, a watchdog, a crash, a recompute mismatch), a run without its summary or a timeout fails the target as usual, and `dv/scripts/known_failure.py` holds the forms it looks for. The simulator builds count coverage, so `make coverage` reads the runs of `make test` instead of running the suite again. The unit builds and the 2x2 top-level build count lines, branches and covergroup bins, and the 4x4 top-level build counts covergroup bins only, because line points in its 256 PEs made a quarter of its generated C++. To keep the builds short, the simulator unrolls no loop whose body holds more than 300 statements (the psum testbench keeps the default), and the testbenches that simulate for only seconds (`VSIM_QUICK_TARGETS` in the Makefile) compile their generated C++ without optimization. `.ci/run` installs what the flow needs and runs `make lint`, `make test`, `make coverage`, `make elab`, `make formal` and `make mutants`. The tools, their versions and the step that each one runs are listed in `tools/README.rst`.
 
-On this revision's RTL, `.ci/run` on a clean clone with an empty HOME, pinned to six cores while a second run and two unit layouts used the machine, took 66 minutes (lint 2, test 52, coverage and elaboration under a minute each, formal 4, mutants 8): `make test` reported 72 targets passed, 3 failed as known issues and `test-top-modes` failed, which was then added to `dv/known_failing.txt` (its log was checked against the new entry with `dv/scripts/known_failure.py`, and the run was not repeated); `make coverage` gave 99.8% of lines and of branches with all 130 bins hit, `make formal` all 8 proofs passed, and `make mutants` 34 rows killed and 2 proved equivalent. The run pinned to the other two cores had not finished its tests after an hour. `make mutants` runs as many rows at once as the cores, the free memory and the free disk allow (1,000 MB of each per row).
+On this revision, `.ci/run` on a clean clone with an empty HOME, pinned to six cores, took 57 minutes (lint 1, test 49, coverage and elaboration under a minute each, formal 2, mutants 5): `make test` reported 74 targets passed and 4 failed as the known issues of `dv/known_failing.txt`, `make coverage` 99.8% of lines and of branches with all 130 bins hit, `make formal` all 8 proofs passed, and `make mutants` 34 rows killed and 2 proved equivalent. The same run pinned to two cores, on the revision before the top-level abort sweep and the last test plan changes were added, passed in 61 minutes (test 45, mutants 13), with 72 targets passed and the same 4 known failures. Most of the test step is the build of the two top-level testbenches, each of which compiles one large generated C++ file for about 45 minutes. `make mutants` runs as many rows at once as the cores, the free memory and the free disk allow (1,000 MB of each per row).
 
 ## Measured results
 
@@ -143,22 +143,22 @@ Line and branch coverage of the RTL under `rtl/` (without the bound checkers and
 
 | Unit | Lines | Branches |
 |---|---|---|
-| Clusters | 754 of 754 (100%) | 359 of 359 (100%) |
-| Command processor | 2,502 of 2,502 (100%) | 977 of 977 (100%) |
+| Clusters | 759 of 759 (100%) | 361 of 361 (100%) |
+| Command processor | 2,805 of 2,820 (99.5%) | 1,092 of 1,097 (99.5%) |
 | Common blocks | 97 of 97 (100%) | 60 of 60 (100%) |
 | DMA | 432 of 432 (100%) | 195 of 195 (100%) |
-| Global buffer | 148 of 148 (100%) | 41 of 41 (100%) |
+| Global buffer | 182 of 182 (100%) | 55 of 55 (100%) |
 | Memory wrappers | 56 of 56 (100%) | 27 of 27 (100%) |
-| Meshes and feeders | 318 of 318 (100%) | 163 of 163 (100%) |
-| Post-processing | 652 of 652 (100%) | 290 of 290 (100%) |
+| Meshes and feeders | 323 of 323 (100%) | 165 of 165 (100%) |
+| Post-processing | 672 of 672 (100%) | 289 of 289 (100%) |
 | Power manager | 31 of 31 (100%) | 12 of 12 (100%) |
-| Psum spill and reload | 320 of 320 (100%) | 110 of 110 (100%) |
-| Registers | 348 of 348 (100%) | 155 of 155 (100%) |
+| Psum spill and reload | 286 of 286 (100%) | 96 of 96 (100%) |
+| Registers | 355 of 355 (100%) | 150 of 150 (100%) |
 | Top level | 70 of 70 (100%) | 2 of 2 (100%) |
 | Weight path | 118 of 118 (100%) | 67 of 67 (100%) |
-| Block | 5,846 of 5,846 (100%) | 2,458 of 2,458 (100%) |
+| Block | 6,186 of 6,201 (99.8%) | 2,571 of 2,576 (99.8%) |
 
-All 130 covergroup bins of the test plan and 120 of the 121 cover properties are hit, from a `make test` of this revision's RTL taken before the last testbench changes (the split of the ECC prefetch case and the generator, rule model and SRAM check changes). The cover property left is the wrap of post-processing's residual ring FIFO (`c_wrap`).
+All 130 covergroup bins of the test plan and 131 of the 133 cover properties are hit in the `.ci/run` below. The cover properties left are the wrap of post-processing's residual ring FIFO (`c_wrap`) and a buffer error charged to a tail entry (`c_charge_tail`). The 15 lines and 5 branches of the command processor that no test reached are that same tail-entry charge in `rtl/cmd/hn_cmd_ecc.sv` and `rtl/cmd/hn_cmd_tails.sv`, the first state of a tail entry that signals a semaphore without a store, the block of a slot behind an older slot's held fault in `rtl/cmd/hn_cmd_phase.sv`, and a constant function of the decoder that runs only at elaboration. They are listed in `build/coverage/uncovered.txt` after `make coverage`; no test was added for them.
 
 The pointwise test measured 17,694 cycles from doorbell to interrupt (70.9%) two revisions ago, before the PE started a pixel once the first window group it reads has landed and before the weight preload; the specification's performance section breaks those cycles down by cause.
 
