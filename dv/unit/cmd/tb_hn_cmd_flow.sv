@@ -890,6 +890,21 @@ module tb_hn_cmd_flow;
     end
   endtask
 
+  // Pulse the abort for one cycle
+  task automatic pulse_abort();
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+  endtask
+
+  // Pulse the abort in a planned cycle
+  task automatic pulse_abort_at(longint pulse_cycle, string name);
+    while (cycle < pulse_cycle) @(negedge clk);
+    check(cycle == pulse_cycle, $sformatf(
+          "%s: abort pulse at %0d, planned for %0d", name, cycle, pulse_cycle));
+    pulse_abort();
+  endtask
+
   task automatic ring(int tail);
     @(negedge clk);
     // Consume every record so far, as software would
@@ -1308,9 +1323,7 @@ module tb_hn_cmd_flow;
     ring(flow_ring_index + 4);
     while (commit_cycles.size() < 2) @(negedge clk);
     repeat (offset) @(negedge clk);
-    abort = 1'b1;
-    @(negedge clk);
-    abort = 1'b0;
+    pulse_abort();
     wait_idle();
     check(
         (records.size() == first_record + 1) &&
@@ -1983,9 +1996,7 @@ module tb_hn_cmd_flow;
     ring_keeping_records(flow_ring_index + 3);
     repeat (1000) @(negedge clk);
     if (with_abort) begin
-      abort = 1'b1;
-      @(negedge clk);
-      abort = 1'b0;
+      pulse_abort();
       repeat (1000) @(negedge clk);
     end
     check(!status.idle, "block held by the full queue");
@@ -2187,12 +2198,7 @@ module tb_hn_cmd_flow;
     check(anchor_cycle >= 0, $sformatf("%s: first step's command issued", name));
     if (with_abort && (anchor_cycle >= 0)) begin
       pulse_cycle = anchor_cycle + gap + longint'(offset);
-      while (cycle < pulse_cycle) @(negedge clk);
-      check(cycle == pulse_cycle, $sformatf(
-            "%s: abort pulse at %0d, planned for %0d", name, cycle, pulse_cycle));
-      abort = 1'b1;
-      @(negedge clk);
-      abort = 1'b0;
+      pulse_abort_at(pulse_cycle, name);
     end
     wait_idle();
     feeder_ready_from = 0;
@@ -2456,12 +2462,7 @@ module tb_hn_cmd_flow;
     // Pulse the abort in the cycle before the one in which it is taken
     if (with_abort && (anchor_cycle >= 0)) begin
       pulse_cycle = anchor_cycle + take - 1;
-      while (cycle < pulse_cycle) @(negedge clk);
-      check(cycle == pulse_cycle, $sformatf(
-            "%s: abort pulse at %0d, planned for %0d", name, cycle, pulse_cycle));
-      abort = 1'b1;
-      @(negedge clk);
-      abort = 1'b0;
+      pulse_abort_at(pulse_cycle, name);
     end
     wait_idle();
 
