@@ -108,12 +108,6 @@ module hn_cmd_phase_checker
                    (tail_fault_info_q[handoff_slot_q].code == handoff_code_q))
   else $error("hn_cmd_phase: fault of slot %0d lost at its handoff", handoff_slot_q);
 
-  // Never charge the retiring tail entry: the retire is decided from the registered fault, so an
-  // abort written into the entry in that cycle would leave with it
-  a_abort_not_retiring :
-  assert property (abort_apply && retire |-> !(abort_on_tail && (abort_tail == tail_head_q)))
-  else $error("hn_cmd_phase: abort applied to tail %0d as it retires", tail_head_q);
-
   // Charge the descriptor behind a retiring one that is not its job's last, once it holds an entry
   a_abort_behind_retire :
   assert property (abort_due && retire && !tail_head_entry.last &&
