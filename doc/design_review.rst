@@ -1284,9 +1284,9 @@ again.
      - ``test-cmd-flow`` sweeps the abort cycle by cycle across runs of
        three and four retires in consecutive cycles, and across the retire
        of a job's first and last descriptor, and checks the charged
-       descriptor of every offset. The phase checker asserts that the
-       retiring entry is never charged and that the descriptor behind it
-       is, in every simulation. ``test-top-cmd-abort-retire`` and
+       descriptor of every offset. In every simulation the tail entry
+       checker asserts that no fault is set into a retiring entry, and the
+       phase checker that the descriptor behind it is charged. ``test-top-cmd-abort-retire`` and
        ``test-top-2x2-cmd-abort-retire`` sweep the abort across the retire
        of a job's first and last descriptor at the ports, but not across
        a run of consecutive retires.
